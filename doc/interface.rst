@@ -1,0 +1,827 @@
+lc_bridge interface specification
+=================================
+
+``lc_bridge`` joins two dies into one 256 MiB shared memory window. The same
+design is placed on each die, and the two instances exchange 128-bit beats over
+a PHY in each direction. Each die homes the part of the window that lives in its
+own memory. A request from the local cluster is served by the local home when
+its line is homed here, and is carried over the link to the peer's home when it
+is not, so every access is checked once, at its home.
+
+Traffic belongs to one of four domains. What a domain sees at the ports (every
+handshake, every response and the cycle it arrives in) depends only on that
+domain's own requests, its own memory responses and link errors. We get this
+by giving every shared resource a calendar: each cycle or turn of it belongs to
+one domain by a fixed function of the cycle count and the configured tables,
+and a turn is never handed to another domain when its owner has nothing to do.
+
+This document is the reference for verification. Everything needed to predict
+the bridge's responses is here. Where two requests can meet on one address or
+resource, the outcome is given, or the order is stated to be free.
+
+Clock, reset and initialization
+-------------------------------
+
+Every port runs on ``clk_i`` (533 MHz). ``rst_ni`` is an active-low
+asynchronous reset of the whole die. The two dies have separate resets, and a
+reset of one die while the other keeps running is the one reset that acts
+alone. Its effect on the surviving die is described under `Sessions`_.
+
+While ``rst_ni`` is low every valid and ready output is low. After reset the
+bridge clears its page tag store with a sweep of 8,192 cycles (one 64-bit word
+of eight tags per cycle). Until the sweep has finished, ``s_axi_awready_o``,
+``s_axi_arready_o``, ``s_axi_wready_o``, ``coh_req_ready_o``, every
+can-accept flag and ``apb_pready_o`` stay low, so an APB transfer started
+during the sweep completes after it. ``STATUS.init_done`` reads 1 afterwards.
+The link bring-up runs during the sweep.
+
+Nothing in the bridge relies on initial values. All control state is reset.
+RAM contents other than the tag store and the label table are undefined after
+reset and are never read before they are written.
+
+Ports
+-----
+
+All ports belong to ``clk_i``. Widths are the full-size configuration.
+
+.. list-table:: Clock, reset, strap and interrupts
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - Clock of every port
+   * - ``rst_ni``
+     - in
+     - 1
+     - Asynchronous reset, active low
+   * - ``die_id_i``
+     - in
+     - 1
+     - Die number. Die 0 leads the link bring-up. Must be stable while out of reset
+   * - ``irq_o``
+     - out
+     - 1
+     - Level interrupt, ``IRQ_STATUS & IRQ_ENABLE`` not zero
+   * - ``irq_domain_o``
+     - out
+     - 4
+     - Per-domain interrupt lines for semaphore release notifications. Driven low, because semaphores are not built yet
+
+The AXI4 slave (prefix ``s_axi_``) is the cluster's non-coherent port. It has
+the AW, W, B, AR and R channels of AXI4 with a 48-bit address, 128-bit data,
+8-bit IDs and a 4-bit partition ID on ``awuser`` and ``aruser``. ``awlock``,
+``awcache``, ``arlock`` and ``arcache`` are accepted and ignored. There are no
+QoS or region signals. Three per-domain flag vectors go with it.
+
+.. list-table:: Per-domain flags
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Description
+   * - ``s_axi_ar_can_accept_o``
+     - 4
+     - Bit d is 1 when an AR of domain d presented now will be accepted this cycle
+   * - ``s_axi_aw_can_accept_o``
+     - 4
+     - Bit d is 1 when an AW of domain d of any length presented now will be accepted this cycle
+   * - ``coh_req_can_accept_o``
+     - 4
+     - Bit d is 1 when a coherent request of domain d presented now will be accepted this cycle
+
+Each flag of domain d depends only on domain d's own state. ``AxREADY`` equals
+the flag of the domain of the presented request, and ``coh_req_ready_o``
+likewise.
+
+The coherent port (prefix ``coh_``) carries 64-byte line requests with a tag,
+answers with the tag, snoops to the cluster and snoop answers. Its structs are
+``lc_coh_req_t``, ``lc_coh_rsp_t``, ``lc_snp_t`` and ``lc_snp_rsp_t`` in
+``lc_pkg``.
+
+.. list-table:: Coherent port
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Description
+   * - ``coh_req_valid_i``, ``coh_req_ready_o``, ``coh_req_i``
+     - in, out, in
+     - Requests: read-shared, read-unique, clean-unique, write-back (with data) and evict, with tag, address and partition ID
+   * - ``coh_rsp_valid_o``, ``coh_rsp_ready_i``, ``coh_rsp_o``
+     - out, in, out
+     - Responses: tag, response code, granted state and data
+   * - ``coh_snp_valid_o``, ``coh_snp_ready_i``, ``coh_snp_o``
+     - out, in, out
+     - Snoops to the cluster: snoop-shared or snoop-invalidate, with an ID
+   * - ``coh_snp_rsp_valid_i``, ``coh_snp_rsp_i``
+     - in, in
+     - Snoop answers, at most the snoop response bound (32 cycles) after the snoop
+
+The AXI4 master (prefix ``m_axi_``) goes to local memory. It has 8-bit IDs,
+48-bit addresses and 128-bit data, and always issues four-beat INCR bursts of
+16 bytes per beat.
+
+.. list-table:: APB4 slave
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``apb_psel_i``, ``apb_penable_i``, ``apb_pwrite_i``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``apb_paddr_i``
+     - in
+     - 16
+     - Byte address, word aligned
+   * - ``apb_pwdata_i``, ``apb_pstrb_i``, ``apb_pprot_i``
+     - in
+     - 32, 4, 3
+     - Write data, strobes (ignored, every write is a full word) and protection (ignored)
+   * - ``apb_pid_i``
+     - in
+     - 4
+     - Partition ID of the APB requester, used for the configuration label check
+   * - ``apb_pready_o``, ``apb_prdata_o``, ``apb_pslverr_o``
+     - out
+     - 1, 32, 1
+     - APB4 completion
+
+.. list-table:: PHY parallel interface
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``phy_tx_data_o``
+     - out
+     - 128
+     - One transmit beat every cycle, from a flop
+   * - ``phy_rx_data_i``
+     - in
+     - 128
+     - One receive beat every cycle
+   * - ``phy_ready_i``
+     - in
+     - 1
+     - PHY lanes are up
+   * - ``phy_deskew_req_o``
+     - out
+     - 1
+     - Asks the PHY to deskew its lanes, held until ``phy_deskew_done_i``
+   * - ``phy_deskew_done_i``
+     - in
+     - 1
+     - Deskew finished, held while the lanes stay deskewed
+
+Rules for the cluster and the memory
+------------------------------------
+
+Valid signals cannot be withdrawn, so a channel stalled by its receiver would
+carry one domain's stall into the next domain's turn. The bridge therefore
+requires the following of the devices around it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - What is lost if it is broken
+   * - The cluster holds ``s_axi_rready_i``, ``s_axi_bready_i``, ``coh_rsp_ready_i`` and ``coh_snp_ready_i`` high
+     - The bridge holds the beat until it is taken. Later beats of every domain are delayed, so isolation is lost. No data is lost
+   * - The cluster presents an AR, AW or coherent request only when the flag of its domain is set, and keeps per-domain request queues
+     - A request presented without its flag waits on the channel and blocks every other domain behind it
+   * - The cluster never uses one AXI ID for two domains at once
+     - Responses keep the per-domain order described below, so the cluster may see one ID's responses out of order
+   * - The memory holds ``m_axi_arready_i``, ``m_axi_awready_i`` and ``m_axi_wready_i`` high
+     - The bridge holds the transfer. Later home turns of every domain are delayed, so isolation is lost. No data is lost
+   * - The memory can hold 256 reads and 64 writes outstanding
+     - The bridge never exceeds these, so nothing is lost as long as the memory accepts them
+
+The testbench asserts each of these rules on the models it connects.
+
+Address window, regions and partitions
+--------------------------------------
+
+An AXI address ``A`` is in the window when ``WINDOW_BASE <= A`` and
+``A - WINDOW_BASE < 256 MiB``. ``WINDOW_BASE`` is 256 MiB aligned. The window
+offset is ``A - WINDOW_BASE`` (28 bits), its line offset is bits 27:6 and its
+page is bits 27:12. The same offset on the two dies names the same byte.
+
+The region table has 16 entries. An entry matches a page when it is valid and
+``base_page <= page <= limit_page``. The lowest-numbered matching entry
+classifies the access. It gives the class (non-coherent, coherent or
+semaphore), the set of domains allowed to use it and the die that homes it.
+A coherent region should allow exactly one domain.
+
+The partition table has 16 entries, indexed by the partition ID of a request.
+A valid entry gives the request's domain and the label table index of the
+requester's label. For flow control and ordering, a request whose partition
+entry is invalid belongs to domain ``pid[1:0]``.
+
+A burst is classified once, by its first address, because an AXI burst never
+crosses a 4 KiB page.
+
+.. list-table:: Classification of AXI requests, first match wins
+   :header-rows: 1
+
+   * - Case
+     - Response
+   * - Address outside the window, or in no region
+     - DECERR
+   * - Partition entry invalid
+     - SLVERR
+   * - Region class coherent or semaphore
+     - SLVERR
+   * - Domain not in the region's domain set
+     - SLVERR
+   * - Otherwise
+     - Served at the region's home die, subject to the label check
+
+An error found here sends nothing to any home. Every line of the burst
+completes with the error response and zero read data, in the same order and
+response turns as lines that were served (see `AXI responses`_). Each such
+burst writes a fault log entry (``REGION`` or ``DECODE``).
+
+AXI slave operation
+-------------------
+
+Bursts and lines
+~~~~~~~~~~~~~~~~
+
+INCR bursts of up to 256 beats, WRAP bursts of 2, 4, 8 or 16 beats and FIXED
+bursts of up to 16 beats are supported, with any ``AxSIZE`` up to 16 bytes and
+any start address. Beat addresses follow the AXI4 rules. The bridge splits a
+burst into line requests. Walking the beats in burst order, a line request
+takes consecutive beats while they fall in the same 64-byte line, up to four
+beats. For example a 16-byte INCR burst of 8 beats starting at offset 0x20
+gives three line requests of 2, 4 and 2 beats, and a 4-byte INCR burst of 16
+beats in one line gives four line requests of 4 beats.
+
+A read line request reads the whole line at its home. Each beat returns the
+16 bytes of the line at the beat's address rounded down to 16 bytes, on all
+byte lanes. A write line request carries the bytes of its beats, selected by
+``WSTRB``. Where beats of one line request write the same byte (FIXED bursts),
+the later beat wins. A write line whose strobes cover all 64 bytes is a full
+line write, and any other is a partial write.
+
+Write data
+~~~~~~~~~~
+
+Each domain has a write staging area of 64 lines. An AW of domain d is accepted
+only when the unreserved space in d's staging area is 64 lines, which is what
+``s_axi_aw_can_accept_o[d]`` reports, and its acceptance reserves one line per
+line request of the burst. A reservation is released when the line leaves
+staging for a tracker.
+
+W beats follow AW order across all domains, as AXI requires.
+``s_axi_wready_o`` is high exactly when an accepted AW still has beats to come,
+so beats always land in reserved space and are never stalled. W beats that
+arrive before their AW is accepted wait with ``s_axi_wready_o`` low until it
+is. Note that this is a departure from an always-high ``WREADY``, because AXI4
+lets a master send write data before its address and the bridge would not know
+the domain of such data.
+
+Trackers
+~~~~~~~~
+
+Every line request holds one tracker of its domain from allocation until its
+response has left the port. Trackers are numbered 0 to 127 and grouped by eight.
+The ``TRK_GROUPS`` register gives each group's owner (default 24, 48, 32 and 24
+trackers for domains 0 to 3). A domain with no free tracker stops taking line
+requests from its own staging area and read queue, which eventually lowers its
+own can-accept flags and nobody else's.
+
+AXI responses
+~~~~~~~~~~~~~
+
+R beats, B responses and coherent responses leave the bridge only in
+response turns (see `Calendars`_). In a response turn of domain d, which lasts
+four cycles, the bridge sends at most one line request's R beats, one beat per
+cycle from the first cycle of the turn, at most one B response, in the first
+cycle, and at most one coherent response, in the first cycle. ``s_axi_rlast_o``
+marks the last beat of a burst.
+
+Within a domain, R data returns in AR acceptance order and B responses return
+in AW acceptance order. This is stronger than AXI requires, and it means that a
+slow remote read holds back a later local read of the same domain. Between
+domains there is no order.
+
+The response of a read line is OKAY, or SLVERR when its home denied it, or its
+memory answered with an error, or the link session it depended on was lost.
+The B response of a burst is the worst response of its lines (DECERR over
+SLVERR over OKAY). A write is answered only after the memory's B response at
+its home.
+
+Coherent port and semaphores
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Coherence and semaphores are not built yet. Every coherent request is accepted
+under its domain's flag and answered with SLVERR, state I and no data in the
+first response turn of its domain at least four cycles later. The bridge never
+issues a snoop. An AXI access to a coherent or semaphore region gets SLVERR as
+listed above.
+
+Calendars
+---------
+
+The frame is 80 cycles, counted by ``frame_cycle`` from 0 to 79. It holds 16
+link slots of five cycles (slot ``s`` is cycles ``5s`` to ``5s+4``) and 20 turns
+of four cycles (turn ``t`` is cycles ``4t`` to ``4t+3``). The epoch counter
+counts frames. Die 1 takes its frame timing and epoch from die 0 at link
+bring-up (see `Link bring-up`_).
+
+.. list-table:: Calendars and their default tables
+   :header-rows: 1
+
+   * - Resource
+     - Calendar
+     - Default
+   * - Transmit slot and replay RAM port
+     - ``SCHEDULE``, owner of each of the 16 slots
+     - Domain 0 slots 0, 4, 8, 12. Domain 1 odd slots. Domain 2 slots 2, 6, 10. Domain 3 slot 14
+   * - Home pipeline, label check, memory AR, AW and W
+     - ``HOME_CAL``, owner of each of the 20 turns
+     - Turns 2, 7, 12, 17 domain 0. Turns 0, 1, 5, 6, 9, 10, 11, 15, 16, 19 domain 1. Turns 3, 8, 13, 18 domain 2. Turns 4, 14 domain 3
+   * - AXI R and B, coherent responses
+     - ``RSP_CAL``, owner of each of the 20 turns
+     - Same as ``HOME_CAL``
+   * - Internal channels between units
+     - One cycle per domain in a four-cycle rotation (domain d in turn cycle d)
+     - Fixed
+   * - Configuration access to the tag store and label table
+     - The last cycle of every turn
+     - Fixed
+
+The receive side has its own frame, the peer's transmit frame as it arrives.
+A received slot belongs to the domain that owns its position in the schedule.
+
+Label check
+-----------
+
+Each die checks every access to the memory it homes. The label table has 256
+entries of 32 bits (confidentiality in bits 31:16, integrity in bits 15:0). The
+tag store holds an 8-bit tag for each of the 65,536 pages of the window, and a
+tag is an index into the label table. The requester's label is the label table
+entry named by its partition entry, using the home die's own partition table.
+
+With ``Cp``, ``Ip`` the page's label and ``Cr``, ``Ir`` the requester's label, and
+``X <= Y`` meaning every bit set in X is set in Y:
+
+* a read is allowed when ``Cp <= Cr`` and ``Ir <= Ip``,
+* a write is allowed when ``Cr <= Cp`` and ``Ip <= Ir``,
+* a request whose partition entry is invalid at the home is denied.
+
+A denied read is still issued to memory. Its data is replaced by zeros and its
+response is SLVERR. A denied write is issued with every strobe low and
+answered with SLVERR. A denied access therefore changes no state and answers in
+exactly the cycle the same access would if allowed. Each denial writes a fault
+log entry at the home die.
+
+After reset every tag is 0 and every label table entry is 0, so every access is
+allowed until software programs them. A tag write takes effect for checks that
+start after the APB write completes. A label table write likewise.
+
+Memory port
+-----------
+
+Each home turn (four cycles) of a domain can issue one read and one write of
+that domain to memory.
+
+* A read is one AR of four 16-byte beats (``arlen`` 3, ``arsize`` 4, INCR) at
+  ``MEM_BASE + offset``, line aligned, with ``arid`` = {remote, tracker number}
+  (bit 7 is 1 for a request from the peer). Read data of different IDs may be
+  interleaved.
+* A write is one AW with ``awid`` = domain, and its four W beats, issued in four
+  consecutive cycles starting with the AW.
+* ``m_axi_rready_o`` and ``m_axi_bready_o`` are always high out of reset.
+* At most 256 reads (one per ID) and 64 writes (16 per domain) are outstanding.
+
+Writes of one domain, local and remote, reach memory in the order they reach
+the home, under one AXI ID, so the memory keeps that order. The home answers a
+write only after its B response, so any access that starts after the answer sees
+it. A read and a write to the same line that are in flight at the same time, in
+the same or different domains, may be ordered either way.
+
+Link format
+-----------
+
+A slot is five beats, 640 bits, beat 0 first on the wire. Beat 0 bits 127:84
+are the slot control field and bits 83:0 hold one packet.
+
+.. list-table:: Slot control field (beat 0)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 127:96
+     - ``crc``
+     - CRC-32 of the slot, computed with this field zero
+   * - 95:94
+     - ``kind``
+     - 0 null, 1 header, 2 data, 3 training
+   * - 93:90
+     - ``seq``
+     - Sequence number of a header or data slot in its domain, 0 otherwise
+   * - 89:86
+     - ``ack_seq``
+     - Last sequence number delivered in order from the peer, same domain
+   * - 85
+     - ``ack_valid``
+     - 1 in every non-training slot of a link that is up
+   * - 84
+     - ``nak``
+     - Asks the peer to resend from ``ack_seq + 1``
+
+The CRC uses the polynomial 0x04C11DB7, most significant bit first, without
+reflection or final inversion. It runs over beat 0 (with ``crc`` zero) from bit
+127 down to bit 0, then beats 1 to 4 in the same way. Its initial value is
+``0xFFFFFFFF`` XOR ``{owner, slot}`` placed in bits 5:0, where ``slot`` is the
+slot index in the sender's frame and ``owner`` is that slot's owner in the
+sender's active schedule. Training slots use owner 0. Two dies with different
+schedules therefore fail every non-training slot, and the training exchange
+reports the mismatch.
+
+A null slot carries only the control field. A header slot carries up to five
+header packets, packet i in bits 83:0 of beat i, packed from beat 0, with the
+remaining packets and bits zero. A data slot carries one data packet in beat 0
+and the line in beats 1 to 4 (bytes 0 to 15 in beat 1, byte k of a beat in bits
+8k+7:8k).
+
+Packets are 84 bits: opcode in bits 83:79, tracker number in bits 78:72 and a
+72-bit body.
+
+.. list-table:: Packets
+   :header-rows: 1
+
+   * - Opcode
+     - Name
+     - Kind
+     - Body (from bit 71 down)
+   * - 0
+     - ``NONE``
+     - --
+     - Unused packet position
+   * - 1
+     - ``RD``
+     - header
+     - line offset (22), partition ID (4), prot (3), zero
+   * - 2
+     - ``WR``
+     - data
+     - line offset (22), partition ID (4), prot (3), zero
+   * - 3
+     - ``WMASK``
+     - header
+     - byte mask (64), zero. Sent just before the ``WR`` of a partial write, same tracker
+   * - 4
+     - ``RD_RSP``
+     - data
+     - response (2), zero. Zero data when the response is not OKAY
+   * - 5
+     - ``WR_RSP``
+     - header
+     - response (2), zero
+   * - 8 to 30
+     - coherence, semaphore and control messages
+     - --
+     - Allocated in ``lc_pkg`` and not sent yet
+
+Each domain's packets in each direction form one ordered stream. The sender
+never reorders a domain's packets, so a header packet queued behind a data
+packet waits for the next slot. The receiver delivers each domain's packets in
+order and exactly once, and never pushes back.
+
+Sequence numbers, acknowledgements and replay
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Sequence numbers are four bits per domain and direction, start at 0 in a new
+session and count header and data slots. A transmitter holds at most eight
+unacknowledged slots per domain in its replay buffer. A domain with eight
+unacknowledged slots sends null slots until an acknowledgement frees one.
+
+The receiver checks the CRC at the end of every slot. A slot that fails is
+charged to the domain that owns its position in the receive frame. Nothing in
+it is delivered or believed, the domain's ``CRC_ERRORS`` counter increments and
+a nak is raised for that domain. A good header or data slot is delivered when
+its ``seq`` equals the domain's expected number. One that is ahead by 1 to 7
+raises a nak and is discarded, and one that is behind (a duplicate) is
+discarded. After raising a nak the receiver discards the domain's slots until
+the expected number arrives, and does not raise another.
+
+Every non-training slot of domain d carries d's acknowledgement for the other
+direction: ``ack_seq`` is the last in-order sequence number delivered, and
+``nak`` is set once per raised nak. A transmitter that receives an ack frees
+every entry up to ``ack_seq``. One that receives a nak also rewinds and resends
+every unacknowledged slot from ``ack_seq + 1``, in order, in the domain's own
+slots, before any new slot of that domain. If the oldest unacknowledged slot of
+a domain has waited ``REPLAY_TIMEOUT`` cycles without an acknowledgement, the
+transmitter rewinds to it in the same way. A resent slot has the same kind,
+sequence number and packets, with the current acknowledgement fields and a CRC
+for the position it is sent in.
+
+Link bring-up
+-------------
+
+The link controller moves through these states, shown in ``STATUS.link_state``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Value
+     - Behavior
+   * - ``RESET``
+     - 0
+     - Waits for ``phy_ready_i``. Transmits zero beats
+   * - ``DESKEW``
+     - 1
+     - Holds ``phy_deskew_req_o`` until ``phy_deskew_done_i``
+   * - ``TRAIN``
+     - 2
+     - Sends a training slot in every slot and aligns to the peer's training slots
+   * - ``UP``
+     - 3
+     - Sends normal slots
+   * - ``DOWN``
+     - 4
+     - Entered from ``UP`` on a link failure, goes to ``DESKEW`` (or ``RESET`` when ``phy_ready_i`` is low)
+
+A training slot has ``kind`` 3, zero ``seq`` and acknowledgement fields, and
+the ``lc_train_t`` payload in slot bits 595 downwards (beat 0 bits 83:0 first),
+the rest zero. Its first field is the sync word 0x4C435452, which lets the
+receiver find beat 0. The payload carries the slot index and epoch in the
+sender's frame, the sender's die ID, fresh bit, timeout-expired bit and session
+number, whether its receiver is aligned (``locked``), the start handshake
+(``ready``, ``start_epoch``, ``new_session``), each domain's expected receive
+sequence number and the sender's active schedule.
+
+The receiver is aligned after two training slots in a row pass the CRC at
+consistent positions. Die 1 then takes die 0's frame: from then on die 1
+transmits beat b of its slot s in the cycle in which beat b of die 0's slot s
+is on its ``phy_rx_data_i``, and its epoch equals die 0's. Die 1 holds its
+calendar for up to 79 cycles once to get there. The phase between the two
+dies' transmit frames is therefore the PHY's one-way delay, 16 cycles in the
+testbench.
+
+When both sides are aligned and their schedules match, die 0 proposes a start
+epoch two frames ahead, die 1 echoes it, and both enter ``UP`` at the start of
+that frame. Mismatched schedules keep both dies in ``TRAIN`` with
+``STATUS.schedule_mismatch`` set and a ``SCHEDULE`` fault logged.
+
+In ``UP`` the link goes ``DOWN`` when ``phy_ready_i`` falls, when 16 slots in
+a row fail the CRC, when a good training slot arrives, or when software sets
+``CTRL.retrain``. Every domain feels a link failure, which the isolation rule
+allows.
+
+Sessions
+~~~~~~~~
+
+Reset sets a die's fresh bit. When the link has been out of ``UP`` for
+``LINKDOWN_TIMEOUT`` cycles, the die's timeout-expired bit is set. At each
+bring-up die 0 decides, from both dies' bits, whether the link resumes the
+session or starts a new one, and die 1 follows.
+
+* A resumed session keeps sequence numbers, replay buffers and queued packets.
+  Each transmitter resends its unacknowledged slots from the oldest, and the
+  receiver discards the duplicates, so every packet is still delivered exactly
+  once and in order.
+* A new session starts when either die is fresh or either timeout expired. It
+  restarts sequence numbers, empties the replay buffers and transmit queues and
+  drops the old session's traffic on both sides. The session number
+  increments. Both fresh bits and timeout bits clear.
+
+.. list-table:: Outstanding work across a link failure
+   :header-rows: 1
+
+   * - Event
+     - Outcome
+   * - Link down, back up before the timeout
+     - Nothing is lost. Requests to the peer complete normally, later
+   * - Link-down timeout expires
+     - Every request already sent to the peer completes with SLVERR at once. Its tracker number stays out of use until a new session is established. Requests not yet sent wait in their trackers
+   * - New session (peer reset, or after a timeout)
+     - Requests to the peer still outstanding complete with SLVERR. The home finishes memory operations already issued for the peer and discards their responses. A peer-reset interrupt is raised when the peer was fresh
+
+Note that a write that completes with SLVERR for a lost session may or may not
+have been performed at its home.
+
+Registers
+---------
+
+The APB space is 64 KiB. Every register is 32 bits, reads are free and always
+allowed, and undefined addresses read zero and ignore writes (OKAY). Every
+write is checked against the configuration label: it is allowed when the
+requester's label (partition entry of ``apb_pid_i``, or label entry 0 if that
+entry is invalid) may write the label named by ``CFG_LABEL`` under the write
+rule of the label check. A denied write returns PSLVERR, changes nothing and
+writes a ``CFG_WRITE`` fault log entry. A write completes within 16 cycles.
+
+Tables written through APB take effect at once. Shadow copies and switching at
+a common epoch are not built yet, so tables must only be changed while the
+domains they affect are idle, and both dies must be given the same tables.
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4C430100
+     - Block identification
+   * - 0x004
+     - ``DIE``
+     - RO
+     - strap
+     - bit 0 die ID
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 0
+     - bit 0 init_done, bits 3:1 link_state, bit 4 rx_locked, bit 5 schedule_mismatch, bit 6 peer_fresh, bits 15:8 session
+   * - 0x00C
+     - ``CTRL``
+     - WO
+     - 0
+     - bit 0 retrain (pulse)
+   * - 0x010
+     - ``CFG_LABEL``
+     - RW
+     - 0
+     - bits 7:0 label table index of the configuration label
+   * - 0x014
+     - ``EPOCH``
+     - RO
+     - 0
+     - Current epoch
+   * - 0x018
+     - ``REPLAY_TIMEOUT``
+     - RW
+     - 400
+     - bits 15:0 cycles
+   * - 0x01C
+     - ``LINKDOWN_TIMEOUT``
+     - RW
+     - 20000
+     - bits 23:0 cycles
+   * - 0x020, 0x024
+     - ``WINDOW_BASE_LO``, ``_HI``
+     - RW
+     - 0
+     - Address bits 31:28 in bits 31:28 of LO, bits 47:32 in bits 15:0 of HI
+   * - 0x028, 0x02C
+     - ``MEM_BASE_LO``, ``_HI``
+     - RW
+     - 0
+     - Same layout, base of this die's memory for the window
+   * - 0x030
+     - ``SCHEDULE``
+     - RW
+     - 0x74646464
+     - Owner of slot s in bits 2s+1:2s
+   * - 0x034, 0x038
+     - ``HOME_CAL_LO``, ``_HI``
+     - RW
+     - 0x78561785, 0x61
+     - Owner of turn t in bits 2t+1:2t of LO (turns 0 to 15) and bits 2(t-16)+1:2(t-16) of HI
+   * - 0x03C, 0x040
+     - ``RSP_CAL_LO``, ``_HI``
+     - RW
+     - 0x78561785, 0x61
+     - Same layout for the response calendar
+   * - 0x044
+     - ``TRK_GROUPS``
+     - RW
+     - 0xFEA95540
+     - Owner of tracker group g (trackers 8g to 8g+7) in bits 2g+1:2g
+   * - 0x048
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - bit 0 fault logged, bit 1 link up, bit 2 link down, bit 3 schedule mismatch, bit 4 peer reset, bit 5 session timeout
+   * - 0x04C
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Same bits
+   * - 0x050
+     - ``FAULT_STATUS``
+     - RW
+     - 0
+     - bit 0 valid (write 1 to clear), bit 1 overflow, bits 6:4 kind, bits 9:8 domain, bits 15:12 partition ID
+   * - 0x054
+     - ``FAULT_LINE``
+     - RO
+     - 0
+     - bits 21:0 line offset of the logged fault
+   * - 0x058
+     - ``FAULT_COUNT``
+     - RO
+     - 0
+     - Faults seen, saturating
+   * - 0x05C
+     - ``LINK_DOWN_COUNT``
+     - RO
+     - 0
+     - Transitions out of ``UP``
+   * - 0x060 + 4d
+     - ``CRC_ERRORS[d]``
+     - RO
+     - 0
+     - Failed slots charged to domain d, saturating
+   * - 0x070 + 4d
+     - ``REPLAYS[d]``
+     - RO
+     - 0
+     - Rewinds of domain d, saturating
+   * - 0x080 + 4p
+     - ``PARTITION[p]``
+     - RW
+     - 0
+     - bit 31 valid, bits 9:8 domain, bits 7:0 label index
+   * - 0x100 + 16r
+     - ``REGION_BASE[r]``
+     - RW
+     - 0
+     - bits 15:0 first page
+   * - 0x104 + 16r
+     - ``REGION_LIMIT[r]``
+     - RW
+     - 0
+     - bits 15:0 last page, inclusive
+   * - 0x108 + 16r
+     - ``REGION_ATTR[r]``
+     - RW
+     - 0
+     - bit 31 valid, bits 1:0 class (0 non-coherent, 1 coherent, 2 semaphore), bits 7:4 domain set, bit 8 home die
+   * - 0x200
+     - ``TAG_INDEX``
+     - RW
+     - 0
+     - bits 12:0 tag word w, the tags of pages 8w to 8w+7
+   * - 0x204, 0x208
+     - ``TAG_DATA_LO``, ``_HI``
+     - RW
+     - 0
+     - Tag of page 8w+k in bits 8k+7:8k of LO (k 0 to 3) and of HI (k 4 to 7)
+   * - 0x20C
+     - ``TAG_CMD``
+     - WO
+     - 0
+     - 1 writes ``TAG_DATA`` to word ``TAG_INDEX``, 2 reads it into ``TAG_DATA``
+   * - 0x400 + 4i
+     - ``LABEL[i]``
+     - RW
+     - 0
+     - Label table entry i, confidentiality in bits 31:16, integrity in bits 15:0
+
+The fault log keeps the first fault until software clears ``valid``. Later
+faults set ``overflow`` and increment ``FAULT_COUNT``.
+
+Meeting points
+--------------
+
+.. list-table:: Requests that meet on one address or resource
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Two writes of one domain to the same line
+     - Performed in the order their line requests reach the home. For one die's own writes that is AW order
+   * - Writes of two domains, or of two dies, to the same line
+     - Order free. Each write is performed whole (bytes of one line request are never mixed with another's)
+   * - A read and a write to the same line in flight together
+     - Order free. A read that starts after the write's B response sees the write
+   * - A tag or label write and an access to that page in flight
+     - Accesses whose check started before the APB write completed use the old value, later ones the new value
+   * - An AR and an AW of one domain in the same cycle
+     - Both accepted when both flags are set. R and B order is independent
+   * - Requests of different domains in the same cycle
+     - Each is accepted by its own domain's flag. Neither affects the other's timing
+
+Performance targets
+-------------------
+
+These are the customer's figures. With the PHY at 16 cycles each way and
+memory at 100 cycles to its first beat:
+
+* domain 0's remote 64-byte read takes at most 240 cycles from AR accepted to
+  the last R beat, and its spread over all arrival phases is at most 40 cycles,
+* a domain holding k slots sustains at least 95% of k/80 lines per cycle,
+* one CRC error adds at most 160 cycles to a transaction of the affected domain
+  and nothing to any other domain.
+
+The README lists the measured values and the make target that measured them.

@@ -1,0 +1,238 @@
+lc_bridge microarchitecture
+===========================
+
+This is the contract between the units. The top level ``lc_bridge`` holds only
+unit instances and the wiring below, and its port lists are the reference for
+every signal named here. The shared types live in ``lc_pkg``. Each unit takes
+the configuration struct ``lc_cfg_t`` as ``Cfg`` and its request and response
+structs as type parameters whose defaults are the ``lc_pkg`` types.
+
+.. code-block:: text
+
+                      +---------+   line req    +--------+  local req   +---------+  AR/AW/W/R/B
+   AXI slave  ------->| lc_port |-------------->| lc_trk |------------->| lc_home |<------------> memory
+   coherent   <------>|         |<--------------|        |<-------------|         |
+                      +---------+  R/B lines    +--------+  local rsp   +---------+
+                           ^                      |    ^                  |  ^  |
+                           |                      |    | rx rsp           |  |  | label check
+                        tables                 tx |    |          tx rsp  |  |  v
+                           |                      v    |                  v  |  +----------+
+   APB <-----------> +--------+             +----------+ +---------+         |  | lc_label |
+                     | lc_cfg |             | lc_sched |-| lc_rply |         |  +----------+
+                     +--------+             +----------+ +---------+     rx req
+                           ^                      | build beats              |
+                           | status               v                          |
+                     +---------+  time     +---------+  rx packets ----------+
+   PHY ready/deskew  | lc_lctl |---------->| lc_link |<-----> PHY data
+                     +---------+           +---------+
+
+Time base
+---------
+
+``lc_lctl`` drives ``time_o`` (``lc_time_t``) to every unit. Its fields are
+the frame cycle (0 to 79), slot (0 to 15), beat within the slot (0 to 4), turn
+(0 to 19), turn cycle (0 to 3) and epoch. ``run`` is 1 in every cycle in which
+the calendar advances. It is 0 only while die 1 holds its calendar to take die
+0's frame, and a unit starts no calendar action in a cycle with ``run`` low.
+The counters never jump: a hold is the only discontinuity.
+
+Rotation channels
+-----------------
+
+Every internal channel that carries more than one domain's items is a rotation
+channel. The producer may assert ``valid`` with an item of domain d only in a
+cycle with ``time.turn_cycle == d`` and ``time.run`` high. The consumer drives
+a ready vector with one bit per domain, and bit d may depend only on domain d's
+own state and on time. A transfer happens when ``valid`` and
+``ready[item.domain]`` are both high. The producer must not hold ``valid``
+waiting for ready: an item not taken is offered again in the domain's next
+rotation cycle.
+
+.. list-table:: Internal channels
+   :header-rows: 1
+
+   * - Channel
+     - Producer to consumer
+     - Struct
+     - Calendar
+   * - Line requests
+     - ``lc_port`` to ``lc_trk``
+     - ``lc_line_req_t``
+     - Rotation
+   * - Read lines and write completions
+     - ``lc_trk`` to ``lc_port``
+     - ``lc_line_rsp_t``
+     - The cycle before a response turn of the item's domain (turn cycle 3 of the turn before it), no ready. The port registers the item and drives it from the turn's first cycle
+   * - Local requests
+     - ``lc_trk`` to ``lc_home``
+     - ``lc_home_req_t``
+     - Rotation
+   * - Local responses
+     - ``lc_home`` to ``lc_trk``
+     - ``lc_home_rsp_t``
+     - Rotation
+   * - Transmit packets, producer 0 (requests) and 1 (responses)
+     - ``lc_trk`` and ``lc_home`` to ``lc_sched``
+     - ``lc_tx_pkt_t``
+     - Rotation, one channel per producer
+   * - Received packets
+     - ``lc_link`` to ``lc_trk`` and ``lc_home``
+     - ``lc_rx_pkt_t``
+     - Receive frame, no ready. Each consumer takes the opcodes addressed to it
+   * - Label checks
+     - ``lc_home`` to ``lc_label``
+     - ``lc_label_req_t``, ``lc_label_rsp_t``
+     - One check per cycle, result exactly ``LabelLatency`` (3) cycles later
+   * - Configuration access
+     - ``lc_cfg`` to ``lc_label``
+     - ``lc_lbl_cfg_req_t``
+     - Accepted only in turn cycle 3
+
+``lc_trk`` sends requests only (``RD``, ``WMASK`` then ``WR``) and takes
+``RD_RSP`` and ``WR_RSP``. ``lc_home`` sends responses only and takes ``RD``,
+``WMASK`` and ``WR``. Both take a received packet in the cycle it is delivered.
+They have room by construction, because the home keeps one remote entry per
+tracker number and a tracker has at most one request outstanding.
+
+A line request carries its read beat plan: ``beats`` (1 to 4) and, for each
+beat, the 16-byte lane of the line it returns (``lane``). ``lc_trk`` echoes the
+plan, the AXI ID and ``burst_last`` in the read response, so the port needs no
+state of its own to format R beats. For writes, ``lc_trk`` returns one
+completion per burst, on its ``burst_last`` line, with the worst response of
+the burst's lines.
+
+A response becomes eligible for a response turn a fixed number of cycles after
+its data reaches ``lc_trk``, whatever else the inbound line buffer's write port
+was doing in those cycles, because a collision with another domain's received
+line must never move a response into a later turn.
+
+Transmit path
+-------------
+
+``lc_sched`` keeps one ordered transmit queue per domain of
+``Cfg.tx_queue_depth`` packets, line data included. Its producers of one domain
+meet in the same rotation cycle, and it takes them round-robin, which is
+arbitration inside one domain. A ``WMASK`` and its ``WR`` are pushed by the
+same producer in consecutive rotation cycles of the domain, and no other packet
+of that domain's producer 0 comes between them.
+
+For every slot the scheduler decides, from the owner's state only, what the
+slot carries: the next resent slot when the owner is replaying, else the queue
+head as one data packet or up to five consecutive header packets (stopping
+before a data packet), else a null slot. A slot whose owner has eight
+unacknowledged slots carries a null. Outside ``UP`` every slot is a training
+slot with ``train_tx_i`` as its payload.
+
+The scheduler delivers the five beats of slot s to ``lc_link`` on
+``build_beat_o`` in the five cycles with ``time.slot == s - 1`` (modulo 16),
+beat b when ``time.beat == b``, with the control field complete except
+``crc``. ``build_slot_o``, ``build_owner_o`` and ``build_train_o`` give the CRC
+seed. ``lc_link`` computes the CRC over those cycles and puts beat b of slot s
+on ``phy_tx_data_o`` in the cycle with ``time.slot == s`` and
+``time.beat == b``. The acknowledgement fields come from the receive side
+(``ack_seq_o``, ``ack_valid_o``, ``nak_o``) at the start of the build, and the
+scheduler reports each nak it sends on ``nak_sent_o`` (and each ack on
+``ack_sent_o``).
+
+``lc_rply`` holds 8 slots of 5 beats per domain in one RAM. The scheduler
+stores beats 0 to 4 of every fresh header or data slot as it builds it
+(``rply_store_*``, beat 0 with a zero control field except ``kind`` and
+``seq``) and reads them back beat by beat for a resent slot (``rply_load_*``,
+data one cycle later). Both happen only in the owner's build cycles, so the RAM
+port needs no arbitration. ``lc_rply`` keeps the per-domain window from the
+peer acknowledgements (``peer_ack_*``), raises ``pending_o[d]`` with
+``resend_seq_o[d]`` after a nak or a replay timeout, and advances on
+``resent_*``. ``next_seq_o[d]`` is the sequence number of the next fresh slot,
+and ``window_full_o[d]`` is set with eight slots unacknowledged.
+
+Receive path
+------------
+
+``lc_link`` searches for the training sync word while ``align_search_i`` is
+high and reports ``rx_locked_o`` once two training slots in a row pass the CRC
+at consistent positions. It then keeps the receive frame position of the beat
+on ``phy_rx_data_i`` in ``rx_frame_cycle_o``, in the same cycle. Die 1's
+``lc_lctl`` sets its own frame cycle from it.
+
+Every slot is checked at its end. ``rx_slot_done_o`` pulses once per slot with
+``rx_slot_ok_o``. A good training slot is reported on ``rx_train_valid_o`` and
+``rx_train_o``. In ``UP`` a good slot updates the peer acknowledgement
+(``peer_ack_*``) of its domain. The packets of a good, in-sequence header slot
+are delivered on ``rx_valid_o`` and ``rx_pkt_o`` one per cycle, packet i in the
+cycle with receive position ``(s + 1, i + 1)`` where the slot was ``s``. A data
+slot's packet goes out with its line in the cycle with receive position
+``(s + 1, 1)``. Nothing else is ever delivered, so a consumer that writes a RAM
+on delivery can reserve those cycles.
+
+Home pipeline
+-------------
+
+Each home turn of domain d gives d four pipeline cycles: turn cycle 0 starts a
+read, turn cycle 1 starts a write, turn cycle 2 is for operations without memory
+access (none exist before coherence is built), and turn cycle 3 is the
+configuration access cycle of ``lc_label``. Within a domain the home takes
+local and remote requests round-robin, keeping each domain's writes in arrival
+order. A read's AR goes out in the cycle it starts and its label result is
+applied when the data returns. A write's AW and four W beats go out in the four
+cycles starting ``LabelLatency`` cycles after it starts, so its strobes can be
+cleared when it is denied. These windows never overlap, because one write
+starts per turn.
+
+Read data is assembled in the home line buffer, one entry per read ID, written
+beat by beat, so interleaved R data needs no ordering. A read is issued only
+when its response can be stored, which keeps ``m_axi_rready_o`` high.
+
+Sessions and resets
+-------------------
+
+``session_reset_o`` pulses when the link enters ``UP`` with a new session.
+``lc_sched`` and ``lc_rply`` then empty their queues and windows and restart
+sequence numbers, ``lc_link`` restarts its expected numbers, ``lc_trk``
+completes every request outstanding at the peer with SLVERR and frees its
+number, and ``lc_home`` discards the responses of every remote request it still
+holds. ``session_timeout_o`` pulses when the link-down timeout expires.
+``lc_trk`` then completes every request sent to the peer with SLVERR at once and
+keeps its tracker number out of use until the next ``session_reset_o``.
+``link_up_o`` gates the dispatch of new requests to the transmit queues.
+
+RAMs
+----
+
+Every RAM sits behind ``lc_ram_1rw`` or ``lc_ram_1r1w``. The simulation model
+is behavioral, and synthesis maps the wrapper onto the platform's macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Size
+     - Ports
+     - Unit
+   * - Page tag store
+     - 8,192 x 64 bits
+     - 1RW
+     - ``lc_label``
+   * - Label table
+     - 256 x 32 bits
+     - 1RW
+     - ``lc_label``
+   * - Write staging
+     - 4 domains x 64 lines x 512 bits (+64 mask bits)
+     - 1R1W per domain
+     - ``lc_port``
+   * - Inbound line buffer
+     - 128 x 512 bits
+     - 1R1W
+     - ``lc_trk``
+   * - Home line buffers
+     - 256 x 512 bits (read data), 128 x 576 bits (remote write data and mask)
+     - 1R1W
+     - ``lc_home``
+   * - Transmit queues
+     - 4 domains x 16 x 596 bits
+     - 1R1W per domain
+     - ``lc_sched``
+   * - Replay buffer
+     - 4 domains x 8 slots x 5 beats x 128 bits
+     - 1RW
+     - ``lc_rply``

@@ -1,0 +1,503 @@
+// Liatris-C2C shared types, link formats and default tables
+
+package lc_pkg;
+
+  // Configuration
+  //
+  // Every size of the block lives here. The link format fixes the widths
+  // below, so a smaller configuration (the formal harness uses 2 domains,
+  // 4 slots and 4 trackers) leaves the upper bits of those fields at zero.
+  typedef struct packed {
+    int unsigned num_domains;
+    int unsigned slots_per_frame;
+    int unsigned beats_per_slot;
+    int unsigned num_trackers;
+    int unsigned tracker_group;
+    int unsigned replay_depth;
+    int unsigned tx_queue_depth;
+    int unsigned home_turns;
+    int unsigned turn_cycles;
+    int unsigned staging_lines;
+    int unsigned region_entries;
+    int unsigned partition_entries;
+    int unsigned label_entries;
+    int unsigned tag_entries;
+    int unsigned sf_sets;
+    int unsigned sf_ways;
+    int unsigned num_sems;
+    int unsigned snoop_bound;
+  } lc_cfg_t;
+
+  localparam lc_cfg_t LcDefaultCfg = '{
+      num_domains: 4,
+      slots_per_frame: 16,
+      beats_per_slot: 5,
+      num_trackers: 128,
+      tracker_group: 8,
+      replay_depth: 8,
+      tx_queue_depth: 16,
+      home_turns: 20,
+      turn_cycles: 4,
+      staging_lines: 64,
+      region_entries: 16,
+      partition_entries: 16,
+      label_entries: 256,
+      tag_entries: 65536,
+      sf_sets: 1024,
+      sf_ways: 16,
+      num_sems: 64,
+      snoop_bound: 32
+  };
+
+  // Fixed widths
+  localparam int unsigned MaxDomains = 4;
+  localparam int unsigned MaxSlots = 16;
+  localparam int unsigned MaxTurns = 20;
+  localparam int unsigned MaxGroups = 16;
+  localparam int unsigned MaxRegions = 16;
+  localparam int unsigned MaxPartitions = 16;
+
+  localparam int unsigned DataWidth = 128;
+  localparam int unsigned StrbWidth = DataWidth / 8;
+  localparam int unsigned AddrWidth = 48;
+  localparam int unsigned AxiIdWidth = 8;
+  localparam int unsigned MemIdWidth = 8;
+  localparam int unsigned PartIdWidth = 4;
+  localparam int unsigned DomainWidth = 2;
+  localparam int unsigned TrackerWidth = 7;
+  localparam int unsigned LineWidth = 512;
+  localparam int unsigned LineBytes = LineWidth / 8;
+  localparam int unsigned LineBeats = LineWidth / DataWidth;
+  localparam int unsigned LineOffsetWidth = 22;
+  localparam int unsigned WindowOffsetWidth = 28;
+  localparam int unsigned PageWidth = 16;
+  localparam int unsigned LinesPerPageWidth = 6;
+  localparam int unsigned TagWidth = 8;
+  localparam int unsigned TagsPerWord = 8;
+  localparam int unsigned TagWordIndexWidth = 13;
+  localparam int unsigned LabelIndexWidth = 8;
+  localparam int unsigned LabelHalfWidth = 16;
+  localparam int unsigned OpcodeWidth = 5;
+  localparam int unsigned PktWidth = 84;
+  localparam int unsigned SeqWidth = 4;
+  localparam int unsigned SlotIndexWidth = 4;
+  localparam int unsigned BeatIndexWidth = 3;
+  localparam int unsigned FrameCycleWidth = 7;
+  localparam int unsigned TurnIndexWidth = 5;
+  localparam int unsigned TurnCycleWidth = 2;
+  localparam int unsigned EpochWidth = 32;
+  localparam int unsigned SessionWidth = 8;
+  localparam int unsigned CrcWidth = 32;
+  localparam int unsigned SlotCtrlWidth = 44;
+  localparam int unsigned SlotWidth = 640;
+
+  localparam int unsigned FrameCycles = 80;
+  localparam int unsigned LabelLatency = 3;
+  localparam int unsigned ApbAddrWidth = 16;
+  localparam int unsigned ApbDataWidth = 32;
+
+  localparam logic [CrcWidth-1:0] CrcPoly = 32'h04C1_1DB7;
+  localparam logic [31:0] TrainSync = 32'h4C43_5452;
+
+  typedef logic [DomainWidth-1:0] domain_t;
+  typedef logic [TrackerWidth-1:0] tracker_t;
+  typedef logic [LineOffsetWidth-1:0] line_offset_t;
+  typedef logic [PartIdWidth-1:0] part_id_t;
+  typedef logic [LineWidth-1:0] line_data_t;
+  typedef logic [LineBytes-1:0] line_mask_t;
+  typedef logic [SeqWidth-1:0] seq_t;
+
+  // AXI and link response codes share the AXI encoding
+  typedef enum logic [1:0] {
+    LC_RESP_OKAY   = 2'b00,
+    LC_RESP_EXOKAY = 2'b01,
+    LC_RESP_SLVERR = 2'b10,
+    LC_RESP_DECERR = 2'b11
+  } lc_resp_e;
+
+  typedef enum logic [1:0] {
+    LC_BURST_FIXED = 2'b00,
+    LC_BURST_INCR  = 2'b01,
+    LC_BURST_WRAP  = 2'b10
+  } lc_burst_e;
+
+  // Region classes
+  typedef enum logic [1:0] {
+    LC_CLASS_NONCOH   = 2'd0,
+    LC_CLASS_COHERENT = 2'd1,
+    LC_CLASS_SEM      = 2'd2,
+    LC_CLASS_RESERVED = 2'd3
+  } lc_class_e;
+
+  // Slot control field
+  typedef enum logic [1:0] {
+    LC_SLOT_NULL   = 2'd0,
+    LC_SLOT_HEADER = 2'd1,
+    LC_SLOT_DATA   = 2'd2,
+    LC_SLOT_TRAIN  = 2'd3
+  } lc_slot_kind_e;
+
+  typedef struct packed {
+    logic [CrcWidth-1:0] crc;
+    lc_slot_kind_e       kind;
+    seq_t                seq;
+    seq_t                ack_seq;
+    logic                ack_valid;
+    logic                nak;
+  } lc_slot_ctrl_t;
+
+  // Packet opcodes
+  //
+  // Codes 8 to 30 are allocated to the coherence, semaphore and control
+  // messages so that the receive decode never changes when they are added.
+  typedef enum logic [OpcodeWidth-1:0] {
+    LC_OP_NONE        = 5'd0,
+    LC_OP_RD          = 5'd1,
+    LC_OP_WR          = 5'd2,
+    LC_OP_WMASK       = 5'd3,
+    LC_OP_RD_RSP      = 5'd4,
+    LC_OP_WR_RSP      = 5'd5,
+    LC_OP_RD_SHARED   = 5'd8,
+    LC_OP_RD_UNIQUE   = 5'd9,
+    LC_OP_CLEAN_UNIQ  = 5'd10,
+    LC_OP_WRITE_BACK  = 5'd11,
+    LC_OP_EVICT       = 5'd12,
+    LC_OP_SNP_SHARED  = 5'd13,
+    LC_OP_SNP_INV     = 5'd14,
+    LC_OP_SNP_RSP     = 5'd15,
+    LC_OP_SNP_RSP_DAT = 5'd16,
+    LC_OP_COH_RSP     = 5'd17,
+    LC_OP_COH_RSP_DAT = 5'd18,
+    LC_OP_SEM_OP      = 5'd24,
+    LC_OP_SEM_RSP     = 5'd25,
+    LC_OP_SEM_NOTIFY  = 5'd26,
+    LC_OP_RECOVERED   = 5'd30
+  } lc_opcode_e;
+
+  // Packets
+  typedef struct packed {
+    lc_opcode_e     opcode;
+    tracker_t       tracker;
+    logic [71:0]    body;
+  } lc_pkt_t;
+
+  typedef struct packed {
+    line_offset_t   line;
+    part_id_t       pid;
+    logic [2:0]     prot;
+    logic [42:0]    reserved;
+  } lc_req_body_t;
+
+  typedef struct packed {
+    line_mask_t     mask;
+    logic [7:0]     reserved;
+  } lc_mask_body_t;
+
+  typedef struct packed {
+    lc_resp_e       resp;
+    logic [69:0]    reserved;
+  } lc_rsp_body_t;
+
+  // Training slot payload, placed from bit 595 of the slot downwards
+  // (beat 0 bits 83:0, then beats 1 to 4), the rest zero
+  typedef struct packed {
+    logic [31:0]                     sync;
+    logic [SlotIndexWidth-1:0]       slot;
+    logic [EpochWidth-1:0]           epoch;
+    logic                            die_id;
+    logic                            fresh;
+    logic                            timeout_expired;
+    logic [SessionWidth-1:0]         session;
+    logic                            new_session;
+    logic                            locked;
+    logic                            ready;
+    logic [EpochWidth-1:0]           start_epoch;
+    logic [MaxDomains-1:0][SeqWidth-1:0] expected_seq;
+    logic [2*MaxSlots-1:0]           schedule;
+  } lc_train_t;
+
+  localparam int unsigned TrainPayloadWidth = 596;
+
+  // Calendar time, driven by lc_lctl
+  typedef struct packed {
+    logic                         run;
+    logic [FrameCycleWidth-1:0]   frame_cycle;
+    logic [SlotIndexWidth-1:0]    slot;
+    logic [BeatIndexWidth-1:0]    beat;
+    logic [TurnIndexWidth-1:0]    turn;
+    logic [TurnCycleWidth-1:0]    turn_cycle;
+    logic [EpochWidth-1:0]        epoch;
+  } lc_time_t;
+
+  // Tables
+  typedef struct packed {
+    logic                 valid;
+    lc_class_e            cls;
+    logic [MaxDomains-1:0] domain_mask;
+    logic                 home_die;
+    logic [PageWidth-1:0] base_page;
+    logic [PageWidth-1:0] limit_page;
+  } lc_region_t;
+
+  typedef struct packed {
+    logic                        valid;
+    domain_t                     domain;
+    logic [LabelIndexWidth-1:0]  label_index;
+  } lc_partition_t;
+
+  typedef struct packed {
+    logic [MaxSlots-1:0][DomainWidth-1:0]      slot_owner;
+    logic [MaxTurns-1:0][DomainWidth-1:0]      home_owner;
+    logic [MaxTurns-1:0][DomainWidth-1:0]      rsp_owner;
+    logic [MaxGroups-1:0][DomainWidth-1:0]     group_owner;
+    lc_region_t [MaxRegions-1:0]               region;
+    lc_partition_t [MaxPartitions-1:0]         partition;
+    logic [AddrWidth-1:0]                      window_base;
+    logic [AddrWidth-1:0]                      mem_base;
+    logic [LabelIndexWidth-1:0]                cfg_label;
+    logic [15:0]                               replay_timeout;
+    logic [23:0]                               linkdown_timeout;
+  } lc_tables_t;
+
+  // Internal request and response structs (defaults of the type parameters)
+
+  // lc_port to lc_trk, one per 64-byte line
+  typedef struct packed {
+    domain_t              domain;
+    logic                 write;
+    logic [AxiIdWidth-1:0] axi_id;
+    line_offset_t         line;
+    part_id_t             pid;
+    logic [2:0]           prot;
+    logic                 remote;
+    lc_resp_e             err;
+    logic                 burst_last;
+    logic [2:0]           beats;
+    logic [3:0][1:0]      lane;
+    line_mask_t           mask;
+    line_data_t           data;
+  } lc_line_req_t;
+
+  // lc_trk to lc_port, read line or write burst completion
+  typedef struct packed {
+    domain_t              domain;
+    logic [AxiIdWidth-1:0] axi_id;
+    lc_resp_e             resp;
+    logic                 burst_last;
+    logic [2:0]           beats;
+    logic [3:0][1:0]      lane;
+    line_data_t           data;
+  } lc_line_rsp_t;
+
+  // lc_trk to lc_home, local requests
+  typedef struct packed {
+    domain_t              domain;
+    tracker_t             tracker;
+    logic                 write;
+    line_offset_t         line;
+    part_id_t             pid;
+    logic [2:0]           prot;
+    line_mask_t           mask;
+    line_data_t           data;
+  } lc_home_req_t;
+
+  // lc_home to lc_trk, local responses
+  typedef struct packed {
+    domain_t              domain;
+    tracker_t             tracker;
+    logic                 write;
+    lc_resp_e             resp;
+    line_data_t           data;
+  } lc_home_rsp_t;
+
+  // Producers to the lc_sched transmit queues
+  typedef struct packed {
+    domain_t              domain;
+    lc_pkt_t              pkt;
+    logic                 has_data;
+    line_data_t           data;
+  } lc_tx_pkt_t;
+
+  // lc_link receive delivery
+  typedef struct packed {
+    domain_t              domain;
+    lc_pkt_t              pkt;
+    line_data_t           data;
+  } lc_rx_pkt_t;
+
+  // Label check
+  typedef struct packed {
+    domain_t              domain;
+    logic                 write;
+    line_offset_t         line;
+    part_id_t             pid;
+  } lc_label_req_t;
+
+  typedef struct packed {
+    logic                 allow;
+  } lc_label_rsp_t;
+
+  // Link state, driven by lc_lctl
+  typedef enum logic [2:0] {
+    LC_LINK_RESET  = 3'd0,
+    LC_LINK_DESKEW = 3'd1,
+    LC_LINK_TRAIN  = 3'd2,
+    LC_LINK_UP     = 3'd3,
+    LC_LINK_DOWN   = 3'd4
+  } lc_link_state_e;
+
+  // Configuration access to lc_label
+  typedef enum logic [2:0] {
+    LC_LBL_TAG_READ    = 3'd0,
+    LC_LBL_TAG_WRITE   = 3'd1,
+    LC_LBL_LABEL_READ  = 3'd2,
+    LC_LBL_LABEL_WRITE = 3'd3,
+    LC_LBL_CFG_CHECK   = 3'd4
+  } lc_lbl_op_e;
+
+  typedef struct packed {
+    lc_lbl_op_e                   op;
+    logic [TagWordIndexWidth-1:0] index;
+    logic [63:0]                  wdata;
+  } lc_lbl_cfg_req_t;
+
+  // Coherent port
+  typedef enum logic [2:0] {
+    LC_COH_RD_SHARED    = 3'd0,
+    LC_COH_RD_UNIQUE    = 3'd1,
+    LC_COH_CLEAN_UNIQUE = 3'd2,
+    LC_COH_WRITE_BACK   = 3'd3,
+    LC_COH_EVICT        = 3'd4
+  } lc_coh_op_e;
+
+  typedef enum logic [1:0] {
+    LC_MESI_I = 2'd0,
+    LC_MESI_S = 2'd1,
+    LC_MESI_E = 2'd2,
+    LC_MESI_M = 2'd3
+  } lc_mesi_e;
+
+  typedef enum logic {
+    LC_SNP_SHARED = 1'b0,
+    LC_SNP_INV    = 1'b1
+  } lc_snp_op_e;
+
+  localparam int unsigned CohTagWidth = 8;
+
+  typedef struct packed {
+    lc_coh_op_e              op;
+    logic [CohTagWidth-1:0]  tag;
+    logic [AddrWidth-1:0]    addr;
+    part_id_t                pid;
+    line_data_t              data;
+  } lc_coh_req_t;
+
+  typedef struct packed {
+    logic [CohTagWidth-1:0]  tag;
+    lc_resp_e                resp;
+    lc_mesi_e                state;
+    logic                    has_data;
+    line_data_t              data;
+  } lc_coh_rsp_t;
+
+  typedef struct packed {
+    lc_snp_op_e              op;
+    logic [CohTagWidth-1:0]  id;
+    logic [AddrWidth-1:0]    addr;
+    domain_t                 domain;
+  } lc_snp_t;
+
+  typedef struct packed {
+    logic [CohTagWidth-1:0]  id;
+    logic                    hit;
+    logic                    dirty;
+    line_data_t              data;
+  } lc_snp_rsp_t;
+
+  // Link status and counters, lc_link and lc_lctl to lc_cfg
+  typedef struct packed {
+    lc_link_state_e          state;
+    logic                    rx_locked;
+    logic                    schedule_mismatch;
+    logic                    peer_fresh;
+    logic [SessionWidth-1:0] session;
+  } lc_link_status_t;
+
+  // Fault log entries
+  typedef enum logic [2:0] {
+    LC_FAULT_LABEL_READ  = 3'd0,
+    LC_FAULT_LABEL_WRITE = 3'd1,
+    LC_FAULT_REGION      = 3'd2,
+    LC_FAULT_DECODE      = 3'd3,
+    LC_FAULT_CFG_WRITE   = 3'd4,
+    LC_FAULT_SCHEDULE    = 3'd5,
+    LC_FAULT_PORT        = 3'd6
+  } lc_fault_e;
+
+  typedef struct packed {
+    lc_fault_e            kind;
+    domain_t              domain;
+    part_id_t             pid;
+    line_offset_t         line;
+  } lc_fault_t;
+
+  // Default tables
+  function automatic lc_tables_t lc_default_tables();
+    lc_tables_t t;
+    t = '0;
+    for (int s = 0; s < MaxSlots; s++) begin
+      if (s % 4 == 0) t.slot_owner[s] = 2'd0;
+      else if (s % 2 == 1) t.slot_owner[s] = 2'd1;
+      else if (s == 14) t.slot_owner[s] = 2'd3;
+      else t.slot_owner[s] = 2'd2;
+    end
+    for (int turn = 0; turn < MaxTurns; turn++) begin
+      case (turn % 5)
+        0, 1: t.home_owner[turn] = 2'd1;
+        2: t.home_owner[turn] = 2'd0;
+        3: t.home_owner[turn] = 2'd2;
+        default: t.home_owner[turn] = ((turn / 5) % 2 == 0) ? 2'd3 : 2'd1;
+      endcase
+      t.rsp_owner[turn] = t.home_owner[turn];
+    end
+    for (int g = 0; g < MaxGroups; g++) begin
+      if (g < 3) t.group_owner[g] = 2'd0;
+      else if (g < 9) t.group_owner[g] = 2'd1;
+      else if (g < 13) t.group_owner[g] = 2'd2;
+      else t.group_owner[g] = 2'd3;
+    end
+    t.region = '0;
+    t.partition = '0;
+    t.window_base = '0;
+    t.mem_base = '0;
+    t.cfg_label = '0;
+    t.replay_timeout = 16'd400;
+    t.linkdown_timeout = 24'd20000;
+    return t;
+  endfunction
+
+  // CRC seed of a slot
+  function automatic logic [CrcWidth-1:0] lc_crc_seed(
+      input logic [SlotIndexWidth-1:0] slot, input domain_t owner, input logic train);
+    logic [CrcWidth-1:0] seed;
+    seed = 32'hFFFF_FFFF;
+    seed[SlotIndexWidth-1:0] = ~slot;
+    if (!train) seed[SlotIndexWidth+:DomainWidth] = ~owner;
+    return seed;
+  endfunction
+
+  // CRC-32 of one 128-bit beat, MSB first, no reflection
+  function automatic logic [CrcWidth-1:0] lc_crc_beat(
+      input logic [CrcWidth-1:0] crc_in, input logic [DataWidth-1:0] beat);
+    logic [CrcWidth-1:0] crc;
+    logic feedback;
+    crc = crc_in;
+    for (int i = DataWidth - 1; i >= 0; i--) begin
+      feedback = crc[CrcWidth-1] ^ beat[i];
+      crc = {crc[CrcWidth-2:0], 1'b0};
+      if (feedback) crc = crc ^ CrcPoly;
+    end
+    return crc;
+  endfunction
+
+endpackage
