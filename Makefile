@@ -1,0 +1,56 @@
+# lc_bridge build, lint and test targets
+
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= $(shell nproc)
+
+RTL_F := rtl/lc_bridge.f
+TB_F := dv/tb/tb.f
+LINK_F := dv/link/tb.f
+
+VERILATOR ?= verilator
+VERILATOR_SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal \
+	--x-assign unique --x-initial unique -O2 -CFLAGS -O1
+
+# The command CI runs
+ci: lint test elab mutants
+
+.PHONY: ci all lint test test-top test-link elab mutants mutants-table model synth clean
+
+all: lint test elab
+
+# Lint of the shipped build with Verilator and slang
+lint:
+	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module lc_bridge
+	slang -q --top lc_bridge -f $(RTL_F)
+
+# Self-checking tests
+$(BUILD)/top/obj/Vtb_top: $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+]')
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -f $(RTL_F) -f $(TB_F) --top-module tb_top -Mdir $(BUILD)/top/obj
+
+$(BUILD)/link/obj/Vtb_link: $(shell cat $(RTL_F) $(LINK_F) 2>/dev/null | grep -v '^[-+]')
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -f $(RTL_F) -f $(LINK_F) --top-module tb_link -Mdir $(BUILD)/link/obj
+
+test-link: $(BUILD)/link/obj/Vtb_link
+	scripts/run_tests.sh $< dv/link/tests.txt dv/known_issues.txt $(BUILD)/link/logs
+
+test-top: $(BUILD)/top/obj/Vtb_top
+	scripts/run_tests.sh $< dv/tb/tests.txt dv/known_issues.txt $(BUILD)/top/logs
+
+test: test-link test-top
+
+# Elaboration checks: no latch, combinational loop, undriven or multiply driven net
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+
+# Planted faults, each applied to a copy of the RTL
+mutants:
+	python3 scripts/mutants.py run --table dv/mutants/table.tsv --build $(BUILD)/mutants
+
+# Protocol models, outside CI
+model:
+	bash dv/murphi/run_models.sh
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,141 @@
+Design review
+=============
+
+The plan of the bridge was reviewed before design work by reviewers who had
+only the requirements and the plan, and a second set of cases was raised
+later against the same plan. Each row gives the failing case as it was shown,
+its severity, the fix now in the design or the reason for none, and the test or
+run that covers it. "Not yet covered" means the part is not built or the test
+does not exist yet, and the README's known-issues list carries it.
+
+Ordinary operation
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A 256-beat write burst of one domain fills its trackers, ``WREADY`` drops for hundreds of cycles and every other domain's W beats wait behind it
+     - High
+     - Per-domain staging of 64 lines. An AW is accepted only when its domain can stage a whole maximum burst, so W beats of an accepted burst are never stalled
+     - ``iso_long_burst``
+   * - A snoop from the peer reaches the cluster before the data response it should follow, so the cluster answers "not present" and the peer reads stale memory
+     - High
+     - Coherent responses are tagged and never held for ID order, and a snoop from the link is issued only after every earlier coherent response of its domain has been delivered
+     - Not yet covered (coherence not built). Protocol rule checked in the Murphi protocol model
+   * - The memory holds ``ARREADY`` low in one domain's turn and the next domain's AR leaves late
+     - Medium
+     - The memory must hold its ready signals high, the outstanding bound is stated, and each line's AW and W beats leave inside one window
+     - Memory model assertions in every top-level test
+   * - Two try-acquires of one semaphore in the same turn answer at different latencies
+     - Medium
+     - Semaphores get their own path that takes every operation on arrival and answers after a fixed time
+     - Not yet covered (semaphores not built)
+   * - A denied coherent request answers at memory time while an allowed one waits for a snoop
+     - Medium
+     - Every snoop answer is used at a fixed bound, and a denied request runs the same path with its state changes suppressed and probes instead of snoops
+     - Not yet covered (coherence not built). Non-coherent denial timing: ``label_deny_timing``
+
+Limits, errors and mode changes
+-------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A die resets, trains with the same generation count as before, and the survivor resumes with stale sequence numbers, so both sides nak for ever
+     - High
+     - A fresh bit set by reset and a session number in the training slots. A fresh peer forces a new session
+     - ``reset_die0``, ``reset_die1``, ``link_fresh_peer``
+   * - After a peer reset the survivor keeps copies of the reset die's lines that nobody tracks
+     - High
+     - Unacknowledged write-backs are resent in the new session, and the reset die snoops the survivor on every coherent access until software reports recovery
+     - Not yet covered (coherence not built)
+   * - A link-down timeout frees a tracker number while its old transaction is still alive, and the old response later completes a new request
+     - High
+     - A timeout forces a new session on both sides, timed-out numbers stay out of use until it is established, and the home drops old-session responses
+     - ``link_timeout``
+   * - Handing trackers or filter ways to another domain "once empty" leaks the loser's traffic and may never finish
+     - High
+     - Two-step handover at two epochs, with a drained status and a refused commit when not drained
+     - Not yet covered (live reconfiguration not built)
+   * - A write-back denied after a page tag change drops the last copy of a dirty line
+     - High
+     - A tag write to a coherent page recalls its lines before the new tag applies
+     - Not yet covered (coherence not built)
+   * - Two dies with different schedules keep passing the CRC and deliver slots to the wrong domain
+     - Medium
+     - The CRC seed includes the slot's owner, and training carries the schedule
+     - ``link_schedule_mismatch``
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 64-line bursts cannot fit in 24 to 48 trackers (same fault as the first row, found by arithmetic)
+     - High
+     - Same fix
+     - ``iso_long_burst``
+   * - Coherent reads from the peer need two non-memory home cycles per line against one per turn, capping domain 0 at about 2 lines per frame
+     - High
+     - The local snoop answer is part of the read's own pipeline, and evicts complete on link acknowledgement
+     - Not yet covered (coherence not built)
+   * - Semaphore latency measured from the home turn hides up to 40 cycles of turn wait for domain 3
+     - Medium
+     - Latency is given at the port as a function of arrival phase
+     - Not yet covered (semaphores not built)
+   * - The CRC penalty ignores go-back-N knock-on and the phase between dies
+     - Medium
+     - The bring-up fixes the phase between the dies to the PHY delay, and the penalty is measured per domain at that phase
+     - ``perf_crc_penalty``
+
+Second review of the plan
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A write-back frees its tracker on link acknowledgement, the home falls behind, and a reused tracker number overwrites a line the home has not yet written
+     - High
+     - Not built yet. Non-coherent writes hold their tracker until the home's answer, which comes after the memory's B response, so the case cannot arise for them. The rule for write-backs and evicts goes into the coherence specification
+     - Not yet covered (coherence not built)
+   * - On the home die, a snoop for a peer request misses a line whose grant to the local cluster is still waiting for its response turn, giving two writers
+     - High
+     - Not built yet. The home keeps a line's transaction open until the local response is delivered and holds requests for a line with a local write-back in flight
+     - Not yet covered (coherence not built)
+   * - ``WREADY`` is always high, so W beats sent before their AW is accepted land nowhere
+     - High
+     - ``WREADY`` is high only while an accepted AW still has beats to come
+     - ``axi_w_before_aw``
+   * - A coherent request for an already recalled line of a page is granted under the old tag during the recall, and its later write-back is denied
+     - High
+     - Not built yet. New coherent requests to a page are held from the start of its recall until the new tag applies
+     - Not yet covered (coherence not built)
+   * - A tag write that waits for a recall makes the APB latency depend on another domain's traffic and can hang while the link is down
+     - High
+     - Tag writes complete in a fixed time. The recall, once built, runs in the background with a status bit, and further tag writes are refused until it ends
+     - ``apb_fixed_latency``
+   * - A new session drops dirty data that is still in a replay buffer as a snoop response
+     - High
+     - Not built yet. Dirty snoop data and write-backs are kept until acknowledged and resent as write-backs in any new session
+     - Not yet covered (coherence not built)

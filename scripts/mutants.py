@@ -1,0 +1,226 @@
+#!/usr/bin/env python3
+"""Draws one-line RTL faults into the mutant table and runs them against their tests."""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+# Fixed operator list: pattern, replacement, kind of change
+OPERATORS = [
+    (r"==", "!=", "relational"),
+    (r"!=", "==", "relational"),
+    (r"&&", "||", "logical"),
+    (r"\|\|", "&&", "logical"),
+    (r"(?<![<>=!])>(?!=)", ">=", "relational"),
+    (r">=", ">", "relational"),
+    (r"1'b1", "1'b0", "constant"),
+    (r"1'b0", "1'b1", "constant"),
+    (r"\+ 1", "- 1", "arithmetic"),
+    (r"- 1", "+ 1", "arithmetic"),
+    (r"!(?!=)", "", "negation"),
+    (r"~(?![&|^])", "", "negation"),
+    (r" & ", " | ", "bitwise"),
+    (r" \| ", " & ", "bitwise"),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|valid|ready|state|full|empty|pending|busy|grant|free|done|count|ptr)\w*|==|!=|&&|\|\|"
+)
+
+FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test", "status"]
+
+
+def read_table(path):
+    if not os.path.exists(path):
+        return []
+    with open(path, newline="") as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(path, rows):
+    with open(path, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        for row in rows:
+            writer.writerow(row)
+
+
+def candidate_lines(path):
+    """Lines of logic outside assertions and comments that an operator applies to."""
+    lines = open(path).read().split("\n")
+    result = []
+    in_assertions = False
+    for number, text in enumerate(lines, start=1):
+        stripped = text.strip()
+        if stripped.startswith("`ifndef SYNTHESIS"):
+            in_assertions = True
+        if in_assertions:
+            if stripped.startswith("`endif"):
+                in_assertions = False
+            continue
+        code = stripped.split("//")[0]
+        if not code or code.startswith(("import", "parameter", "localparam", "typedef", "module", "input", "output")):
+            continue
+        ops = [i for i, (pattern, _, _) in enumerate(OPERATORS) if re.search(pattern, code)]
+        if ops:
+            control = bool(CONTROL_WORDS.search(code))
+            result.append((number, text, ops, "control" if control else "data"))
+    return result
+
+
+def shuf_pick(items, seed, count):
+    """Picks count items with shuf, seeded, so the draw can be repeated."""
+    if not items or count <= 0:
+        return []
+    source = f"/tmp/lc_mutant_seed_{seed}"
+    with open(source, "wb") as handle:
+        handle.write((str(seed) * 4096).encode())
+    text = "\n".join(str(i) for i in range(len(items))) + "\n"
+    output = subprocess.run(
+        ["shuf", "-n", str(count), f"--random-source={source}"],
+        input=text, capture_output=True, text=True, check=True,
+    ).stdout.split()
+    os.remove(source)
+    return [items[int(i)] for i in output]
+
+
+def draw(args):
+    rows = read_table(args.table)
+    taken = {(row["file"], row["line"]) for row in rows}
+    next_id = max([int(row["id"]) for row in rows], default=0) + 1
+    for spec in args.unit:
+        unit, files, test, count = spec.split(":")
+        count = int(count)
+        candidates = []
+        for path in files.split(","):
+            for number, text, ops, cls in candidate_lines(path):
+                if (path, str(number)) not in taken:
+                    candidates.append((path, number, text, ops, cls))
+        control = [c for c in candidates if c[4] == "control"]
+        data = [c for c in candidates if c[4] == "data"]
+        half = count // 2
+        picks = shuf_pick(control, args.seed + next_id, count - half)
+        picks += shuf_pick(data, args.seed + next_id + 1, half)
+        for path, number, text, ops, cls in picks:
+            op_index = ops[(args.seed + number) % len(ops)]
+            pattern, replacement, _ = OPERATORS[op_index]
+            new = re.sub(pattern, replacement, text, count=1)
+            rows.append({
+                "id": str(next_id), "unit": unit, "file": path, "line": str(number),
+                "class": cls, "old": text.strip(), "new": new.strip(), "test": test, "status": "drawn",
+            })
+            next_id += 1
+    write_table(args.table, rows)
+
+
+def apply_mutant(row, workdir):
+    if os.path.exists(workdir):
+        shutil.rmtree(workdir)
+    shutil.copytree("rtl", os.path.join(workdir, "rtl"))
+    path = os.path.join(workdir, row["file"])
+    lines = open(path).read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    open(path, "w").write("\n".join(lines))
+    return True
+
+
+def run_one(row, build, bench):
+    workdir = os.path.abspath(os.path.join(build, f"m{row['id']}"))
+    if not apply_mutant(row, workdir):
+        return row["id"], "line-gone", ""
+    top, filelist, tests = bench
+    test = row["test"]
+    plusargs = ""
+    for line in open(tests):
+        parts = line.split(None, 1)
+        if parts and parts[0] == test:
+            plusargs = parts[1].strip() if len(parts) > 1 else ""
+    rtl_f = os.path.join(workdir, "rtl.f")
+    with open(rtl_f, "w") as handle:
+        for line in open("rtl/lc_bridge.f"):
+            line = line.strip()
+            if line and not line.startswith(("-", "+")):
+                line = os.path.join(workdir, line)
+            handle.write(line + "\n")
+    obj = os.path.join(workdir, "obj")
+    build_cmd = [
+        "verilator", "--binary", "--timing", "--assert", "-j", "2", "-Wno-fatal",
+        "--x-assign", "unique", "--x-initial", "unique", "-CFLAGS", "-O1",
+        "-f", rtl_f, "-f", filelist, "--top-module", top, "-Mdir", obj,
+    ]
+    result = subprocess.run(build_cmd, capture_output=True, text=True)
+    if result.returncode != 0:
+        return row["id"], "no-build", result.stderr[-400:]
+    try:
+        sim = subprocess.run(
+            [os.path.join(obj, f"V{top}")] + plusargs.split() + ["+verilator+rand+reset+2"],
+            capture_output=True, text=True, timeout=900,
+        )
+    except subprocess.TimeoutExpired:
+        # A wall-clock time-out is no kill, only the testbench watchdog is
+        return row["id"], "timeout", ""
+    passed = sim.returncode == 0 and f"TEST PASSED {test}" in sim.stdout
+    return row["id"], "survived" if passed else "killed", sim.stdout[-300:]
+
+
+def run(args):
+    rows = read_table(args.table)
+    benches = {
+        "top": ("tb_top", "dv/tb/tb.f", "dv/tb/tests.txt"),
+        "link": ("tb_link", "dv/link/tb.f", "dv/link/tests.txt"),
+    }
+    joined = [row for row in rows if row["status"] in ("joined", "waived")]
+    os.makedirs(args.build, exist_ok=True)
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {}
+        for row in joined:
+            bench = benches["link" if row["test"].startswith("link_") else "top"]
+            futures[pool.submit(run_one, row, args.build, bench)] = row
+        for future in concurrent.futures.as_completed(futures):
+            ident, outcome, detail = future.result()
+            results[ident] = (outcome, detail)
+    survivors = 0
+    for row in joined:
+        outcome, _ = results[row["id"]]
+        waived = row["status"] == "waived"
+        print(f"mutant {row['id']:>3} {row['unit']:<9} {outcome:<9} {'(waived) ' if waived else ''}{row['file']}:{row['line']}")
+        if outcome == "survived" and not waived:
+            survivors += 1
+        if outcome in ("no-build", "line-gone", "timeout"):
+            survivors += 1
+    killed = sum(1 for row in joined if results[row["id"]][0] == "killed")
+    print(f"mutants: {killed} passed, {len(joined) - killed} failed")
+    return 1 if survivors else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--table", required=True)
+    draw_parser.add_argument("--seed", type=int, default=20261220)
+    draw_parser.add_argument("--unit", action="append", required=True,
+                             help="unit:file[,file]:test:count")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--table", required=True)
+    run_parser.add_argument("--build", required=True)
+    run_parser.add_argument("--jobs", type=int, default=4)
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
