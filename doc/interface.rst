@@ -195,7 +195,7 @@ requires the following of the devices around it.
    * - Rule
      - What is lost if it is broken
    * - The cluster holds ``s_axi_rready_i``, ``s_axi_bready_i``, ``coh_rsp_ready_i`` and ``coh_snp_ready_i`` high
-     - The bridge holds the beat until it is taken. Later beats of every domain are delayed, so isolation is lost. No data is lost
+     - The bridge holds the beat until it is taken and queues up to two further lines and two further B responses behind it. Later beats of every domain are delayed, so isolation is lost. A longer stall loses responses
    * - The cluster presents an AR, AW or coherent request only when the flag of its domain is set, and keeps per-domain request queues
      - A request presented without its flag waits on the channel and blocks every other domain behind it
    * - The cluster never uses one AXI ID for two domains at once
@@ -275,11 +275,13 @@ line write, and any other is a partial write.
 Write data
 ~~~~~~~~~~
 
-Each domain has a write staging area of 64 lines. An AW of domain d is accepted
-only when the unreserved space in d's staging area is 64 lines, which is what
-``s_axi_aw_can_accept_o[d]`` reports, and its acceptance reserves one line per
-line request of the burst. A reservation is released when the line leaves
-staging for a tracker.
+Each domain has a write staging area of 65 line entries, enough for the
+largest burst (an 8-byte INCR burst of 256 beats that starts at offset 0x38
+splits into 65 line requests). An AW of domain d is accepted only when nothing
+is reserved in d's staging area, which is what ``s_axi_aw_can_accept_o[d]``
+reports, and its acceptance reserves one entry per line request of the burst. A
+reservation is released when the line leaves staging for a tracker. A domain
+therefore stages at most one write burst at a time.
 
 W beats follow AW order across all domains, as AXI requires.
 ``s_axi_wready_o`` is high exactly when an accepted AW still has beats to come,
@@ -573,14 +575,21 @@ dies' transmit frames is therefore the PHY's one-way delay, 16 cycles in the
 testbench.
 
 When both sides are aligned and their schedules match, die 0 proposes a start
-epoch two frames ahead, die 1 echoes it, and both enter ``UP`` at the start of
-that frame. Mismatched schedules keep both dies in ``TRAIN`` with
+epoch two frames ahead, die 1 echoes it with the same session decision, and
+both enter ``UP`` at the start of that frame. Die 0 counts only an echo whose
+start epoch and session fields match its proposal. The echo must arrive within
+the two frames, which holds for a PHY delay of up to 23 cycles each way.
+Mismatched schedules keep both dies in ``TRAIN`` with
 ``STATUS.schedule_mismatch`` set and a ``SCHEDULE`` fault logged.
 
 In ``UP`` the link goes ``DOWN`` when ``phy_ready_i`` falls, when 16 slots in
 a row fail the CRC, when a good training slot arrives, or when software sets
-``CTRL.retrain``. Every domain feels a link failure, which the isolation rule
-allows.
+``CTRL.retrain`` (which has no effect outside ``UP``). Every domain feels a link
+failure, which the isolation rule allows. Note that the peer's last training
+slots are still in flight when a die enters ``UP``, so a training slot takes
+the link down only after the first good non-training slot has been received,
+or from the sixth cycle of the receive frame after the start epoch. CRC errors
+are counted, and naks raised, only in ``UP``.
 
 Sessions
 ~~~~~~~~
@@ -594,7 +603,8 @@ session or starts a new one, and die 1 follows.
   Each transmitter resends its unacknowledged slots from the oldest, and the
   receiver discards the duplicates, so every packet is still delivered exactly
   once and in order.
-* A new session starts when either die is fresh or either timeout expired. It
+* A new session starts when either die is fresh or either timeout expired
+  (a die that is fresh or timed out never accepts a resumed session). It
   restarts sequence numbers, empties the replay buffers and transmit queues and
   drops the old session's traffic on both sides. The session number
   increments. Both fresh bits and timeout bits clear.

@@ -162,7 +162,13 @@ are delivered on ``rx_valid_o`` and ``rx_pkt_o`` one per cycle, packet i in the
 cycle with receive position ``(s + 1, i + 1)`` where the slot was ``s``. A data
 slot's packet goes out with its line in the cycle with receive position
 ``(s + 1, 1)``. Nothing else is ever delivered, so a consumer that writes a RAM
-on delivery can reserve those cycles.
+on delivery can reserve those cycles. In particular two lines are never
+delivered less than five cycles apart.
+
+``lc_trk`` shares its inbound line buffer's write port between received lines
+and local responses, so it refuses local responses in the last beat of every
+transmit slot (``time.beat == 4``), whatever the traffic. A local response
+therefore has 16 of its domain's 20 rotation cycles per frame.
 
 Home pipeline
 -------------

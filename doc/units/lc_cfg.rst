@@ -1,0 +1,205 @@
+lc_cfg configuration registers
+==============================
+
+``lc_cfg`` is the APB4 slave of the bridge. It holds every table that the
+other units read through ``tables_o``, shows the link status and counters,
+keeps the fault log and drives the interrupt. The label table and the page tag
+store are not held here. They live in ``lc_label``, and ``lc_cfg`` reaches
+them through the configuration port of ``lc_label``, which opens only in the
+last cycle of each turn (turn cycle 3). The register map itself is given in the
+interface specification and is not repeated here. The software view of it is
+``sw/lc_bridge_regs.h``.
+
+Register access
+---------------
+
+The slave handles one transfer at a time. It waits in its idle state until
+``PSEL`` is high and ``init_done_i`` is set, so a transfer started during the
+tag sweep simply waits in its access phase and starts in the first cycle after
+the sweep. ``PREADY`` is never high before ``init_done_i``.
+
+A read of an ordinary register is decoded from ``PADDR`` in the setup cycle
+and answered in the access phase with no wait state. A read of ``LABEL[i]``
+sends ``LABEL_READ`` to ``lc_label`` and completes in the cycle its answer
+arrives. Reads are never checked.
+
+Every write, to any address, first sends ``CFG_CHECK`` with the requester's
+partition ID to ``lc_label``. The check request is offered combinationally in
+the setup cycle, so a write whose setup falls on turn cycle 3 is checked at
+once. When the answer denies the write, the transfer completes with
+``PSLVERR`` one cycle later, nothing changes and a ``CFG_WRITE`` fault is
+reported to the fault log. When it allows the write, an ordinary register is
+written at the end of the answer cycle and the transfer completes in the next
+cycle, so ``tables_o`` already shows the new value in the completion cycle.
+A ``LABEL[i]`` write and a ``TAG_CMD`` of 1 or 2 need a second trip
+(``LABEL_WRITE``, ``TAG_WRITE`` or ``TAG_READ``). Its request is offered in
+the same cycle as the allowing answer and held until ``lc_label`` takes it,
+and the transfer completes in the cycle of its answer. A ``TAG_READ`` answer
+is written into ``TAG_DATA_LO`` and ``TAG_DATA_HI``.
+
+We wait for the answer pulse of every request, including the write requests,
+so the figures below follow ``lc_label`` if its answer time changes.
+
+Timing
+------
+
+Cycle 0 is the setup cycle (for a transfer started during the sweep, the first
+cycle with ``init_done_i`` high). The figures assume ``lc_label`` as built,
+which takes one configuration request at a time in turn cycle 3 and answers it
+in its next reserved cycle, four cycles later. A transfer length counts every
+cycle from the setup cycle to the completion cycle, both included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Transfer
+     - ``PREADY`` high in cycle
+     - Length in cycles
+   * - Read of any register except ``LABEL``
+     - 1
+     - 2
+   * - Read of ``LABEL[i]``
+     - 5 to 8
+     - 6 to 9
+   * - Write that needs one trip, or any denied write
+     - 5 to 8
+     - 6 to 9
+   * - Allowed write of ``LABEL[i]`` or ``TAG_CMD`` 1 or 2
+     - 12 to 15
+     - 13 to 16
+
+The spread within each row comes from the phase of the turn at cycle 0. Every
+transfer therefore completes within 16 cycles while the calendar runs. The one
+exception is the hold of up to 79 cycles that die 1 takes once at bring-up to
+follow die 0's frame (``time_i.run`` low), during which ``lc_label`` takes no
+request, so a write in flight at that moment is stretched by the hold.
+
+Tables
+------
+
+``tables_o`` is a flop copy of the table registers. Reset loads
+``lc_default_tables()`` from ``lc_pkg``. The base registers hold only bits
+47:28 of ``window_base`` and ``mem_base``, and bits 27:0 are always zero. The
+calendar registers map bit for bit onto the packed owner arrays (owner of slot
+s in bits 2s+1:2s of ``SCHEDULE``, owner of turn t in bits 2t+1:2t of
+``{HOME_CAL_HI[7:0], HOME_CAL_LO}``). ``PARTITION[p]`` and the three region
+registers fill the fields of ``tables_o.partition[p]`` and
+``tables_o.region[r]``. Partition and region entries at or above
+``Cfg.partition_entries`` and ``Cfg.region_entries``, and label entries at or
+above ``Cfg.label_entries``, read zero and ignore writes.
+
+Fault log and counters
+----------------------
+
+The fault sources are the ``NumFaultSources`` inputs (0 ``lc_port``,
+1 ``lc_label``) followed by our own ``CFG_WRITE`` source. The reports of one
+cycle are registered once before they reach the log, because the saturating
+add of ``FAULT_COUNT`` would otherwise sit behind the label answer in the same
+cycle. A fault reported in cycle c is therefore visible in ``FAULT_STATUS``,
+``FAULT_LINE``, ``FAULT_COUNT`` and ``IRQ_STATUS`` from cycle c + 2. For a
+denied write this is still before any later APB read can sample it.
+
+When the log is empty, the lowest-numbered source of the cycle is logged and
+``overflow`` is set if more than one fault arrived in that cycle. When the log
+is full, every new fault sets ``overflow``. ``FAULT_COUNT`` adds every fault,
+several per cycle included, and saturates at 0xFFFFFFFF. Writing 1 to
+``FAULT_STATUS.valid`` clears ``valid``, ``overflow``, the other fields and
+``FAULT_LINE``, which re-arms the log. A fault that reaches the log in the same
+cycle as the clear is logged into the emptied log.
+
+A ``CFG_WRITE`` entry carries the partition's domain (0 when the partition
+entry is invalid), the requester's partition ID, and the byte offset of the
+denied register in ``FAULT_LINE`` bits 15:0. For example a denied write of
+``REPLAY_TIMEOUT`` from partition 3 (valid, domain 2) reads
+``FAULT_STATUS`` = 0x00003241 and ``FAULT_LINE`` = 0x18.
+
+``CRC_ERRORS[d]`` and ``REPLAYS[d]`` count the pulses of ``crc_error_i[d]`` and
+``replay_event_i[d]`` and saturate. Like ``FAULT_COUNT`` they are cleared only
+by reset. ``STATUS``, ``EPOCH`` and ``LINK_DOWN_COUNT`` are read straight from
+``init_done_i``, ``link_status_i``, ``time_i.epoch`` and ``link_down_count_i``.
+
+Interrupts
+----------
+
+The events below are taken from the inputs of one cycle and set their
+``IRQ_STATUS`` bit in the next cycle. A bit stays set until software writes 1
+to it, and an event in the same cycle as the clear leaves the bit set.
+``irq_o`` is ``|(IRQ_STATUS & IRQ_ENABLE)`` from flops, and ``irq_domain_o``
+is tied low because semaphores are not built.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Event
+   * - 0
+     - Any fault reaches the log, whether it is logged or only counted
+   * - 1
+     - ``link_status_i.state`` becomes ``UP``
+   * - 2
+     - ``link_status_i.state`` leaves ``UP``
+   * - 3
+     - ``link_status_i.schedule_mismatch`` rises
+   * - 4
+     - ``link_status_i.session`` changes while ``link_status_i.peer_fresh`` is set
+   * - 5
+     - The link has been out of ``UP`` for ``LINKDOWN_TIMEOUT`` cycles since it last left ``UP``
+
+Bit 4 relies on ``lc_lctl`` updating the session number and the peer's fresh
+bit together when a session starts, which it does. The first bring-up after
+both dies were reset also raises it, because each die sees the other as fresh.
+Bit 5 is counted here, because the controller's own expiry pulse is not wired
+to ``lc_cfg``. The counter starts when the state leaves ``UP``, fires once per
+outage and is not armed before the first ``UP`` after reset. It sets the bit
+in the same cycle as ``lc_lctl`` would if its pulse were used, because both
+compare the same count with the same register.
+
+Decisions the specification leaves open
+---------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Behavior
+   * - Write to a read-only or undefined address
+     - Checked like every write. Denied gives ``PSLVERR`` and a fault, allowed is ignored with OKAY
+   * - ``PSTRB``, ``PPROT`` and ``PADDR[1:0]``
+     - Ignored
+   * - ``TAG_CMD`` value other than 1 or 2
+     - Checked, then ignored. ``TAG_CMD`` and ``CTRL`` read zero
+   * - ``apb_pid_i``
+     - Sampled when the transfer starts
+   * - Partition entry invalid for ``CFG_WRITE``
+     - Domain 0 is logged, as the check itself uses label entry 0
+   * - ``FAULT_LINE`` of a ``CFG_WRITE``
+     - Byte offset of the denied register
+   * - Clearing the log
+     - Clears every field, see above
+   * - Several faults into an empty log in one cycle
+     - Lowest source logged, ``overflow`` set
+   * - ``IRQ_STATUS.fault`` with the log already full
+     - Set again, because bit 0 follows every fault
+
+Interface notes
+---------------
+
+The transfer bound of 16 cycles is met with no cycle to spare for label writes
+and tag commands, and only because the check and its follow-up are offered in
+the cycle they become known. These two requests are combinational paths from
+the APB inputs and from the ``lc_label`` answer into ``lc_label``. The bound
+would have margin, and both paths could be registered, if ``lc_label`` took
+the follow-up request in the cycle it answers the check (we already offer it
+then), or if ``LABEL_WRITE`` and the tag operations carried the configuration
+check themselves. Wiring ``session_timeout_o`` of ``lc_lctl`` to ``lc_cfg``
+would let bit 5 use the controller's own timer instead of a copy.
+
+Assertions
+----------
+
+The module ends with concurrent assertions on the APB protocol (setup followed
+by access, stable address, direction and data until completion, ``PENABLE``
+held until ``PREADY`` and dropped after it), on ``PREADY`` (only in an access
+phase and only with ``init_done_i``), on the label port (a request is held
+until taken, and an answer comes only while one is awaited) and on
+``retrain_o`` being a one-cycle pulse.

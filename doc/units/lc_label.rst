@@ -1,0 +1,142 @@
+lc_label
+========
+
+``lc_label`` decides whether an access may read or write its page. The home
+sends one check per cycle, and ``lc_label`` answers it exactly
+``LabelLatency`` (3) cycles later. The page tag store, the label table and the
+partition table are looked up in a fixed three-stage pipeline that never
+stalls, so a check costs the same time whatever its outcome and whatever else
+is in flight. ``lc_cfg`` reaches the tag store and the label table through a
+configuration port that opens only in the last cycle of a turn, when the home
+starts no check.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Size
+     - Wrapper
+   * - Page tag store
+     - 8,192 words of 64 bits, eight 8-bit tags per word
+     - ``lc_ram_1rw``
+   * - Label table, page side
+     - 256 x 32 bits
+     - ``lc_ram_1rw``
+   * - Label table, requester side
+     - 256 x 32 bits
+     - ``lc_ram_1rw``
+
+The two label tables always hold the same contents. Page p lives in tag word
+``p[15:3]``, byte ``p[2:0]``, where p is bits 21:6 of the line offset. A label
+has its confidentiality set in bits 31:16 and its integrity set in bits 15:0.
+
+Check pipeline
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - t
+     - ``check_valid_i``. Tag word read. Partition entry of ``pid`` looked up
+   * - t+1
+     - Tag byte selected. Page label read from the page side, requester label
+       read from the requester side
+   * - t+2
+     - Subset compare, registered
+   * - t+3
+     - ``result_valid_o`` and ``result_o.allow``. ``fault_valid_o`` when denied
+
+A read is allowed when ``Cp & ~Cr`` and ``Ir & ~Ip`` are both zero, and a write
+when ``Cr & ~Cp`` and ``Ip & ~Ir`` are both zero. A partition entry that is not
+valid denies the check. The partition table is sampled in cycle t. A denial
+reports ``LC_FAULT_LABEL_READ`` or ``LC_FAULT_LABEL_WRITE`` with the check's
+domain, partition ID and line offset in cycle t+3.
+
+The home starts checks in turn cycles 0 to 2 only, so the tag port is free in
+turn cycle 3 and the label ports are free in turn cycle 0. The configuration
+port uses exactly those two cycles.
+
+Configuration port
+------------------
+
+``cfg_req_ready_o`` is high in a cycle with ``time_i.run`` high and turn cycle
+3, after the sweep, when no earlier request is still open. One request is
+served at a time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Index
+     - Response
+   * - ``TAG_READ``
+     - Tag word (12:0)
+     - ``rdata`` is the 64-bit word
+   * - ``TAG_WRITE``
+     - Tag word (12:0)
+     - ``rdata`` zero
+   * - ``LABEL_READ``
+     - Label entry (7:0)
+     - ``rdata`` bits 31:0 hold the entry, the rest zero
+   * - ``LABEL_WRITE``
+     - Label entry (7:0)
+     - ``rdata`` zero
+   * - ``CFG_CHECK``
+     - Partition ID (3:0)
+     - ``allow`` set when the requester's label may write the label named by
+       ``tables_i.cfg_label``
+
+For ``CFG_CHECK`` the requester's label is the label entry of the partition,
+or entry 0 when the partition entry is not valid. The write rule is applied
+with the configuration label in the place of the page label. ``allow`` is zero
+for every other operation.
+
+A request accepted in cycle c (turn cycle 3) reads the tag store in c and the
+label tables in c+1. Its response is a single pulse in the next reserved cycle,
+which is c+4 while the calendar runs. A tag write is performed in that
+response cycle and a label write, to both tables, in the cycle after it. Every
+check that starts before the response therefore sees the old tag and the old
+labels, and every check that starts after it sees the new ones. ``lc_cfg``
+completes its APB write in the response cycle, so this is also the APB
+completion.
+
+Initialization
+--------------
+
+After reset ``lc_label`` clears tag word i in cycle i (0 to 8,191) and label
+entry i of both tables in cycle i (0 to 255). ``init_done_o`` rises in cycle
+8,192 and stays high. Before that neither checks nor configuration requests
+are taken. The home has no ``init_done`` input and counts the same 8,192 cycles
+itself.
+
+Decisions
+---------
+
+The following points are not fixed by the interface specification and were
+decided here.
+
+* A configuration write takes effect at its response, not at acceptance. The
+  tag and the label of a write change together for the checks, at a single
+  point in time.
+* The configuration port accepts nothing while ``time_i.run`` is low. When the
+  calendar is held between acceptance and response, the response moves to the
+  first reserved cycle after the hold.
+* ``CFG_CHECK`` with an invalid partition entry uses label entry 0, as the
+  register interface requires, while a memory check with an invalid entry is
+  denied.
+* Denials are reported even for checks whose result the home later discards
+  (a remote request of a session that has since been reset).
+
+Checks
+------
+
+The assertions at the end of the module cover checks only after the sweep and
+never in the reserved cycle, a result exactly ``LabelLatency`` cycles after
+every check and never without one, the RAM ports never claimed by two users in
+one cycle, a response only after its reads have completed, and a one-cycle
+response pulse.

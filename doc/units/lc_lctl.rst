@@ -1,0 +1,206 @@
+lc_lctl
+=======
+
+``lc_lctl`` keeps the calendar that every unit runs on and brings the link up.
+It counts the frame from reset, walks the link through ``RESET``, ``DESKEW``,
+``TRAIN``, ``UP`` and ``DOWN``, runs the training handshake that starts both
+dies in the same epoch, and decides whether a bring-up resumes the session or
+starts a new one. Die 0 leads. Die 1 lines its frame up with die 0's, takes
+die 0's epoch and follows die 0's decisions.
+
+Time base
+---------
+
+The frame is ``slots_per_frame`` slots of five cycles (80 cycles at full size,
+20 in the formal configuration). We keep every field of ``time_o`` as its own
+counter. The beat and turn cycle wrap at 5 and 4, the slot and turn step on
+those wraps, and all of them return to 0 at the end of the frame, when the
+epoch increments.
+
+.. list-table:: ``time_o``
+   :header-rows: 1
+
+   * - Field
+     - Range
+     - Meaning
+   * - ``frame_cycle``
+     - 0 to 79
+     - Cycle in the frame
+   * - ``slot``, ``beat``
+     - 0 to 15, 0 to 4
+     - ``frame_cycle`` = 5 ``slot`` + ``beat``
+   * - ``turn``, ``turn_cycle``
+     - 0 to 19, 0 to 3
+     - ``frame_cycle`` = 4 ``turn`` + ``turn_cycle``
+   * - ``epoch``
+     - 32 bits
+     - Frames since reset, or die 0's count once die 1 has taken it
+   * - ``run``
+     - 1 bit
+     - Low only while die 1 holds its calendar
+
+Die 0 runs from reset and never holds. Die 1 also runs from reset until its
+receiver locks. From then on it wants its ``frame_cycle`` to equal
+``rx_frame_cycle_i``, which makes it send beat b of slot s in the cycle in
+which die 0's beat b of slot s is on its ``phy_rx_data_i``. If the two differ,
+die 1 holds: ``run`` goes low and the counters freeze until the receive frame
+comes round to the frozen value. That takes at most 79 cycles. ``run`` comes
+from a flop, so we decide it a cycle ahead by comparing the next value of our
+frame cycle with ``rx_frame_cycle_i`` + 1. The hold starts in the cycle after
+``rx_locked_i`` rises.
+
+Once aligned, die 1 takes die 0's epoch. We track the epoch of the receive
+frame from every good training slot (its payload epoch, plus one when it was
+the last slot of its frame, because that slot is reported in cycle 1 of the
+next receive frame) and step it at each receive frame end. Die 1 copies it
+into its own epoch once per alignment. If the receiver loses its lock, the
+alignment is forgotten and is done again on the next lock. A retrain against a
+die 0 that did not reset finds the frames already equal and does not hold.
+
+With a 16-cycle PHY, die 1's frame is therefore 16 cycles behind die 0's, and
+each die receives the other's frame 32 cycles (die 0) or 0 cycles (die 1)
+after its own.
+
+Link states
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Leaves for
+     - When
+   * - ``RESET``
+     - ``DESKEW``
+     - ``phy_ready_i`` is high
+   * - ``DESKEW``
+     - ``TRAIN``, or ``RESET``
+     - ``phy_deskew_done_i`` is high, or ``phy_ready_i`` falls
+   * - ``TRAIN``
+     - ``UP``, or ``RESET``
+     - The handshake completed and the start epoch begins, or ``phy_ready_i`` falls
+   * - ``UP``
+     - ``DOWN``
+     - ``phy_ready_i`` falls, 16 slots in a row fail, a good training slot arrives, or ``retrain_i``
+   * - ``DOWN``
+     - ``DESKEW``, or ``RESET``
+     - Always after one cycle, to ``RESET`` when ``phy_ready_i`` is low
+
+``phy_deskew_req_o`` is high in ``DESKEW`` and ``align_search_o`` in
+``TRAIN``. ``link_up_o`` is high in ``UP``. ``link_down_count_o`` counts the
+exits from ``UP`` and saturates.
+
+Training handshake
+------------------
+
+Both dies send a training slot in every slot outside ``UP``, with the payload
+from ``train_tx_o``. On every good training slot (``rx_train_valid_i``) in
+``TRAIN`` we keep the peer's ``locked``, ``fresh``, ``timeout_expired`` and
+``session``, and compare its schedule with our own ``tables_i.slot_owner``
+over the configured slots. A difference sets ``status_o.schedule_mismatch``,
+which stops the handshake until a matching slot arrives.
+
+Die 0 proposes once its receiver is locked, the peer's latest payload says
+``locked``, and the schedules match. It then sends ``ready`` with
+``start_epoch`` = epoch + 2, and with its session decision in ``new_session``
+and ``session``. Die 1 reports ``locked`` only when its receiver is locked,
+its frame is aligned and it has taken the epoch, so die 0 never proposes
+against a frame that is about to move. Die 1 echoes: while locked, it copies
+``ready``, ``start_epoch``, ``new_session`` and ``session`` from die 0's
+latest payload into its own. Die 0 counts the handshake as complete when an
+echo with the same start epoch and session fields arrives.
+
+In the last cycle of the frame before the start epoch each die decides. It
+enters ``UP`` if it still holds the proposal (die 0 also needs the echo) and
+its receiver is still locked. Otherwise the proposal is dropped and die 0
+proposes again with a new start epoch. A die that entered ``UP`` alone
+receives training slots and goes ``DOWN``, so the pair retrains.
+
+As an example at full size with a 16-cycle PHY, die 0 proposes in epoch 1 at
+frame cycle 33, the echo returns at about frame cycle 18 of epoch 2, and both
+dies enter ``UP`` at the start of their own frame of epoch 3. Bring-up from
+reset takes about 240 cycles in the testbench.
+
+A received training slot in ``UP`` takes the link down only once the
+receive side is armed: after the first good non-training slot, or from receive
+frame cycle 6 of the frame after the start epoch on. Die 0 still receives die
+1's training slots for 32 cycles after it enters ``UP``, and ``lc_sched``
+builds slot 0 of the start frame while the state is still ``TRAIN``, so the
+first received slot of the start frame is a training slot on both dies.
+
+Sessions
+--------
+
+Reset sets the ``fresh`` bit. The link-down timer starts when the link leaves
+``UP``. It counts the cycles out of ``UP``, and when that count reaches
+``tables_i.linkdown_timeout``, ``session_timeout_o`` pulses once and the
+``timeout_expired`` bit is set. Entering ``UP`` stops the timer.
+
+Die 0 decides when it proposes:
+
+* new session when either die is fresh or either die's timeout has expired,
+* session number max(own, peer) + 1 for a new session, its own otherwise.
+
+Die 1 takes both from the proposal. A die that is fresh or timed out refuses a
+resumed session (die 1 does not echo it, and neither die launches it), which
+can happen only when a timeout expires during the handshake. The next proposal
+then carries the new bit. On entering ``UP`` each die takes the handshake's
+session number, and for a new session pulses ``session_reset_o`` in the first
+cycle of ``UP`` and clears ``fresh`` and ``timeout_expired``.
+``status_o.peer_fresh`` is the peer's ``fresh`` bit at the last entry into
+``UP``.
+
+.. list-table:: ``train_tx_o`` fields driven here
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``sync``, ``die_id``
+     - ``TrainSync``, ``die_id_i``
+   * - ``fresh``, ``timeout_expired``
+     - Own bits
+   * - ``session``
+     - The handshake's session while ``ready``, else the current session
+   * - ``new_session``, ``ready``, ``start_epoch``
+     - The proposal or its echo, zero when there is none
+   * - ``locked``
+     - Die 0: receiver locked. Die 1: locked, aligned and epoch taken
+   * - ``expected_seq``
+     - ``expected_seq_i``
+   * - ``schedule``
+     - ``tables_i.slot_owner``, unused slots zero
+   * - ``slot``, ``epoch``
+     - Zero, filled in by ``lc_sched``
+
+Decisions the specification leaves open
+----------------------------------------
+
+* The start lead is two frames at full size. A shorter frame uses one
+  full-size frame's worth of frames plus one (5 frames at 20 cycles), because
+  the echo needs about 70 cycles with a 16-cycle PHY.
+* ``DESKEW`` is left at once when ``phy_deskew_done_i`` is still high from an
+  earlier deskew, since the PHY holds it while the lanes stay deskewed.
+* ``retrain_i`` acts only in ``UP``. ``TRAIN`` has no timeout of its own.
+* ``session_timeout_o`` pulses T cycles after the first cycle out of ``UP``
+  for a timeout T of 1 or more, and one cycle after it for T = 0.
+* The peer's die ID and expected sequence numbers in the payload are not used.
+* ``schedule_mismatch`` is cleared outside ``TRAIN``.
+
+Timing
+------
+
+Every output comes from a flop or from flops through a few gates. The widest
+paths are the 32-bit epoch compares and the receive epoch step, each one adder
+or comparator deep.
+
+Assertions
+----------
+
+The module ends with assertions that the calendar is held for less than a
+frame and only in training, that die 0 never holds, that the counters step by
+one when ``run`` is high and stand still when it is low, that slot, beat,
+turn and turn cycle agree with the frame cycle, that an aligned die 1 stays on
+the receive frame, that only the legal state transitions occur and ``DOWN``
+lasts one cycle, that ``UP`` is entered at frame cycle 0, that
+``session_reset_o`` pulses only in the first cycle of ``UP``, and that
+``session_timeout_o`` is a single pulse.

@@ -1,0 +1,266 @@
+lc_trk outbound trackers
+========================
+
+``lc_trk`` holds every line request of the local cluster from the moment it
+leaves ``lc_port`` until its response has been handed back to the port. Each
+request takes one tracker of its own domain. The tracker sends the request to
+the local home or to the peer, catches the response, stores read data in the
+inbound line buffer and waits until every older request of the same domain
+and direction has been answered. Trackers are numbered 0 to
+``Cfg.num_trackers - 1`` and the tracker number is the ID that the home and
+the peer see, so a number is never in use twice.
+
+The unit is built from four modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``lc_trk``
+     - Tracker state, allocation, response capture, inbound buffer, ordering and presentation
+   * - ``lc_trk_dispatch``
+     - Dispatch decisions, outbound buffer, local requests and packets to the peer
+   * - ``lc_trk_list``
+     - A set of FIFOs of tracker numbers, built as linked lists through one next-pointer array
+   * - ``lc_trk_pick``
+     - Balanced-tree priority encoder that finds the lowest free tracker
+
+Tracker life
+------------
+
+A tracker moves through the states below. Only the transitions shown exist,
+and each is caused by exactly one event on one tracker, so a tracker can never
+have two requests outstanding.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Meaning
+     - Left on
+   * - ``FREE``
+     - Available to its domain
+     - Allocation, to ``QUEUED`` (or ``DONE`` when the port already found an error)
+   * - ``QUEUED``
+     - Waiting in its domain's local or remote dispatch list
+     - Transfer to ``lc_home`` (``HOME``) or first packet to ``lc_sched`` (``PEER``)
+   * - ``HOME``
+     - Waiting for the local home
+     - Local response (``LANDING``)
+   * - ``PEER``
+     - Waiting for the peer
+     - ``RD_RSP`` or ``WR_RSP`` (``LANDING``), session event (``DONE`` with SLVERR)
+   * - ``LANDING``
+     - Response taken, read data being written
+     - Always the next cycle (``DONE``)
+   * - ``DONE``
+     - Complete, waiting for its turn in the response order
+     - Presentation of a read or of a B, or retirement of a write line that is not the last of its burst
+   * - ``QUARANTINE``
+     - Answered after a link-down timeout, number kept out of use
+     - ``session_reset_i`` (``FREE``)
+
+Every shared resource of the unit is used on a fixed cycle of the four-cycle
+domain rotation, so nothing one domain does changes when another domain's
+work happens. The table gives the rotation for domain d (turn cycles are
+counted modulo 4 and every action needs ``time_i.run``, except the pick).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Turn cycle
+     - Action for domain d
+   * - d - 1
+     - Dispatch decision and outbound buffer read
+   * - d
+     - Line request transfer, local request and packet transfers, local response transfer, write line retirement
+   * - d + 1
+     - Free tracker pick for the next rotation
+   * - 2, when d owns the next response turn
+     - Selection of the next read line and B, inbound buffer read
+   * - 3, when d owns the next response turn
+     - ``rd_rsp_valid_o`` and ``wr_rsp_valid_o`` with the selected items
+
+Allocation
+----------
+
+The pick for domain d runs in turn cycle d + 1 over the flops of d's free
+trackers, where ``tables_i.group_owner`` gives each group of
+``Cfg.tracker_group`` trackers its domain. The lowest free number wins. The
+result is registered and drives ``req_ready_o[d]`` in turn cycle d, three
+cycles later, and ``req_ready_o[d]`` is low in every other cycle. A tracker
+freed in cycle c is therefore offered by the first pick at c + 1 or later.
+Because the pick only looks at d's own trackers and runs at a fixed time,
+``req_ready_o[d]`` depends on d's own state and on time only.
+
+At allocation the request fields go to flops indexed by tracker number, and
+the mask and data of a write go to the outbound buffer. The tracker is appended
+to its domain's read or write order list and, unless ``err`` is not OKAY, to
+its domain's local or remote dispatch list. A request with an error is
+``DONE`` at once with that response and is never sent anywhere.
+
+Dispatch
+--------
+
+Each domain has two dispatch lists, one per destination, both in allocation
+order. While the link is down only the remote list waits, so local requests of
+a domain can overtake its remote ones. The home keeps write order per
+destination, and a local and a remote write never name the same line, so
+this is safe.
+
+In turn cycle d - 1 we look at the heads of d's two lists and register an
+offer for each channel, which is presented in turn cycle d. A remote request
+is offered only while ``link_up_i`` is high. The packets are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Packets, in consecutive transfers of the domain's channel
+   * - Read
+     - ``RD`` (header), body ``lc_req_body_t``
+   * - Write, all 64 mask bits set
+     - ``WR`` (data), body ``lc_req_body_t``, line in ``data``
+   * - Partial write
+     - ``WMASK`` (header), body ``lc_mask_body_t``, then ``WR``
+
+Unused body bits, and ``data`` of a header packet, are zero. The mask and
+data of ``home_req_o`` are zero for a read.
+
+The outbound buffer has one read port, and it is read in turn cycle d - 1 for
+domain d only. When both of d's heads need it (a local write and a remote
+``WR`` or ``WMASK``), they take turns round-robin and the loser is not offered
+in that rotation. The ``WR`` of a started pair always wins, so it follows its
+``WMASK`` in the next transfer of the channel, as ``lc_sched`` requires. The
+pair is finished even if the link goes down in between, because the transmit
+queue keeps its packets across a resumed session.
+
+An offer not taken is simply made again in a later rotation. If the calendar
+is held (``time_i.run`` low) between decision and offer, the offer waits for
+the domain's cycle with ``run`` high. A request allocated in cycle c is offered
+at the earliest in cycle c + 4.
+
+Responses
+---------
+
+Local responses come from ``lc_home`` on its rotation channel and remote ones
+from ``lc_link`` (``RD_RSP`` and ``WR_RSP`` only). A response is taken only
+for a tracker that waits on that source, belongs to the response's domain and
+has the right direction. Anything else is dropped, which never happens in
+normal operation and is asserted.
+
+Both sources write read data into the inbound buffer, which has one write
+port. A received line always writes at once. A local line writes at once when
+the port is free, or otherwise goes to a one-line hold register and writes in
+the next cycle. To keep the hold register from ever being needed twice, the
+local response channel refuses transfers (``home_rsp_ready_o`` low for every
+domain) in the last beat of every slot, ``time_i.beat == 4``. Received lines
+are at least one slot apart, so between two of them there is always a cycle
+without a local line, in which the hold register drains. The cost is 4 of the
+20 local response cycles of each domain per frame.
+
+Whatever the write port does, a response taken in cycle c puts its tracker in
+``LANDING`` in cycle c + 1 and ``DONE`` in cycle c + 2, and its data is in the
+buffer by then. An error from the port is ``DONE`` in the cycle after
+allocation, and a completion by a session event in the cycle after the event.
+
+Order and presentation
+----------------------
+
+In turn cycle 2 of turn t we look at the domain s that owns turn t + 1 in
+``tables_i.rsp_owner``. If the oldest unanswered read of s is ``DONE``, it is
+selected, its line is read from the inbound buffer and its tracker is freed.
+In turn cycle 3 it is presented on ``rd_rsp_valid_o`` and ``rd_rsp_o`` with the
+echoed ``axi_id``, ``beats``, ``lane`` and ``burst_last``, and the port drives it
+from the first cycle of turn t + 1.
+
+For example, with the default tables domain 0 owns turn 2 (frame cycles 8 to
+11). A remote read of domain 0 whose ``RD_RSP`` is delivered in frame cycle 4 is
+``DONE`` in cycle 6, is selected in cycle 6, presented in cycle 7 and leaves
+the port as R beats from cycle 8. Had the data arrived in cycle 5, it would be
+``DONE`` in cycle 7, miss the selection in cycle 6 and wait for turn 7.
+
+Write lines retire one per rotation, in turn cycle d, in request order. A line
+that retires folds its response into the burst's worst response (DECERR over
+SLVERR over OKAY) and frees its tracker. The last line of a burst instead
+takes the worst response and moves to the domain's B list, and its tracker
+stays in use until the B has been presented. In turn cycle 2 before a
+response turn of s the oldest B of s is selected, as long as it joined the
+list in an earlier cycle, and it is presented in turn cycle 3 with
+``burst_last`` set and zero ``beats``, ``lane`` and ``data``.
+
+Sessions
+--------
+
+``session_timeout_i`` completes every tracker in ``PEER`` with SLVERR in the
+same cycle and marks it quarantined. It is answered in order as usual, but on
+release it goes to ``QUARANTINE`` instead of ``FREE``. ``session_reset_i``
+completes every tracker in ``PEER`` with SLVERR, frees every quarantined
+number and clears the marks of those not yet released. A tracker counts as
+sent to the peer from its first packet, so a ``WMASK`` without its ``WR`` is
+completed too, and the ``WR`` is abandoned. Trackers in ``QUEUED`` are not
+touched and are dispatched once the link is up.
+
+``tx_valid_o`` is held low in a cycle with either session input high, so no
+packet enters a transmit queue in the cycle it is emptied. A peer response
+that arrives in the same cycle as a session event is dropped, and the
+tracker completes with SLVERR.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage
+     - Size
+     - Kind
+   * - Outbound buffer (write mask and data)
+     - trackers x 576 bits
+     - ``lc_ram_1r1w``, written at allocation, read in turn cycle d - 1
+   * - Inbound buffer (read data)
+     - trackers x 512 bits
+     - ``lc_ram_1r1w``, written on responses, read in turn cycle 2
+   * - Request fields (ID, beat plan, line, partition, prot)
+     - trackers x 48 bits
+     - Flop arrays, each under 4,096 bits
+   * - State, response, flags
+     - trackers x 9 bits
+     - Flops with reset
+   * - List links (dispatch, order, B)
+     - 3 x trackers x 7 bits
+     - Flops, written before they are followed
+
+Decisions
+---------
+
+The following points are not fixed by the interface specification and were
+decided here.
+
+* A read line whose response is not OKAY always carries zero data, also when
+  the local memory answered with an error.
+* The local response channel is closed in beat 4 of every slot (see
+  `Responses`_). ``lc_home`` must offer a refused response again in a later
+  rotation.
+* Write lines other than the last of a burst free their tracker at
+  retirement, before the B has left. Holding them would deadlock a burst longer
+  than the domain's trackers.
+* Local and remote requests of a domain are dispatched from separate lists,
+  so a link that is down holds back only remote requests.
+* A local write and a remote write of one domain share one outbound buffer
+  read per rotation, round-robin.
+* Session events win over a peer response in the same cycle, and suppress
+  ``tx_valid_o``.
+* Write completions carry zero ``beats``, ``lane`` and ``data``.
+
+Checks
+------
+
+The assertions at the end of each module cover allocation of free, owned
+trackers only, one outstanding request per tracker, a ``WMASK`` always followed
+by its own ``WR``, responses only for waiting trackers, the hold register
+being empty when a received line arrives, list pushes of entries not already
+listed and pops of non-empty lists only, rotation channels used only in the
+domain's cycle, and responses presented only in the cycle before the
+domain's response turn.

@@ -1,0 +1,30 @@
+rtl/lc_pkg.sv
+rtl/lc_port_pkg.sv
+rtl/lc_home_pkg.sv
+rtl/ram/lc_ram_1rw.sv
+rtl/ram/lc_ram_1r1w.sv
+rtl/lc_port_classify.sv
+rtl/lc_port_coh.sv
+rtl/lc_port_rdq.sv
+rtl/lc_port_rsp.sv
+rtl/lc_port_wstage.sv
+rtl/lc_port.sv
+rtl/lc_trk_pick.sv
+rtl/lc_trk_list.sv
+rtl/lc_trk_dispatch.sv
+rtl/lc_trk.sv
+rtl/lc_home_fifo.sv
+rtl/lc_home_local.sv
+rtl/lc_home_remote.sv
+rtl/lc_home_rdbuf.sv
+rtl/lc_home_wrpath.sv
+rtl/lc_home_rsp.sv
+rtl/lc_home.sv
+rtl/lc_label.sv
+rtl/lc_sched_queue.sv
+rtl/lc_sched.sv
+rtl/lc_rply.sv
+rtl/lc_link.sv
+rtl/lc_lctl.sv
+rtl/lc_cfg.sv
+rtl/lc_bridge.sv

@@ -1,0 +1,681 @@
+// Configuration registers, fault log, counters and interrupts
+//
+// An APB4 slave holds the tables, the status view, the fault log and the
+// interrupt state. Reads of plain registers answer in the access phase. Every
+// write first sends a configuration check to lc_label in its configuration
+// cycle (turn cycle 3) and is performed only when allowed. Label table entries
+// and the tag store live in lc_label, so their accesses take a second trip
+// through the same port after the check.
+
+module lc_cfg
+  import lc_pkg::*;
+#(
+    parameter lc_cfg_t Cfg = LcDefaultCfg,
+    parameter int unsigned NumFaultSources = 2
+) (
+    input logic clk_i,
+    /* verilator lint_off SYNCASYNCNET */
+    // The assertions read the reset in their disable condition
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic die_id_i,
+
+    // APB4 slave
+    input  logic                    apb_psel_i,
+    input  logic                    apb_penable_i,
+    input  logic                    apb_pwrite_i,
+    input  logic [ApbAddrWidth-1:0] apb_paddr_i,
+    input  logic [ApbDataWidth-1:0] apb_pwdata_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Every write is a full word and protection is not checked
+    input  logic [             3:0] apb_pstrb_i,
+    input  logic [             2:0] apb_pprot_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [ PartIdWidth-1:0] apb_pid_i,
+    output logic                    apb_pready_o,
+    output logic [ApbDataWidth-1:0] apb_prdata_o,
+    output logic                    apb_pslverr_o,
+
+    // Tables and time
+    output lc_tables_t tables_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the epoch is shown, the label port paces itself through its ready
+    input  lc_time_t   time_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic       init_done_i,
+
+    // Configuration access to lc_label
+    output logic                   lbl_req_valid_o,
+    output lc_lbl_cfg_req_t        lbl_req_o,
+    input  logic                   lbl_req_ready_i,
+    input  logic                   lbl_rsp_valid_i,
+    input  logic            [63:0] lbl_rsp_rdata_i,
+    input  logic                   lbl_rsp_allow_i,
+
+    // Link status and events
+    input  lc_link_status_t                  link_status_i,
+    input  logic            [          31:0] link_down_count_i,
+    input  logic            [MaxDomains-1:0] crc_error_i,
+    input  logic            [MaxDomains-1:0] replay_event_i,
+    output logic                             retrain_o,
+
+    // Fault reports
+    input logic      [NumFaultSources-1:0] fault_valid_i,
+    input lc_fault_t [NumFaultSources-1:0] fault_i,
+
+    // Interrupts
+    output logic                  irq_o,
+    output logic [MaxDomains-1:0] irq_domain_o
+);
+
+  // Register offsets
+  localparam logic [ApbAddrWidth-1:0] OffsetId = 16'h000;
+  localparam logic [ApbAddrWidth-1:0] OffsetDie = 16'h004;
+  localparam logic [ApbAddrWidth-1:0] OffsetStatus = 16'h008;
+  localparam logic [ApbAddrWidth-1:0] OffsetCtrl = 16'h00C;
+  localparam logic [ApbAddrWidth-1:0] OffsetCfgLabel = 16'h010;
+  localparam logic [ApbAddrWidth-1:0] OffsetEpoch = 16'h014;
+  localparam logic [ApbAddrWidth-1:0] OffsetReplayTimeout = 16'h018;
+  localparam logic [ApbAddrWidth-1:0] OffsetLinkdownTimeout = 16'h01C;
+  localparam logic [ApbAddrWidth-1:0] OffsetWindowBaseLo = 16'h020;
+  localparam logic [ApbAddrWidth-1:0] OffsetWindowBaseHi = 16'h024;
+  localparam logic [ApbAddrWidth-1:0] OffsetMemBaseLo = 16'h028;
+  localparam logic [ApbAddrWidth-1:0] OffsetMemBaseHi = 16'h02C;
+  localparam logic [ApbAddrWidth-1:0] OffsetSchedule = 16'h030;
+  localparam logic [ApbAddrWidth-1:0] OffsetHomeCalLo = 16'h034;
+  localparam logic [ApbAddrWidth-1:0] OffsetHomeCalHi = 16'h038;
+  localparam logic [ApbAddrWidth-1:0] OffsetRspCalLo = 16'h03C;
+  localparam logic [ApbAddrWidth-1:0] OffsetRspCalHi = 16'h040;
+  localparam logic [ApbAddrWidth-1:0] OffsetTrkGroups = 16'h044;
+  localparam logic [ApbAddrWidth-1:0] OffsetIrqStatus = 16'h048;
+  localparam logic [ApbAddrWidth-1:0] OffsetIrqEnable = 16'h04C;
+  localparam logic [ApbAddrWidth-1:0] OffsetFaultStatus = 16'h050;
+  localparam logic [ApbAddrWidth-1:0] OffsetFaultLine = 16'h054;
+  localparam logic [ApbAddrWidth-1:0] OffsetFaultCount = 16'h058;
+  localparam logic [ApbAddrWidth-1:0] OffsetLinkDownCount = 16'h05C;
+  localparam logic [ApbAddrWidth-1:0] OffsetTagIndex = 16'h200;
+  localparam logic [ApbAddrWidth-1:0] OffsetTagDataLo = 16'h204;
+  localparam logic [ApbAddrWidth-1:0] OffsetTagDataHi = 16'h208;
+  localparam logic [ApbAddrWidth-1:0] OffsetTagCmd = 16'h20C;
+
+  // Register arrays, matched on the address bits above the array
+  localparam logic [ApbAddrWidth-1:0] OffsetCrcErrors = 16'h060;
+  localparam logic [ApbAddrWidth-1:0] OffsetReplays = 16'h070;
+  localparam logic [ApbAddrWidth-1:0] OffsetPartition = 16'h080;
+  localparam logic [ApbAddrWidth-1:0] OffsetRegion = 16'h100;
+  localparam logic [ApbAddrWidth-1:0] OffsetLabel = 16'h400;
+
+  localparam logic [ApbDataWidth-1:0] BlockId = 32'h4C43_0100;
+  localparam lc_tables_t TablesReset = lc_default_tables();
+
+  localparam logic [ApbDataWidth-1:0] TagCmdWrite = 32'd1;
+  localparam logic [ApbDataWidth-1:0] TagCmdRead = 32'd2;
+
+  localparam int unsigned NumIrqs = 6;
+  localparam int unsigned IrqFault = 0;
+  localparam int unsigned IrqLinkUp = 1;
+  localparam int unsigned IrqLinkDown = 2;
+  localparam int unsigned IrqMismatch = 3;
+  localparam int unsigned IrqPeerReset = 4;
+  localparam int unsigned IrqTimeout = 5;
+
+  // Our own CFG_WRITE faults come after every input source
+  localparam int unsigned NumSources = NumFaultSources + 1;
+  localparam int unsigned CountWidth = $clog2(NumSources + 1);
+
+  typedef enum logic [2:0] {
+    StIdle,
+    StCheckReq,
+    StCheckWait,
+    StLabelReq,
+    StLabelWait,
+    StDone
+  } state_e;
+
+  typedef struct packed {
+    logic is_partition;
+    logic is_region;
+    logic is_label;
+    logic [3:0] entry;
+    logic [1:0] region_field;
+    logic [LabelIndexWidth-1:0] label_index;
+  } decode_t;
+
+  // Address decode of the register arrays
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The byte address is kept whole so that offsets read as in the map
+  function automatic decode_t decode(input logic [ApbAddrWidth-1:0] addr);
+    decode_t result;
+    result.is_partition = addr[ApbAddrWidth-1:6] == OffsetPartition[ApbAddrWidth-1:6] &&
+        32'(addr[5:2]) < Cfg.partition_entries;
+    result.is_region = addr[ApbAddrWidth-1:8] == OffsetRegion[ApbAddrWidth-1:8] &&
+        32'(addr[7:4]) < Cfg.region_entries;
+    result.is_label = addr[ApbAddrWidth-1:10] == OffsetLabel[ApbAddrWidth-1:10] &&
+        32'(addr[9:2]) < Cfg.label_entries;
+    result.entry = result.is_partition ? addr[5:2] : addr[7:4];
+    result.region_field = addr[3:2];
+    result.label_index = addr[9:2];
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  state_e state_q;
+  logic [ApbAddrWidth-1:0] addr_q;
+  logic [ApbDataWidth-1:0] wdata_q;
+  part_id_t pid_q;
+  lc_lbl_cfg_req_t lbl_req_q;
+  logic [ApbDataWidth-1:0] prdata_q;
+  logic pslverr_q;
+
+  lc_tables_t tables_q;
+  logic [NumIrqs-1:0] irq_status_q;
+  logic [NumIrqs-1:0] irq_enable_q;
+  logic [TagWordIndexWidth-1:0] tag_index_q;
+  logic [63:0] tag_data_q;
+  logic retrain_q;
+
+  logic fault_valid_q;
+  logic fault_overflow_q;
+  lc_fault_t fault_q;
+  logic [31:0] fault_count_q;
+
+  logic [MaxDomains-1:0][31:0] crc_errors_q;
+  logic [MaxDomains-1:0][31:0] replays_q;
+
+  lc_link_state_e link_state_q;
+  logic mismatch_q;
+  logic [SessionWidth-1:0] session_q;
+  logic timeout_armed_q;
+  logic [23:0] down_cycles_q;
+
+  logic [ApbAddrWidth-1:0] paddr;
+  decode_t read_decode;
+  decode_t write_decode;
+  logic [ApbDataWidth-1:0] read_word;
+  logic start;
+  logic check_done;
+  logic label_done;
+  logic follow_up;
+  lc_lbl_cfg_req_t check_request;
+  lc_lbl_cfg_req_t follow_request;
+  logic write_allowed;
+  logic write_denied;
+  logic reg_write;
+  logic tag_cmd_write;
+  logic tag_cmd_read;
+  logic fault_clear;
+
+  assign paddr = {apb_paddr_i[ApbAddrWidth-1:2], 2'b00};
+  assign read_decode = decode(paddr);
+  assign write_decode = decode(addr_q);
+
+  // Register read view
+  always_comb begin
+    lc_region_t region;
+    lc_partition_t partition;
+    region = tables_q.region[read_decode.entry];
+    partition = tables_q.partition[read_decode.entry];
+    read_word = '0;
+    if (read_decode.is_partition) begin
+      read_word[31]  = partition.valid;
+      read_word[9:8] = partition.domain;
+      read_word[7:0] = partition.label_index;
+    end else if (read_decode.is_region) begin
+      unique case (read_decode.region_field)
+        2'd0: read_word[15:0] = region.base_page;
+        2'd1: read_word[15:0] = region.limit_page;
+        2'd2: begin
+          read_word[31]  = region.valid;
+          read_word[8]   = region.home_die;
+          read_word[7:4] = region.domain_mask;
+          read_word[1:0] = region.cls;
+        end
+        default: read_word = '0;
+      endcase
+    end else if (paddr[ApbAddrWidth-1:4] == OffsetCrcErrors[ApbAddrWidth-1:4]) begin
+      read_word = crc_errors_q[paddr[3:2]];
+    end else if (paddr[ApbAddrWidth-1:4] == OffsetReplays[ApbAddrWidth-1:4]) begin
+      read_word = replays_q[paddr[3:2]];
+    end else begin
+      unique case (paddr)
+        OffsetId: read_word = BlockId;
+        OffsetDie: read_word[0] = die_id_i;
+        OffsetStatus: begin
+          read_word[0] = init_done_i;
+          read_word[3:1] = link_status_i.state;
+          read_word[4] = link_status_i.rx_locked;
+          read_word[5] = link_status_i.schedule_mismatch;
+          read_word[6] = link_status_i.peer_fresh;
+          read_word[15:8] = link_status_i.session;
+        end
+        OffsetCfgLabel: read_word[7:0] = tables_q.cfg_label;
+        OffsetEpoch: read_word = time_i.epoch;
+        OffsetReplayTimeout: read_word[15:0] = tables_q.replay_timeout;
+        OffsetLinkdownTimeout: read_word[23:0] = tables_q.linkdown_timeout;
+        OffsetWindowBaseLo: read_word[31:28] = tables_q.window_base[31:28];
+        OffsetWindowBaseHi: read_word[15:0] = tables_q.window_base[47:32];
+        OffsetMemBaseLo: read_word[31:28] = tables_q.mem_base[31:28];
+        OffsetMemBaseHi: read_word[15:0] = tables_q.mem_base[47:32];
+        OffsetSchedule: read_word = tables_q.slot_owner;
+        OffsetHomeCalLo: read_word = tables_q.home_owner[15:0];
+        OffsetHomeCalHi: read_word[7:0] = tables_q.home_owner[19:16];
+        OffsetRspCalLo: read_word = tables_q.rsp_owner[15:0];
+        OffsetRspCalHi: read_word[7:0] = tables_q.rsp_owner[19:16];
+        OffsetTrkGroups: read_word = tables_q.group_owner;
+        OffsetIrqStatus: read_word[NumIrqs-1:0] = irq_status_q;
+        OffsetIrqEnable: read_word[NumIrqs-1:0] = irq_enable_q;
+        OffsetFaultStatus: begin
+          read_word[0] = fault_valid_q;
+          read_word[1] = fault_overflow_q;
+          read_word[6:4] = fault_q.kind;
+          read_word[9:8] = fault_q.domain;
+          read_word[15:12] = fault_q.pid;
+        end
+        OffsetFaultLine: read_word[LineOffsetWidth-1:0] = fault_q.line;
+        OffsetFaultCount: read_word = fault_count_q;
+        OffsetLinkDownCount: read_word = link_down_count_i;
+        OffsetTagIndex: read_word[TagWordIndexWidth-1:0] = tag_index_q;
+        OffsetTagDataLo: read_word = tag_data_q[31:0];
+        OffsetTagDataHi: read_word = tag_data_q[63:32];
+        default: read_word = '0;
+      endcase
+    end
+  end
+
+  // Transfer control
+  assign start = state_q == StIdle && apb_psel_i && init_done_i;
+  assign check_done = state_q == StCheckWait && lbl_rsp_valid_i;
+  assign write_allowed = check_done && lbl_rsp_allow_i;
+  assign write_denied = check_done && !lbl_rsp_allow_i;
+  assign tag_cmd_write = addr_q == OffsetTagCmd && wdata_q == TagCmdWrite;
+  assign tag_cmd_read = addr_q == OffsetTagCmd && wdata_q == TagCmdRead;
+  assign follow_up = write_allowed && (write_decode.is_label || tag_cmd_write || tag_cmd_read);
+  assign reg_write = write_allowed && !follow_up;
+  assign label_done = state_q == StLabelWait && lbl_rsp_valid_i;
+
+  always_comb begin
+    check_request.op = LC_LBL_CFG_CHECK;
+    check_request.index = TagWordIndexWidth'(apb_pid_i);
+    check_request.wdata = '0;
+
+    follow_request.op = LC_LBL_TAG_READ;
+    follow_request.index = tag_index_q;
+    follow_request.wdata = '0;
+    if (write_decode.is_label) begin
+      follow_request.op = LC_LBL_LABEL_WRITE;
+      follow_request.index = TagWordIndexWidth'(write_decode.label_index);
+      follow_request.wdata = {32'd0, wdata_q};
+    end else if (tag_cmd_write) begin
+      follow_request.op = LC_LBL_TAG_WRITE;
+      follow_request.wdata = tag_data_q;
+    end
+  end
+
+  // The check is offered in the setup cycle and the follow-up in the cycle
+  // the check answers. Label writes and tag commands take two trips through
+  // a port that opens once per turn, and these two cycles keep them inside
+  // the 16-cycle transfer bound.
+  always_comb begin
+    lbl_req_valid_o = 1'b0;
+    lbl_req_o = lbl_req_q;
+    unique case (state_q)
+      StIdle: begin
+        lbl_req_valid_o = start && apb_pwrite_i;
+        lbl_req_o = check_request;
+      end
+      StCheckWait: begin
+        lbl_req_valid_o = follow_up;
+        lbl_req_o = follow_request;
+      end
+      StCheckReq, StLabelReq: lbl_req_valid_o = 1'b1;
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= StIdle;
+      addr_q <= '0;
+      wdata_q <= '0;
+      pid_q <= '0;
+      lbl_req_q <= '0;
+      prdata_q <= '0;
+      pslverr_q <= 1'b0;
+    end else begin
+      unique case (state_q)
+        StIdle: begin
+          // A master that started during the tag sweep is already in its
+          // access phase here, so any PSEL starts the transfer.
+          if (start) begin
+            addr_q  <= paddr;
+            wdata_q <= apb_pwdata_i;
+            pid_q   <= apb_pid_i;
+            if (apb_pwrite_i) begin
+              lbl_req_q <= check_request;
+              state_q   <= lbl_req_ready_i ? StCheckWait : StCheckReq;
+            end else if (read_decode.is_label) begin
+              lbl_req_q.op <= LC_LBL_LABEL_READ;
+              lbl_req_q.index <= TagWordIndexWidth'(read_decode.label_index);
+              lbl_req_q.wdata <= '0;
+              state_q <= StLabelReq;
+            end else begin
+              prdata_q <= read_word;
+              state_q  <= StDone;
+            end
+          end
+        end
+
+        StCheckReq: begin
+          if (lbl_req_ready_i) state_q <= StCheckWait;
+        end
+
+        StCheckWait: begin
+          if (write_denied) begin
+            pslverr_q <= 1'b1;
+            state_q   <= StDone;
+          end else if (follow_up) begin
+            lbl_req_q <= follow_request;
+            state_q   <= lbl_req_ready_i ? StLabelWait : StLabelReq;
+          end else if (write_allowed) begin
+            state_q <= StDone;
+          end
+        end
+
+        StLabelReq: begin
+          if (lbl_req_ready_i) state_q <= StLabelWait;
+        end
+
+        StLabelWait: begin
+          if (label_done) state_q <= StIdle;
+        end
+
+        StDone: begin
+          prdata_q  <= '0;
+          pslverr_q <= 1'b0;
+          state_q   <= StIdle;
+        end
+
+        default: state_q <= StIdle;
+      endcase
+    end
+  end
+
+  // A label port trip completes in the cycle of its response
+  assign apb_pready_o = state_q == StDone || label_done;
+  assign apb_prdata_o = state_q == StLabelWait && lbl_req_q.op == LC_LBL_LABEL_READ ?
+      lbl_rsp_rdata_i[ApbDataWidth-1:0] : prdata_q;
+  assign apb_pslverr_o = pslverr_q;
+
+  // Tables and plain registers
+  assign fault_clear = reg_write && addr_q == OffsetFaultStatus && wdata_q[0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tables_q <= TablesReset;
+      irq_enable_q <= '0;
+      tag_index_q <= '0;
+      tag_data_q <= '0;
+      retrain_q <= 1'b0;
+    end else begin
+      retrain_q <= reg_write && addr_q == OffsetCtrl && wdata_q[0];
+
+      if (label_done && lbl_req_q.op == LC_LBL_TAG_READ) begin
+        tag_data_q <= lbl_rsp_rdata_i;
+      end
+
+      if (reg_write) begin
+        if (write_decode.is_partition) begin
+          tables_q.partition[write_decode.entry] <= '{
+              valid: wdata_q[31],
+              domain: wdata_q[9:8],
+              label_index: wdata_q[7:0]
+          };
+        end else if (write_decode.is_region) begin
+          unique case (write_decode.region_field)
+            2'd0: tables_q.region[write_decode.entry].base_page <= wdata_q[15:0];
+            2'd1: tables_q.region[write_decode.entry].limit_page <= wdata_q[15:0];
+            2'd2: begin
+              tables_q.region[write_decode.entry].valid <= wdata_q[31];
+              tables_q.region[write_decode.entry].home_die <= wdata_q[8];
+              tables_q.region[write_decode.entry].domain_mask <= wdata_q[7:4];
+              tables_q.region[write_decode.entry].cls <= lc_class_e'(wdata_q[1:0]);
+            end
+            default: ;
+          endcase
+        end else begin
+          unique case (addr_q)
+            OffsetCfgLabel: tables_q.cfg_label <= wdata_q[7:0];
+            OffsetReplayTimeout: tables_q.replay_timeout <= wdata_q[15:0];
+            OffsetLinkdownTimeout: tables_q.linkdown_timeout <= wdata_q[23:0];
+            OffsetWindowBaseLo: tables_q.window_base[31:28] <= wdata_q[31:28];
+            OffsetWindowBaseHi: tables_q.window_base[47:32] <= wdata_q[15:0];
+            OffsetMemBaseLo: tables_q.mem_base[31:28] <= wdata_q[31:28];
+            OffsetMemBaseHi: tables_q.mem_base[47:32] <= wdata_q[15:0];
+            OffsetSchedule: tables_q.slot_owner <= wdata_q;
+            OffsetHomeCalLo: tables_q.home_owner[15:0] <= wdata_q;
+            OffsetHomeCalHi: tables_q.home_owner[19:16] <= wdata_q[7:0];
+            OffsetRspCalLo: tables_q.rsp_owner[15:0] <= wdata_q;
+            OffsetRspCalHi: tables_q.rsp_owner[19:16] <= wdata_q[7:0];
+            OffsetTrkGroups: tables_q.group_owner <= wdata_q;
+            OffsetIrqEnable: irq_enable_q <= wdata_q[NumIrqs-1:0];
+            OffsetTagIndex: tag_index_q <= wdata_q[TagWordIndexWidth-1:0];
+            OffsetTagDataLo: tag_data_q[31:0] <= wdata_q;
+            OffsetTagDataHi: tag_data_q[63:32] <= wdata_q;
+            default: ;
+          endcase
+        end
+      end
+    end
+  end
+
+  assign tables_o  = tables_q;
+  assign retrain_o = retrain_q;
+
+  // Fault sources
+  lc_fault_t cfg_fault;
+  logic [NumSources-1:0] source_valid;
+  lc_fault_t [NumSources-1:0] source_fault;
+  lc_fault_t first_fault;
+  logic [CountWidth-1:0] fault_events;
+  lc_fault_t first_fault_q;
+  logic [CountWidth-1:0] fault_events_q;
+  logic [32:0] fault_count_sum;
+  logic log_empty;
+
+  always_comb begin
+    cfg_fault.kind = LC_FAULT_CFG_WRITE;
+    cfg_fault.domain = tables_q.partition[pid_q].valid ? tables_q.partition[pid_q].domain : '0;
+    cfg_fault.pid = pid_q;
+    cfg_fault.line = LineOffsetWidth'(addr_q);
+    source_valid = {write_denied, fault_valid_i};
+    source_fault = {cfg_fault, fault_i};
+
+    first_fault = '0;
+    fault_events = '0;
+    for (int s = NumSources - 1; s >= 0; s--) begin
+      if (source_valid[s]) first_fault = source_fault[s];
+      fault_events = fault_events + CountWidth'(source_valid[s]);
+    end
+  end
+
+  // Faults are staged for one cycle so that the saturating count add starts
+  // from a flop rather than from the label response.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_fault_q  <= '0;
+      fault_events_q <= '0;
+    end else begin
+      first_fault_q  <= first_fault;
+      fault_events_q <= fault_events;
+    end
+  end
+
+  assign fault_count_sum = {1'b0, fault_count_q} + 33'(fault_events_q);
+
+  // A clear and a new fault in one cycle leave the new fault logged
+  assign log_empty = !fault_valid_q || fault_clear;
+
+  // Fault log
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_valid_q <= 1'b0;
+      fault_overflow_q <= 1'b0;
+      fault_q <= '0;
+      fault_count_q <= '0;
+    end else begin
+      if (fault_events_q != '0) begin
+        fault_count_q <= fault_count_sum[32] ? '1 : fault_count_sum[31:0];
+      end
+
+      if (fault_events_q != '0 && log_empty) begin
+        fault_valid_q <= 1'b1;
+        fault_overflow_q <= fault_events_q > CountWidth'(1);
+        fault_q <= first_fault_q;
+      end else if (fault_events_q != '0) begin
+        fault_overflow_q <= 1'b1;
+      end else if (fault_clear) begin
+        fault_valid_q <= 1'b0;
+        fault_overflow_q <= 1'b0;
+        fault_q <= '0;
+      end
+    end
+  end
+
+  // Link counters, domains past Cfg.num_domains stay at zero
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crc_errors_q <= '0;
+      replays_q <= '0;
+    end else begin
+      for (int d = 0; d < int'(Cfg.num_domains); d++) begin
+        if (crc_error_i[d] && crc_errors_q[d] != '1) crc_errors_q[d] <= crc_errors_q[d] + 32'd1;
+        if (replay_event_i[d] && replays_q[d] != '1) replays_q[d] <= replays_q[d] + 32'd1;
+      end
+    end
+  end
+
+  // Interrupt events
+  logic link_up;
+  logic [NumIrqs-1:0] irq_set;
+  logic [NumIrqs-1:0] irq_clear;
+  logic timeout_expired;
+
+  assign link_up = link_status_i.state == LC_LINK_UP;
+  assign timeout_expired = timeout_armed_q && !link_up &&
+      down_cycles_q >= tables_q.linkdown_timeout;
+
+  always_comb begin
+    irq_set = '0;
+    irq_set[IrqFault] = fault_events_q != '0;
+    irq_set[IrqLinkUp] = link_up && link_state_q != LC_LINK_UP;
+    irq_set[IrqLinkDown] = !link_up && link_state_q == LC_LINK_UP;
+    irq_set[IrqMismatch] = link_status_i.schedule_mismatch && !mismatch_q;
+    irq_set[IrqPeerReset] = link_status_i.session != session_q && link_status_i.peer_fresh;
+    irq_set[IrqTimeout] = timeout_expired;
+  end
+
+  assign irq_clear = reg_write && addr_q == OffsetIrqStatus ? wdata_q[NumIrqs-1:0] : '0;
+
+  // The timeout is counted from the cycle the link leaves UP, once per
+  // outage, because the controller's own expiry pulse does not reach us.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_state_q <= LC_LINK_RESET;
+      mismatch_q <= 1'b0;
+      session_q <= '0;
+      timeout_armed_q <= 1'b0;
+      down_cycles_q <= '0;
+      irq_status_q <= '0;
+    end else begin
+      link_state_q <= link_status_i.state;
+      mismatch_q <= link_status_i.schedule_mismatch;
+      session_q <= link_status_i.session;
+
+      if (link_up) begin
+        timeout_armed_q <= 1'b1;
+        down_cycles_q   <= '0;
+      end else if (timeout_expired) begin
+        timeout_armed_q <= 1'b0;
+      end else if (timeout_armed_q) begin
+        down_cycles_q <= down_cycles_q + 24'd1;
+      end
+
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
+    end
+  end
+
+  assign irq_o = |(irq_status_q & irq_enable_q);
+  assign irq_domain_o = '0;
+
+`ifndef SYNTHESIS
+  // Previous-cycle copies for the stability checks
+  logic [ApbAddrWidth+ApbDataWidth:0] apb_request;
+  logic [ApbAddrWidth+ApbDataWidth:0] apb_request_q;
+  lc_lbl_cfg_req_t lbl_req_last_q;
+  logic apb_done;
+
+  assign apb_request = {apb_pwrite_i, apb_paddr_i, apb_pwdata_i};
+  assign apb_done = apb_penable_i && apb_pready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      apb_request_q  <= '0;
+      lbl_req_last_q <= '0;
+    end else begin
+      apb_request_q  <= apb_request;
+      lbl_req_last_q <= lbl_req_o;
+    end
+  end
+
+  // APB master sequencing
+  a_apb_setup_then_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_psel_i && !apb_penable_i |=> apb_psel_i && apb_penable_i)
+  else $error("lc_cfg: APB setup phase not followed by an access phase");
+
+  a_apb_enable_needs_select :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_penable_i |-> apb_psel_i)
+  else $error("lc_cfg: PENABLE without PSEL");
+
+  a_apb_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_psel_i && !apb_done |=> apb_psel_i && apb_request == apb_request_q)
+  else $error("lc_cfg: APB transfer changed before completion");
+
+  a_apb_access_ends :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_psel_i && apb_done |=> !apb_penable_i)
+  else $error("lc_cfg: PENABLE held after a completed transfer");
+
+  a_apb_access_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_psel_i && apb_penable_i && !apb_pready_o |=> apb_penable_i)
+  else $error("lc_cfg: APB access phase dropped before PREADY");
+
+  // PREADY only in an access phase and only after the tag sweep
+  a_pready_init :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_pready_o |-> init_done_i)
+  else $error("lc_cfg: PREADY before init_done");
+
+  a_pready_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_pready_o |-> apb_psel_i && apb_penable_i)
+  else $error("lc_cfg: PREADY outside an access phase");
+
+  // Label port
+  a_lbl_req_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lbl_req_valid_o && !lbl_req_ready_i |=> lbl_req_valid_o && lbl_req_o == lbl_req_last_q)
+  else $error("lc_cfg: label request withdrawn");
+
+  a_lbl_rsp_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lbl_rsp_valid_i |-> state_q == StCheckWait || state_q == StLabelWait)
+  else $error("lc_cfg: label response without a request");
+
+  // Retrain pulse
+  a_retrain_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retrain_o |=> !retrain_o)
+  else $error("lc_cfg: retrain longer than one cycle");
+`endif
+
+endmodule

@@ -1,0 +1,683 @@
+// Home agent, non-coherent part
+//
+// Local requests from lc_trk and requests from the peer wait in per-domain
+// queues until a home turn of their domain. In the cycle before turn cycle 0
+// we prepare the owner's next read (local and remote in turn), and in the
+// cycle before turn cycle 1 its oldest write. The read's AR and the label
+// check go out in turn cycle 0, the write's check in turn cycle 1 and its AW
+// and W beats three cycles later. Finished operations wait in per-domain
+// response queues and leave on the rotation channels.
+
+module lc_home
+  import lc_pkg::*;
+  import lc_home_pkg::*;
+#(
+    parameter lc_cfg_t Cfg = LcDefaultCfg,
+    parameter type home_req_t = lc_home_req_t,
+    parameter type home_rsp_t = lc_home_rsp_t,
+    parameter type tx_pkt_t = lc_tx_pkt_t,
+    parameter type rx_pkt_t = lc_rx_pkt_t,
+    parameter type label_req_t = lc_label_req_t,
+    parameter type label_rsp_t = lc_label_rsp_t
+) (
+    input logic       clk_i,
+    input logic       rst_ni,
+    input logic       die_id_i,
+    input lc_time_t   time_i,
+    input lc_tables_t tables_i,
+    input logic       session_reset_i,
+
+    // Local requests and responses, lc_trk
+    input  logic                       req_valid_i,
+    input  home_req_t                  req_i,
+    output logic      [MaxDomains-1:0] req_ready_o,
+    output logic                       rsp_valid_o,
+    output home_rsp_t                  rsp_o,
+    input  logic      [MaxDomains-1:0] rsp_ready_i,
+
+    // Link delivery and transmit queues
+    input  logic                     rx_valid_i,
+    input  rx_pkt_t                  rx_pkt_i,
+    output logic                     tx_valid_o,
+    output tx_pkt_t                  tx_pkt_o,
+    input  logic    [MaxDomains-1:0] tx_ready_i,
+
+    // Label check
+    output logic       label_req_valid_o,
+    output label_req_t label_req_o,
+    input  logic       label_rsp_valid_i,
+    input  label_rsp_t label_rsp_i,
+
+    // AXI4 master, local memory
+    output logic                  m_axi_awvalid_o,
+    input  logic                  m_axi_awready_i,
+    output logic [MemIdWidth-1:0] m_axi_awid_o,
+    output logic [ AddrWidth-1:0] m_axi_awaddr_o,
+    output logic [           7:0] m_axi_awlen_o,
+    output logic [           2:0] m_axi_awsize_o,
+    output logic [           1:0] m_axi_awburst_o,
+    output logic [           2:0] m_axi_awprot_o,
+    output logic                  m_axi_wvalid_o,
+    input  logic                  m_axi_wready_i,
+    output logic [ DataWidth-1:0] m_axi_wdata_o,
+    output logic [ StrbWidth-1:0] m_axi_wstrb_o,
+    output logic                  m_axi_wlast_o,
+    input  logic                  m_axi_bvalid_i,
+    output logic                  m_axi_bready_o,
+    input  logic [MemIdWidth-1:0] m_axi_bid_i,
+    input  logic [           1:0] m_axi_bresp_i,
+    output logic                  m_axi_arvalid_o,
+    input  logic                  m_axi_arready_i,
+    output logic [MemIdWidth-1:0] m_axi_arid_o,
+    output logic [ AddrWidth-1:0] m_axi_araddr_o,
+    output logic [           7:0] m_axi_arlen_o,
+    output logic [           2:0] m_axi_arsize_o,
+    output logic [           1:0] m_axi_arburst_o,
+    output logic [           2:0] m_axi_arprot_o,
+    input  logic                  m_axi_rvalid_i,
+    output logic                  m_axi_rready_o,
+    input  logic [MemIdWidth-1:0] m_axi_rid_i,
+    input  logic [ DataWidth-1:0] m_axi_rdata_i,
+    input  logic [           1:0] m_axi_rresp_i,
+    input  logic                  m_axi_rlast_i
+);
+
+  localparam int unsigned NumDomains = Cfg.num_domains;
+  localparam int unsigned NumTrackers = Cfg.num_trackers;
+  localparam int unsigned HomeTurns = Cfg.home_turns;
+  localparam int unsigned TrackerIndexWidth = (NumTrackers > 1) ? $clog2(NumTrackers) : 1;
+  localparam int unsigned LineBufferEntries = 2 * NumTrackers;
+  localparam int unsigned InitCycles = Cfg.tag_entries / TagsPerWord;
+  localparam int unsigned InitWidth = $clog2(InitCycles);
+  localparam int unsigned LocalReadDepth = 4;
+  localparam int unsigned LocalWriteDepth = 4;
+  localparam int unsigned LocalSlotWidth = $clog2(LocalWriteDepth);
+  localparam int unsigned ReadResponseDepth = 32;
+  localparam int unsigned WriteResponseDepth = 16;
+  localparam int unsigned MaxOutstandingWrites = 16;
+  localparam int unsigned ReadCycle = 0;
+  localparam int unsigned WriteCycle = 1;
+  localparam int unsigned ConfigCycle = 3;
+  localparam int unsigned WindowBaseBit = WindowOffsetWidth;
+  localparam logic [7:0] BurstLength = 8'(LineBeats - 1);
+  localparam logic [2:0] BurstSize = 3'($clog2(StrbWidth));
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The non-coherent home needs no die number, and only part of the time base
+  // and tables.
+  logic unused_inputs;
+  assign unused_inputs = ^{die_id_i, time_i, tables_i};
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Initialization
+  //
+  // lc_label clears its tables for InitCycles cycles after reset and serves no
+  // check before then. We count the same cycles here, because the peer may
+  // already send requests during the sweep.
+  logic [InitWidth-1:0] init_count_q;
+  logic init_done_q;
+  logic out_of_reset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_count_q   <= '0;
+      init_done_q    <= 1'b0;
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+      if (!init_done_q) begin
+        init_count_q <= init_count_q + 1'b1;
+        if (init_count_q == InitWidth'(InitCycles - 1)) init_done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign m_axi_rready_o = out_of_reset_q;
+  assign m_axi_bready_o = out_of_reset_q;
+
+  // Calendar of the next cycle
+  logic [TurnCycleWidth-1:0] next_turn_cycle;
+  logic [TurnIndexWidth-1:0] next_turn;
+  domain_t next_owner;
+  domain_t owner;
+  logic next_owner_ok;
+
+  assign next_turn_cycle = time_i.run ? time_i.turn_cycle + 1'b1 : time_i.turn_cycle;
+  always_comb begin
+    next_turn = time_i.turn;
+    if (time_i.run && (time_i.turn_cycle == TurnCycleWidth'(ConfigCycle))) begin
+      next_turn = (time_i.turn == TurnIndexWidth'(HomeTurns - 1)) ? '0 : time_i.turn + 1'b1;
+    end
+  end
+  assign next_owner = tables_i.home_owner[next_turn];
+  assign owner = tables_i.home_owner[time_i.turn];
+  assign next_owner_ok = {1'b0, next_owner} < (DomainWidth + 1)'(NumDomains);
+
+  // Write arrival order, local and remote together
+  order_t [NumDomains-1:0] order_q;
+  logic rx_write;
+  logic local_write;
+  order_t rx_order;
+  order_t local_order;
+
+  assign rx_write = rx_valid_i && (rx_pkt_i.pkt.opcode == LC_OP_WR) &&
+      ({1'b0, rx_pkt_i.domain} < (DomainWidth + 1)'(NumDomains));
+  assign local_write = req_valid_i && req_i.write && req_ready_o[req_i.domain] &&
+      ({1'b0, req_i.domain} < (DomainWidth + 1)'(NumDomains));
+  assign rx_order = order_q[rx_pkt_i.domain];
+  assign local_order = order_q[req_i.domain] +
+      OrderWidth'(rx_write && (rx_pkt_i.domain == req_i.domain));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_q <= '0;
+    end else begin
+      for (int d = 0; d < NumDomains; d++) begin
+        order_q[d] <= order_q[d] + OrderWidth'(rx_write && (rx_pkt_i.domain == domain_t'(d))) +
+            OrderWidth'(local_write && (req_i.domain == domain_t'(d)));
+      end
+    end
+  end
+
+  // Local queues
+  logic [NumDomains-1:0] local_read_valid;
+  lc_home_head_t [NumDomains-1:0] local_read_head;
+  logic [NumDomains-1:0] local_write_valid;
+  lc_home_head_t [NumDomains-1:0] local_write_head;
+  logic [NumDomains-1:0][LocalSlotWidth-1:0] local_write_slot;
+  logic local_read_pop;
+  logic local_write_pop;
+  logic local_line_read;
+  logic [WriteEntryWidth-1:0] local_line;
+
+  // Remote entries
+  logic [NumDomains-1:0] remote_read_valid;
+  lc_home_head_t [NumDomains-1:0] remote_read_head;
+  logic [NumDomains-1:0] remote_write_valid;
+  lc_home_head_t [NumDomains-1:0] remote_write_head;
+  logic remote_read_pop;
+  logic remote_write_pop;
+  logic remote_line_read;
+  logic [WriteEntryWidth-1:0] remote_line;
+
+  // Prepared operations
+  // verilator lint_off UNUSEDSIGNAL
+  // The arrival order only chooses between the write heads.
+  logic read_prep_valid_q;
+  domain_t read_prep_domain_q;
+  logic read_prep_remote_q;
+  lc_home_head_t read_prep_head_q;
+  logic write_prep_valid_q;
+  domain_t write_prep_domain_q;
+  logic write_prep_remote_q;
+  lc_home_head_t write_prep_head_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [LocalSlotWidth-1:0] write_prep_slot_q;
+
+  logic read_start;
+  logic write_start;
+
+  lc_home_local #(
+      .Cfg       (Cfg),
+      .home_req_t(home_req_t),
+      .ReadDepth (LocalReadDepth),
+      .WriteDepth(LocalWriteDepth)
+  ) u_local (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .init_done_i       (init_done_q),
+      .req_valid_i       (req_valid_i),
+      .req_i             (req_i),
+      .req_ready_o       (req_ready_o),
+      .req_order_i       (local_order),
+      .read_valid_o      (local_read_valid),
+      .read_head_o       (local_read_head),
+      .read_pop_i        (local_read_pop),
+      .read_pop_domain_i (read_prep_domain_q),
+      .write_valid_o     (local_write_valid),
+      .write_head_o      (local_write_head),
+      .write_slot_o      (local_write_slot),
+      .write_pop_i       (local_write_pop),
+      .write_pop_domain_i(write_prep_domain_q),
+      .line_read_i       (local_line_read),
+      .line_domain_i     (write_prep_domain_q),
+      .line_slot_i       (write_prep_slot_q),
+      .line_o            (local_line)
+  );
+
+  lc_home_remote #(
+      .Cfg     (Cfg),
+      .rx_pkt_t(rx_pkt_t)
+  ) u_remote (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .session_reset_i   (session_reset_i),
+      .rx_valid_i        (rx_valid_i),
+      .rx_pkt_i          (rx_pkt_i),
+      .rx_order_i        (rx_order),
+      .read_valid_o      (remote_read_valid),
+      .read_head_o       (remote_read_head),
+      .read_pop_i        (remote_read_pop),
+      .read_pop_domain_i (read_prep_domain_q),
+      .write_valid_o     (remote_write_valid),
+      .write_head_o      (remote_write_head),
+      .write_pop_i       (remote_write_pop),
+      .write_pop_domain_i(write_prep_domain_q),
+      .line_read_i       (remote_line_read),
+      .line_tracker_i    (write_prep_head_q.tracker),
+      .line_o            (remote_line)
+  );
+
+  // Room for the response and for the memory operation
+  logic [NumDomains-1:0][1:0] read_room;
+  logic [NumDomains-1:0][1:0] write_room;
+  logic [NumDomains-1:0] outstanding_room;
+  logic [LineBufferEntries-1:0] line_busy;
+
+  // Candidates, one read and one write per domain, registered every cycle
+  logic [NumDomains-1:0] read_prefer_remote_q;
+  logic [NumDomains-1:0] read_cand_valid_q;
+  logic [NumDomains-1:0] read_cand_remote_q;
+  lc_home_head_t [NumDomains-1:0] read_cand_head_q;
+  logic [NumDomains-1:0] write_cand_valid_q;
+  logic [NumDomains-1:0] write_cand_remote_q;
+  lc_home_head_t [NumDomains-1:0] write_cand_head_q;
+  logic [NumDomains-1:0][LocalSlotWidth-1:0] write_cand_slot_q;
+
+  for (genvar d = 0; d < NumDomains; d++) begin : g_candidate
+    logic local_read_ok;
+    logic remote_read_ok;
+    logic read_pick_remote;
+    logic local_write_ok;
+    logic remote_write_ok;
+    logic write_pick_remote;
+    logic write_ok;
+
+    assign local_read_ok = local_read_valid[d] && read_room[d][0] &&
+        !line_busy[{1'b0, local_read_head[d].tracker[TrackerIndexWidth-1:0]}];
+    assign remote_read_ok = remote_read_valid[d] && read_room[d][1] && !session_reset_i &&
+        !line_busy[{1'b1, remote_read_head[d].tracker[TrackerIndexWidth-1:0]}];
+    assign read_pick_remote = remote_read_ok && (!local_read_ok || read_prefer_remote_q[d]);
+
+    // Writes leave in arrival order, so only the older head may go
+    assign local_write_ok = local_write_valid[d];
+    assign remote_write_ok = remote_write_valid[d] && !session_reset_i;
+    assign write_pick_remote = remote_write_ok && (!local_write_ok || order_before(
+        remote_write_head[d].order, local_write_head[d].order
+    ));
+    assign write_ok = (local_write_ok || remote_write_ok) && outstanding_room[d] &&
+        (write_pick_remote ? write_room[d][1] : write_room[d][0]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_cand_valid_q[d]  <= 1'b0;
+        write_cand_valid_q[d] <= 1'b0;
+      end else begin
+        read_cand_valid_q[d]  <= init_done_q && (local_read_ok || remote_read_ok);
+        write_cand_valid_q[d] <= init_done_q && write_ok;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      read_cand_remote_q[d]  <= read_pick_remote;
+      read_cand_head_q[d]    <= read_pick_remote ? remote_read_head[d] : local_read_head[d];
+      write_cand_remote_q[d] <= write_pick_remote;
+      write_cand_head_q[d]   <= write_pick_remote ? remote_write_head[d] : local_write_head[d];
+      write_cand_slot_q[d]   <= local_write_slot[d];
+    end
+  end
+
+  // Prepare the owner's operation in the cycle before it starts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_prep_valid_q  <= 1'b0;
+      write_prep_valid_q <= 1'b0;
+    end else begin
+      read_prep_valid_q <= (next_turn_cycle == TurnCycleWidth'(ReadCycle)) && next_owner_ok &&
+          read_cand_valid_q[next_owner] &&
+          !(read_cand_remote_q[next_owner] && session_reset_i);
+      write_prep_valid_q <= (next_turn_cycle == TurnCycleWidth'(WriteCycle)) && next_owner_ok &&
+          write_cand_valid_q[next_owner] &&
+          !(write_cand_remote_q[next_owner] && session_reset_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (next_turn_cycle == TurnCycleWidth'(ReadCycle)) begin
+      read_prep_domain_q <= next_owner;
+      read_prep_remote_q <= read_cand_remote_q[next_owner];
+      read_prep_head_q   <= read_cand_head_q[next_owner];
+    end
+    if (next_turn_cycle == TurnCycleWidth'(WriteCycle)) begin
+      write_prep_domain_q <= next_owner;
+      write_prep_remote_q <= write_cand_remote_q[next_owner];
+      write_prep_head_q   <= write_cand_head_q[next_owner];
+      write_prep_slot_q   <= write_cand_slot_q[next_owner];
+    end
+  end
+
+  // Start
+  logic ar_hold_q;
+  logic write_path_ready;
+
+  assign read_start = read_prep_valid_q && time_i.run &&
+      (time_i.turn_cycle == TurnCycleWidth'(ReadCycle)) && !ar_hold_q &&
+      !(read_prep_remote_q && session_reset_i);
+  assign write_start = write_prep_valid_q && time_i.run &&
+      (time_i.turn_cycle == TurnCycleWidth'(WriteCycle)) && write_path_ready &&
+      !(write_prep_remote_q && session_reset_i);
+
+  assign local_read_pop = read_start && !read_prep_remote_q;
+  assign remote_read_pop = read_start && read_prep_remote_q;
+  assign local_write_pop = write_start && !write_prep_remote_q;
+  assign remote_write_pop = write_start && write_prep_remote_q;
+  assign local_line_read = local_write_pop;
+  assign remote_line_read = remote_write_pop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_prefer_remote_q <= '0;
+    end else if (read_start) begin
+      read_prefer_remote_q[read_prep_domain_q] <= !read_prep_remote_q;
+    end
+  end
+
+  // Memory read address channel
+  //
+  // MEM_BASE is 256 MiB aligned, so the line address is a concatenation.
+  logic [MemIdWidth-1:0] ar_hold_id_q;
+  line_offset_t ar_hold_line_q;
+  logic [2:0] ar_hold_prot_q;
+  line_offset_t ar_line;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_hold_q <= 1'b0;
+    end else if (read_start && !m_axi_arready_i) begin
+      ar_hold_q <= 1'b1;
+    end else if (m_axi_arready_i) begin
+      ar_hold_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_start) begin
+      ar_hold_id_q   <= m_axi_arid_o;
+      ar_hold_line_q <= read_prep_head_q.line;
+      ar_hold_prot_q <= read_prep_head_q.prot;
+    end
+  end
+
+  assign ar_line = ar_hold_q ? ar_hold_line_q : read_prep_head_q.line;
+  assign m_axi_arvalid_o = read_start || ar_hold_q;
+  assign m_axi_arid_o = ar_hold_q ? ar_hold_id_q : {read_prep_remote_q, read_prep_head_q.tracker};
+  assign m_axi_araddr_o = {
+    tables_i.mem_base[AddrWidth-1:WindowBaseBit],
+    ar_line,
+    {(WindowBaseBit - LineOffsetWidth) {1'b0}}
+  };
+  assign m_axi_arlen_o = BurstLength;
+  assign m_axi_arsize_o = BurstSize;
+  assign m_axi_arburst_o = LC_BURST_INCR;
+  assign m_axi_arprot_o = ar_hold_q ? ar_hold_prot_q : read_prep_head_q.prot;
+
+  // Label check, issued with the operation
+  always_comb begin
+    label_req_o = '0;
+    if (write_start) begin
+      label_req_o.domain = write_prep_domain_q;
+      label_req_o.write  = 1'b1;
+      label_req_o.line   = write_prep_head_q.line;
+      label_req_o.pid    = write_prep_head_q.pid;
+    end else begin
+      label_req_o.domain = read_prep_domain_q;
+      label_req_o.write  = 1'b0;
+      label_req_o.line   = read_prep_head_q.line;
+      label_req_o.pid    = read_prep_head_q.pid;
+    end
+  end
+  assign label_req_valid_o = read_start || write_start;
+
+  // Operations waiting for their label result
+  logic [LabelLatency-1:0] check_valid_q;
+  logic [LabelLatency-1:0] check_write_q;
+  domain_t [LabelLatency-1:0] check_domain_q;
+  logic [LabelLatency-1:0] check_remote_q;
+  tracker_t [LabelLatency-1:0] check_tracker_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_valid_q <= '0;
+    end else begin
+      check_valid_q <= {check_valid_q[LabelLatency-2:0], label_req_valid_o};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    check_write_q <= {check_write_q[LabelLatency-2:0], write_start};
+    check_domain_q <= {check_domain_q[LabelLatency-2:0], label_req_o.domain};
+    check_remote_q <= {
+      check_remote_q[LabelLatency-2:0], write_start ? write_prep_remote_q : read_prep_remote_q
+    };
+    check_tracker_q <= {
+      check_tracker_q[LabelLatency-2:0],
+      write_start ? write_prep_head_q.tracker : read_prep_head_q.tracker
+    };
+  end
+
+  logic read_result;
+  logic write_result;
+  assign read_result  = check_valid_q[LabelLatency-1] && !check_write_q[LabelLatency-1];
+  assign write_result = check_valid_q[LabelLatency-1] && check_write_q[LabelLatency-1];
+
+  // Read line buffer
+  logic read_done_valid;
+  domain_t read_done_domain;
+  logic read_done_remote;
+  lc_home_done_t read_done;
+  logic fetch;
+  logic fetch_remote;
+  tracker_t fetch_tracker;
+  line_data_t fetch_line;
+  logic release_entry;
+  logic release_remote;
+  tracker_t release_tracker;
+
+  lc_home_rdbuf #(
+      .Cfg(Cfg)
+  ) u_rdbuf (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .session_reset_i  (session_reset_i),
+      .start_i          (read_start),
+      .start_remote_i   (read_prep_remote_q),
+      .start_tracker_i  (read_prep_head_q.tracker),
+      .start_domain_i   (read_prep_domain_q),
+      .result_i         (read_result),
+      .result_remote_i  (check_remote_q[LabelLatency-1]),
+      .result_tracker_i (check_tracker_q[LabelLatency-1]),
+      .result_allow_i   (label_rsp_i.allow),
+      .m_axi_rvalid_i   (m_axi_rvalid_i),
+      .m_axi_rid_i      (m_axi_rid_i),
+      .m_axi_rdata_i    (m_axi_rdata_i),
+      .m_axi_rresp_i    (m_axi_rresp_i),
+      .m_axi_rlast_i    (m_axi_rlast_i),
+      .done_valid_o     (read_done_valid),
+      .done_domain_o    (read_done_domain),
+      .done_remote_o    (read_done_remote),
+      .done_o           (read_done),
+      .fetch_i          (fetch),
+      .fetch_remote_i   (fetch_remote),
+      .fetch_tracker_i  (fetch_tracker),
+      .fetch_line_o     (fetch_line),
+      .release_i        (release_entry),
+      .release_remote_i (release_remote),
+      .release_tracker_i(release_tracker),
+      .busy_o           (line_busy)
+  );
+
+  // Write path
+  logic write_done_valid;
+  domain_t write_done_domain;
+  logic write_done_remote;
+  lc_home_done_t write_done;
+
+  lc_home_wrpath #(
+      .Cfg           (Cfg),
+      .MaxOutstanding(MaxOutstandingWrites)
+  ) u_wrpath (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .session_reset_i(session_reset_i),
+      .mem_base_i     (tables_i.mem_base),
+      .start_i        (write_start),
+      .start_domain_i (write_prep_domain_q),
+      .start_remote_i (write_prep_remote_q),
+      .start_tracker_i(write_prep_head_q.tracker),
+      .start_line_i   (write_prep_head_q.line),
+      .start_prot_i   (write_prep_head_q.prot),
+      .ready_o        (write_path_ready),
+      .room_o         (outstanding_room),
+      .local_line_i   (local_line),
+      .remote_line_i  (remote_line),
+      .result_i       (write_result),
+      .result_domain_i(check_domain_q[LabelLatency-1]),
+      .result_allow_i (label_rsp_i.allow),
+      .m_axi_awvalid_o(m_axi_awvalid_o),
+      .m_axi_awready_i(m_axi_awready_i),
+      .m_axi_awid_o   (m_axi_awid_o),
+      .m_axi_awaddr_o (m_axi_awaddr_o),
+      .m_axi_awlen_o  (m_axi_awlen_o),
+      .m_axi_awsize_o (m_axi_awsize_o),
+      .m_axi_awburst_o(m_axi_awburst_o),
+      .m_axi_awprot_o (m_axi_awprot_o),
+      .m_axi_wvalid_o (m_axi_wvalid_o),
+      .m_axi_wready_i (m_axi_wready_i),
+      .m_axi_wdata_o  (m_axi_wdata_o),
+      .m_axi_wstrb_o  (m_axi_wstrb_o),
+      .m_axi_wlast_o  (m_axi_wlast_o),
+      .m_axi_bvalid_i (m_axi_bvalid_i),
+      .m_axi_bid_i    (m_axi_bid_i),
+      .m_axi_bresp_i  (m_axi_bresp_i),
+      .done_valid_o   (write_done_valid),
+      .done_domain_o  (write_done_domain),
+      .done_remote_o  (write_done_remote),
+      .done_o         (write_done)
+  );
+
+  // Response queues and rotation channels
+  lc_home_rsp #(
+      .Cfg       (Cfg),
+      .home_rsp_t(home_rsp_t),
+      .tx_pkt_t  (tx_pkt_t),
+      .ReadDepth (ReadResponseDepth),
+      .WriteDepth(WriteResponseDepth)
+  ) u_rsp (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .session_reset_i     (session_reset_i),
+      .time_i              (time_i),
+      .next_valid_i        (1'b1),
+      .next_domain_i       (domain_t'(next_turn_cycle)),
+      .read_start_i        (read_start),
+      .read_start_domain_i (read_prep_domain_q),
+      .read_start_remote_i (read_prep_remote_q),
+      .write_start_i       (write_start),
+      .write_start_domain_i(write_prep_domain_q),
+      .write_start_remote_i(write_prep_remote_q),
+      .read_room_o         (read_room),
+      .write_room_o        (write_room),
+      .read_done_valid_i   (read_done_valid),
+      .read_done_domain_i  (read_done_domain),
+      .read_done_remote_i  (read_done_remote),
+      .read_done_i         (read_done),
+      .write_done_valid_i  (write_done_valid),
+      .write_done_domain_i (write_done_domain),
+      .write_done_remote_i (write_done_remote),
+      .write_done_i        (write_done),
+      .fetch_o             (fetch),
+      .fetch_remote_o      (fetch_remote),
+      .fetch_tracker_o     (fetch_tracker),
+      .fetch_line_i        (fetch_line),
+      .release_o           (release_entry),
+      .release_remote_o    (release_remote),
+      .release_tracker_o   (release_tracker),
+      .rsp_valid_o         (rsp_valid_o),
+      .rsp_o               (rsp_o),
+      .rsp_ready_i         (rsp_ready_i),
+      .tx_valid_o          (tx_valid_o),
+      .tx_pkt_o            (tx_pkt_o),
+      .tx_ready_i          (tx_ready_i)
+  );
+
+`ifndef SYNTHESIS
+  // verilator lint_off SYNCASYNCNET
+  // disable iff samples the reset, which is only an assertion input
+  // Memory ready rule
+  a_arready_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_arvalid_o |-> m_axi_arready_i)
+  else $error("lc_home: memory dropped ARREADY");
+
+  a_ready_out_of_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_of_reset_q |-> m_axi_rready_o && m_axi_bready_o)
+  else $error("lc_home: RREADY or BREADY low out of reset");
+
+  // One read and one write per turn, of the owner only
+  a_read_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_start |-> time_i.run && (time_i.turn_cycle == TurnCycleWidth'(ReadCycle)) &&
+          (read_prep_domain_q == owner) && init_done_q)
+  else $error("lc_home: read started outside a read cycle of its domain");
+
+  a_write_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_start |-> time_i.run && (time_i.turn_cycle == TurnCycleWidth'(WriteCycle)) &&
+          (write_prep_domain_q == owner) && init_done_q)
+  else $error("lc_home: write started outside a write cycle of its domain");
+
+  a_ar_with_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axi_arvalid_o && m_axi_arready_i && !ar_hold_q |-> read_start)
+  else $error("lc_home: AR without a read start");
+
+  a_aw_after_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_start |-> ##LabelLatency m_axi_awvalid_o &&
+          (m_axi_awid_o == MemIdWidth'($past(
+      write_prep_domain_q, LabelLatency
+  ))))
+  else $error("lc_home: AW not LabelLatency cycles after its write started");
+
+  // Checks never use the configuration cycle
+  a_no_check_in_config :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      label_req_valid_o |-> time_i.turn_cycle != TurnCycleWidth'(ConfigCycle))
+  else $error("lc_home: label check in the configuration cycle");
+
+  // Label result exactly LabelLatency cycles after the check
+  a_label_latency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      check_valid_q[LabelLatency-1] == label_rsp_valid_i)
+  else $error("lc_home: label result not LabelLatency cycles after its check");
+
+  // Outstanding reads fit the line buffer, one per ID
+  a_read_outstanding :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_start |-> !line_busy[{
+    read_prep_remote_q, read_prep_head_q.tracker[TrackerIndexWidth-1:0]
+  }])
+  else $error("lc_home: read issued on an ID already outstanding");
+
+  a_write_outstanding :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_start |-> outstanding_room[write_prep_domain_q])
+  else $error("lc_home: more than 16 writes outstanding in a domain");
+
+  a_mem_base_aligned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axi_arvalid_o || m_axi_awvalid_o |-> tables_i.mem_base[WindowBaseBit-1:0] == '0)
+  else $error("lc_home: MEM_BASE not 256 MiB aligned");
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

@@ -1,0 +1,269 @@
+// Home entries for requests from the peer
+//
+// A request from the link is stored in the entry of its tracker number and
+// linked onto one of its domain's two lists, reads or writes, in arrival
+// order. The lists share one next-pointer array because a tracker number is
+// on at most one list. Each list keeps its head in registers, refilled
+// through a single lookup port since at most one list is popped per cycle.
+// Write lines and masks go to a RAM indexed by tracker number.
+
+module lc_home_remote
+  import lc_pkg::*;
+  import lc_home_pkg::*;
+#(
+    parameter lc_cfg_t Cfg = LcDefaultCfg,
+    parameter type rx_pkt_t = lc_rx_pkt_t,
+    localparam int unsigned NumDomains = Cfg.num_domains,
+    localparam int unsigned NumTrackers = Cfg.num_trackers
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic session_reset_i,
+
+    // Link delivery
+    input logic    rx_valid_i,
+    input rx_pkt_t rx_pkt_i,
+    input order_t  rx_order_i,
+
+    // Read list heads
+    output logic          [NumDomains-1:0] read_valid_o,
+    output lc_home_head_t [NumDomains-1:0] read_head_o,
+    input  logic                           read_pop_i,
+    input  domain_t                        read_pop_domain_i,
+
+    // Write list heads
+    output logic          [NumDomains-1:0] write_valid_o,
+    output lc_home_head_t [NumDomains-1:0] write_head_o,
+    input  logic                           write_pop_i,
+    input  domain_t                        write_pop_domain_i,
+
+    // Write line read-out
+    input  logic                           line_read_i,
+    input  tracker_t                       line_tracker_i,
+    output logic     [WriteEntryWidth-1:0] line_o
+);
+
+  localparam int unsigned TrackerIndexWidth = (NumTrackers > 1) ? $clog2(NumTrackers) : 1;
+  localparam int unsigned NumLists = 2 * NumDomains;
+  localparam int unsigned ListIndexWidth = $clog2(NumLists);
+  localparam int unsigned CountWidth = $clog2(NumTrackers + 1);
+  localparam int unsigned HeaderWidth = LineOffsetWidth + PartIdWidth + 3;
+
+  typedef logic [TrackerIndexWidth-1:0] index_t;
+  typedef logic [HeaderWidth-1:0] header_t;
+
+  // Arrival decode
+  // verilator lint_off UNUSEDSIGNAL
+  // Reserved body bits are zero and ignored.
+  lc_req_body_t request_body;
+  lc_mask_body_t mask_body;
+  // verilator lint_on UNUSEDSIGNAL
+  logic domain_ok;
+  logic arrive_read;
+  logic arrive_write;
+  logic arrive_mask;
+  logic arrive;
+  index_t arrive_index;
+  header_t arrive_header;
+  logic [ListIndexWidth-1:0] arrive_list;
+
+  assign request_body = lc_req_body_t'(rx_pkt_i.pkt.body);
+  assign mask_body = lc_mask_body_t'(rx_pkt_i.pkt.body);
+  assign domain_ok = {1'b0, rx_pkt_i.domain} < (DomainWidth + 1)'(NumDomains);
+  assign arrive_read = rx_valid_i && domain_ok && (rx_pkt_i.pkt.opcode == LC_OP_RD);
+  assign arrive_write = rx_valid_i && domain_ok && (rx_pkt_i.pkt.opcode == LC_OP_WR);
+  assign arrive_mask = rx_valid_i && domain_ok && (rx_pkt_i.pkt.opcode == LC_OP_WMASK);
+  assign arrive = arrive_read || arrive_write;
+  assign arrive_index = rx_pkt_i.pkt.tracker[TrackerIndexWidth-1:0];
+  assign arrive_header = {request_body.line, request_body.pid, request_body.prot};
+  assign arrive_list = {rx_pkt_i.domain[ListIndexWidth-2:0], arrive_write};
+
+  lc_home_head_t arrive_head;
+  always_comb begin
+    arrive_head         = '0;
+    arrive_head.tracker = rx_pkt_i.pkt.tracker;
+    arrive_head.line    = request_body.line;
+    arrive_head.pid     = request_body.pid;
+    arrive_head.prot    = request_body.prot;
+    arrive_head.order   = arrive_write ? rx_order_i : '0;
+  end
+
+  // Pending write masks, one per domain
+  logic [NumDomains-1:0] mask_valid_q;
+  tracker_t [NumDomains-1:0] mask_tracker_q;
+  line_mask_t [NumDomains-1:0] mask_q;
+  line_mask_t arrive_mask_bits;
+  logic [ListIndexWidth-2:0] rx_domain_index;
+
+  assign rx_domain_index = rx_pkt_i.domain[ListIndexWidth-2:0];
+  assign arrive_mask_bits = (mask_valid_q[rx_domain_index] &&
+                             (mask_tracker_q[rx_domain_index] == rx_pkt_i.pkt.tracker)) ?
+      mask_q[rx_domain_index] : '1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_valid_q <= '0;
+    end else if (session_reset_i) begin
+      mask_valid_q <= '0;
+    end else if (arrive_mask) begin
+      mask_valid_q[rx_domain_index] <= 1'b1;
+    end else if (arrive_write) begin
+      mask_valid_q[rx_domain_index] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (arrive_mask) begin
+      mask_tracker_q[rx_domain_index] <= rx_pkt_i.pkt.tracker;
+      mask_q[rx_domain_index]         <= mask_body.mask;
+    end
+  end
+
+  // Entries
+  header_t header_q[NumTrackers];
+  order_t order_q[NumTrackers];
+  index_t next_q[NumTrackers];
+  logic [NumTrackers-1:0] queued_q;
+
+  // Lists
+  logic pop;
+  logic [ListIndexWidth-1:0] pop_list;
+  index_t pop_index;
+  index_t follow_index;
+  lc_home_head_t follow_head;
+
+  logic [NumLists-1:0][CountWidth-1:0] count_q;
+  index_t [NumLists-1:0] tail_q;
+  lc_home_head_t [NumLists-1:0] head_q;
+  logic tail_link;
+
+  assign pop = read_pop_i || write_pop_i;
+  assign pop_list = read_pop_i ? {read_pop_domain_i[ListIndexWidth-2:0], 1'b0} :
+                                 {write_pop_domain_i[ListIndexWidth-2:0], 1'b1};
+  assign pop_index = head_q[pop_list].tracker[TrackerIndexWidth-1:0];
+  assign follow_index = next_q[pop_index];
+
+  always_comb begin
+    follow_head = '0;
+    follow_head.tracker = tracker_t'(follow_index);
+    {follow_head.line, follow_head.pid, follow_head.prot} = header_q[follow_index];
+    follow_head.order = order_q[follow_index];
+  end
+
+  // The arrival links behind the old tail unless its list is empty after this cycle's pop
+  assign tail_link = arrive && !session_reset_i && (count_q[arrive_list] != '0) &&
+      !(pop && (pop_list == arrive_list) && (count_q[arrive_list] == CountWidth'(1)));
+
+  logic [NumLists-1:0] list_push;
+  logic [NumLists-1:0] list_pop;
+  logic [NumLists-1:0] list_empty_after_pop;
+
+  always_comb begin
+    for (int l = 0; l < NumLists; l++) begin
+      list_push[l] = arrive && (arrive_list == ListIndexWidth'(l));
+      list_pop[l] = pop && (pop_list == ListIndexWidth'(l)) && !session_reset_i;
+      list_empty_after_pop[l] = session_reset_i || (count_q[l] == '0) ||
+          (list_pop[l] && (count_q[l] == CountWidth'(1)));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else begin
+      for (int l = 0; l < NumLists; l++) begin
+        if (session_reset_i) begin
+          count_q[l] <= CountWidth'(list_push[l]);
+        end else begin
+          count_q[l] <= count_q[l] + CountWidth'(list_push[l]) - CountWidth'(list_pop[l]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int l = 0; l < NumLists; l++) begin
+      if (list_push[l]) tail_q[l] <= arrive_index;
+      if (list_pop[l] && (count_q[l] > CountWidth'(1))) head_q[l] <= follow_head;
+      else if (list_push[l] && list_empty_after_pop[l]) head_q[l] <= arrive_head;
+    end
+    if (tail_link) next_q[tail_q[arrive_list]] <= arrive_index;
+    if (arrive) begin
+      header_q[arrive_index] <= arrive_header;
+      order_q[arrive_index]  <= rx_order_i;
+    end
+  end
+
+  // Queued marks, for the rule that an entry is written only when free
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q <= '0;
+    end else begin
+      if (session_reset_i) queued_q <= '0;
+      else if (pop) queued_q[pop_index] <= 1'b0;
+      if (arrive) queued_q[arrive_index] <= 1'b1;
+    end
+  end
+
+  for (genvar d = 0; d < NumDomains; d++) begin : g_heads
+    assign read_valid_o[d]  = (count_q[2*d] != '0);
+    assign read_head_o[d]   = head_q[2*d];
+    assign write_valid_o[d] = (count_q[2*d+1] != '0);
+    assign write_head_o[d]  = head_q[2*d+1];
+  end
+
+  // Write line RAM
+  lc_ram_1r1w #(
+      .Depth(NumTrackers),
+      .Width(WriteEntryWidth)
+  ) u_line_ram (
+      .clk_i  (clk_i),
+      .we_i   (arrive_write),
+      .waddr_i(arrive_index),
+      .wdata_i({arrive_mask_bits, rx_pkt_i.data}),
+      .re_i   (line_read_i),
+      .raddr_i(line_tracker_i[TrackerIndexWidth-1:0]),
+      .rdata_o(line_o)
+  );
+
+`ifndef SYNTHESIS
+  // verilator lint_off SYNCASYNCNET
+  // disable iff samples the reset, which is only an assertion input
+  a_entry_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      arrive && !session_reset_i |-> !queued_q[arrive_index] ||
+          (pop && (pop_index == arrive_index)))
+  else $error("lc_home_remote: request on a tracker number whose entry is in use");
+
+  a_tracker_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      arrive || arrive_mask |-> ({1'b0, rx_pkt_i.pkt.tracker} < (TrackerWidth + 1)'(NumTrackers)))
+  else $error("lc_home_remote: tracker number outside the configuration");
+
+  a_domain_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rx_valid_i && (rx_pkt_i.pkt.opcode inside {LC_OP_RD, LC_OP_WR, LC_OP_WMASK}) |-> domain_ok)
+  else $error("lc_home_remote: request of a domain outside the configuration");
+
+  a_mask_then_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      arrive_write && mask_valid_q[rx_domain_index] |->
+          mask_tracker_q[rx_domain_index] == rx_pkt_i.pkt.tracker)
+  else $error("lc_home_remote: write mask followed by a write of another tracker");
+
+  a_one_pop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(read_pop_i && write_pop_i))
+  else $error("lc_home_remote: two pops in one cycle");
+
+  a_pop_nonempty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pop |-> !session_reset_i && (count_q[pop_list] != '0))
+  else $error("lc_home_remote: pop from an empty list");
+
+  if ((1 << TrackerIndexWidth) != NumTrackers) begin : g_tracker_check
+    $error("lc_home_remote: num_trackers must be a power of two");
+  end
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

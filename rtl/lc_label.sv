@@ -1,0 +1,424 @@
+// Page label check pipeline
+//
+// Every check reads the page tag in its first cycle, then the page label and
+// the requester label from two identical label table copies, and compares
+// them in the third cycle, so the result is registered exactly LabelLatency
+// cycles after the check. Configuration accesses are taken only in the last
+// cycle of a turn, when the home starts no check. Their writes are held back
+// to the next such cycle, which is also when the response is given, so a
+// check sees either the old or the new value of both the tag and the labels.
+
+module lc_label
+  import lc_pkg::*;
+#(
+    parameter lc_cfg_t Cfg = LcDefaultCfg,
+    parameter type label_req_t = lc_label_req_t,
+    parameter type label_rsp_t = lc_label_rsp_t
+) (
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    // verilator lint_off UNUSEDSIGNAL
+    // The label check needs only the turn cycle, the partitions and CFG_LABEL.
+    input  lc_time_t               time_i,
+    input  lc_tables_t             tables_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                   check_valid_i,
+    input  label_req_t             check_i,
+    output logic                   result_valid_o,
+    output label_rsp_t             result_o,
+    input  logic                   cfg_req_valid_i,
+    input  lc_lbl_cfg_req_t        cfg_req_i,
+    output logic                   cfg_req_ready_o,
+    output logic                   cfg_rsp_valid_o,
+    output logic            [63:0] cfg_rsp_rdata_o,
+    output logic                   cfg_rsp_allow_o,
+    output logic                   init_done_o,
+    output logic                   fault_valid_o,
+    output lc_fault_t              fault_o
+);
+
+  localparam int unsigned TagWords = Cfg.tag_entries / TagsPerWord;
+  localparam int unsigned TagAddrWidth = (TagWords > 1) ? $clog2(TagWords) : 1;
+  localparam int unsigned TagWordWidth = TagWidth * TagsPerWord;
+  localparam int unsigned TagByteWidth = $clog2(TagsPerWord);
+  localparam int unsigned LabelEntries = Cfg.label_entries;
+  localparam int unsigned LabelAddrWidth = (LabelEntries > 1) ? $clog2(LabelEntries) : 1;
+  localparam int unsigned LabelWidth = 2 * LabelHalfWidth;
+  localparam int unsigned ReservedCycle = 3;
+
+  typedef logic [LabelHalfWidth-1:0] half_t;
+  typedef logic [LabelWidth-1:0] label_t;
+
+  // a <= b on every bit
+  function automatic logic subset(input half_t a, input half_t b);
+    return (a & ~b) == '0;
+  endfunction
+
+  function automatic logic read_rule(input label_t page, input label_t requester);
+    return subset(page[LabelWidth-1-:LabelHalfWidth], requester[LabelWidth-1-:LabelHalfWidth]) &&
+        subset(requester[LabelHalfWidth-1:0], page[LabelHalfWidth-1:0]);
+  endfunction
+
+  function automatic logic write_rule(input label_t page, input label_t requester);
+    return subset(requester[LabelWidth-1-:LabelHalfWidth], page[LabelWidth-1-:LabelHalfWidth]) &&
+        subset(page[LabelHalfWidth-1:0], requester[LabelHalfWidth-1:0]);
+  endfunction
+
+  // Initialization sweep
+  logic [TagAddrWidth-1:0] sweep_index_q;
+  logic init_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_index_q <= '0;
+      init_done_q   <= 1'b0;
+    end else if (!init_done_q) begin
+      sweep_index_q <= sweep_index_q + 1'b1;
+      if (sweep_index_q == TagAddrWidth'(TagWords - 1)) init_done_q <= 1'b1;
+    end
+  end
+
+  assign init_done_o = init_done_q;
+
+  logic sweep_label;
+  assign sweep_label = !init_done_q && ({1'b0, sweep_index_q} < (TagAddrWidth + 1)'(LabelEntries));
+
+  // Check stage 0: tag word read and partition lookup
+  logic [PageWidth-1:0] check_page;
+  // verilator lint_off UNUSEDSIGNAL
+  // The partition's domain is not part of the check.
+  lc_partition_t check_partition;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign check_page = check_i.line[LineOffsetWidth-1-:PageWidth];
+  assign check_partition = tables_i.partition[check_i.pid];
+
+  logic                               stage1_valid_q;
+  logic                               stage1_write_q;
+  domain_t                            stage1_domain_q;
+  part_id_t                           stage1_pid_q;
+  line_offset_t                       stage1_line_q;
+  logic         [   TagByteWidth-1:0] stage1_byte_q;
+  logic                               stage1_partition_valid_q;
+  logic         [LabelIndexWidth-1:0] stage1_requester_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage1_valid_q <= 1'b0;
+    end else begin
+      stage1_valid_q <= check_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (check_valid_i) begin
+      stage1_write_q           <= check_i.write;
+      stage1_domain_q          <= check_i.domain;
+      stage1_pid_q             <= check_i.pid;
+      stage1_line_q            <= check_i.line;
+      stage1_byte_q            <= check_page[TagByteWidth-1:0];
+      stage1_partition_valid_q <= check_partition.valid;
+      stage1_requester_q       <= check_partition.label_index;
+    end
+  end
+
+  // Check stage 1: both label reads
+  logic [TagsPerWord-1:0][TagWidth-1:0] tag_rdata;
+  logic [TagWidth-1:0] stage1_tag;
+  assign stage1_tag = tag_rdata[stage1_byte_q];
+
+  logic         stage2_valid_q;
+  logic         stage2_write_q;
+  domain_t      stage2_domain_q;
+  part_id_t     stage2_pid_q;
+  line_offset_t stage2_line_q;
+  logic         stage2_partition_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage2_valid_q <= 1'b0;
+    end else begin
+      stage2_valid_q <= stage1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage1_valid_q) begin
+      stage2_write_q           <= stage1_write_q;
+      stage2_domain_q          <= stage1_domain_q;
+      stage2_pid_q             <= stage1_pid_q;
+      stage2_line_q            <= stage1_line_q;
+      stage2_partition_valid_q <= stage1_partition_valid_q;
+    end
+  end
+
+  // Check stage 2: compare
+  label_t page_label;
+  label_t requester_label;
+  logic   stage2_allow;
+
+  assign stage2_allow = stage2_partition_valid_q && (stage2_write_q ? write_rule(
+      page_label, requester_label
+  ) : read_rule(
+      page_label, requester_label
+  ));
+
+  logic         result_valid_q;
+  logic         result_allow_q;
+  logic         result_write_q;
+  domain_t      result_domain_q;
+  part_id_t     result_pid_q;
+  line_offset_t result_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_valid_q <= 1'b0;
+      result_allow_q <= 1'b0;
+    end else begin
+      result_valid_q <= stage2_valid_q;
+      result_allow_q <= stage2_valid_q && stage2_allow;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage2_valid_q) begin
+      result_write_q  <= stage2_write_q;
+      result_domain_q <= stage2_domain_q;
+      result_pid_q    <= stage2_pid_q;
+      result_line_q   <= stage2_line_q;
+    end
+  end
+
+  always_comb begin
+    result_o = '0;
+    result_o.allow = result_allow_q;
+  end
+  assign result_valid_o = result_valid_q;
+
+  assign fault_valid_o  = result_valid_q && !result_allow_q;
+  always_comb begin
+    fault_o.kind = result_write_q ? LC_FAULT_LABEL_WRITE : LC_FAULT_LABEL_READ;
+    fault_o.domain = result_domain_q;
+    fault_o.pid = result_pid_q;
+    fault_o.line = result_line_q;
+  end
+
+  // Configuration access
+  logic reserved_cycle;
+  logic cfg_accept;
+  logic cfg_busy_q;
+  logic cfg_stage1_q;
+  logic cfg_stage2_q;
+  logic cfg_commit;
+  logic label_commit_q;
+  lc_lbl_op_e cfg_op_q;
+  logic [TagWordIndexWidth-1:0] cfg_index_q;
+  logic [63:0] cfg_wdata_q;
+  logic [LabelIndexWidth-1:0] cfg_requester_q;
+  logic [63:0] cfg_rdata_q;
+  logic cfg_allow_q;
+  // verilator lint_off UNUSEDSIGNAL
+  lc_partition_t cfg_partition;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign reserved_cycle = time_i.run && (time_i.turn_cycle == TurnCycleWidth'(ReservedCycle));
+  assign cfg_req_ready_o = init_done_q && !cfg_busy_q && reserved_cycle;
+  assign cfg_accept = cfg_req_valid_i && cfg_req_ready_o;
+
+  // The response and the tag write wait for the next reserved cycle
+  assign cfg_commit = cfg_busy_q && !cfg_stage1_q && !cfg_stage2_q && reserved_cycle;
+  assign cfg_partition = tables_i.partition[cfg_req_i.index[PartIdWidth-1:0]];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_busy_q     <= 1'b0;
+      cfg_stage1_q   <= 1'b0;
+      cfg_stage2_q   <= 1'b0;
+      label_commit_q <= 1'b0;
+    end else begin
+      cfg_stage1_q   <= cfg_accept;
+      cfg_stage2_q   <= cfg_stage1_q;
+      label_commit_q <= cfg_commit && (cfg_op_q == LC_LBL_LABEL_WRITE);
+      if (cfg_accept) cfg_busy_q <= 1'b1;
+      else if (cfg_commit) cfg_busy_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cfg_accept) begin
+      cfg_op_q        <= cfg_req_i.op;
+      cfg_index_q     <= cfg_req_i.index;
+      cfg_wdata_q     <= cfg_req_i.wdata;
+      cfg_requester_q <= cfg_partition.valid ? cfg_partition.label_index : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_rdata_q <= '0;
+      cfg_allow_q <= 1'b0;
+    end else if (cfg_stage1_q) begin
+      cfg_rdata_q <= (cfg_op_q == LC_LBL_TAG_READ) ? tag_rdata : '0;
+      cfg_allow_q <= 1'b0;
+    end else if (cfg_stage2_q) begin
+      if (cfg_op_q == LC_LBL_LABEL_READ) cfg_rdata_q <= {32'b0, page_label};
+      if (cfg_op_q == LC_LBL_CFG_CHECK) cfg_allow_q <= write_rule(page_label, requester_label);
+    end
+  end
+
+  assign cfg_rsp_valid_o = cfg_commit;
+  assign cfg_rsp_rdata_o = cfg_rdata_q;
+  assign cfg_rsp_allow_o = cfg_allow_q;
+
+  // Tag store port
+  logic tag_req;
+  logic tag_we;
+  logic [TagAddrWidth-1:0] tag_addr;
+  logic [TagWordWidth-1:0] tag_wdata;
+
+  always_comb begin
+    tag_req   = 1'b0;
+    tag_we    = 1'b0;
+    tag_addr  = check_page[TagByteWidth+:TagAddrWidth];
+    tag_wdata = '0;
+    if (!init_done_q) begin
+      tag_req  = 1'b1;
+      tag_we   = 1'b1;
+      tag_addr = sweep_index_q;
+    end else if (cfg_commit && (cfg_op_q == LC_LBL_TAG_WRITE)) begin
+      tag_req   = 1'b1;
+      tag_we    = 1'b1;
+      tag_addr  = cfg_index_q[TagAddrWidth-1:0];
+      tag_wdata = cfg_wdata_q;
+    end else if (cfg_accept && (cfg_req_i.op == LC_LBL_TAG_READ)) begin
+      tag_req  = 1'b1;
+      tag_addr = cfg_req_i.index[TagAddrWidth-1:0];
+    end else if (check_valid_i) begin
+      tag_req = 1'b1;
+    end
+  end
+
+  lc_ram_1rw #(
+      .Depth(TagWords),
+      .Width(TagWordWidth)
+  ) u_tag_ram (
+      .clk_i  (clk_i),
+      .req_i  (tag_req),
+      .we_i   (tag_we),
+      .addr_i (tag_addr),
+      .wdata_i(tag_wdata),
+      .rdata_o(tag_rdata)
+  );
+
+  // Label table ports, page side and requester side
+  logic label_req;
+  logic label_we;
+  logic [LabelAddrWidth-1:0] page_label_addr;
+  logic [LabelAddrWidth-1:0] requester_label_addr;
+  label_t label_wdata;
+
+  always_comb begin
+    label_req            = 1'b0;
+    label_we             = 1'b0;
+    page_label_addr      = stage1_tag[LabelAddrWidth-1:0];
+    requester_label_addr = stage1_requester_q[LabelAddrWidth-1:0];
+    label_wdata          = '0;
+    if (sweep_label) begin
+      label_req            = 1'b1;
+      label_we             = 1'b1;
+      page_label_addr      = sweep_index_q[LabelAddrWidth-1:0];
+      requester_label_addr = sweep_index_q[LabelAddrWidth-1:0];
+    end else if (label_commit_q) begin
+      label_req            = 1'b1;
+      label_we             = 1'b1;
+      page_label_addr      = cfg_index_q[LabelAddrWidth-1:0];
+      requester_label_addr = cfg_index_q[LabelAddrWidth-1:0];
+      label_wdata          = cfg_wdata_q[LabelWidth-1:0];
+    end else if (cfg_stage1_q && (cfg_op_q == LC_LBL_LABEL_READ)) begin
+      label_req       = 1'b1;
+      page_label_addr = cfg_index_q[LabelAddrWidth-1:0];
+    end else if (cfg_stage1_q && (cfg_op_q == LC_LBL_CFG_CHECK)) begin
+      label_req            = 1'b1;
+      page_label_addr      = tables_i.cfg_label[LabelAddrWidth-1:0];
+      requester_label_addr = cfg_requester_q[LabelAddrWidth-1:0];
+    end else if (stage1_valid_q) begin
+      label_req = 1'b1;
+    end
+  end
+
+  lc_ram_1rw #(
+      .Depth(LabelEntries),
+      .Width(LabelWidth)
+  ) u_page_label_ram (
+      .clk_i  (clk_i),
+      .req_i  (label_req),
+      .we_i   (label_we),
+      .addr_i (page_label_addr),
+      .wdata_i(label_wdata),
+      .rdata_o(page_label)
+  );
+
+  lc_ram_1rw #(
+      .Depth(LabelEntries),
+      .Width(LabelWidth)
+  ) u_requester_label_ram (
+      .clk_i  (clk_i),
+      .req_i  (label_req),
+      .we_i   (label_we),
+      .addr_i (requester_label_addr),
+      .wdata_i(label_wdata),
+      .rdata_o(requester_label)
+  );
+
+`ifndef SYNTHESIS
+  // verilator lint_off SYNCASYNCNET
+  // disable iff samples the reset, which is only an assertion input
+  // Checks only after the sweep and never in the reserved cycle
+  a_check_after_init :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check_valid_i |-> init_done_q)
+  else $error("lc_label: check during the initialization sweep");
+
+  a_check_not_reserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      check_valid_i |-> time_i.run && (time_i.turn_cycle != TurnCycleWidth'(ReservedCycle)))
+  else $error("lc_label: check in the configuration cycle");
+
+  // Fixed latency
+  a_result_latency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      check_valid_i |-> ##LabelLatency result_valid_o)
+  else $error("lc_label: result not exactly LabelLatency cycles after its check");
+
+  a_result_has_check :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid_o |-> $past(
+      check_valid_i, LabelLatency
+  ))
+  else $error("lc_label: result without a check");
+
+  // Port users never meet
+  a_tag_port_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      check_valid_i |-> !(cfg_commit || cfg_accept))
+  else $error("lc_label: check meets a configuration tag access");
+
+  a_label_port_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage1_valid_q |-> !(label_commit_q || cfg_stage1_q || sweep_label))
+  else $error("lc_label: check meets a label table access");
+
+  a_commit_after_reads :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cfg_accept |-> ##1 !cfg_commit ##1 !cfg_commit ##1 !cfg_commit)
+  else $error("lc_label: configuration response before its reads completed");
+
+  a_cfg_response_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_rsp_valid_o |-> ##1 !cfg_rsp_valid_o)
+  else $error("lc_label: configuration response longer than one cycle");
+
+  a_init_stays :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) init_done_q |=> init_done_q)
+  else $error("lc_label: init_done fell");
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

@@ -1,0 +1,272 @@
+// Ordered transmit queue of one domain. Every producer of the domain that
+// finds room is taken in the same rotation cycle, so the entries are spread
+// over one RAM bank per producer and consecutive entries never share a bank.
+// The scheduler takes packets off the head when it decides a slot and
+// releases their entries after its last read, so a push can never overwrite
+// an entry that is still to be read.
+
+module lc_sched_queue
+  import lc_pkg::*;
+#(
+    parameter lc_cfg_t Cfg = LcDefaultCfg,
+    parameter int unsigned NumProducers = 2,
+    parameter type tx_pkt_t = lc_tx_pkt_t,
+    localparam int unsigned Depth = Cfg.tx_queue_depth,
+    localparam int unsigned IndexWidth = (Depth > 1) ? $clog2(Depth) : 1,
+    localparam int unsigned PtrWidth = IndexWidth + 1,
+    localparam int unsigned CountWidth = $clog2(Cfg.beats_per_slot + 1)
+) (
+    input logic clk_i,
+    // The assertions sample the reset in their disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic flush_i,
+
+    // Producers, already filtered to this domain
+    input  logic    [NumProducers-1:0] push_valid_i,
+    input  tx_pkt_t [NumProducers-1:0] push_pkt_i,
+    output logic    [NumProducers-1:0] push_ready_o,
+
+    // Head state for the slot decision
+    output logic [  PtrWidth-1:0] queued_o,
+    output logic                  head_data_o,
+    output logic [CountWidth-1:0] header_run_o,
+
+    // Reads, data one cycle later and held until the next read
+    input  logic       read_head_i,
+    input  logic       read_next_i,
+    output lc_pkt_t    read_pkt_o,
+    output line_data_t read_data_o,
+
+    // Head and release pointers
+    input logic                  take_i,
+    input logic [CountWidth-1:0] take_count_i,
+    input logic                  release_i,
+    input logic [CountWidth-1:0] release_count_i
+);
+
+  localparam int unsigned MaxRun = Cfg.beats_per_slot;
+  localparam int unsigned NumBanks = NumProducers;
+  localparam int unsigned BankBits = (NumBanks > 1) ? $clog2(NumBanks) : 1;
+  localparam int unsigned BankShift = $clog2(NumBanks);
+  localparam int unsigned BankDepth = Depth / NumBanks;
+  localparam int unsigned BankAddrWidth = (BankDepth > 1) ? $clog2(BankDepth) : 1;
+  localparam int unsigned EntryWidth = PktWidth + LineWidth;
+
+  typedef logic [PtrWidth-1:0] ptr_t;
+  typedef logic [IndexWidth-1:0] index_t;
+  typedef logic [BankBits-1:0] bank_t;
+  typedef logic [BankAddrWidth-1:0] bank_addr_t;
+
+  localparam bank_t BankMask = bank_t'(NumBanks - 1);
+
+  // The wrap bit of a pointer never selects a bank or a row
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bank_t bank_of(ptr_t entry);
+    return bank_t'(entry) & BankMask;
+  endfunction
+
+  function automatic bank_addr_t bank_addr_of(ptr_t entry);
+    index_t index;
+    index = index_t'(entry);
+    return bank_addr_t'(index >> BankShift);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ptr_t tail_q;
+  ptr_t head_q;
+  ptr_t release_q;
+  ptr_t read_ptr_q;
+  bank_t first_q;
+  bank_t read_bank_q;
+  logic [Depth-1:0] has_data_q;
+
+  // Occupancy
+  ptr_t used;
+  ptr_t space;
+
+  assign used = tail_q - release_q;
+  assign space = ptr_t'(Depth) - used;
+  assign queued_o = tail_q - head_q;
+
+  // Producer ranks and acceptance
+  //
+  // A producer's rank is its distance from the one served first, and it is
+  // ready when the queue has room for it and every producer ranked ahead, so
+  // ready never waits on another producer's valid.
+  bank_t [NumProducers-1:0] rank;
+  logic [NumProducers-1:0] accept;
+  ptr_t [NumProducers-1:0] position;
+  ptr_t push_count;
+  bank_t first_rank;
+  logic first_found;
+
+  always_comb begin
+    push_count = '0;
+    first_rank = '0;
+    for (int p = 0; p < NumProducers; p++) begin
+      rank[p] = (bank_t'(p) - first_q) & BankMask;
+      push_ready_o[p] = space > ptr_t'(rank[p]);
+      accept[p] = push_valid_i[p] && push_ready_o[p] && !flush_i;
+    end
+    for (int p = 0; p < NumProducers; p++) begin
+      position[p] = '0;
+      for (int q = 0; q < NumProducers; q++) begin
+        if (accept[q] && (rank[q] < rank[p])) position[p] = position[p] + 1'b1;
+      end
+      if (accept[p]) push_count = push_count + 1'b1;
+    end
+    first_found = 1'b0;
+    for (int p = 0; p < NumProducers; p++) begin
+      if (accept[p] && (!first_found || rank[p] < first_rank)) begin
+        first_rank  = rank[p];
+        first_found = 1'b1;
+      end
+    end
+  end
+
+  // Bank writes
+  logic [NumBanks-1:0] bank_we;
+  bank_addr_t [NumBanks-1:0] bank_waddr;
+  logic [NumBanks-1:0][EntryWidth-1:0] bank_wdata;
+
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      bank_we[b] = 1'b0;
+      bank_waddr[b] = '0;
+      bank_wdata[b] = '0;
+      for (int p = 0; p < NumProducers; p++) begin
+        if (accept[p] && bank_of(tail_q + position[p]) == bank_t'(b)) begin
+          bank_we[b] = 1'b1;
+          bank_waddr[b] = bank_addr_of(tail_q + position[p]);
+          bank_wdata[b] = {push_pkt_i[p].pkt, push_pkt_i[p].data};
+        end
+      end
+    end
+  end
+
+  // Bank reads
+  ptr_t read_entry;
+  logic read_en;
+  logic [NumBanks-1:0] bank_re;
+  logic [NumBanks-1:0][EntryWidth-1:0] bank_rdata;
+
+  assign read_entry = read_head_i ? head_q : read_ptr_q;
+  assign read_en = (read_head_i && queued_o != '0) || read_next_i;
+
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      bank_re[b] = read_en && bank_of(read_entry) == bank_t'(b);
+    end
+  end
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+    lc_ram_1r1w #(
+        .Depth(BankDepth),
+        .Width(EntryWidth)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .we_i   (bank_we[b]),
+        .waddr_i(bank_waddr[b]),
+        .wdata_i(bank_wdata[b]),
+        .re_i   (bank_re[b]),
+        .raddr_i(bank_addr_of(read_entry)),
+        .rdata_o(bank_rdata[b])
+    );
+  end
+
+  assign {read_pkt_o, read_data_o} = bank_rdata[read_bank_q];
+
+  // Header run at the head
+  logic [MaxRun-1:0] header_at;
+
+  always_comb begin
+    header_run_o = '0;
+    for (int k = 0; k < MaxRun; k++) begin
+      header_at[k] = (queued_o > ptr_t'(k)) && !has_data_q[index_t'(head_q+ptr_t'(k))];
+    end
+    for (int k = MaxRun - 1; k >= 0; k--) begin
+      if (!header_at[k]) header_run_o = CountWidth'(k);
+    end
+    if (&header_at) header_run_o = CountWidth'(MaxRun);
+  end
+
+  assign head_data_o = has_data_q[index_t'(head_q)];
+
+  // Pointers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_q <= '0;
+      head_q <= '0;
+      release_q <= '0;
+      read_ptr_q <= '0;
+      first_q <= '0;
+      read_bank_q <= '0;
+    end else begin
+      if (read_en) begin
+        read_ptr_q  <= read_entry + 1'b1;
+        read_bank_q <= bank_of(read_entry);
+      end
+      if (flush_i) begin
+        tail_q <= '0;
+        head_q <= '0;
+        release_q <= '0;
+        first_q <= '0;
+      end else begin
+        tail_q <= tail_q + push_count;
+        if (take_i) head_q <= head_q + ptr_t'(take_count_i);
+        if (release_i) release_q <= release_q + ptr_t'(release_count_i);
+        if (|accept) first_q <= (first_q + first_rank + 1'b1) & BankMask;
+      end
+    end
+  end
+
+  // Entry flags
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      has_data_q <= '0;
+    end else begin
+      for (int p = 0; p < NumProducers; p++) begin
+        if (accept[p]) has_data_q[index_t'(tail_q+position[p])] <= push_pkt_i[p].has_data;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (Depth == (1 << (PtrWidth - 1)) && Depth >= 2)
+    else $error("lc_sched_queue: tx_queue_depth must be a power of two");
+    assert (NumBanks == (1 << BankShift) && Depth % NumBanks == 0)
+    else $error("lc_sched_queue: NumProducers must be a power of two dividing the depth");
+  end
+
+  a_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) used <= ptr_t'(Depth))
+  else $error("lc_sched_queue: overflow");
+
+  a_push_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) used + push_count <= ptr_t'(Depth))
+  else $error("lc_sched_queue: push without room");
+
+  a_take_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take_i && !flush_i |-> ptr_t'(take_count_i) <= queued_o)
+  else $error("lc_sched_queue: underflow, take past the tail");
+
+  a_release_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_i && !flush_i |-> ptr_t'(release_count_i) <= ptr_t'(head_q - release_q))
+  else $error("lc_sched_queue: release of an entry not taken");
+
+  a_read_occupied :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_next_i |-> ptr_t'(read_ptr_q - release_q) < used)
+  else $error("lc_sched_queue: read of a free entry");
+
+  a_one_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(read_head_i && read_next_i))
+  else $error("lc_sched_queue: two reads in one cycle");
+`endif
+
+endmodule

@@ -1,0 +1,721 @@
+// Outbound trackers
+//
+// Every line request from lc_port takes a free tracker of its own domain and
+// holds it until its response has been handed back to the port. Requests go
+// to the local home or to the peer in allocation order, and responses return
+// in request order per domain and direction, so we keep per-domain linked
+// lists of tracker numbers for dispatch and for response order. Each shared
+// resource (the allocation pick, both buffer RAM ports, the response slot) is
+// used in fixed cycles of the four-cycle domain rotation.
+
+module lc_trk
+  import lc_pkg::*;
+#(
+    parameter lc_cfg_t Cfg = LcDefaultCfg,
+    parameter type line_req_t = lc_line_req_t,
+    parameter type line_rsp_t = lc_line_rsp_t,
+    parameter type home_req_t = lc_home_req_t,
+    parameter type home_rsp_t = lc_home_rsp_t,
+    parameter type tx_pkt_t = lc_tx_pkt_t,
+    parameter type rx_pkt_t = lc_rx_pkt_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    // Only the rotation fields of the time base and the ownership and
+    // response tables are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lc_time_t time_i,
+    input lc_tables_t tables_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic link_up_i,
+    input logic session_reset_i,
+    input logic session_timeout_i,
+
+    // Line requests from lc_port
+    input  logic                       req_valid_i,
+    input  line_req_t                  req_i,
+    output logic      [MaxDomains-1:0] req_ready_o,
+
+    // Read lines and write completions to lc_port
+    output logic      rd_rsp_valid_o,
+    output line_rsp_t rd_rsp_o,
+    output logic      wr_rsp_valid_o,
+    output line_rsp_t wr_rsp_o,
+
+    // Local requests and responses, lc_home
+    output logic                       home_req_valid_o,
+    output home_req_t                  home_req_o,
+    input  logic      [MaxDomains-1:0] home_req_ready_i,
+    input  logic                       home_rsp_valid_i,
+    input  home_rsp_t                  home_rsp_i,
+    output logic      [MaxDomains-1:0] home_rsp_ready_o,
+
+    // Requests to the peer, lc_sched producer 0
+    output logic                     tx_valid_o,
+    output tx_pkt_t                  tx_pkt_o,
+    input  logic    [MaxDomains-1:0] tx_ready_i,
+
+    // Responses from the peer, lc_link delivery
+    input logic    rx_valid_i,
+    input rx_pkt_t rx_pkt_i
+);
+
+  localparam int unsigned NumDomains = Cfg.num_domains;
+  localparam int unsigned NumTrackers = Cfg.num_trackers;
+  localparam int unsigned GroupSize = Cfg.tracker_group;
+  localparam int unsigned NumTurns = Cfg.home_turns;
+  localparam int unsigned IndexWidth = (NumTrackers > 1) ? $clog2(NumTrackers) : 1;
+  localparam int unsigned PairLists = 2 * NumDomains;
+  localparam int unsigned PairListWidth = $clog2(PairLists);
+  localparam int unsigned DomainListWidth = (NumDomains > 1) ? $clog2(NumDomains) : 1;
+
+  localparam logic [TurnCycleWidth-1:0] LastCycle = TurnCycleWidth'(Cfg.turn_cycles - 1);
+  localparam logic [TurnCycleWidth-1:0] SelectCycle = TurnCycleWidth'(Cfg.turn_cycles - 2);
+  localparam logic [TurnIndexWidth-1:0] LastTurn = TurnIndexWidth'(NumTurns - 1);
+  localparam logic [BeatIndexWidth-1:0] LastBeat = BeatIndexWidth'(Cfg.beats_per_slot - 1);
+
+  typedef logic [IndexWidth-1:0] index_t;
+  typedef logic [PairListWidth-1:0] pair_list_t;
+  typedef logic [DomainListWidth-1:0] domain_list_t;
+
+  typedef enum logic [2:0] {
+    TRK_FREE,
+    TRK_QUEUED,
+    TRK_HOME,
+    TRK_PEER,
+    TRK_LANDING,
+    TRK_DONE,
+    TRK_QUARANTINE
+  } trk_state_e;
+
+  // Dispatch lists are (domain, remote) and order lists (domain, write)
+  function automatic pair_list_t pair_list(domain_t domain, logic second);
+    return pair_list_t'({domain, second});
+  endfunction
+
+  function automatic logic domain_live(domain_t domain);
+    return int'(domain) < int'(NumDomains);
+  endfunction
+
+  function automatic lc_resp_e worst_resp(lc_resp_e a, lc_resp_e b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // Rotation position
+  logic [TurnCycleWidth-1:0] cycle_prev;
+  logic [TurnIndexWidth-1:0] turn_next;
+  domain_t own_domain;
+  logic own_active;
+  domain_t pick_domain;
+  logic pick_active;
+  logic select_cycle;
+  logic present_cycle;
+  logic session_event;
+
+  assign cycle_prev = (time_i.turn_cycle == '0) ? LastCycle : time_i.turn_cycle - 1'b1;
+  assign turn_next = (time_i.turn == LastTurn) ? '0 : time_i.turn + 1'b1;
+
+  assign own_domain = domain_t'(time_i.turn_cycle);
+  assign own_active = time_i.run && domain_live(own_domain);
+  assign pick_domain = domain_t'(cycle_prev);
+  assign pick_active = domain_live(pick_domain);
+  assign select_cycle = time_i.run && (time_i.turn_cycle == SelectCycle);
+  assign present_cycle = time_i.run && (time_i.turn_cycle == LastCycle);
+  assign session_event = session_reset_i || session_timeout_i;
+
+  // Tracker ownership
+  domain_t [NumTrackers-1:0] tracker_domain;
+
+  for (genvar t = 0; t < NumTrackers; t++) begin : g_owner
+    assign tracker_domain[t] = tables_i.group_owner[t/GroupSize];
+  end
+
+  // Tracker state and request fields
+  trk_state_e state_q[NumTrackers];
+  trk_state_e state_d[NumTrackers];
+  lc_resp_e resp_q[NumTrackers];
+  lc_resp_e resp_d[NumTrackers];
+  logic [NumTrackers-1:0] quarantine_q;
+  logic [NumTrackers-1:0] quarantine_d;
+  logic [NumTrackers-1:0] write_q;
+  logic [NumTrackers-1:0] last_q;
+  logic [AxiIdWidth-1:0] axi_id_q[NumTrackers];
+  logic [2:0] beats_q[NumTrackers];
+  logic [3:0][1:0] lane_q[NumTrackers];
+
+  // List outputs
+  logic [PairLists-1:0] dispatch_nonempty;
+  index_t [PairLists-1:0] dispatch_head;
+  logic [PairLists-1:0] order_nonempty;
+  index_t [PairLists-1:0] order_head;
+  logic [NumDomains-1:0] burst_nonempty;
+  index_t [NumDomains-1:0] burst_head;
+
+  // ---------------------------------------------------------------------------
+  // Allocation
+  // ---------------------------------------------------------------------------
+
+  // Free tracker pick, one domain per cycle, the cycle after its allocation
+  logic [NumTrackers-1:0] pick_request;
+  logic pick_found;
+  index_t pick_index;
+  logic [NumDomains-1:0] pick_valid_q;
+  index_t [NumDomains-1:0] pick_index_q;
+
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      pick_request[t] = (state_q[t] == TRK_FREE) && (tracker_domain[t] == pick_domain);
+    end
+  end
+
+  lc_trk_pick #(
+      .Width(NumTrackers)
+  ) u_pick (
+      .request_i(pick_request),
+      .valid_o  (pick_found),
+      .index_o  (pick_index)
+  );
+
+  always_comb begin
+    req_ready_o = '0;
+    for (int d = 0; d < NumDomains; d++) begin
+      req_ready_o[d] = pick_valid_q[d] && time_i.run && (time_i.turn_cycle == TurnCycleWidth'(d));
+    end
+  end
+
+  logic alloc;
+  domain_t alloc_domain;
+  index_t alloc_index;
+  logic alloc_ok;
+
+  assign alloc_domain = req_i.domain;
+  assign alloc = req_valid_i && req_ready_o[alloc_domain];
+  assign alloc_index = pick_index_q[domain_list_t'(alloc_domain)];
+  assign alloc_ok = (req_i.err == LC_RESP_OKAY);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q <= '0;
+      pick_index_q <= '0;
+    end else begin
+      if (alloc) pick_valid_q[domain_list_t'(alloc_domain)] <= 1'b0;
+      if (pick_active) begin
+        pick_valid_q[domain_list_t'(pick_domain)] <= pick_found;
+        pick_index_q[domain_list_t'(pick_domain)] <= pick_index;
+      end
+    end
+  end
+
+  // Request fields
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= '0;
+      last_q  <= '0;
+    end else if (alloc) begin
+      write_q[alloc_index] <= req_i.write;
+      last_q[alloc_index]  <= req_i.burst_last;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc) begin
+      axi_id_q[alloc_index] <= req_i.axi_id;
+      beats_q[alloc_index]  <= req_i.beats;
+      lane_q[alloc_index]   <= req_i.lane;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Dispatch
+  // ---------------------------------------------------------------------------
+
+  logic [NumTrackers-1:0] peer_wait;
+  logic home_xfer;
+  domain_t home_domain;
+  index_t home_tracker;
+  logic tx_first;
+  domain_t tx_domain;
+  index_t tx_tracker;
+
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) peer_wait[t] = (state_q[t] == TRK_PEER);
+  end
+
+  lc_trk_dispatch #(
+      .Cfg       (Cfg),
+      .home_req_t(home_req_t),
+      .tx_pkt_t  (tx_pkt_t)
+  ) u_dispatch (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .time_i          (time_i),
+      .link_up_i       (link_up_i),
+      .session_event_i (session_event),
+      .alloc_i         (alloc && alloc_ok),
+      .alloc_index_i   (alloc_index),
+      .alloc_line_i    (req_i.line),
+      .alloc_pid_i     (req_i.pid),
+      .alloc_prot_i    (req_i.prot),
+      .alloc_write_i   (req_i.write),
+      .alloc_mask_i    (req_i.mask),
+      .alloc_data_i    (req_i.data),
+      .write_i         (write_q),
+      .peer_wait_i     (peer_wait),
+      .list_nonempty_i (dispatch_nonempty),
+      .list_head_i     (dispatch_head),
+      .home_xfer_o     (home_xfer),
+      .home_domain_o   (home_domain),
+      .home_tracker_o  (home_tracker),
+      .tx_first_o      (tx_first),
+      .tx_domain_o     (tx_domain),
+      .tx_tracker_o    (tx_tracker),
+      .home_req_valid_o(home_req_valid_o),
+      .home_req_o      (home_req_o),
+      .home_req_ready_i(home_req_ready_i),
+      .tx_valid_o      (tx_valid_o),
+      .tx_pkt_o        (tx_pkt_o),
+      .tx_ready_i      (tx_ready_i)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Responses
+  // ---------------------------------------------------------------------------
+
+  // Local responses are refused in the last beat of every slot. Received
+  // lines are at least one slot apart, so this gap lets a local line that
+  // lost the buffer write port to a received line drain from the hold
+  // register before the next received line can arrive.
+  logic active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) active_q <= 1'b0;
+    else active_q <= 1'b1;
+  end
+
+  always_comb begin
+    home_rsp_ready_o = '0;
+    for (int d = 0; d < NumDomains; d++) begin
+      home_rsp_ready_o[d] = active_q && time_i.run && (time_i.beat != LastBeat);
+    end
+  end
+
+  logic   local_take;
+  index_t local_index;
+  logic   local_hit;
+  logic   local_data;
+
+  assign local_take = home_rsp_valid_i && home_rsp_ready_o[home_rsp_i.domain];
+  assign local_index = index_t'(home_rsp_i.tracker);
+  assign local_hit = local_take && (int'(home_rsp_i.tracker) < int'(NumTrackers)) &&
+      (state_q[local_index] == TRK_HOME) && (tracker_domain[local_index] == home_rsp_i.domain) &&
+      (write_q[local_index] == home_rsp_i.write);
+  assign local_data = local_hit && !home_rsp_i.write;
+
+  logic rx_response;
+  logic rx_is_write;
+  index_t rx_index;
+  logic rx_hit;
+  logic rx_data;
+  // Only the response code of the body is defined
+  /* verilator lint_off UNUSEDSIGNAL */
+  lc_rsp_body_t rx_body;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign rx_response = rx_valid_i &&
+      ((rx_pkt_i.pkt.opcode == LC_OP_RD_RSP) || (rx_pkt_i.pkt.opcode == LC_OP_WR_RSP));
+  assign rx_is_write = (rx_pkt_i.pkt.opcode == LC_OP_WR_RSP);
+  assign rx_index = index_t'(rx_pkt_i.pkt.tracker);
+  assign rx_body = lc_rsp_body_t'(rx_pkt_i.pkt.body);
+  assign rx_hit = rx_response && !session_event &&
+      (int'(rx_pkt_i.pkt.tracker) < int'(NumTrackers)) && (state_q[rx_index] == TRK_PEER) &&
+      (tracker_domain[rx_index] == rx_pkt_i.domain) && (write_q[rx_index] == rx_is_write);
+  assign rx_data = rx_hit && !rx_is_write;
+
+  // Inbound buffer write port: received lines first, then the held local
+  // line, then a new local line
+  logic hold_valid_q;
+  index_t hold_index_q;
+  line_data_t hold_data_q;
+  logic hold_load;
+  logic inbound_we;
+  index_t inbound_waddr;
+  line_data_t inbound_wdata;
+
+  assign hold_load = local_data && (rx_data || hold_valid_q);
+
+  always_comb begin
+    inbound_we = 1'b0;
+    inbound_waddr = '0;
+    inbound_wdata = '0;
+    if (rx_data) begin
+      inbound_we = 1'b1;
+      inbound_waddr = rx_index;
+      inbound_wdata = rx_pkt_i.data;
+    end else if (hold_valid_q) begin
+      inbound_we = 1'b1;
+      inbound_waddr = hold_index_q;
+      inbound_wdata = hold_data_q;
+    end else if (local_data) begin
+      inbound_we = 1'b1;
+      inbound_waddr = local_index;
+      inbound_wdata = home_rsp_i.data;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q <= 1'b0;
+      hold_index_q <= '0;
+    end else if (hold_load) begin
+      hold_valid_q <= 1'b1;
+      hold_index_q <= local_index;
+    end else if (!rx_data) begin
+      hold_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hold_load) hold_data_q <= home_rsp_i.data;
+  end
+
+  // Write retirement, in the domain's own rotation cycle
+  lc_resp_e [NumDomains-1:0] burst_resp_q;
+  pair_list_t retire_list;
+  index_t retire_head;
+  logic retire;
+  logic retire_last;
+  lc_resp_e retire_worst;
+
+  assign retire_list = pair_list(own_domain, 1'b1);
+  assign retire_head = order_head[retire_list];
+  assign retire = own_active && order_nonempty[retire_list] && (state_q[retire_head] == TRK_DONE);
+  assign retire_last = last_q[retire_head];
+  assign retire_worst = worst_resp(burst_resp_q[domain_list_t'(own_domain)], resp_q[retire_head]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_resp_q <= {NumDomains{LC_RESP_OKAY}};
+    end else if (retire) begin
+      burst_resp_q[domain_list_t'(own_domain)] <= retire_last ? LC_RESP_OKAY : retire_worst;
+    end
+  end
+
+  // Response selection two cycles before the response turn, presentation in
+  // the cycle before it
+  domain_t select_domain_q;
+  logic select_active;
+  pair_list_t read_list;
+  index_t read_head;
+  logic read_pick;
+  index_t burst_pick_head;
+  logic burst_pick;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) select_domain_q <= '0;
+    else select_domain_q <= tables_i.rsp_owner[turn_next];
+  end
+
+  assign select_active = select_cycle && domain_live(select_domain_q);
+  assign read_list = pair_list(select_domain_q, 1'b0);
+  assign read_head = order_head[read_list];
+  assign read_pick = select_active && order_nonempty[read_list] && (state_q[read_head] == TRK_DONE);
+  assign burst_pick_head = burst_head[domain_list_t'(select_domain_q)];
+  assign burst_pick = select_active && burst_nonempty[domain_list_t'(select_domain_q)];
+
+  line_data_t inbound_rdata;
+
+  // Read data, by tracker
+  lc_ram_1r1w #(
+      .Depth(NumTrackers),
+      .Width(LineWidth)
+  ) u_inbound_buffer (
+      .clk_i  (clk_i),
+      .we_i   (inbound_we),
+      .waddr_i(inbound_waddr),
+      .wdata_i(inbound_wdata),
+      .re_i   (read_pick),
+      .raddr_i(read_head),
+      .rdata_o(inbound_rdata)
+  );
+
+  logic rd_sel_q;
+  domain_t rd_domain_q;
+  lc_resp_e rd_resp_q;
+  logic [AxiIdWidth-1:0] rd_axi_id_q;
+  logic rd_last_q;
+  logic [2:0] rd_beats_q;
+  logic [3:0][1:0] rd_lane_q;
+  logic wr_sel_q;
+  domain_t wr_domain_q;
+  lc_resp_e wr_resp_q;
+  logic [AxiIdWidth-1:0] wr_axi_id_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_sel_q <= 1'b0;
+      rd_domain_q <= '0;
+      rd_resp_q <= LC_RESP_OKAY;
+      wr_sel_q <= 1'b0;
+      wr_domain_q <= '0;
+      wr_resp_q <= LC_RESP_OKAY;
+    end else begin
+      if (read_pick) begin
+        rd_sel_q <= 1'b1;
+        rd_domain_q <= select_domain_q;
+        rd_resp_q <= resp_q[read_head];
+      end else if (present_cycle) begin
+        rd_sel_q <= 1'b0;
+      end
+      if (burst_pick) begin
+        wr_sel_q <= 1'b1;
+        wr_domain_q <= select_domain_q;
+        wr_resp_q <= resp_q[burst_pick_head];
+      end else if (present_cycle) begin
+        wr_sel_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_pick) begin
+      rd_axi_id_q <= axi_id_q[read_head];
+      rd_last_q   <= last_q[read_head];
+      rd_beats_q  <= beats_q[read_head];
+      rd_lane_q   <= lane_q[read_head];
+    end
+    if (burst_pick) wr_axi_id_q <= axi_id_q[burst_pick_head];
+  end
+
+  assign rd_rsp_valid_o = rd_sel_q && present_cycle;
+  assign wr_rsp_valid_o = wr_sel_q && present_cycle;
+
+  // Every line that is not OKAY goes back with zero data
+  always_comb begin
+    rd_rsp_o = '0;
+    rd_rsp_o.domain = rd_domain_q;
+    rd_rsp_o.axi_id = rd_axi_id_q;
+    rd_rsp_o.resp = rd_resp_q;
+    rd_rsp_o.burst_last = rd_last_q;
+    rd_rsp_o.beats = rd_beats_q;
+    rd_rsp_o.lane = rd_lane_q;
+    if (rd_resp_q == LC_RESP_OKAY) rd_rsp_o.data = inbound_rdata;
+
+    wr_rsp_o = '0;
+    wr_rsp_o.domain = wr_domain_q;
+    wr_rsp_o.axi_id = wr_axi_id_q;
+    wr_rsp_o.resp = wr_resp_q;
+    wr_rsp_o.burst_last = 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tracker state
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      trk_state_e freed;
+
+      freed = (quarantine_q[t] && !session_reset_i) ? TRK_QUARANTINE : TRK_FREE;
+      state_d[t] = state_q[t];
+      resp_d[t] = resp_q[t];
+      quarantine_d[t] = quarantine_q[t] && !session_reset_i;
+
+      unique case (state_q[t])
+        TRK_FREE: begin
+          if (alloc && (alloc_index == index_t'(t))) begin
+            state_d[t] = alloc_ok ? TRK_QUEUED : TRK_DONE;
+            resp_d[t]  = req_i.err;
+          end
+        end
+        TRK_QUEUED: begin
+          if (home_xfer && (home_tracker == index_t'(t))) begin
+            state_d[t] = TRK_HOME;
+          end else if (tx_first && (tx_tracker == index_t'(t))) begin
+            state_d[t] = TRK_PEER;
+          end
+        end
+        TRK_HOME: begin
+          if (local_hit && (local_index == index_t'(t))) begin
+            state_d[t] = TRK_LANDING;
+            resp_d[t]  = home_rsp_i.resp;
+          end
+        end
+        TRK_PEER: begin
+          if (session_event) begin
+            state_d[t] = TRK_DONE;
+            resp_d[t] = LC_RESP_SLVERR;
+            quarantine_d[t] = !session_reset_i;
+          end else if (rx_hit && (rx_index == index_t'(t))) begin
+            state_d[t] = TRK_LANDING;
+            resp_d[t]  = rx_body.resp;
+          end
+        end
+        TRK_LANDING: begin
+          state_d[t] = TRK_DONE;
+        end
+        TRK_DONE: begin
+          if (retire && (retire_head == index_t'(t))) begin
+            if (retire_last) resp_d[t] = retire_worst;
+            else state_d[t] = freed;
+          end
+          if ((read_pick && (read_head == index_t'(t))) ||
+              (burst_pick && (burst_pick_head == index_t'(t)))) begin
+            state_d[t] = freed;
+          end
+        end
+        TRK_QUARANTINE: begin
+          if (session_reset_i) state_d[t] = TRK_FREE;
+        end
+        default: begin
+          state_d[t] = TRK_FREE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int t = 0; t < NumTrackers; t++) begin
+        state_q[t] <= TRK_FREE;
+        resp_q[t]  <= LC_RESP_OKAY;
+      end
+      quarantine_q <= '0;
+    end else begin
+      state_q <= state_d;
+      resp_q <= resp_d;
+      quarantine_q <= quarantine_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lists
+  // ---------------------------------------------------------------------------
+
+  // Requests waiting for dispatch, per domain and destination
+  lc_trk_list #(
+      .NumLists  (PairLists),
+      .NumEntries(NumTrackers),
+      .NumPops   (2)
+  ) u_dispatch_list (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(alloc && alloc_ok),
+      .push_list_i (pair_list(alloc_domain, req_i.remote)),
+      .push_entry_i(alloc_index),
+      .pop_valid_i ({tx_first, home_xfer}),
+      .pop_list_i  ({pair_list(tx_domain, 1'b1), pair_list(home_domain, 1'b0)}),
+      .nonempty_o  (dispatch_nonempty),
+      .head_o      (dispatch_head)
+  );
+
+  // Response order, per domain and direction
+  lc_trk_list #(
+      .NumLists  (PairLists),
+      .NumEntries(NumTrackers),
+      .NumPops   (2)
+  ) u_order_list (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(alloc),
+      .push_list_i (pair_list(alloc_domain, req_i.write)),
+      .push_entry_i(alloc_index),
+      .pop_valid_i ({retire, read_pick}),
+      .pop_list_i  ({retire_list, read_list}),
+      .nonempty_o  (order_nonempty),
+      .head_o      (order_head)
+  );
+
+  // Retired last lines of write bursts waiting for their B turn
+  lc_trk_list #(
+      .NumLists  (NumDomains),
+      .NumEntries(NumTrackers),
+      .NumPops   (1)
+  ) u_burst_list (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(retire && retire_last),
+      .push_list_i (domain_list_t'(own_domain)),
+      .push_entry_i(retire_head),
+      .pop_valid_i (burst_pick),
+      .pop_list_i  (domain_list_t'(select_domain_q)),
+      .nonempty_o  (burst_nonempty),
+      .head_o      (burst_head)
+  );
+
+`ifndef SYNTHESIS
+  // The checks sample rst_ni synchronously to disable themselves
+  // verilator lint_off SYNCASYNCNET
+
+  // Allocation
+  a_alloc_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc |-> state_q[alloc_index] == TRK_FREE && !quarantine_q[alloc_index] &&
+          tracker_domain[alloc_index] == alloc_domain)
+  else $error("lc_trk: tracker allocated while busy or owned by another domain");
+
+  // Rotation channels
+  a_req_rotation :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_valid_i |-> time_i.run && time_i.turn_cycle == req_i.domain)
+  else $error("lc_trk: line request outside its domain's rotation cycle");
+
+  a_home_rsp_rotation :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      home_rsp_valid_i |-> time_i.run && time_i.turn_cycle == home_rsp_i.domain)
+  else $error("lc_trk: local response outside its domain's rotation cycle");
+
+  // One request outstanding per tracker
+  a_home_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      home_xfer |-> state_q[home_tracker] == TRK_QUEUED)
+  else $error("lc_trk: local request from a tracker that is not queued");
+
+  a_tx_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tx_first |-> state_q[tx_tracker] == TRK_QUEUED)
+  else $error("lc_trk: request to the peer from a tracker that is not queued");
+
+  // Responses only for waiting trackers
+  a_home_rsp_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) local_take |-> local_hit)
+  else $error("lc_trk: local response for a tracker that is not waiting on the home");
+
+  a_rx_rsp_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_response && !session_event |-> rx_hit)
+  else $error("lc_trk: peer response for a tracker that is not waiting on the peer");
+
+  a_hold_drained :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_data |-> !hold_valid_q)
+  else $error("lc_trk: received line while a local line is still held");
+
+  // Responses only before the domain's response turn
+  a_rd_rsp_turn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_rsp_valid_o |-> time_i.run && time_i.turn_cycle == LastCycle &&
+          tables_i.rsp_owner[turn_next] == rd_rsp_o.domain)
+  else $error("lc_trk: read line outside the cycle before its response turn");
+
+  a_wr_rsp_turn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_rsp_valid_o |-> time_i.run && time_i.turn_cycle == LastCycle &&
+          tables_i.rsp_owner[turn_next] == wr_rsp_o.domain)
+  else $error("lc_trk: write completion outside the cycle before its response turn");
+
+  // Tracker state
+  for (genvar t = 0; t < NumTrackers; t++) begin : g_state_check
+    a_state_legal :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        state_q[t] inside {TRK_FREE, TRK_QUEUED, TRK_HOME, TRK_PEER, TRK_LANDING, TRK_DONE,
+                           TRK_QUARANTINE})
+    else $error("lc_trk: illegal tracker state");
+
+    a_quarantine_done :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        quarantine_q[t] |-> state_q[t] inside {TRK_DONE, TRK_QUARANTINE})
+    else $error("lc_trk: quarantined tracker still in use");
+  end
+
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

@@ -1,0 +1,379 @@
+// Tracker dispatch to lc_home and lc_sched
+//
+// Each domain has a local and a remote list of queued trackers. In the cycle
+// before the domain's rotation cycle we look at both heads, read the write
+// data of at most one of them from the outbound buffer and offer the local
+// request and the packet in the rotation cycle. A partial write to the peer
+// goes out as WMASK and then WR in the next transfer of the domain's channel.
+
+module lc_trk_dispatch
+  import lc_pkg::*;
+#(
+    parameter lc_cfg_t Cfg = LcDefaultCfg,
+    parameter type home_req_t = lc_home_req_t,
+    parameter type tx_pkt_t = lc_tx_pkt_t,
+    localparam int unsigned NumTrackers = Cfg.num_trackers,
+    localparam int unsigned IndexWidth = (NumTrackers > 1) ? $clog2(NumTrackers) : 1,
+    localparam int unsigned PairLists = 2 * Cfg.num_domains
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    // Only the rotation fields of the time base are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lc_time_t time_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic link_up_i,
+    input logic session_event_i,
+
+    // Request fields, taken at allocation
+    input logic                          alloc_i,
+    input logic         [IndexWidth-1:0] alloc_index_i,
+    input line_offset_t                  alloc_line_i,
+    input part_id_t                      alloc_pid_i,
+    input logic         [           2:0] alloc_prot_i,
+    input logic                          alloc_write_i,
+    input line_mask_t                    alloc_mask_i,
+    input line_data_t                    alloc_data_i,
+
+    // Tracker state seen by the decision
+    input logic [NumTrackers-1:0] write_i,
+    input logic [NumTrackers-1:0] peer_wait_i,
+
+    // Dispatch lists, (domain, remote)
+    input logic [PairLists-1:0]                 list_nonempty_i,
+    input logic [PairLists-1:0][IndexWidth-1:0] list_head_i,
+
+    // Transfers, for the tracker state and the list pops
+    output logic                     home_xfer_o,
+    output domain_t                  home_domain_o,
+    output logic    [IndexWidth-1:0] home_tracker_o,
+    output logic                     tx_first_o,
+    output domain_t                  tx_domain_o,
+    output logic    [IndexWidth-1:0] tx_tracker_o,
+
+    // Local requests, lc_home
+    output logic                       home_req_valid_o,
+    output home_req_t                  home_req_o,
+    input  logic      [MaxDomains-1:0] home_req_ready_i,
+
+    // Requests to the peer, lc_sched producer 0
+    output logic                     tx_valid_o,
+    output tx_pkt_t                  tx_pkt_o,
+    input  logic    [MaxDomains-1:0] tx_ready_i
+);
+
+  localparam int unsigned NumDomains = Cfg.num_domains;
+  localparam int unsigned PairListWidth = $clog2(PairLists);
+  localparam int unsigned DomainListWidth = (NumDomains > 1) ? $clog2(NumDomains) : 1;
+  localparam int unsigned OutboundWidth = LineBytes + LineWidth;
+  localparam logic [TurnCycleWidth-1:0] LastCycle = TurnCycleWidth'(Cfg.turn_cycles - 1);
+
+  typedef logic [IndexWidth-1:0] index_t;
+  typedef logic [PairListWidth-1:0] pair_list_t;
+  typedef logic [DomainListWidth-1:0] domain_list_t;
+
+  typedef enum logic [1:0] {
+    TX_RD,
+    TX_WMASK,
+    TX_WR
+  } tx_kind_e;
+
+  function automatic pair_list_t pair_list(domain_t domain, logic remote);
+    return pair_list_t'({domain, remote});
+  endfunction
+
+  // Decision for the domain whose rotation cycle comes next
+  domain_t domain;
+  logic decide;
+
+  assign domain = (time_i.turn_cycle == LastCycle) ? '0 : domain_t'(time_i.turn_cycle + 1'b1);
+  assign decide = time_i.run && (int'(domain) < int'(NumDomains));
+
+  // Request fields
+  logic [NumTrackers-1:0] partial_q;
+  line_offset_t line_q[NumTrackers];
+  part_id_t pid_q[NumTrackers];
+  logic [2:0] prot_q[NumTrackers];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      partial_q <= '0;
+    end else if (alloc_i) begin
+      partial_q[alloc_index_i] <= alloc_write_i && !(&alloc_mask_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_i) begin
+      line_q[alloc_index_i] <= alloc_line_i;
+      pid_q[alloc_index_i]  <= alloc_pid_i;
+      prot_q[alloc_index_i] <= alloc_prot_i;
+    end
+  end
+
+  // Heads and what they need. The outbound buffer has one read port, so a
+  // local write and a remote write or mask of one domain take turns, except
+  // that the WR of a started pair always wins.
+  logic [NumDomains-1:0] pair_valid_q;
+  index_t [NumDomains-1:0] pair_tracker_q;
+  logic [NumDomains-1:0] tx_first_q;
+
+  index_t home_head;
+  logic home_have;
+  logic home_wants_ram;
+  logic home_gets_ram;
+  logic home_offer;
+  index_t remote_head;
+  logic pair_have;
+  logic tx_have;
+  index_t tx_tracker;
+  tx_kind_e tx_kind;
+  logic tx_wants_ram;
+  logic tx_gets_ram;
+  logic tx_offer;
+  logic ram_contention;
+
+  always_comb begin
+    home_head = list_head_i[pair_list(domain, 1'b0)];
+    home_have = list_nonempty_i[pair_list(domain, 1'b0)];
+    remote_head = list_head_i[pair_list(domain, 1'b1)];
+    pair_have = pair_valid_q[domain_list_t'(domain)] &&
+        peer_wait_i[pair_tracker_q[domain_list_t'(domain)]];
+    tx_have = pair_have || (list_nonempty_i[pair_list(domain, 1'b1)] && link_up_i);
+
+    if (pair_have) begin
+      tx_tracker = pair_tracker_q[domain_list_t'(domain)];
+      tx_kind = TX_WR;
+    end else begin
+      tx_tracker = remote_head;
+      if (!write_i[remote_head]) tx_kind = TX_RD;
+      else if (partial_q[remote_head]) tx_kind = TX_WMASK;
+      else tx_kind = TX_WR;
+    end
+
+    home_wants_ram = home_have && write_i[home_head];
+    tx_wants_ram = tx_have && (tx_kind != TX_RD);
+    tx_gets_ram = tx_wants_ram && (pair_have || !home_wants_ram || tx_first_q[domain_list_t'(domain)]);
+    home_gets_ram = home_wants_ram && !tx_gets_ram;
+    ram_contention = home_wants_ram && tx_wants_ram && !pair_have;
+
+    home_offer = decide && home_have && (!write_i[home_head] || home_gets_ram);
+    tx_offer = decide && tx_have && ((tx_kind == TX_RD) || tx_gets_ram);
+  end
+
+  // Write masks and data, by tracker
+  logic outbound_re;
+  index_t outbound_raddr;
+  logic [OutboundWidth-1:0] outbound_rdata;
+  line_mask_t outbound_mask;
+  line_data_t outbound_data;
+
+  assign outbound_re = decide && (tx_gets_ram || home_gets_ram);
+  assign outbound_raddr = tx_gets_ram ? tx_tracker : home_head;
+  assign outbound_mask = outbound_rdata[LineWidth+:LineBytes];
+  assign outbound_data = outbound_rdata[LineWidth-1:0];
+
+  lc_ram_1r1w #(
+      .Depth(NumTrackers),
+      .Width(OutboundWidth)
+  ) u_outbound_buffer (
+      .clk_i  (clk_i),
+      .we_i   (alloc_i && alloc_write_i),
+      .waddr_i(alloc_index_i),
+      .wdata_i({alloc_mask_i, alloc_data_i}),
+      .re_i   (outbound_re),
+      .raddr_i(outbound_raddr),
+      .rdata_o(outbound_rdata)
+  );
+
+  // Offers, held until the domain's rotation cycle comes with run high
+  logic home_offer_q;
+  domain_t home_domain_q;
+  index_t home_tracker_q;
+  logic home_write_q;
+  line_offset_t home_line_q;
+  part_id_t home_pid_q;
+  logic [2:0] home_prot_q;
+  logic tx_offer_q;
+  domain_t tx_domain_q;
+  index_t tx_tracker_q;
+  tx_kind_e tx_kind_q;
+  logic tx_pair_q;
+  line_offset_t tx_line_q;
+  part_id_t tx_pid_q;
+  logic [2:0] tx_prot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      home_offer_q <= 1'b0;
+      home_domain_q <= '0;
+      home_tracker_q <= '0;
+      home_write_q <= 1'b0;
+      tx_offer_q <= 1'b0;
+      tx_domain_q <= '0;
+      tx_tracker_q <= '0;
+      tx_kind_q <= TX_RD;
+      tx_pair_q <= 1'b0;
+      tx_first_q <= '0;
+    end else begin
+      if (decide) begin
+        home_offer_q   <= home_offer;
+        home_domain_q  <= domain;
+        home_tracker_q <= home_head;
+        home_write_q   <= write_i[home_head];
+      end else if (time_i.run && (time_i.turn_cycle == home_domain_q)) begin
+        home_offer_q <= 1'b0;
+      end
+
+      // A session event voids a pending packet offer, so that a pair never
+      // ends with a WR of a lost session
+      if (session_event_i) begin
+        tx_offer_q <= 1'b0;
+      end else if (decide) begin
+        tx_offer_q <= tx_offer;
+      end else if (time_i.run && (time_i.turn_cycle == tx_domain_q)) begin
+        tx_offer_q <= 1'b0;
+      end
+      if (decide) begin
+        tx_domain_q <= domain;
+        tx_tracker_q <= tx_tracker;
+        tx_kind_q <= tx_kind;
+        tx_pair_q <= pair_have;
+      end
+
+      if (decide && ram_contention) begin
+        tx_first_q[domain_list_t'(domain)] <= !tx_gets_ram;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (decide) begin
+      home_line_q <= line_q[home_head];
+      home_pid_q  <= pid_q[home_head];
+      home_prot_q <= prot_q[home_head];
+      tx_line_q   <= line_q[tx_tracker];
+      tx_pid_q    <= pid_q[tx_tracker];
+      tx_prot_q   <= prot_q[tx_tracker];
+    end
+  end
+
+  // Local requests
+  assign home_req_valid_o = home_offer_q && time_i.run && (time_i.turn_cycle == home_domain_q);
+  assign home_xfer_o = home_req_valid_o && home_req_ready_i[home_domain_q];
+  assign home_domain_o = home_domain_q;
+  assign home_tracker_o = home_tracker_q;
+
+  always_comb begin
+    home_req_o = '0;
+    home_req_o.domain = home_domain_q;
+    home_req_o.tracker = tracker_t'(home_tracker_q);
+    home_req_o.write = home_write_q;
+    home_req_o.line = home_line_q;
+    home_req_o.pid = home_pid_q;
+    home_req_o.prot = home_prot_q;
+    if (home_write_q) begin
+      home_req_o.mask = outbound_mask;
+      home_req_o.data = outbound_data;
+    end
+  end
+
+  // Packets to the peer. No packet enters a transmit queue in the cycle in
+  // which a session event empties it.
+  logic tx_xfer;
+  lc_req_body_t tx_req_body;
+  lc_mask_body_t tx_mask_body;
+
+  assign tx_valid_o = tx_offer_q && time_i.run && (time_i.turn_cycle == tx_domain_q) &&
+      !session_event_i;
+  assign tx_xfer = tx_valid_o && tx_ready_i[tx_domain_q];
+  assign tx_first_o = tx_xfer && !tx_pair_q;
+  assign tx_domain_o = tx_domain_q;
+  assign tx_tracker_o = tx_tracker_q;
+
+  always_comb begin
+    tx_req_body = '0;
+    tx_req_body.line = tx_line_q;
+    tx_req_body.pid = tx_pid_q;
+    tx_req_body.prot = tx_prot_q;
+    tx_mask_body = '0;
+    tx_mask_body.mask = outbound_mask;
+
+    tx_pkt_o = '0;
+    tx_pkt_o.domain = tx_domain_q;
+    tx_pkt_o.pkt.tracker = tracker_t'(tx_tracker_q);
+    unique case (tx_kind_q)
+      TX_WMASK: begin
+        tx_pkt_o.pkt.opcode = LC_OP_WMASK;
+        tx_pkt_o.pkt.body   = tx_mask_body;
+      end
+      TX_WR: begin
+        tx_pkt_o.pkt.opcode = LC_OP_WR;
+        tx_pkt_o.pkt.body = tx_req_body;
+        tx_pkt_o.has_data = 1'b1;
+        tx_pkt_o.data = outbound_data;
+      end
+      default: begin
+        tx_pkt_o.pkt.opcode = LC_OP_RD;
+        tx_pkt_o.pkt.body   = tx_req_body;
+      end
+    endcase
+  end
+
+  // Started partial writes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_valid_q   <= '0;
+      pair_tracker_q <= '0;
+    end else if (session_event_i) begin
+      pair_valid_q <= '0;
+    end else if (tx_xfer) begin
+      if (tx_kind_q == TX_WMASK) begin
+        pair_valid_q[domain_list_t'(tx_domain_q)]   <= 1'b1;
+        pair_tracker_q[domain_list_t'(tx_domain_q)] <= tx_tracker_q;
+      end else if (tx_pair_q) begin
+        pair_valid_q[domain_list_t'(tx_domain_q)] <= 1'b0;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // The checks sample rst_ni synchronously to disable themselves
+  // verilator lint_off SYNCASYNCNET
+
+  // Rotation channels
+  a_home_req_rotation :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      home_req_valid_o |-> time_i.run && time_i.turn_cycle == home_req_o.domain)
+  else $error("lc_trk_dispatch: local request outside its domain's rotation cycle");
+
+  a_tx_rotation :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tx_valid_o |-> time_i.run && time_i.turn_cycle == tx_pkt_o.domain)
+  else $error("lc_trk_dispatch: packet outside its domain's rotation cycle");
+
+  // Pairs and link
+  a_pair_follows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tx_xfer && pair_valid_q[domain_list_t'(tx_domain_q)] |->
+          tx_pair_q && tx_kind_q == TX_WR &&
+          tx_tracker_q == pair_tracker_q[domain_list_t'(tx_domain_q)])
+  else $error("lc_trk_dispatch: WMASK not followed by the WR of its tracker");
+
+  a_pair_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tx_xfer && tx_pair_q |-> peer_wait_i[tx_tracker_q])
+  else $error("lc_trk_dispatch: WR of a pair whose tracker no longer waits on the peer");
+
+  a_peer_link_up :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tx_offer && !pair_have |-> link_up_i)
+  else $error("lc_trk_dispatch: new request to the peer while the link is not up");
+
+  a_ram_single_user :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(home_gets_ram && tx_gets_ram))
+  else $error("lc_trk_dispatch: two users of the outbound buffer read port");
+
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
