@@ -10,7 +10,8 @@ LINK_F := dv/link/tb.f
 
 VERILATOR ?= verilator
 VERILATOR_SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal \
-	--x-assign unique --x-initial unique -O2 -CFLAGS -O1
+	--x-assign unique --x-initial unique \
+	--output-split 20000 --output-split-cfuncs 500 -CFLAGS -O1
 
 # The command CI runs
 ci: lint test elab mutants

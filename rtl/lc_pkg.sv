@@ -216,8 +216,6 @@ package lc_pkg;
     logic [2*MaxSlots-1:0]           schedule;
   } lc_train_t;
 
-  localparam int unsigned TrainPayloadWidth = 596;
-
   // Calendar time, driven by lc_lctl
   typedef struct packed {
     logic                         run;

@@ -16,7 +16,7 @@ OPERATORS = [
     (r"!=", "==", "relational"),
     (r"&&", "||", "logical"),
     (r"\|\|", "&&", "logical"),
-    (r"(?<![<>=!])>(?!=)", ">=", "relational"),
+    (r"(?<![<>=!-])>(?![=>])", ">=", "relational"),
     (r">=", ">", "relational"),
     (r"1'b1", "1'b0", "constant"),
     (r"1'b0", "1'b1", "constant"),
@@ -29,8 +29,11 @@ OPERATORS = [
 ]
 
 CONTROL_WORDS = re.compile(
-    r"\b(if|case|valid|ready|state|full|empty|pending|busy|grant|free|done|count|ptr)\w*|==|!=|&&|\|\|"
+    r"(?i)valid|ready|state|full|empty|pending|busy|grant|free|done|count|ptr|head|tail|fill|"
+    r"stage|timer|commit|start|accept|taken|push|pop|lock|armed|hold|_we\b|_req\b|\bif\b|\bcase\b"
 )
+
+CONDITIONS = re.compile(r"\bif\b|\bcase\b|==|!=|&&|\|\||\?")
 
 FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test", "status"]
 
@@ -68,7 +71,14 @@ def candidate_lines(path):
             continue
         ops = [i for i, (pattern, _, _) in enumerate(OPERATORS) if re.search(pattern, code)]
         if ops:
-            control = bool(CONTROL_WORDS.search(code))
+            # Control logic decides a condition or drives a flag, state,
+            # pointer or counter; data logic computes a value or a field
+            target = re.split(r"<=|(?<![=!<>])=(?!=)", code, maxsplit=1)[0]
+            control = bool(
+                CONDITIONS.search(code)
+                or CONTROL_WORDS.search(target)
+                or re.search(r"<?= *1'b[01] *;", code)
+            )
             result.append((number, text, ops, "control" if control else "data"))
     return result
 
@@ -94,8 +104,7 @@ def draw(args):
     taken = {(row["file"], row["line"]) for row in rows}
     next_id = max([int(row["id"]) for row in rows], default=0) + 1
     for spec in args.unit:
-        unit, files, test, count = spec.split(":")
-        count = int(count)
+        unit, files, test, control_count, data_count = spec.split(":")
         candidates = []
         for path in files.split(","):
             for number, text, ops, cls in candidate_lines(path):
@@ -103,9 +112,8 @@ def draw(args):
                     candidates.append((path, number, text, ops, cls))
         control = [c for c in candidates if c[4] == "control"]
         data = [c for c in candidates if c[4] == "data"]
-        half = count // 2
-        picks = shuf_pick(control, args.seed + next_id, count - half)
-        picks += shuf_pick(data, args.seed + next_id + 1, half)
+        picks = shuf_pick(control, args.seed + next_id, int(control_count))
+        picks += shuf_pick(data, args.seed + next_id + 1, int(data_count))
         for path, number, text, ops, cls in picks:
             op_index = ops[(args.seed + number) % len(ops)]
             pattern, replacement, _ = OPERATORS[op_index]
@@ -126,7 +134,11 @@ def apply_mutant(row, workdir):
     lines = open(path).read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return False
+        # Edits above the line move it, so we follow its text when it is unique
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return False
+        index = matches[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     open(path, "w").write("\n".join(lines))
@@ -210,7 +222,7 @@ def main():
     draw_parser.add_argument("--table", required=True)
     draw_parser.add_argument("--seed", type=int, default=20261220)
     draw_parser.add_argument("--unit", action="append", required=True,
-                             help="unit:file[,file]:test:count")
+                             help="unit:file[,file]:test:control_count:data_count")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--table", required=True)
     run_parser.add_argument("--build", required=True)
