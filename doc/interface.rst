@@ -576,7 +576,9 @@ testbench.
 
 When both sides are aligned and their schedules match, die 0 proposes a start
 epoch two frames ahead, die 1 echoes it with the same session decision, and
-both enter ``UP`` at the start of that frame. Die 0 counts only an echo whose
+both enter ``UP`` at the start of that frame. A slot's content is decided two
+slots before it is sent, so slots 0 and 1 of the start frame are still training
+slots and normal slots start with slot 2. Die 0 counts only an echo whose
 start epoch and session fields match its proposal. The echo must arrive within
 the two frames, which holds for a PHY delay of up to 23 cycles each way.
 Mismatched schedules keep both dies in ``TRAIN`` with
@@ -588,7 +590,7 @@ a row fail the CRC, when a good training slot arrives, or when software sets
 failure, which the isolation rule allows. Note that the peer's last training
 slots are still in flight when a die enters ``UP``, so a training slot takes
 the link down only after the first good non-training slot has been received,
-or from the sixth cycle of the receive frame after the start epoch. CRC errors
+or from the sixth cycle of the second receive frame of ``UP``. CRC errors
 are counted, and naks raised, only in ``UP``.
 
 Sessions

@@ -35,7 +35,7 @@ CONTROL_WORDS = re.compile(
 
 CONDITIONS = re.compile(r"\bif\b|\bcase\b|==|!=|&&|\|\||\?")
 
-FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test", "status"]
+FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test", "status", "reason"]
 
 
 def read_table(path):
@@ -121,6 +121,7 @@ def draw(args):
             rows.append({
                 "id": str(next_id), "unit": unit, "file": path, "line": str(number),
                 "class": cls, "old": text.strip(), "new": new.strip(), "test": test, "status": "drawn",
+                "reason": "",
             })
             next_id += 1
     write_table(args.table, rows)

@@ -6,22 +6,30 @@ binary=$1
 list=$2
 known=$3
 logdir=$4
+jobs=${JOBS:-4}
 
 mkdir -p "$logdir"
+rm -f "$logdir"/*.log "$logdir"/*.status
+
+# Tests run in parallel, each with its own log and exit status
+grep -v -e '^#' -e '^[[:space:]]*$' "$list" | while read -r name args; do
+  echo "$name $args"
+done | xargs -P "$jobs" -L 1 bash -c '
+  name=$0
+  timeout 600 '"$binary"' "$@" +verilator+rand+reset+2 >'"$logdir"'/$name.log 2>&1
+  echo $? >'"$logdir"'/$name.status
+'
+
 passed=0
 failed=0
 known_failed=0
-failures=()
-
-while read -r name args; do
+while read -r name _; do
   case "$name" in
     "" | \#*) continue ;;
   esac
   log="$logdir/$name.log"
-  # shellcheck disable=SC2086
-  timeout 300 "$binary" $args +verilator+rand+reset+2 >"$log" 2>&1
-  status=$?
-  if [ $status -eq 0 ] && grep -q "^TEST PASSED $name" "$log"; then
+  status=$(cat "$logdir/$name.status" 2>/dev/null || echo missing)
+  if [ "$status" = 0 ] && grep -q "^TEST PASSED $name\b" "$log"; then
     result=PASS
   else
     result=FAIL
@@ -31,7 +39,7 @@ while read -r name args; do
       echo "XPASS $name (listed as a known issue, now passes)"
       passed=$((passed + 1))
     else
-      echo "KNOWN $name"
+      echo "KNOWN $name: $(grep -m 1 '^TEST FAILED' "$log" | cut -c1-160)"
       known_failed=$((known_failed + 1))
     fi
     continue
@@ -43,7 +51,6 @@ while read -r name args; do
     echo "FAIL  $name (exit $status, log $log)"
     grep -m 3 -E "TEST FAILED|Error|Assertion|%Fatal" "$log" | sed 's/^/      /'
     failed=$((failed + 1))
-    failures+=("$name")
   fi
 done <"$list"
 
