@@ -403,6 +403,10 @@ that domain to memory.
   interleaved.
 * A write is one AW with ``awid`` = domain, and its four W beats, issued in four
   consecutive cycles starting with the AW.
+* A read's AR leaves in the first cycle of a home turn of its domain. A write
+  starts in the second cycle of the turn, and its AW leaves three cycles later
+  (the label check latency), in the first cycle of the next turn, so the
+  memory's write calendar is the home calendar delayed by one turn.
 * ``m_axi_rready_o`` and ``m_axi_bready_o`` are always high out of reset.
 * At most 256 reads (one per ID) and 64 writes (16 per domain) are outstanding.
 
@@ -591,7 +595,9 @@ failure, which the isolation rule allows. Note that the peer's last training
 slots are still in flight when a die enters ``UP``, so a training slot takes
 the link down only after the first good non-training slot has been received,
 or from the sixth cycle of the second receive frame of ``UP``. CRC errors
-are counted, and naks raised, only in ``UP``.
+are counted, and naks raised, only in ``UP``. A slot being sent when the link
+leaves ``UP`` may go out cut short or with a CRC that does not match, and the
+receiver discards it like any failed slot.
 
 Sessions
 ~~~~~~~~
@@ -619,7 +625,7 @@ session or starts a new one, and die 1 follows.
    * - Link down, back up before the timeout
      - Nothing is lost. Requests to the peer complete normally, later
    * - Link-down timeout expires
-     - Every request already sent to the peer completes with SLVERR at once. Its tracker number stays out of use until a new session is established. Requests not yet sent wait in their trackers
+     - Every request already handed to the transmit queue for the peer, whether or not it reached the wire, completes with SLVERR at once, because the new session will drop the queue. Its tracker number stays out of use until a new session is established. Requests not yet handed over wait in their trackers
    * - New session (peer reset, or after a timeout)
      - Requests to the peer still outstanding complete with SLVERR. The home finishes memory operations already issued for the peer and discards their responses. A peer-reset interrupt is raised when the peer was fresh
 

@@ -1,0 +1,605 @@
+Coherence
+=========
+
+Coherent regions are kept coherent across the two dies with MESI, one
+domain at a time. Every line has one home, the die whose memory holds it,
+and the home is the ordering point: it runs at most one coherent
+transaction per line in its home transaction table. The snoop filter
+records only the peer die's copy of lines homed here (``I``, ``S`` or
+``U``). The home's own cluster is not tracked, so a request from the peer
+always snoops the local cluster, and a local request snoops the peer only
+when the filter shows a peer copy. Each domain's packets in each direction
+travel as one ordered, exactly-once stream, and the protocol relies on that
+order in two places: a write-back or evict sent before a snoop answer
+reaches the home before it, and a grant sent before a snoop of the same
+line reaches the requester before it.
+
+Because every coherent region belongs to one domain, a domain's coherence
+traffic never meets another domain's. Everything below holds per domain.
+The protocol was model-checked before its RTL was written. The models, what
+they found and the tests that follow from them are at the end of this
+section.
+
+Normal operation
+----------------
+
+The cluster's coherent port has read-shared, read-unique, clean-unique,
+write-back and evict requests, and takes snoop-shared and snoop-invalidate.
+Probes are answered by the port and never reach the cluster. A cluster keeps at most one request per line and drops a clean line
+only with an evict. Stores hit ``E`` or ``M`` silently.
+
+The home reads and writes a line's filter entry only when a transaction
+starts, in the transaction's own pipeline pass. The value it writes is
+final, so no transaction writes the filter when it ends. Whatever is still
+in flight for the line is held in its home transaction table entry. This is
+what makes the filter a one-pass read-modify-write (see `Home pipeline`_).
+
+.. list-table:: What the home does for each request
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - request
+     - snoops
+     - grant and filter
+   * - local read-shared
+     - snoop-invalidate to the peer if the filter shows ``U``
+     - ``S`` if the filter shows ``S``, otherwise ``E`` (``S`` without
+       write permission). Dirty data from the peer is passed as ``M`` to a
+       requester with write permission, otherwise written to memory first.
+       Filter becomes ``I`` if the peer was snooped
+   * - local read-unique, local clean-unique
+     - snoop-invalidate to the peer if the filter shows ``S`` or ``U``
+     - ``E``, or ``M`` with dirty data. Always with data. Filter becomes
+       ``I`` if the peer was snooped
+   * - peer read-shared
+     - snoop-shared to the local cluster
+     - ``S`` always. Dirty local data is written to memory and the local
+       cluster keeps ``S``. Filter becomes ``S``
+   * - peer read-unique
+     - snoop-invalidate to the local cluster
+     - ``E``. Dirty local data is written to memory. Filter becomes ``U``
+   * - peer clean-unique
+     - snoop-invalidate to the local cluster
+     - unique without data if the filter showed the peer holding the line,
+       otherwise ``E`` with data. Filter becomes ``U``
+   * - peer write-back
+     - none
+     - memory write, filter becomes ``I``, tracker number returned
+   * - peer evict
+     - none
+     - filter becomes ``I``, tracker number returned
+   * - local write-back
+     - none
+     - memory write. A local evict ends at the port
+
+A peer request for a line with no filter entry takes a free way of the
+domain. If the domain's ways in the set are full, the victim's way moves to
+the new line at once and the victim is back-invalidated under its own table
+entry, so the new request does not wait for the back-invalidation.
+
+The home acts on a local snoop answer at the fixed snoop bound and waits for
+a peer snoop answer however long the link takes. It sends a local request's
+response to the port and keeps the line's table entry open until the port
+has delivered that response to the cluster. It sends a peer request's grant
+into the link and closes the entry once any dirty data it took is written,
+because the stream keeps any later snoop behind the grant.
+
+On the requester die the port issues a snoop from the link to the cluster
+only after every coherent response of the domain that arrived before it has
+been delivered.
+
+Messages
+--------
+
+Field widths not given here are those of the link format. Every packet
+starts with the 5-bit opcode.
+
+.. list-table:: Peer to home
+   :header-rows: 1
+   :widths: 24 76
+
+   * - packet
+     - fields
+   * - read-shared, read-unique, clean-unique
+     - tracker number (7), line offset (22), partition ID, AXI protection
+       bits
+   * - evict
+     - tracker number, line offset, partition ID
+   * - write-back
+     - a data packet with tracker number, line offset and partition ID in
+       beat 0 and the line in beats 1 to 4
+   * - snoop answer
+     - home transaction number, answer (miss, clean, dirty). A dirty answer
+       is a data packet
+   * - probe answer
+     - home transaction number
+   * - orphaned write-back
+     - line offset, orphan buffer number, data. Sent only after a home die
+       reset
+   * - recovery done
+     - none
+
+.. list-table:: Home to peer
+   :header-rows: 1
+   :widths: 24 76
+
+   * - packet
+     - fields
+   * - grant
+     - tracker number, grant (``S``, ``E``, unique without data), returned
+       tracker numbers. A data packet unless unique without data
+   * - error
+     - tracker number, status, returned tracker numbers. It has the size
+       of the grant the allowed request would get (zero data for a read),
+       so it leaves when that grant would
+   * - done
+     - up to two returned tracker numbers
+   * - snoop-invalidate
+     - home transaction number, line offset
+   * - probe
+     - home transaction number
+
+The home transaction number is the line's entry number in the domain's home
+transaction table. Returned tracker numbers ride in spare bits of grants
+and errors (a valid bit and 7 bits each, two per packet). When numbers are
+waiting and no response is due, the home sends a done packet. The home
+never sends snoop-shared across the link.
+
+States
+------
+
+.. list-table:: Requester, per line
+   :header-rows: 1
+   :widths: 30 70
+
+   * - state
+     - meaning
+   * - ``I``, ``S``, ``E``, ``M``
+     - stable
+   * - ``I``, read pending
+     - read-shared or read-unique sent. The tracker is freed when its
+       response is delivered
+   * - ``S``, clean-unique pending
+     - a snoop can still take the copy (``I``, clean-unique pending). The
+       grant then carries data, and a grant without data to a cluster in
+       ``I`` is an error
+   * - ``I``, release pending
+     - write-back or evict sent. It completes at the cluster on link ack,
+       and the cluster may then request the line again. Its tracker number
+       stays in use until the home returns it
+
+.. list-table:: Home transaction table entry
+   :header-rows: 1
+   :widths: 22 78
+
+   * - kind
+     - phases
+   * - local read
+     - peer snoop or probe outstanding, then response queued at the port,
+       closed when the port delivers it
+   * - peer read
+     - local snoop or probe outstanding (answered at the bound), then grant
+       sent. Stays open for the memory write of dirty local data or for a
+       denied request's victim probe
+   * - back-invalidation
+     - peer snoop outstanding, then a memory write if the answer was dirty
+   * - recall
+     - local and peer snoops outstanding, then a memory write if dirty
+   * - write-back
+     - memory write outstanding, closed at B
+   * - evict
+     - closed in its own pipeline pass
+
+A line is also blocked while a write-back or evict for it is held at the
+home: a local write-back from the moment the port stages it until its B, a
+peer write-back or evict from its arrival in its remote entry, and an
+orphaned write-back. No new transaction starts on a blocked line. An open
+transaction that snoops the holder and gets a miss takes the held
+write-back's data (or the evict) as its snoop answer instead.
+
+.. list-table:: Snoop filter entry
+   :header-rows: 1
+   :widths: 18 34 48
+
+   * - entry
+     - table entry of the line
+     - meaning
+   * - ``I``, ``S``, ``U``
+     - none
+     - stable. ``S`` is a peer read-shared grant, ``U`` a peer read-unique
+       or clean-unique grant
+   * - ``S`` or ``U``
+     - peer read
+     - grant decided, not yet delivered
+   * - ``I``
+     - local read or recall, peer snoop outstanding
+     - peer copy being invalidated. A peer write-back or evict crossing the
+       snoop is taken when the miss arrives
+   * - ``I`` (way moved)
+     - back-invalidation
+     - victim being invalidated, its way already holds the new line
+   * - any
+     - held write-back or evict
+     - line blocked until written or merged
+
+Crossings
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - crossing
+     - requester side
+     - home
+   * - home snoop meets a peer write-back or evict of the line
+     - the cluster answers miss. The write-back was sent first, so it is
+       already at the home
+     - the miss takes the held write-back's data or the evict, returns its
+       tracker number and finishes the transaction with it
+   * - local snoop meets a local write-back staged after the transaction
+       started
+     - the cluster answers miss at the bound
+     - the miss takes the staged data. A write-back staged before the
+       transaction started blocks it instead
+   * - back-invalidation meets the same domain's clean-unique on the victim
+     - the cluster gives up ``S`` and keeps clean-unique pending
+     - the clean-unique waits for the victim's entry, finds the filter
+       ``I`` and is granted with data
+   * - snoop answer lost to a CRC error
+     - replayed by go-back-N in the domain's own slots
+     - waits. There is no home-side timeout for a peer snoop
+   * - snoop arriving behind the data response it follows
+     - the port delivers the response first, then issues the snoop
+     - nothing. On the home die the local response is delivered before
+       the entry closes
+   * - write-back or evict acknowledged by the link before the home has
+       written it
+     - the cluster's request completes, the tracker number stays in use
+     - the remote entry is used until the write or merge, then the number
+       is returned
+   * - denied coherent request
+     - a probe is answered by the port at the snoop bound, the cluster
+       never sees it
+     - reads the filter and writes nothing. Each snoop the allowed request
+       would send goes out as a probe, and the response leaves at the
+       allowed time
+   * - requests and snoop answers with the domain's replay buffer full
+     - both wait for room. Acks always free it, so a snoop answer never
+       waits on a request
+     - nothing
+
+Decisions
+---------
+
+These are the choices made while writing the models, with the reason for
+each.
+
+#. The filter is read and written only when a transaction starts. Every
+   transient condition lives in the line's home transaction table entry.
+   This makes each filter access one pipeline pass with a fixed write
+   cycle.
+#. The home never downgrades the peer. A local read-shared of a line the
+   peer holds unique invalidates it. This lets the filter entry be cleared
+   at the start, and it means the peer never holds a shared copy of data
+   that only the home has dirty (see test ``coh_home_reset_after_shared_snoop``).
+#. A peer read-shared is always granted ``S``. The filter value written at
+   the start must be final, and the home cannot know before the local snoop
+   answers whether the local cluster keeps a copy. The peer upgrades with a
+   clean-unique, which needs no data.
+#. A local clean-unique is served like a read-unique, with data. The home
+   does not track its own cluster, so it cannot tell whether a crossing
+   snoop took the copy. The data equals the cluster's copy whenever the
+   copy is still there.
+#. A peer clean-unique is granted without data only if the filter showed
+   the peer holding the line when it started. Otherwise the peer lost the
+   copy to a snoop or a back-invalidation and gets data.
+#. Dirty data crosses the link only in write-backs and snoop answers, never
+   in a grant. When a peer read finds the local cluster dirty, the home
+   writes memory and grants ``S`` or ``E``, and the line stays blocked until
+   the B. A lost grant therefore never loses data. The local cluster gets
+   dirty data as ``M`` if it has write permission, and otherwise memory is
+   written and it gets ``S``. Ownership (``E`` or ``M``) is only granted to
+   requesters with write permission, so a write-back from a legitimate
+   owner is never denied.
+#. A write-back or evict blocks its line from the moment it is staged (local)
+   or received (peer) until it is written or merged. A peer miss for a line
+   the filter shows held can only mean a crossing write-back or evict, which
+   has already arrived. The home treats any other miss as an error outside
+   recovery.
+#. A back-invalidation victim must have no open transaction and no held
+   write-back. If it has one, the request is cancelled in its pipeline and
+   retried in a later turn.
+#. A recall holds new coherent requests to the page from its start until
+   the new tag applies. Held write-backs are written under the old tag
+   first. In recovery mode the recall snoops the peer for every line.
+#. Coherent traffic survives a new session. The training exchange carries
+   each domain's expected sequence number, so each side knows which of its
+   packets the other received and resends the rest first, in order.
+   Coherent requests are therefore not completed with SLVERR on a link-down
+   timeout. They wait for the link, or end at a peer reset. Non-coherent
+   requests still time out.
+#. Reset of the peer die, seen from the home die: the home drops the peer's
+   reads (a read already in progress finishes its memory side, writes any
+   dirty data it collected and drops its response), answers the peer's
+   outstanding snoops and probes as misses, writes the peer's held
+   write-backs and clears the domain's filter entries. The clearing sweep
+   cancels filter writes still in the pipeline.
+#. Reset of the home die, seen from the surviving peer: reads without a
+   response complete with SLVERR, write-backs and evicts the home has not
+   received are sent again, and dirty snoop answers it has not received are
+   sent as orphaned write-backs. The reset die's home runs in recovery mode
+   until recovery done arrives. In recovery mode every local coherent
+   request invalidates the peer, misses without a held write-back are
+   accepted, and untracked write-backs, evicts and orphaned write-backs are
+   accepted. Each transaction remembers whether it started in recovery, so
+   a recovery done overtaking its snoop answer does no harm. The survivor's
+   software cleans and invalidates its copies of the reset die's lines and
+   makes no coherent read of them until it sets recovery done. The port
+   sends recovery done once its trackers are free.
+#. A die reset loses only the dirty data held on that die. For the home die
+   that includes write-backs and snoop data it had received and not yet
+   written, because the survivor keeps only what the home has not
+   received. For the peer die it is the peer's own dirty lines and
+   unsent write-backs. The models allow exactly these losses and no
+   others.
+
+Cases from the design review
+----------------------------
+
+Early tracker release. Write-backs and evicts still complete at
+the cluster on link ack, which keeps the home's non-memory cycle free of
+completions. The tracker number, though, stays in use until the home has
+written or merged the write-back, or taken the evict, and returned the
+number in a response or done packet. A remote entry is therefore never
+overwritten. Test ``coh_wb_tracker_reuse``.
+
+Snoop overtaking the local grant or write-back. A local read's
+table entry stays open until the port has delivered its response, so a
+later peer request cannot snoop the cluster before it has the line. A local
+write-back blocks its line from staging until its B, and one staged after a
+transaction started is taken by that transaction's snoop miss. Tests
+``coh_local_grant_vs_peer_snoop`` and ``coh_local_wb_vs_peer_snoop``.
+
+Write-back denied after a recall. From the start of a recall no
+new coherent request to the page starts until the new tag applies, so no
+line of the page can be granted under the old tag after it was recalled.
+Label, partition and region table switches recall the affected pages the
+same way before the switch epoch (not modelled). Test ``coh_recall_read_unique_wb``.
+
+Dirty snoop data lost to a new session. No coherent packet is
+dropped by a new session after a link-down timeout. Unreceived packets,
+dirty snoop answers among them, are resent, and the home's transaction
+stays open until its answer arrives. After a home die reset the home's
+transaction is gone, so the survivor resends the dirty answer as an
+orphaned write-back. Tests ``coh_session_timeout_dirty_answer`` and
+``coh_home_reset_dirty_answer``.
+
+Home pipeline
+-------------
+
+Each home turn gives the domain four cycles, used in a fixed order.
+
+.. list-table:: Home turn
+   :header-rows: 1
+   :widths: 16 84
+
+   * - cycle
+     - operation
+   * - 0, read
+     - start a coherent read (local or peer)
+   * - 1, write
+     - a write-back (local, peer, orphaned) or the memory write of an open
+       transaction's dirty data
+   * - 2, no memory
+     - a peer evict, or the start of one line's recall
+   * - 3, configuration
+     - initialization and the filter sweep after a peer reset
+
+Snoop answers, responses and table entry closes happen in the table's
+flops at any cycle and use no turn cycle. Within a domain the scheduler
+picks any eligible operation for the cycle. An operation is eligible when
+its line has no table entry and is not blocked. A memory write of an open
+transaction is always eligible in the write cycle.
+
+.. list-table:: Pipeline of one operation
+   :header-rows: 1
+   :widths: 14 86
+
+   * - stage
+     - action
+   * - 0
+     - table lookup and entry allocation, filter set read
+   * - 1
+     - filter data, forwarded from the write in stage 2 and from the write
+       completed in the previous cycle, newest first. Decision, victim
+       check and victim entry allocation, or cancel. The victim check sees
+       an allocation made in stage 0 in the same cycle
+   * - 2
+     - filter write, memory read or write issued, snoops issued
+
+The filter RAM reads before it writes in a cycle. The forwarding in stage 1
+is the only bypass and the victim cancel the only stall. Because a line's
+reads and writes are serialized by the table, a read is never issued while a
+write of the same line waits for its B.
+
+Models
+------
+
+Two Murphi models in ``dv/murphi`` are run by ``make model``
+(``dv/murphi/run_models.sh``) with the Debian package of rumur. The script
+compiles each generated verifier with ``cc -O2 -mcx16`` and fails on any
+error, deadlock, timeout past 300 s or unparsed result. Both models check
+single writer or several readers per line, that every copy and every read
+holds the last write (data is a version number), that memory holds the last
+write whenever no dirty copy exists, that the filter covers every peer copy,
+and freedom from deadlock. A message that a state does not expect is an
+assertion failure.
+
+The protocol model has two dies, one home, two lines on one page, one
+filter way (so a second line forces a back-invalidation), two tracker
+numbers, the local cluster and port on the home die, the peer cluster and
+port, and the domain's ordered stream each way. The to-home stream loses
+slots and replays them by go-back-N. Each cluster issues a bounded number of
+read and upgrade requests, so every run ends, and a state where nothing can fire must be quiet.
+It runs in three configurations.
+
+.. list-table:: Protocol model configurations
+   :header-rows: 1
+   :widths: 18 82
+
+   * - run
+     - sizes
+   * - base
+     - three read or upgrade requests per cluster, two writes per line
+   * - recall
+     - two requests per cluster, one page tag write to read-only or no
+       access
+   * - reset
+     - two requests per cluster, one write per line, one reset of either die,
+       and one page tag write to no access, allowed only during recovery
+       after a home die reset
+
+The pipeline model runs the home pipeline cycle by cycle with a two-turn
+calendar, both turns owned by the domain, and the same clusters and streams
+around it. It keeps the filter set, the home transaction table and the
+pending entries, and checks at every stage 1 that the forwarded filter
+value equals the value after every earlier decision. Freedom from deadlock
+is checked as a liveness property (a quiet state is reachable from every
+state).
+
+.. list-table:: Results of ``bash dv/murphi/run_models.sh``
+   :header-rows: 1
+   :widths: 22 12 18 16 16
+
+   * - run
+     - result
+     - states
+     - time, 8 cores (s)
+     - time, 2 cores (s)
+   * - protocol base
+     - pass
+     - 4,123,413
+     - 64
+     - 87
+   * - protocol recall
+     - pass
+     - 3,094,751
+     - 34
+     - 79
+   * - protocol reset
+     - pass
+     - 2,592,133
+     - 50
+     - 68
+   * - pipeline
+     - pass
+     - 744,046
+     - 43
+     - 48
+
+Times are the verifiers' own, without generation and compilation. The
+whole script took 5 minutes on 8 cores and 6.5 minutes pinned to two cores
+(rumur 2025.02.02, gcc 12).
+
+What the models leave out. Both model one domain, because no other domain
+can touch its lines or ways. The protocol model gives each cluster a
+bounded number of reads and at most two writes per line, models one tag
+write and one reset, and merges the link ack with delivery, which is exact
+because training tells the sender what was received. The to-peer stream
+does not lose slots, because a loss there only delays, which the model's
+free delivery order covers. A link-down timeout without a reset is not
+modelled, because by decision 10 it only delays. The local snoop is one
+step at some time after issue, and memory acts at once. The reset run
+only recalls during recovery, so a recall meeting a reset in other orders
+is left out. The pipeline model leaves out clean-unique, local denials, the
+recall, both resets and the filter sweep, link loss and tracker numbers
+(its remote entries are indexed by line). It uses one write per line, four
+read requests in all, a snoop bound of two cycles and memory that answers
+in one cycle. Table switch handovers,
+semaphores, non-coherent traffic and partial writes are outside both
+models.
+
+Tests from the models
+---------------------
+
+Each case below is a counterexample the models produced. The first five
+were found while writing the protocol and fixed in it. The others are what
+the models report when a rule stated above is removed, which is how each
+review case was checked. All of them become directed tests of the
+top-level testbench, together with ``coh_session_timeout_dirty_answer``
+(a dirty snoop answer in the replay buffer when the link times out),
+which no model covers because a timeout without a reset only delays.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 46 24
+
+   * - test
+     - sequence
+     - rule that fixes it
+   * - ``coh_snoop_answer_replay_full``
+     - peer requests fill the domain's replay buffer, then a home snoop
+       arrives and its answer has no room
+     - requests and snoop answers wait for room
+   * - ``coh_recovery_done_crosses_snoop``
+     - after a home die reset a local read snoops the peer, the peer sends
+       recovery done and then a miss, and the home sees the miss outside
+       recovery
+     - a transaction remembers it started in recovery
+   * - ``coh_home_reset_after_shared_snoop``
+     - the peer holds ``M``, a local read-shared downgrades it to ``S``,
+       the home die resets before writing the dirty answer, and the peer's
+       ``S`` copy differs from memory
+     - the home never downgrades the peer
+   * - ``coh_peer_reset_stale_filter_write``
+     - a local read-shared reads the filter as ``S``, the peer die resets,
+       and the read writes ``S`` back when it ends, so the peer's next read
+       finds an entry
+     - the filter is written only when a transaction starts
+   * - ``coh_recall_in_recovery``
+     - after a home die reset a tag write recalls the page, the recall
+       trusts the empty filter, and the peer's untracked ``M`` is written
+       back under the new tag and denied
+     - in recovery the recall snoops the peer for every line
+   * - ``coh_wb_tracker_reuse``
+     - a write-back is acked, its tracker number is reused before the home
+       has written it, and the new request lands on the occupied remote
+       entry
+     - tracker numbers held until returned
+   * - ``coh_local_grant_vs_peer_snoop``
+     - a local read-unique is granted, a peer read-unique snoops the local
+       cluster before the grant is delivered, and both clusters own the
+       line
+     - entry open until the local response is delivered
+   * - ``coh_local_wb_vs_peer_snoop``
+     - a local write-back is staged, a peer read starts, the local snoop
+       misses, and the peer reads stale memory
+     - staged write-back blocks the line or is merged
+   * - ``coh_snoop_overtakes_response``
+     - a peer read's grant waits at the port, a later home snoop reaches
+       the cluster first and misses
+     - snoop after earlier responses
+   * - ``coh_clean_unique_after_copy_lost``
+     - a peer clean-unique waits while a back-invalidation or a local
+       read-unique takes the peer's copy, and is then granted without data
+     - grant with data unless the filter showed the copy
+   * - ``coh_snoop_meets_peer_wb``
+     - a home snoop crosses the peer's write-back or evict of the same line
+       and the miss is taken as clean
+     - the miss takes the held write-back
+   * - ``coh_recall_read_unique_wb``
+     - a peer read-unique of an already recalled line is granted under the
+       old tag and its write-back is denied under the new one
+     - requests held during the recall
+   * - ``coh_home_reset_dirty_answer``
+     - a dirty snoop answer sits in the replay buffer when the home die
+       resets
+     - resent as an orphaned write-back
+   * - ``coh_filter_back_to_back``
+     - two operations on the same set in consecutive cycles, the second
+       reading the filter before the first has written it
+     - stage 1 forwarding
+   * - ``coh_victim_busy``
+     - a peer read picks a victim whose line has an open transaction
+     - cancel and retry in a later turn

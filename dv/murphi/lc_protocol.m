@@ -1,0 +1,1358 @@
+-- Cross-die MESI protocol of lc_bridge for one domain, lines homed on die H
+
+-- sizes of the base run, run_models.sh overrides them for the recall and reset runs
+const
+  LINES: 2;
+  TRACKERS: 2;
+  WAYS: 1;
+  MAX_VERSION: 2;
+  STREAM_DEPTH: 4;
+  SNOOP_DEPTH: 2;
+  MAX_TAG_WRITES: 0;
+  MAX_ACQUIRES: 3;
+  MAX_RESETS: 0;
+  READ_ONLY_TAG: true;
+  RECALL_IN_RECOVERY_ONLY: false;
+
+type
+  LineId: scalarset(LINES);
+  TrackerId: scalarset(TRACKERS);
+  Version: 0..MAX_VERSION;
+  SlotIndex: 0..STREAM_DEPTH - 1;
+  SlotCount: 0..STREAM_DEPTH;
+  SnoopIndex: 0..SNOOP_DEPTH - 1;
+  SnoopCount: 0..SNOOP_DEPTH;
+
+  CacheState: enum {CACHE_I, CACHE_S, CACHE_E, CACHE_M};
+  Request: enum {REQ_NONE, READ_SHARED, READ_UNIQUE, CLEAN_UNIQUE, WRITE_BACK, EVICT};
+  FilterState: enum {FILTER_I, FILTER_S, FILTER_U};
+  Permission: enum {PERM_NONE, PERM_READ, PERM_WRITE};
+  Die: enum {DIE_HOME, DIE_PEER};
+
+  Opcode: enum {OP_REQUEST, OP_SNOOP_RESPONSE, OP_ORPHAN_WRITE, OP_RECOVERY_DONE,
+                OP_GRANT, OP_ERROR, OP_DONE, OP_SNOOP};
+  Snoop: enum {SNOOP_SHARED, SNOOP_INVALIDATE, SNOOP_PROBE};
+  SnoopAnswer: enum {ANSWER_MISS, ANSWER_CLEAN, ANSWER_DIRTY, ANSWER_PROBE};
+  Grant: enum {GRANT_S, GRANT_E, GRANT_M, GRANT_UNIQUE_NO_DATA};
+
+  Packet: record
+    opcode: Opcode;
+    line: LineId;
+    tracker: TrackerId;
+    request: Request;
+    snoop: Snoop;
+    answer: SnoopAnswer;
+    grant: Grant;
+    data: Version;
+  end;
+
+  -- go-back-N stream, [0, sent) is on the wire
+  Stream: record
+    slot: array[SlotIndex] of Packet;
+    count: SlotCount;
+    sent: SlotCount;
+  end;
+
+  CacheLine: record
+    state: CacheState;
+    data: Version;
+    request: Request;
+  end;
+
+  Transaction: enum {TX_NONE, TX_LOCAL, TX_PEER, TX_BACK_INVALIDATE, TX_RECALL};
+
+  HomeEntry: record
+    kind: Transaction;
+    request: Request;
+    tracker: TrackerId;
+    denied: boolean;
+    local_snoop: boolean;
+    local_kind: Snoop;
+    peer_snoop: boolean;
+    peer_kind: Snoop;
+    peer_keeps: boolean;
+    peer_had_copy: boolean;
+    dirty: boolean;
+    data: Version;
+    response_queued: boolean;
+    discard: boolean;
+    untracked: boolean;
+  end;
+
+  RemoteEntry: record
+    valid: boolean;
+    request: Request;
+    line: LineId;
+    data: Version;
+  end;
+
+  Response: record
+    valid: boolean;
+    failed: boolean;
+    grant: Grant;
+    data: Version;
+  end;
+
+  PeerTracker: record
+    busy: boolean;
+    request: Request;
+    line: LineId;
+  end;
+
+  SnoopEntry: record
+    snoop: Snoop;
+    line: LineId;
+    wait: array[TrackerId] of boolean;
+  end;
+
+  StagedWrite: record
+    valid: boolean;
+    data: Version;
+  end;
+
+var
+  -- clusters
+  home_cache: array[LineId] of CacheLine;
+  peer_cache: array[LineId] of CacheLine;
+  last_write: array[LineId] of Version;
+
+  -- home die
+  memory: array[LineId] of Version;
+  filter: array[LineId] of FilterState;
+  way_held: array[LineId] of boolean;
+  home: array[LineId] of HomeEntry;
+  local_request: array[LineId] of Request;
+  local_write_back: array[LineId] of StagedWrite;
+  local_response: array[LineId] of Response;
+  remote: array[TrackerId] of RemoteEntry;
+
+  -- peer die port
+  tracker: array[TrackerId] of PeerTracker;
+  peer_response: array[TrackerId] of Response;
+  snoop_queue: array[SnoopIndex] of SnoopEntry;
+  snoop_count: SnoopCount;
+
+  -- link, one domain each way
+  to_home: Stream;
+  to_peer: Stream;
+
+  -- page label and recall
+  permission: array[Die] of Permission;
+  next_permission: array[Die] of Permission;
+  recall: boolean;
+  recalled: array[LineId] of boolean;
+  tag_writes: 0..MAX_TAG_WRITES;
+
+  -- each cluster issues a bounded number of reads, so every run ends
+  acquires: array[Die] of 0..MAX_ACQUIRES;
+
+  -- die resets and recovery
+  resets: 0..MAX_RESETS;
+  home_recovery: boolean;
+  peer_cleaning: boolean;
+  orphan: array[LineId] of StagedWrite;
+
+-- helpers
+
+function Allows(d: Die; r: Request): boolean;
+begin
+  if r = READ_SHARED then
+    return permission[d] != PERM_NONE;
+  else
+    return permission[d] = PERM_WRITE;
+  end;
+end;
+
+function IsCoherentRead(r: Request): boolean;
+begin
+  return r = READ_SHARED | r = READ_UNIQUE | r = CLEAN_UNIQUE;
+end;
+
+function IsRelease(r: Request): boolean;
+begin
+  return r = WRITE_BACK | r = EVICT;
+end;
+
+function PeerReleasePending(l: LineId): boolean;
+begin
+  return exists t: TrackerId do
+    remote[t].valid & IsRelease(remote[t].request) & remote[t].line = l
+  end;
+end;
+
+function LineFree(l: LineId): boolean;
+begin
+  return home[l].kind = TX_NONE & !local_write_back[l].valid & !orphan[l].valid
+    & !PeerReleasePending(l);
+end;
+
+function WaysInUse(): 0..LINES;
+var n: 0..LINES;
+begin
+  n := 0;
+  for l: LineId do
+    if way_held[l] then n := n + 1; end;
+  end;
+  return n;
+end;
+
+procedure Push(var s: Stream; p: Packet);
+begin
+  assert s.count < STREAM_DEPTH "link stream overflow";
+  s.slot[s.count] := p;
+  s.count := s.count + 1;
+end;
+
+procedure PopFront(var s: Stream);
+begin
+  for i: SlotIndex do
+    if i + 1 < s.count then
+      s.slot[i] := s.slot[i + 1];
+    end;
+  end;
+  undefine s.slot[s.count - 1];
+  s.count := s.count - 1;
+end;
+
+procedure SendGrant(l: LineId; t: TrackerId; g: Grant; d: Version);
+var p: Packet;
+begin
+  undefine p;
+  p.opcode := OP_GRANT;
+  p.line := l;
+  p.tracker := t;
+  p.grant := g;
+  if g != GRANT_UNIQUE_NO_DATA then
+    p.data := d;
+  end;
+  Push(to_peer, p);
+end;
+
+procedure SendError(l: LineId; t: TrackerId);
+var p: Packet;
+begin
+  undefine p;
+  p.opcode := OP_ERROR;
+  p.line := l;
+  p.tracker := t;
+  Push(to_peer, p);
+end;
+
+procedure SendDone(t: TrackerId);
+var p: Packet;
+begin
+  undefine p;
+  p.opcode := OP_DONE;
+  p.tracker := t;
+  Push(to_peer, p);
+end;
+
+procedure SendSnoop(l: LineId; k: Snoop);
+var p: Packet;
+begin
+  undefine p;
+  p.opcode := OP_SNOOP;
+  p.line := l;
+  p.snoop := k;
+  Push(to_peer, p);
+end;
+
+procedure ClearEntry(l: LineId);
+begin
+  undefine home[l];
+  home[l].kind := TX_NONE;
+end;
+
+procedure OpenEntry(l: LineId; k: Transaction; r: Request);
+begin
+  undefine home[l];
+  home[l].kind := k;
+  home[l].request := r;
+  home[l].denied := false;
+  home[l].local_snoop := false;
+  home[l].peer_snoop := false;
+  home[l].peer_keeps := false;
+  home[l].peer_had_copy := false;
+  home[l].dirty := false;
+  home[l].response_queued := false;
+  home[l].discard := false;
+  home[l].untracked := home_recovery;
+end;
+
+procedure IssueLocalSnoop(l: LineId; k: Snoop);
+begin
+  home[l].local_snoop := true;
+  home[l].local_kind := k;
+end;
+
+procedure IssuePeerSnoop(l: LineId; k: Snoop);
+begin
+  home[l].peer_snoop := true;
+  home[l].peer_kind := k;
+  SendSnoop(l, k);
+end;
+
+procedure ReleaseWay(l: LineId);
+begin
+  filter[l] := FILTER_I;
+  way_held[l] := false;
+end;
+
+-- a peer write-back or evict that crossed the home's snoop is folded into the transaction
+procedure MergePeerRelease(l: LineId);
+var found: boolean;
+begin
+  found := false;
+  for t: TrackerId do
+    if remote[t].valid & IsRelease(remote[t].request) & remote[t].line = l then
+      if remote[t].request = WRITE_BACK then
+        home[l].dirty := true;
+        home[l].data := remote[t].data;
+      end;
+      undefine remote[t];
+      remote[t].valid := false;
+      SendDone(t);
+      found := true;
+    end;
+  end;
+  if orphan[l].valid then
+    home[l].dirty := true;
+    home[l].data := orphan[l].data;
+    undefine orphan[l];
+    orphan[l].valid := false;
+    found := true;
+  end;
+  assert found | home[l].untracked "peer missed a line the filter holds and no write-back or evict is on its way";
+end;
+
+-- peer port receives from the link
+procedure PeerReceive(p: Packet);
+begin
+  if p.opcode = OP_GRANT | p.opcode = OP_ERROR then
+    assert tracker[p.tracker].busy & IsCoherentRead(tracker[p.tracker].request)
+      "response for a tracker without a read";
+    assert !peer_response[p.tracker].valid "second response for one tracker";
+    peer_response[p.tracker].valid := true;
+    peer_response[p.tracker].failed := p.opcode = OP_ERROR;
+    if p.opcode = OP_GRANT then
+      peer_response[p.tracker].grant := p.grant;
+      if p.grant != GRANT_UNIQUE_NO_DATA then
+        peer_response[p.tracker].data := p.data;
+      end;
+    end;
+  elsif p.opcode = OP_DONE then
+    assert tracker[p.tracker].busy & IsRelease(tracker[p.tracker].request)
+      "done for a tracker without a release";
+    undefine tracker[p.tracker];
+    tracker[p.tracker].busy := false;
+  elsif p.opcode = OP_SNOOP then
+    assert snoop_count < SNOOP_DEPTH "peer snoop queue overflow";
+    snoop_queue[snoop_count].snoop := p.snoop;
+    snoop_queue[snoop_count].line := p.line;
+    for t: TrackerId do
+      snoop_queue[snoop_count].wait[t] := peer_response[t].valid;
+    end;
+    snoop_count := snoop_count + 1;
+  else
+    error "unexpected packet at the peer";
+  end;
+end;
+
+-- home receives from the link
+procedure HomeReceive(p: Packet);
+var l: LineId;
+begin
+  if p.opcode = OP_REQUEST then
+    assert !remote[p.tracker].valid "remote entry still in use when its tracker number arrives again";
+    remote[p.tracker].valid := true;
+    remote[p.tracker].request := p.request;
+    remote[p.tracker].line := p.line;
+    if p.request = WRITE_BACK then
+      remote[p.tracker].data := p.data;
+    end;
+  elsif p.opcode = OP_ORPHAN_WRITE then
+    assert home_recovery & !orphan[p.line].valid "orphaned write-back outside recovery";
+    orphan[p.line].valid := true;
+    orphan[p.line].data := p.data;
+  elsif p.opcode = OP_RECOVERY_DONE then
+    assert home_recovery "recovery done outside recovery";
+    home_recovery := false;
+  elsif p.opcode = OP_SNOOP_RESPONSE then
+    l := p.line;
+    assert home[l].kind != TX_NONE & home[l].peer_snoop "unexpected snoop response";
+    if home[l].peer_kind = SNOOP_PROBE then
+      assert p.answer = ANSWER_PROBE "probe answered by the cluster";
+    else
+      assert p.answer != ANSWER_PROBE "snoop answered as a probe";
+      if p.answer = ANSWER_DIRTY then
+        home[l].dirty := true;
+        home[l].data := p.data;
+      elsif p.answer = ANSWER_MISS then
+        MergePeerRelease(l);
+      end;
+    end;
+    home[l].peer_snoop := false;
+    undefine home[l].peer_kind;
+    if home[l].kind = TX_PEER & home[l].response_queued then
+      -- a denied request's victim probe, its response has already gone
+      ClearEntry(l);
+    end;
+  else
+    error "unexpected packet at the home";
+  end;
+end;
+
+function Quiet(): boolean;
+begin
+  return to_home.count = 0 & to_peer.count = 0 & snoop_count = 0 & !recall
+    & !home_recovery & !peer_cleaning
+    & (forall l: LineId do
+         home[l].kind = TX_NONE & local_request[l] = REQ_NONE & !local_write_back[l].valid
+         & !orphan[l].valid
+         & !local_response[l].valid & home_cache[l].request = REQ_NONE
+         & peer_cache[l].request = REQ_NONE
+       end)
+    & (forall t: TrackerId do !tracker[t].busy & !remote[t].valid & !peer_response[t].valid end);
+end;
+
+function DirtyInFlight(s: Stream; l: LineId): boolean;
+begin
+  return exists i: SlotIndex do
+    i < s.count & s.slot[i].opcode != OP_DONE & s.slot[i].opcode != OP_RECOVERY_DONE
+    & s.slot[i].line = l &
+    ((s.slot[i].opcode = OP_REQUEST & s.slot[i].request = WRITE_BACK)
+     | (s.slot[i].opcode = OP_SNOOP_RESPONSE & s.slot[i].answer = ANSWER_DIRTY)
+     | s.slot[i].opcode = OP_ORPHAN_WRITE
+     | (s.slot[i].opcode = OP_GRANT & s.slot[i].grant = GRANT_M))
+  end;
+end;
+
+function DirtyAnywhere(l: LineId): boolean;
+begin
+  return home_cache[l].state = CACHE_M | peer_cache[l].state = CACHE_M
+    | local_write_back[l].valid | orphan[l].valid
+    | (home[l].kind != TX_NONE & home[l].dirty)
+    | (local_response[l].valid & !local_response[l].failed & local_response[l].grant = GRANT_M)
+    | (exists t: TrackerId do
+         (remote[t].valid & remote[t].request = WRITE_BACK & remote[t].line = l)
+         | (peer_response[t].valid & !peer_response[t].failed & tracker[t].line = l
+            & peer_response[t].grant = GRANT_M)
+       end)
+    | DirtyInFlight(to_home, l) | DirtyInFlight(to_peer, l);
+end;
+
+startstate
+begin
+  for l: LineId do
+    home_cache[l].state := CACHE_I;
+    undefine home_cache[l].data;
+    home_cache[l].request := REQ_NONE;
+    peer_cache[l].state := CACHE_I;
+    undefine peer_cache[l].data;
+    peer_cache[l].request := REQ_NONE;
+    last_write[l] := 0;
+    memory[l] := 0;
+    filter[l] := FILTER_I;
+    way_held[l] := false;
+    ClearEntry(l);
+    local_request[l] := REQ_NONE;
+    undefine local_write_back[l];
+    local_write_back[l].valid := false;
+    undefine local_response[l];
+    local_response[l].valid := false;
+    recalled[l] := false;
+    undefine orphan[l];
+    orphan[l].valid := false;
+  end;
+  for t: TrackerId do
+    undefine remote[t];
+    remote[t].valid := false;
+    undefine tracker[t];
+    tracker[t].busy := false;
+    undefine peer_response[t];
+    peer_response[t].valid := false;
+  end;
+  undefine snoop_queue;
+  snoop_count := 0;
+  undefine to_home;
+  to_home.count := 0;
+  to_home.sent := 0;
+  undefine to_peer;
+  to_peer.count := 0;
+  to_peer.sent := 0;
+  permission[DIE_HOME] := PERM_WRITE;
+  permission[DIE_PEER] := PERM_WRITE;
+  undefine next_permission;
+  recall := false;
+  tag_writes := 0;
+  acquires[DIE_HOME] := 0;
+  acquires[DIE_PEER] := 0;
+  resets := 0;
+  home_recovery := false;
+  peer_cleaning := false;
+end;
+
+-- peer cluster
+
+ruleset l: LineId; t: TrackerId do
+  rule "peer cluster read-shared"
+    peer_cache[l].state = CACHE_I & peer_cache[l].request = REQ_NONE & !tracker[t].busy
+    & acquires[DIE_PEER] < MAX_ACQUIRES & !peer_cleaning
+    & to_home.count < STREAM_DEPTH
+  ==>
+  var p: Packet;
+  begin
+    acquires[DIE_PEER] := acquires[DIE_PEER] + 1;
+    peer_cache[l].request := READ_SHARED;
+    tracker[t].busy := true;
+    tracker[t].request := READ_SHARED;
+    tracker[t].line := l;
+    undefine p;
+    p.opcode := OP_REQUEST;
+    p.request := READ_SHARED;
+    p.line := l;
+    p.tracker := t;
+    Push(to_home, p);
+  end;
+
+  rule "peer cluster read-unique"
+    peer_cache[l].state = CACHE_I & peer_cache[l].request = REQ_NONE & !tracker[t].busy
+    & acquires[DIE_PEER] < MAX_ACQUIRES & !peer_cleaning
+    & to_home.count < STREAM_DEPTH
+  ==>
+  var p: Packet;
+  begin
+    acquires[DIE_PEER] := acquires[DIE_PEER] + 1;
+    peer_cache[l].request := READ_UNIQUE;
+    tracker[t].busy := true;
+    tracker[t].request := READ_UNIQUE;
+    tracker[t].line := l;
+    undefine p;
+    p.opcode := OP_REQUEST;
+    p.request := READ_UNIQUE;
+    p.line := l;
+    p.tracker := t;
+    Push(to_home, p);
+  end;
+
+  rule "peer cluster clean-unique"
+    peer_cache[l].state = CACHE_S & peer_cache[l].request = REQ_NONE & !tracker[t].busy
+    & acquires[DIE_PEER] < MAX_ACQUIRES & !peer_cleaning
+    & to_home.count < STREAM_DEPTH
+  ==>
+  var p: Packet;
+  begin
+    acquires[DIE_PEER] := acquires[DIE_PEER] + 1;
+    peer_cache[l].request := CLEAN_UNIQUE;
+    tracker[t].busy := true;
+    tracker[t].request := CLEAN_UNIQUE;
+    tracker[t].line := l;
+    undefine p;
+    p.opcode := OP_REQUEST;
+    p.request := CLEAN_UNIQUE;
+    p.line := l;
+    p.tracker := t;
+    Push(to_home, p);
+  end;
+
+  rule "peer cluster evict"
+    (peer_cache[l].state = CACHE_S | peer_cache[l].state = CACHE_E)
+    & peer_cache[l].request = REQ_NONE & !tracker[t].busy
+    & to_home.count < STREAM_DEPTH
+  ==>
+  var p: Packet;
+  begin
+    peer_cache[l].request := EVICT;
+    peer_cache[l].state := CACHE_I;
+    undefine peer_cache[l].data;
+    tracker[t].busy := true;
+    tracker[t].request := EVICT;
+    tracker[t].line := l;
+    undefine p;
+    p.opcode := OP_REQUEST;
+    p.request := EVICT;
+    p.line := l;
+    p.tracker := t;
+    Push(to_home, p);
+  end;
+
+  rule "peer cluster write-back"
+    peer_cache[l].state = CACHE_M & peer_cache[l].request = REQ_NONE & !tracker[t].busy
+    & to_home.count < STREAM_DEPTH
+  ==>
+  var p: Packet;
+  begin
+    undefine p;
+    p.opcode := OP_REQUEST;
+    p.request := WRITE_BACK;
+    p.line := l;
+    p.tracker := t;
+    p.data := peer_cache[l].data;
+    peer_cache[l].request := WRITE_BACK;
+    peer_cache[l].state := CACHE_I;
+    undefine peer_cache[l].data;
+    tracker[t].busy := true;
+    tracker[t].request := WRITE_BACK;
+    tracker[t].line := l;
+    Push(to_home, p);
+  end;
+end;
+
+ruleset l: LineId do
+  rule "peer cluster store"
+    (peer_cache[l].state = CACHE_E | peer_cache[l].state = CACHE_M)
+    & last_write[l] < MAX_VERSION
+  ==>
+  begin
+    last_write[l] := last_write[l] + 1;
+    peer_cache[l].data := last_write[l];
+    peer_cache[l].state := CACHE_M;
+  end;
+end;
+
+-- peer port
+
+ruleset t: TrackerId do
+  rule "peer port delivers a response"
+    peer_response[t].valid
+  ==>
+  var l: LineId;
+  begin
+    l := tracker[t].line;
+    assert peer_cache[l].request = tracker[t].request "response for a request the cluster is not waiting on";
+    if peer_response[t].failed then
+      -- a denied clean-unique leaves the shared copy as it is
+      assert peer_cache[l].state = CACHE_I | peer_cache[l].state = CACHE_S "error response to an owner";
+    elsif peer_response[t].grant = GRANT_UNIQUE_NO_DATA then
+      assert tracker[t].request = CLEAN_UNIQUE "unique without data for a read";
+      assert peer_cache[l].state = CACHE_S "unique without data to a cluster that lost its copy";
+      peer_cache[l].state := CACHE_E;
+    else
+      assert peer_response[t].data = last_write[l] "read does not return the last write";
+      assert tracker[t].request != READ_UNIQUE | peer_response[t].grant != GRANT_S "shared grant for read-unique";
+      assert tracker[t].request != CLEAN_UNIQUE | peer_response[t].grant != GRANT_S "shared grant for clean-unique";
+      if peer_cache[l].state = CACHE_S then
+        assert peer_cache[l].data = peer_response[t].data "clean-unique data differs from the shared copy";
+      end;
+      peer_cache[l].data := peer_response[t].data;
+      if peer_response[t].grant = GRANT_S then
+        peer_cache[l].state := CACHE_S;
+      elsif peer_response[t].grant = GRANT_E then
+        peer_cache[l].state := CACHE_E;
+      else
+        peer_cache[l].state := CACHE_M;
+      end;
+    end;
+    peer_cache[l].request := REQ_NONE;
+    undefine peer_response[t];
+    peer_response[t].valid := false;
+    undefine tracker[t];
+    tracker[t].busy := false;
+    for i: SnoopIndex do
+      if i < snoop_count then
+        snoop_queue[i].wait[t] := false;
+      end;
+    end;
+  end;
+end;
+
+rule "peer port issues a snoop"
+  snoop_count > 0 & (forall t: TrackerId do !snoop_queue[0].wait[t] end)
+  & to_home.count < STREAM_DEPTH
+==>
+var p: Packet;
+var l: LineId;
+begin
+  l := snoop_queue[0].line;
+  undefine p;
+  p.opcode := OP_SNOOP_RESPONSE;
+  p.line := l;
+  if snoop_queue[0].snoop = SNOOP_PROBE then
+    -- answered by the port at the snoop bound, the cluster never sees it
+    p.answer := ANSWER_PROBE;
+  elsif peer_cache[l].state = CACHE_I then
+    p.answer := ANSWER_MISS;
+  elsif peer_cache[l].state = CACHE_M then
+    p.answer := ANSWER_DIRTY;
+    p.data := peer_cache[l].data;
+  else
+    p.answer := ANSWER_CLEAN;
+  end;
+  assert snoop_queue[0].snoop != SNOOP_SHARED "snoop-shared sent across the link";
+  if snoop_queue[0].snoop = SNOOP_INVALIDATE then
+    peer_cache[l].state := CACHE_I;
+    undefine peer_cache[l].data;
+  end;
+  for i: SnoopIndex do
+    if i + 1 < snoop_count then
+      snoop_queue[i] := snoop_queue[i + 1];
+    end;
+  end;
+  undefine snoop_queue[snoop_count - 1];
+  snoop_count := snoop_count - 1;
+  Push(to_home, p);
+end;
+
+-- link
+
+rule "to-home slot sent"
+  to_home.sent < to_home.count
+==>
+begin
+  to_home.sent := to_home.sent + 1;
+end;
+
+rule "to-home slot lost to a CRC error"
+  to_home.sent > 0
+==>
+begin
+  -- receiver drops it and everything behind it, sender rewinds on nak or timeout
+  to_home.sent := 0;
+end;
+
+rule "to-home slot delivered and acknowledged"
+  to_home.sent > 0
+==>
+var p: Packet;
+begin
+  p := to_home.slot[0];
+  PopFront(to_home);
+  to_home.sent := to_home.sent - 1;
+  if p.opcode = OP_REQUEST & IsRelease(p.request) then
+    -- write-backs and evicts complete at the cluster on link ack
+    assert peer_cache[p.line].request = p.request "ack for a release the cluster is not waiting on";
+    peer_cache[p.line].request := REQ_NONE;
+  end;
+  HomeReceive(p);
+end;
+
+rule "to-peer slot delivered"
+  to_peer.count > 0
+==>
+var p: Packet;
+begin
+  p := to_peer.slot[0];
+  PopFront(to_peer);
+  PeerReceive(p);
+end;
+
+-- home die cluster
+
+ruleset l: LineId do
+  rule "home cluster read-shared"
+    home_cache[l].state = CACHE_I & home_cache[l].request = REQ_NONE
+    & acquires[DIE_HOME] < MAX_ACQUIRES
+  ==>
+  begin
+    acquires[DIE_HOME] := acquires[DIE_HOME] + 1;
+    home_cache[l].request := READ_SHARED;
+    local_request[l] := READ_SHARED;
+  end;
+
+  rule "home cluster read-unique"
+    home_cache[l].state = CACHE_I & home_cache[l].request = REQ_NONE
+    & acquires[DIE_HOME] < MAX_ACQUIRES
+  ==>
+  begin
+    acquires[DIE_HOME] := acquires[DIE_HOME] + 1;
+    home_cache[l].request := READ_UNIQUE;
+    local_request[l] := READ_UNIQUE;
+  end;
+
+  rule "home cluster clean-unique"
+    home_cache[l].state = CACHE_S & home_cache[l].request = REQ_NONE
+    & acquires[DIE_HOME] < MAX_ACQUIRES
+  ==>
+  begin
+    acquires[DIE_HOME] := acquires[DIE_HOME] + 1;
+    home_cache[l].request := CLEAN_UNIQUE;
+    local_request[l] := CLEAN_UNIQUE;
+  end;
+
+  rule "home cluster evict"
+    (home_cache[l].state = CACHE_S | home_cache[l].state = CACHE_E)
+    & home_cache[l].request = REQ_NONE
+  ==>
+  begin
+    -- the home does not track its own cluster, so a local evict ends at the port
+    home_cache[l].state := CACHE_I;
+    undefine home_cache[l].data;
+  end;
+
+  rule "home cluster write-back"
+    home_cache[l].state = CACHE_M & home_cache[l].request = REQ_NONE
+  ==>
+  begin
+    assert !local_write_back[l].valid "second staged write-back of one line";
+    local_write_back[l].valid := true;
+    local_write_back[l].data := home_cache[l].data;
+    home_cache[l].state := CACHE_I;
+    undefine home_cache[l].data;
+  end;
+
+  rule "home cluster store"
+    (home_cache[l].state = CACHE_E | home_cache[l].state = CACHE_M)
+    & last_write[l] < MAX_VERSION
+  ==>
+  begin
+    last_write[l] := last_write[l] + 1;
+    home_cache[l].data := last_write[l];
+    home_cache[l].state := CACHE_M;
+  end;
+
+  rule "home port delivers a local response"
+    local_response[l].valid
+  ==>
+  begin
+    assert home[l].kind = TX_LOCAL & home[l].response_queued "local response outside its transaction";
+    if local_response[l].failed then
+      assert home_cache[l].state = CACHE_I | home_cache[l].state = CACHE_S "error response to an owner";
+    else
+      assert local_response[l].data = last_write[l] "read does not return the last write";
+      if home_cache[l].state = CACHE_S then
+        assert home_cache[l].data = local_response[l].data "clean-unique data differs from the shared copy";
+      end;
+      home_cache[l].data := local_response[l].data;
+      if local_response[l].grant = GRANT_S then
+        home_cache[l].state := CACHE_S;
+      elsif local_response[l].grant = GRANT_E then
+        home_cache[l].state := CACHE_E;
+      else
+        home_cache[l].state := CACHE_M;
+      end;
+    end;
+    home_cache[l].request := REQ_NONE;
+    undefine local_response[l];
+    local_response[l].valid := false;
+    -- the line's transaction stays open until this point
+    ClearEntry(l);
+  end;
+end;
+
+-- home: starting transactions, the filter is read and written here only
+
+ruleset l: LineId do
+  rule "home starts a local request"
+    local_request[l] != REQ_NONE & LineFree(l) & !recall
+  ==>
+  var r: Request;
+  var snoop_needed: boolean;
+  begin
+    r := local_request[l];
+    local_request[l] := REQ_NONE;
+    OpenEntry(l, TX_LOCAL, r);
+    home[l].denied := !Allows(DIE_HOME, r);
+    if home_recovery then
+      -- the filter was lost with the reset, so the peer may hold any line
+      snoop_needed := true;
+    elsif r = READ_SHARED then
+      snoop_needed := filter[l] = FILTER_U;
+      home[l].peer_keeps := filter[l] = FILTER_S;
+    else
+      snoop_needed := filter[l] != FILTER_I;
+    end;
+    if snoop_needed then
+      if home[l].denied then
+        IssuePeerSnoop(l, SNOOP_PROBE);
+      else
+        -- the peer is never downgraded, so it never keeps a copy of data the home holds dirty
+        IssuePeerSnoop(l, SNOOP_INVALIDATE);
+        ReleaseWay(l);
+      end;
+    end;
+  end;
+end;
+
+ruleset t: TrackerId do
+  rule "home starts a peer request"
+    remote[t].valid & IsCoherentRead(remote[t].request) & LineFree(remote[t].line) & !recall
+    & (way_held[remote[t].line] | WaysInUse() < WAYS
+       | (exists v: LineId do way_held[v] & v != remote[t].line & LineFree(v) end))
+  ==>
+  var l: LineId;
+  var r: Request;
+  begin
+    l := remote[t].line;
+    r := remote[t].request;
+    if r = CLEAN_UNIQUE then
+      assert filter[l] != FILTER_U "clean-unique from a peer the filter shows as owner";
+    else
+      assert filter[l] = FILTER_I "peer read of a line the filter shows it holding";
+    end;
+    OpenEntry(l, TX_PEER, r);
+    home[l].tracker := t;
+    home[l].denied := !Allows(DIE_PEER, r);
+    home[l].peer_had_copy := filter[l] != FILTER_I;
+    if !way_held[l] & WaysInUse() = WAYS then
+      -- full set: the victim's way moves to this line now and the victim
+      -- is back-invalidated under its own transaction
+      for v: LineId do
+        if way_held[v] & v != l & LineFree(v) & !home[l].peer_snoop then
+          if home[l].denied then
+            IssuePeerSnoop(l, SNOOP_PROBE);
+          else
+            ReleaseWay(v);
+            OpenEntry(v, TX_BACK_INVALIDATE, REQ_NONE);
+            IssuePeerSnoop(v, SNOOP_INVALIDATE);
+          end;
+        end;
+      end;
+    end;
+    if !home[l].denied then
+      way_held[l] := true;
+      if r = READ_SHARED then
+        filter[l] := FILTER_S;
+        IssueLocalSnoop(l, SNOOP_SHARED);
+      else
+        filter[l] := FILTER_U;
+        IssueLocalSnoop(l, SNOOP_INVALIDATE);
+      end;
+    end;
+  end;
+
+  rule "home takes a peer write-back or evict"
+    remote[t].valid & IsRelease(remote[t].request) & home[remote[t].line].kind = TX_NONE
+  ==>
+  var l: LineId;
+  begin
+    l := remote[t].line;
+    if remote[t].request = WRITE_BACK then
+      assert filter[l] = FILTER_U | home_recovery "write-back from a peer the filter does not show as owner";
+      assert permission[DIE_PEER] = PERM_WRITE "write-back denied, dirty data lost";
+      memory[l] := remote[t].data;
+    else
+      assert filter[l] != FILTER_I | home_recovery "evict from a peer the filter does not show as holder";
+    end;
+    ReleaseWay(l);
+    undefine remote[t];
+    remote[t].valid := false;
+    SendDone(t);
+  end;
+end;
+
+ruleset l: LineId do
+  rule "home writes a local write-back"
+    local_write_back[l].valid & home[l].kind = TX_NONE
+  ==>
+  begin
+    assert permission[DIE_HOME] = PERM_WRITE "write-back denied, dirty data lost";
+    memory[l] := local_write_back[l].data;
+    undefine local_write_back[l];
+    local_write_back[l].valid := false;
+  end;
+
+  rule "local snoop answered at the bound"
+    home[l].kind != TX_NONE & home[l].local_snoop
+  ==>
+  begin
+    assert !local_response[l].valid "local snoop overtakes the local response";
+    if home_cache[l].state = CACHE_I then
+      if local_write_back[l].valid then
+        -- the cluster gave the line to write staging before the snoop reached it
+        home[l].dirty := true;
+        home[l].data := local_write_back[l].data;
+        undefine local_write_back[l];
+        local_write_back[l].valid := false;
+      end;
+    elsif home_cache[l].state = CACHE_M then
+      home[l].dirty := true;
+      home[l].data := home_cache[l].data;
+    end;
+    if home[l].local_kind = SNOOP_INVALIDATE then
+      home_cache[l].state := CACHE_I;
+      undefine home_cache[l].data;
+    elsif home_cache[l].state != CACHE_I then
+      home_cache[l].state := CACHE_S;
+    end;
+    home[l].local_snoop := false;
+    undefine home[l].local_kind;
+  end;
+
+  -- home: finishing transactions
+
+  rule "home finishes a transaction"
+    home[l].kind != TX_NONE & !home[l].local_snoop & !home[l].response_queued
+    & (!home[l].peer_snoop | home[l].kind = TX_PEER)
+  ==>
+  var d: Version;
+  var g: Grant;
+  begin
+    if home[l].dirty then
+      d := home[l].data;
+    else
+      d := memory[l];
+    end;
+
+    if home[l].kind = TX_LOCAL then
+      if home[l].denied then
+        local_response[l].valid := true;
+        local_response[l].failed := true;
+      else
+        if home[l].request = READ_SHARED & home[l].dirty & permission[DIE_HOME] != PERM_WRITE then
+          -- a reader without write permission must not own dirty data
+          memory[l] := d;
+          g := GRANT_S;
+        elsif home[l].request = READ_SHARED & !home[l].dirty then
+          if home[l].peer_keeps | permission[DIE_HOME] != PERM_WRITE then
+            g := GRANT_S;
+          else
+            g := GRANT_E;
+          end;
+        elsif home[l].dirty then
+          g := GRANT_M;
+        else
+          g := GRANT_E;
+        end;
+        local_response[l].valid := true;
+        local_response[l].failed := false;
+        local_response[l].grant := g;
+        local_response[l].data := d;
+      end;
+      home[l].response_queued := true;
+
+    elsif home[l].kind = TX_PEER & home[l].discard then
+      -- the requester was reset: finish the memory side and drop the response
+      if home[l].dirty then
+        memory[l] := d;
+      end;
+      ClearEntry(l);
+
+    elsif home[l].kind = TX_PEER then
+      if home[l].denied then
+        SendError(l, home[l].tracker);
+      else
+        if home[l].request = READ_SHARED then
+          if home[l].dirty then
+            memory[l] := d;
+          end;
+          g := GRANT_S;
+        elsif home[l].request = CLEAN_UNIQUE & home[l].peer_had_copy then
+          assert !home[l].dirty "dirty data under a shared peer copy";
+          g := GRANT_UNIQUE_NO_DATA;
+        else
+          -- read-unique, or clean-unique from a peer that lost its copy. Dirty
+          -- data never crosses the link in a grant, so a reset loses no grant
+          if home[l].dirty then
+            memory[l] := d;
+          end;
+          g := GRANT_E;
+        end;
+        SendGrant(l, home[l].tracker, g, d);
+      end;
+      undefine remote[home[l].tracker];
+      remote[home[l].tracker].valid := false;
+      if home[l].peer_snoop then
+        home[l].response_queued := true;
+      else
+        ClearEntry(l);
+      end;
+
+    else
+      -- back-invalidation or recall
+      if home[l].dirty then
+        memory[l] := d;
+      end;
+      if home[l].kind = TX_RECALL then
+        recalled[l] := true;
+      end;
+      ClearEntry(l);
+    end;
+  end;
+end;
+
+-- page tag write and recall
+
+ruleset p: Permission do
+  rule "page tag write starts a recall"
+    !recall & tag_writes < MAX_TAG_WRITES & p != PERM_WRITE & (p = PERM_NONE | READ_ONLY_TAG)
+    & (home_recovery | !RECALL_IN_RECOVERY_ONLY)
+  ==>
+  begin
+    -- the new tag takes write permission, or all access, from both dies
+    recall := true;
+    tag_writes := tag_writes + 1;
+    next_permission[DIE_HOME] := p;
+    next_permission[DIE_PEER] := p;
+    for l: LineId do
+      recalled[l] := false;
+    end;
+  end;
+end;
+
+ruleset l: LineId do
+  rule "home recalls a line of the page"
+    recall & !recalled[l] & LineFree(l)
+  ==>
+  begin
+    OpenEntry(l, TX_RECALL, REQ_NONE);
+    IssueLocalSnoop(l, SNOOP_INVALIDATE);
+    if filter[l] != FILTER_I | home_recovery then
+      IssuePeerSnoop(l, SNOOP_INVALIDATE);
+      ReleaseWay(l);
+    end;
+  end;
+end;
+
+rule "new page tag applies"
+  recall & (forall l: LineId do recalled[l] end)
+==>
+begin
+  permission := next_permission;
+  undefine next_permission;
+  recall := false;
+  for l: LineId do
+    recalled[l] := false;
+  end;
+end;
+
+ruleset l: LineId do
+  rule "home writes an orphaned write-back"
+    orphan[l].valid & home[l].kind = TX_NONE
+  ==>
+  begin
+    memory[l] := orphan[l].data;
+    undefine orphan[l];
+    orphan[l].valid := false;
+  end;
+end;
+
+-- die resets
+
+-- dirty data held on each die, taken before a reset to tell an allowed loss from a protocol one
+
+function HomeDieDirty(l: LineId): boolean;
+begin
+  return home_cache[l].state = CACHE_M | local_write_back[l].valid | orphan[l].valid
+    | (home[l].kind != TX_NONE & home[l].dirty)
+    | (local_response[l].valid & !local_response[l].failed & local_response[l].grant = GRANT_M)
+    | (exists t: TrackerId do
+         remote[t].valid & remote[t].request = WRITE_BACK & remote[t].line = l
+       end)
+    | DirtyInFlight(to_peer, l);
+end;
+
+function PeerDieDirty(l: LineId): boolean;
+begin
+  return peer_cache[l].state = CACHE_M | DirtyInFlight(to_home, l)
+    | (exists t: TrackerId do
+         peer_response[t].valid & !peer_response[t].failed & tracker[t].line = l
+         & peer_response[t].grant = GRANT_M
+       end);
+end;
+
+procedure SettleLastWrite(lost: array[LineId] of boolean);
+begin
+  -- only dirty data held by the reset die may be lost
+  for l: LineId do
+    if lost[l] & !DirtyAnywhere(l) then
+      last_write[l] := memory[l];
+    end;
+  end;
+end;
+
+procedure ClearStream(var s: Stream);
+begin
+  undefine s;
+  s.count := 0;
+  s.sent := 0;
+end;
+
+rule "peer die resets"
+  resets < MAX_RESETS
+==>
+var l: LineId;
+var lost: array[LineId] of boolean;
+begin
+  resets := resets + 1;
+  for m: LineId do
+    lost[m] := PeerDieDirty(m);
+  end;
+
+  -- peer die state
+  for m: LineId do
+    undefine peer_cache[m];
+    peer_cache[m].state := CACHE_I;
+    peer_cache[m].request := REQ_NONE;
+  end;
+  for t: TrackerId do
+    undefine tracker[t];
+    tracker[t].busy := false;
+    undefine peer_response[t];
+    peer_response[t].valid := false;
+  end;
+  undefine snoop_queue;
+  snoop_count := 0;
+  ClearStream(to_home);
+  ClearStream(to_peer);
+
+  -- home drops the peer's reads and takes the write-backs it already has
+  for t: TrackerId do
+    if remote[t].valid then
+      l := remote[t].line;
+      if IsCoherentRead(remote[t].request) then
+        if home[l].kind = TX_PEER then
+          if home[l].tracker = t then
+            home[l].discard := true;
+          end;
+        end;
+      elsif home[l].kind != TX_NONE & home[l].peer_snoop then
+        if remote[t].request = WRITE_BACK then
+          home[l].dirty := true;
+          home[l].data := remote[t].data;
+        end;
+      elsif remote[t].request = WRITE_BACK then
+        memory[l] := remote[t].data;
+      end;
+      undefine remote[t];
+      remote[t].valid := false;
+    end;
+  end;
+
+  -- snoops and probes to the peer are answered as misses
+  for m: LineId do
+    if home[m].kind != TX_NONE & home[m].peer_snoop then
+      home[m].peer_snoop := false;
+      undefine home[m].peer_kind;
+      if home[m].kind = TX_PEER & home[m].response_queued then
+        ClearEntry(m);
+      end;
+    end;
+    ReleaseWay(m);
+  end;
+  SettleLastWrite(lost);
+end;
+
+rule "home die resets"
+  resets < MAX_RESETS & !recall
+==>
+var old: Stream;
+var p: Packet;
+var resend: boolean;
+var lost: array[LineId] of boolean;
+begin
+  resets := resets + 1;
+  for m: LineId do
+    lost[m] := HomeDieDirty(m);
+  end;
+
+  -- home die state, memory survives
+  for l: LineId do
+    undefine home_cache[l];
+    home_cache[l].state := CACHE_I;
+    home_cache[l].request := REQ_NONE;
+    local_request[l] := REQ_NONE;
+    undefine local_write_back[l];
+    local_write_back[l].valid := false;
+    undefine local_response[l];
+    local_response[l].valid := false;
+    ClearEntry(l);
+    filter[l] := FILTER_I;
+    way_held[l] := false;
+    undefine orphan[l];
+    orphan[l].valid := false;
+  end;
+  for t: TrackerId do
+    undefine remote[t];
+    remote[t].valid := false;
+  end;
+  ClearStream(to_peer);
+  home_recovery := true;
+
+  -- peer: snoops of the old session are dropped, reads not yet answered fail
+  undefine snoop_queue;
+  snoop_count := 0;
+  old := to_home;
+  ClearStream(to_home);
+  for t: TrackerId do
+    if tracker[t].busy then
+      resend := exists i: SlotIndex do
+        i < old.count & old.slot[i].opcode = OP_REQUEST & old.slot[i].tracker = t
+      end;
+      if IsCoherentRead(tracker[t].request) then
+        if !peer_response[t].valid then
+          peer_cache[tracker[t].line].request := REQ_NONE;
+          undefine tracker[t];
+          tracker[t].busy := false;
+        end;
+      elsif !resend then
+        undefine tracker[t];
+        tracker[t].busy := false;
+      end;
+    end;
+  end;
+
+  -- write-backs, evicts and dirty snoop data not yet received are sent again
+  for i: SlotIndex do
+    if i < old.count then
+      p := old.slot[i];
+      if p.opcode = OP_REQUEST & IsRelease(p.request) then
+        Push(to_home, p);
+      elsif p.opcode = OP_SNOOP_RESPONSE & p.answer = ANSWER_DIRTY then
+        undefine p.answer;
+        p.opcode := OP_ORPHAN_WRITE;
+        Push(to_home, p);
+      end;
+    end;
+  end;
+  peer_cleaning := true;
+  SettleLastWrite(lost);
+end;
+
+rule "peer software finishes cleaning"
+  peer_cleaning & to_home.count < STREAM_DEPTH
+  & (forall l: LineId do peer_cache[l].state = CACHE_I & peer_cache[l].request = REQ_NONE end)
+  & (forall t: TrackerId do !tracker[t].busy end)
+==>
+var p: Packet;
+begin
+  undefine p;
+  p.opcode := OP_RECOVERY_DONE;
+  Push(to_home, p);
+  peer_cleaning := false;
+end;
+
+-- properties
+
+invariant "single writer or several readers"
+  forall l: LineId do
+    !((home_cache[l].state = CACHE_E | home_cache[l].state = CACHE_M) & peer_cache[l].state != CACHE_I)
+    & !((peer_cache[l].state = CACHE_E | peer_cache[l].state = CACHE_M) & home_cache[l].state != CACHE_I)
+  end;
+
+invariant "every valid copy holds the last write"
+  forall l: LineId do
+    (home_cache[l].state = CACHE_I | home_cache[l].data = last_write[l])
+    & (peer_cache[l].state = CACHE_I | peer_cache[l].data = last_write[l])
+  end;
+
+invariant "memory holds the last write unless a dirty copy exists"
+  forall l: LineId do
+    memory[l] = last_write[l] | DirtyAnywhere(l)
+  end;
+
+-- the filter entry is cleared when the invalidating snoop is sent
+function BeingInvalidated(l: LineId): boolean;
+begin
+  return home[l].kind != TX_NONE & home[l].peer_snoop & home[l].peer_kind = SNOOP_INVALIDATE;
+end;
+
+invariant "peer copy is tracked by the filter outside recovery"
+  home_recovery | (forall l: LineId do
+    peer_cache[l].state = CACHE_I | filter[l] != FILTER_I | BeingInvalidated(l)
+  end);
+
+invariant "peer owner is shown unique by the filter outside recovery"
+  home_recovery | (forall l: LineId do
+    (peer_cache[l].state != CACHE_E & peer_cache[l].state != CACHE_M) | filter[l] = FILTER_U
+    | BeingInvalidated(l)
+  end);
+
+invariant "filter ways within the domain's share"
+  WaysInUse() <= WAYS;
+
+-- runs are finite, so a state where nothing can fire must be quiet
+rule "quiet"
+  Quiet()
+==>
+begin
+end;
