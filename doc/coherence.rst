@@ -1,40 +1,41 @@
 Coherence
 =========
 
-Coherent regions are kept coherent across the two dies with MESI, one
-domain at a time. Every line has one home, the die whose memory holds it,
-and the home is the ordering point: it runs at most one coherent
-transaction per line in its home transaction table. The snoop filter
-records only the peer die's copy of lines homed here (``I``, ``S`` or
-``U``). The home's own cluster is not tracked, so a request from the peer
-always snoops the local cluster, and a local request snoops the peer only
-when the filter shows a peer copy. Each domain's packets in each direction
-travel as one ordered, exactly-once stream, and the protocol relies on that
-order in two places: a write-back or evict sent before a snoop answer
-reaches the home before it, and a grant sent before a snoop of the same
-line reaches the requester before it.
+We run MESI across the two dies for coherent regions, one domain at a
+time. Every line has one home, the die whose memory holds it.
+The home is the ordering point and runs at most one coherent transaction
+per line in its home transaction table. The snoop filter records only the
+peer die's copy of lines homed here (``I``, ``S`` or ``U``). The home's own
+cluster is not tracked, so a request from the peer always snoops the local
+cluster, and a local request snoops the peer only when the filter shows a
+peer copy.
 
-Because every coherent region belongs to one domain, a domain's coherence
-traffic never meets another domain's. Everything below holds per domain.
-The protocol was model-checked before its RTL was written. The models, what
-they found and the tests that follow from them are at the end of this
-section.
+Each domain's packets in each direction travel as one ordered,
+exactly-once stream. The protocol relies on that order in two places. A
+write-back or evict sent before a snoop answer reaches the home before it,
+and a grant sent before a snoop of the same line reaches the requester
+before it.
+
+Every coherent region belongs to one domain, so a domain's coherence
+traffic never meets another domain's and everything below holds per
+domain. The protocol is checked with two Murphi models (see `Models`_).
 
 Normal operation
 ----------------
 
-The cluster's coherent port has read-shared, read-unique, clean-unique,
-write-back and evict requests, and takes snoop-shared and snoop-invalidate.
-Probes are answered by the port and never reach the cluster. A cluster keeps at most one request per line and drops a clean line
-only with an evict. Stores hit ``E`` or ``M`` silently.
+The cluster's coherent port carries read-shared, read-unique,
+clean-unique, write-back and evict requests, and takes snoop-shared and
+snoop-invalidate. A cluster keeps at most one request per line and drops a
+clean line only with an evict. Stores hit ``E`` or ``M`` silently. Probes
+are answered by the port and never reach the cluster.
 
 The home reads and writes a line's filter entry only when a transaction
 starts, in the transaction's own pipeline pass. The value it writes is
-final, so no transaction writes the filter when it ends. Whatever is still
-in flight for the line is held in its home transaction table entry. This is
-what makes the filter a one-pass read-modify-write (see `Home pipeline`_).
+final, and no transaction writes the filter when it ends. Whatever is still
+in flight for the line is held in its home transaction table entry. This
+makes the filter a one-pass read-modify-write (see `Home pipeline`_).
 
-.. list-table:: What the home does for each request
+.. list-table:: Home actions per request
    :header-rows: 1
    :widths: 22 38 40
 
@@ -78,7 +79,7 @@ the new line at once and the victim is back-invalidated under its own table
 entry, so the new request does not wait for the back-invalidation.
 
 The home acts on a local snoop answer at the fixed snoop bound and waits for
-a peer snoop answer however long the link takes. It sends a local request's
+a peer snoop answer for as long as the link takes. It sends a local request's
 response to the port and keeps the line's table entry open until the port
 has delivered that response to the cluster. It sends a peer request's grant
 into the link and closes the entry once any dirty data it took is written,
@@ -222,159 +223,6 @@ write-back's data (or the evict) as its snoop answer instead.
      - held write-back or evict
      - line blocked until written or merged
 
-Crossings
----------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 36 36
-
-   * - crossing
-     - requester side
-     - home
-   * - home snoop meets a peer write-back or evict of the line
-     - the cluster answers miss. The write-back was sent first, so it is
-       already at the home
-     - the miss takes the held write-back's data or the evict, returns its
-       tracker number and finishes the transaction with it
-   * - local snoop meets a local write-back staged after the transaction
-       started
-     - the cluster answers miss at the bound
-     - the miss takes the staged data. A write-back staged before the
-       transaction started blocks it instead
-   * - back-invalidation meets the same domain's clean-unique on the victim
-     - the cluster gives up ``S`` and keeps clean-unique pending
-     - the clean-unique waits for the victim's entry, finds the filter
-       ``I`` and is granted with data
-   * - snoop answer lost to a CRC error
-     - replayed by go-back-N in the domain's own slots
-     - waits. There is no home-side timeout for a peer snoop
-   * - snoop arriving behind the data response it follows
-     - the port delivers the response first, then issues the snoop
-     - nothing. On the home die the local response is delivered before
-       the entry closes
-   * - write-back or evict acknowledged by the link before the home has
-       written it
-     - the cluster's request completes, the tracker number stays in use
-     - the remote entry is used until the write or merge, then the number
-       is returned
-   * - denied coherent request
-     - a probe is answered by the port at the snoop bound, the cluster
-       never sees it
-     - reads the filter and writes nothing. Each snoop the allowed request
-       would send goes out as a probe, and the response leaves at the
-       allowed time
-   * - requests and snoop answers with the domain's replay buffer full
-     - both wait for room. Acks always free it, so a snoop answer never
-       waits on a request
-     - nothing
-
-Decisions
----------
-
-These are the choices made while writing the models, with the reason for
-each.
-
-#. The filter is read and written only when a transaction starts. Every
-   transient condition lives in the line's home transaction table entry.
-   This makes each filter access one pipeline pass with a fixed write
-   cycle.
-#. The home never downgrades the peer. A local read-shared of a line the
-   peer holds unique invalidates it. This lets the filter entry be cleared
-   at the start, and it means the peer never holds a shared copy of data
-   that only the home has dirty (see test ``coh_home_reset_after_shared_snoop``).
-#. A peer read-shared is always granted ``S``. The filter value written at
-   the start must be final, and the home cannot know before the local snoop
-   answers whether the local cluster keeps a copy. The peer upgrades with a
-   clean-unique, which needs no data.
-#. A local clean-unique is served like a read-unique, with data. The home
-   does not track its own cluster, so it cannot tell whether a crossing
-   snoop took the copy. The data equals the cluster's copy whenever the
-   copy is still there.
-#. A peer clean-unique is granted without data only if the filter showed
-   the peer holding the line when it started. Otherwise the peer lost the
-   copy to a snoop or a back-invalidation and gets data.
-#. Dirty data crosses the link only in write-backs and snoop answers, never
-   in a grant. When a peer read finds the local cluster dirty, the home
-   writes memory and grants ``S`` or ``E``, and the line stays blocked until
-   the B. A lost grant therefore never loses data. The local cluster gets
-   dirty data as ``M`` if it has write permission, and otherwise memory is
-   written and it gets ``S``. Ownership (``E`` or ``M``) is only granted to
-   requesters with write permission, so a write-back from a legitimate
-   owner is never denied.
-#. A write-back or evict blocks its line from the moment it is staged (local)
-   or received (peer) until it is written or merged. A peer miss for a line
-   the filter shows held can only mean a crossing write-back or evict, which
-   has already arrived. The home treats any other miss as an error outside
-   recovery.
-#. A back-invalidation victim must have no open transaction and no held
-   write-back. If it has one, the request is cancelled in its pipeline and
-   retried in a later turn.
-#. A recall holds new coherent requests to the page from its start until
-   the new tag applies. Held write-backs are written under the old tag
-   first. In recovery mode the recall snoops the peer for every line.
-#. Coherent traffic survives a new session. The training exchange carries
-   each domain's expected sequence number, so each side knows which of its
-   packets the other received and resends the rest first, in order.
-   Coherent requests are therefore not completed with SLVERR on a link-down
-   timeout. They wait for the link, or end at a peer reset. Non-coherent
-   requests still time out.
-#. Reset of the peer die, seen from the home die: the home drops the peer's
-   reads (a read already in progress finishes its memory side, writes any
-   dirty data it collected and drops its response), answers the peer's
-   outstanding snoops and probes as misses, writes the peer's held
-   write-backs and clears the domain's filter entries. The clearing sweep
-   cancels filter writes still in the pipeline.
-#. Reset of the home die, seen from the surviving peer: reads without a
-   response complete with SLVERR, write-backs and evicts the home has not
-   received are sent again, and dirty snoop answers it has not received are
-   sent as orphaned write-backs. The reset die's home runs in recovery mode
-   until recovery done arrives. In recovery mode every local coherent
-   request invalidates the peer, misses without a held write-back are
-   accepted, and untracked write-backs, evicts and orphaned write-backs are
-   accepted. Each transaction remembers whether it started in recovery, so
-   a recovery done overtaking its snoop answer does no harm. The survivor's
-   software cleans and invalidates its copies of the reset die's lines and
-   makes no coherent read of them until it sets recovery done. The port
-   sends recovery done once its trackers are free.
-#. A die reset loses only the dirty data held on that die. For the home die
-   that includes write-backs and snoop data it had received and not yet
-   written, because the survivor keeps only what the home has not
-   received. For the peer die it is the peer's own dirty lines and
-   unsent write-backs. The models allow exactly these losses and no
-   others.
-
-Cases from the design review
-----------------------------
-
-Early tracker release. Write-backs and evicts still complete at
-the cluster on link ack, which keeps the home's non-memory cycle free of
-completions. The tracker number, though, stays in use until the home has
-written or merged the write-back, or taken the evict, and returned the
-number in a response or done packet. A remote entry is therefore never
-overwritten. Test ``coh_wb_tracker_reuse``.
-
-Snoop overtaking the local grant or write-back. A local read's
-table entry stays open until the port has delivered its response, so a
-later peer request cannot snoop the cluster before it has the line. A local
-write-back blocks its line from staging until its B, and one staged after a
-transaction started is taken by that transaction's snoop miss. Tests
-``coh_local_grant_vs_peer_snoop`` and ``coh_local_wb_vs_peer_snoop``.
-
-Write-back denied after a recall. From the start of a recall no
-new coherent request to the page starts until the new tag applies, so no
-line of the page can be granted under the old tag after it was recalled.
-Label, partition and region table switches recall the affected pages the
-same way before the switch epoch (not modelled). Test ``coh_recall_read_unique_wb``.
-
-Dirty snoop data lost to a new session. No coherent packet is
-dropped by a new session after a link-down timeout. Unreceived packets,
-dirty snoop answers among them, are resent, and the home's transaction
-stays open until its answer arrives. After a home die reset the home's
-transaction is gone, so the survivor resends the dirty answer as an
-orphaned write-back. Tests ``coh_session_timeout_dirty_answer`` and
-``coh_home_reset_dirty_answer``.
-
 Home pipeline
 -------------
 
@@ -423,6 +271,165 @@ is the only bypass and the victim cancel the only stall. Because a line's
 reads and writes are serialized by the table, a read is never issued while a
 write of the same line waits for its B.
 
+Crossings
+---------
+
+The table gives what each side does when messages for one line cross on
+the link or are held up.
+
+.. list-table:: Crossing messages
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - crossing
+     - requester side
+     - home
+   * - home snoop meets a peer write-back or evict of the line
+     - the cluster answers miss. The write-back was sent first, so it is
+       already at the home
+     - the miss takes the held write-back's data or the evict, returns its
+       tracker number and finishes the transaction with it
+   * - local snoop meets a local write-back staged after the transaction
+       started
+     - the cluster answers miss at the bound
+     - the miss takes the staged data. A write-back staged before the
+       transaction started blocks it instead
+   * - back-invalidation meets the same domain's clean-unique on the victim
+     - the cluster gives up ``S`` and keeps clean-unique pending
+     - the clean-unique waits for the victim's entry, finds the filter
+       ``I`` and is granted with data
+   * - snoop answer lost to a CRC error
+     - replayed by go-back-N in the domain's own slots
+     - waits. There is no home-side timeout for a peer snoop
+   * - snoop arriving behind the data response it follows
+     - the port delivers the response first, then issues the snoop
+     - nothing. On the home die the local response is delivered before
+       the entry closes
+   * - write-back or evict acknowledged by the link before the home has
+       written it
+     - the cluster's request completes, the tracker number stays in use
+     - the remote entry is used until the write or merge, then the number
+       is returned
+   * - denied coherent request
+     - a probe is answered by the port at the snoop bound, the cluster
+       never sees it
+     - reads the filter and writes nothing. Each snoop the allowed request
+       would send goes out as a probe, and the response leaves at the
+       allowed time
+   * - requests and snoop answers with the domain's replay buffer full
+     - both wait for room. Acks always free it, so a snoop answer never
+       waits on a request
+     - nothing
+
+Design rules
+------------
+
+The protocol rests on the rules below, each given with its reason.
+
+#. The filter is read and written only when a transaction starts. Every
+   transient condition lives in the line's home transaction table entry.
+   This makes each filter access one pipeline pass with a fixed write
+   cycle.
+#. The home never downgrades the peer. A local read-shared of a line the
+   peer holds unique invalidates it. This lets the filter entry be cleared
+   at the start, and it means the peer never holds a shared copy of data
+   that only the home has dirty (test
+   ``coh_home_reset_after_shared_snoop``).
+#. A peer read-shared is always granted ``S``. The filter value written at
+   the start must be final, and the home cannot know before the local snoop
+   answers whether the local cluster keeps a copy. The peer upgrades with a
+   clean-unique, which needs no data.
+#. A local clean-unique is served like a read-unique, with data. The home
+   does not track its own cluster, so it cannot tell whether a crossing
+   snoop took the copy. The data equals the cluster's copy whenever the
+   copy is still there.
+#. A peer clean-unique is granted without data only if the filter showed
+   the peer holding the line when it started. Otherwise the peer lost the
+   copy to a snoop or a back-invalidation and gets data.
+#. Dirty data crosses the link only in write-backs and snoop answers, never
+   in a grant. When a peer read finds the local cluster dirty, the home
+   writes memory and grants ``S`` or ``E``, and the line stays blocked until
+   the B. A lost grant therefore never loses data. The local cluster gets
+   dirty data as ``M`` if it has write permission, and otherwise memory is
+   written and it gets ``S``. Ownership (``E`` or ``M``) is only granted to
+   requesters with write permission, so a write-back from a legitimate
+   owner is never denied.
+#. A write-back or evict blocks its line from the moment it is staged (local)
+   or received (peer) until it is written or merged. A peer miss for a line
+   the filter shows held can only mean a crossing write-back or evict, which
+   has already arrived. The home treats any other miss as an error outside
+   recovery.
+#. A back-invalidation victim must have no open transaction and no held
+   write-back. If it has one, the request is cancelled in its pipeline and
+   retried in a later turn.
+#. A recall holds new coherent requests to the page from its start until
+   the new tag applies. Held write-backs are written under the old tag
+   first. In recovery mode the recall snoops the peer for every line.
+#. Coherent traffic survives a new session. The training exchange carries
+   each domain's expected sequence number, so each side knows which of its
+   packets the other received and resends the rest first, in order.
+   Coherent requests are therefore not completed with SLVERR on a link-down
+   timeout. They wait for the link, or end at a peer reset. Non-coherent
+   requests still time out.
+#. When the peer die resets, the home drops the peer's reads, answers the
+   peer's outstanding snoops and probes as misses, writes the peer's held
+   write-backs and clears the domain's filter entries. A read already in
+   progress finishes its memory side, writes any dirty data it collected
+   and drops its response. The clearing sweep cancels filter writes still
+   in the pipeline.
+#. When the home die resets, the surviving peer completes its reads that
+   have no response with SLVERR. It sends again the write-backs and evicts
+   the home has not received, and sends the dirty snoop answers the home
+   has not received as orphaned write-backs. The reset die's home runs in
+   recovery mode until recovery done arrives. In recovery mode every local
+   coherent request invalidates the peer, misses without a held write-back
+   are accepted, and untracked write-backs, evicts and orphaned write-backs
+   are accepted. Each transaction remembers whether it started in recovery,
+   so a recovery done overtaking its snoop answer does no harm. The
+   survivor's software cleans and invalidates its copies of the reset die's
+   lines and makes no coherent read of them until it sets recovery done.
+   The port sends recovery done once its trackers are free.
+#. A die reset loses only the dirty data held on that die. For the home die
+   that includes write-backs and snoop data it had received and not yet
+   written, because the survivor keeps only what the home has not
+   received. For the peer die it is the peer's own dirty lines and
+   unsent write-backs. The models allow exactly these losses and no
+   others.
+
+Hazards
+-------
+
+The four hazards below are easy to miss. Each has its own directed test.
+
+A tracker number must not be reused too early. Write-backs and evicts
+still complete at the cluster on link ack, which keeps the home's
+non-memory cycle free of completions. The tracker number, though, stays in
+use until the home has written or merged the write-back, or taken the
+evict, and returned the number in a response or done packet. A remote
+entry is therefore never overwritten (test ``coh_wb_tracker_reuse``).
+
+A peer snoop must not overtake a local grant or write-back. A local read's
+table entry stays open until the port has delivered its response, so a
+later peer request cannot snoop the cluster before it has the line. A local
+write-back blocks its line from staging until its B, and one staged after a
+transaction started is taken by that transaction's snoop miss (tests
+``coh_local_grant_vs_peer_snoop`` and ``coh_local_wb_vs_peer_snoop``).
+
+A write-back must not be denied after a recall. From the start of a recall
+no new coherent request to the page starts until the new tag applies, so
+no line of the page can be granted under the old tag after it was
+recalled. Label, partition and region table switches recall the affected
+pages the same way before the switch epoch, which is not modelled (test
+``coh_recall_read_unique_wb``).
+
+Dirty snoop data must not be lost to a new session. No coherent packet is
+dropped by a new session after a link-down timeout. Unreceived packets,
+dirty snoop answers among them, are resent, and the home's transaction
+stays open until its answer arrives. After a home die reset the home's
+transaction is gone, so the survivor resends the dirty answer as an
+orphaned write-back (tests ``coh_session_timeout_dirty_answer`` and
+``coh_home_reset_dirty_answer``).
+
 Models
 ------
 
@@ -430,19 +437,24 @@ Two Murphi models in ``dv/murphi`` are run by ``make model``
 (``dv/murphi/run_models.sh``) with the Debian package of rumur. The script
 compiles each generated verifier with ``cc -O2 -mcx16`` and fails on any
 error, deadlock, timeout past 300 s or unparsed result. Both models check
-single writer or several readers per line, that every copy and every read
-holds the last write (data is a version number), that memory holds the last
-write whenever no dirty copy exists, that the filter covers every peer copy,
-and freedom from deadlock. A message that a state does not expect is an
-assertion failure.
+the following properties:
+
+- single writer or several readers per line,
+- every copy and every read holds the last write (data is a version
+  number),
+- memory holds the last write whenever no dirty copy exists,
+- the filter covers every peer copy,
+- freedom from deadlock.
+
+A message that a state does not expect is an assertion failure.
 
 The protocol model has two dies, one home, two lines on one page, one
 filter way (so a second line forces a back-invalidation), two tracker
 numbers, the local cluster and port on the home die, the peer cluster and
 port, and the domain's ordered stream each way. The to-home stream loses
-slots and replays them by go-back-N. Each cluster issues a bounded number of
-read and upgrade requests, so every run ends, and a state where nothing can fire must be quiet.
-It runs in three configurations.
+slots and replays them by go-back-N. Each cluster issues a bounded number
+of read and upgrade requests. Every run therefore ends, and a state where
+nothing can fire must be quiet. The model runs in three configurations.
 
 .. list-table:: Protocol model configurations
    :header-rows: 1
@@ -502,36 +514,33 @@ Times are the verifiers' own, without generation and compilation. The
 whole script took 5 minutes on 8 cores and 6.5 minutes pinned to two cores
 (rumur 2025.02.02, gcc 12).
 
-What the models leave out. Both model one domain, because no other domain
-can touch its lines or ways. The protocol model gives each cluster a
-bounded number of reads and at most two writes per line, models one tag
-write and one reset, and merges the link ack with delivery, which is exact
-because training tells the sender what was received. The to-peer stream
-does not lose slots, because a loss there only delays, which the model's
-free delivery order covers. A link-down timeout without a reset is not
-modelled, because by decision 10 it only delays. The local snoop is one
-step at some time after issue, and memory acts at once. The reset run
-only recalls during recovery, so a recall meeting a reset in other orders
-is left out. The pipeline model leaves out clean-unique, local denials, the
-recall, both resets and the filter sweep, link loss and tracker numbers
-(its remote entries are indexed by line). It uses one write per line, four
-read requests in all, a snoop bound of two cycles and memory that answers
-in one cycle. Table switch handovers,
-semaphores, non-coherent traffic and partial writes are outside both
-models.
+Both models cover one domain, because no other domain can touch its lines or
+ways. The protocol model gives each cluster a bounded number of reads and at
+most two writes per line, models one tag write and one reset, and merges the
+link ack with delivery, which is exact because training tells the sender
+what was received. The to-peer stream does not lose slots, because a loss
+there only delays, which the model's free delivery order covers. A link-down
+timeout without a reset is not modelled, because coherent traffic survives a
+new session and the timeout only delays. The local snoop is one step at some
+time after issue, and memory acts at once. The reset run only recalls during
+recovery, so a recall meeting a reset in other orders is left out. The
+pipeline model leaves out clean-unique, local denials, the recall, both
+resets and the filter sweep, link loss and tracker numbers (its remote
+entries are indexed by line). It uses one write per line, four read requests
+in all, a snoop bound of two cycles and memory that answers in one cycle.
+Table switch handovers, semaphores, non-coherent traffic and partial writes
+are outside both models.
 
 Tests from the models
 ---------------------
 
-Each case below is a counterexample the models produced. The first five
-were found while writing the protocol and fixed in it. The others are what
-the models report when a rule stated above is removed, which is how each
-review case was checked. All of them become directed tests of the
-top-level testbench, together with ``coh_session_timeout_dirty_answer``
-(a dirty snoop answer in the replay buffer when the link times out),
-which no model covers because a timeout without a reset only delays.
+Each sequence below is a counterexample that the models report when the
+rule in the last column is left out. All of them become directed tests of
+the top-level testbench, together with ``coh_session_timeout_dirty_answer``
+(a dirty snoop answer in the replay buffer when the link times out). No
+model covers that one, because a timeout without a reset only delays.
 
-.. list-table::
+.. list-table:: Directed tests from the models
    :header-rows: 1
    :widths: 30 46 24
 

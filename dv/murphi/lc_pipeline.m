@@ -1,4 +1,4 @@
--- Home and snoop filter pipeline of lc_home for one domain, cycle by cycle
+-- Home pipeline of lc_home, one domain, cycle by cycle
 
 const
   LINES: 2;
@@ -22,7 +22,7 @@ type
   Request: enum {REQ_NONE, READ_SHARED, READ_UNIQUE, WRITE_BACK, EVICT};
   FilterState: enum {FILTER_I, FILTER_S, FILTER_U};
 
-  -- one set of the filter with the domain's single way
+  -- one filter set, one way
   FilterWay: record
     valid: boolean;
     line: LineId;
@@ -132,7 +132,7 @@ var
   to_home: Stream;
   to_peer: Stream;
 
--- helpers
+-- common functions
 
 function FilterOf(w: FilterWay; l: LineId): FilterState;
 begin
@@ -242,7 +242,7 @@ begin
   end;
 end;
 
--- stage 0: table lookup and allocation, filter read
+-- stage 0, table lookup and filter read
 
 procedure IssueOp(var s0: Stage; o: Operation; l: LineId);
 begin
@@ -278,7 +278,7 @@ begin
   end;
 end;
 
--- stage 1: filter data, forwarding, decision
+-- stage 1, forwarding and decision
 
 procedure DecideStage1();
 var view: FilterWay;
@@ -289,7 +289,7 @@ begin
   l := s1.line;
   view := s1.captured;
   if FORWARDING then
-    -- the captured read misses the write done last cycle and the one in stage 2 now
+    -- captured read misses last cycle's write and the stage 2 write
     if last_write_valid then
       view := last_write;
     end;
@@ -315,7 +315,7 @@ begin
   elsif s1.op = OP_PEER_READ then
     assert x = FILTER_I "peer read of a line the filter shows it holding";
     if view.valid then
-      -- full set: the victim must have no open transaction
+      -- full set, victim must be idle
       if !LineFree(view.line) then
         cancel := true;
       elsif home[l].denied then
@@ -351,7 +351,7 @@ begin
   end;
 
   if cancel then
-    -- back to its pending entry, retried in a later turn
+    -- cancel, retry in a later turn
     ClearEntry(l);
     remote_read[l].in_pipe := false;
     ClearStage(s1);
@@ -360,7 +360,7 @@ begin
   end;
 end;
 
--- stage 2: filter write, memory and snoop issue
+-- stage 2, filter write, memory and snoop issue
 
 procedure ExecuteStage2();
 var l: LineId;
@@ -434,7 +434,7 @@ begin
   end;
 end;
 
--- local snoop answers at the bound and memory write responses
+-- snoop timers and memory responses
 
 procedure Timers();
 begin
@@ -446,7 +446,7 @@ begin
           home[l].dirty := true;
           home[l].data := home_cache[l].data;
         elsif home_cache[l].state = CACHE_I & local_staged[l].request = WRITE_BACK then
-          -- a write-back staged after the transaction started is taken as the snoop data
+          -- late staged write-back is the snoop data
           assert !local_staged[l].in_pipe "staged write-back already in the pipeline";
           home[l].dirty := true;
           home[l].data := local_staged[l].data;
@@ -534,8 +534,8 @@ begin
   to_peer.count := 0;
 end;
 
--- clock: stage 0 allocates first, stage 1 sees that allocation, the filter
--- is read before the stage 2 write of the same cycle
+-- Stage 0 allocates before stage 1 decides, so the victim check sees the
+-- new entry. The filter is read before the stage 2 write of the same cycle.
 
 procedure Clock(o: Operation; l: LineId);
 var s0: Stage;
@@ -577,7 +577,7 @@ begin
   Clock(OP_NONE, l);
 end;
 
--- transactions finish outside the turn cycles, in the table's flops
+-- table flops, outside the turn cycles
 
 ruleset l: LineId do
   rule "home answers a local read"
@@ -607,7 +607,7 @@ ruleset l: LineId do
   var p: Packet;
   begin
     undefine p;
-      p.line := l;
+    p.line := l;
     p.snoop := false;
     p.probe := false;
     if home[l].denied then
@@ -805,7 +805,7 @@ ruleset denied: boolean do
         home[l].dirty := true;
         home[l].data := p.data;
       elsif p.miss then
-        -- a write-back or evict that crossed the snoop carries the line
+        -- crossing release carries the line
         found := remote_release[l].request != REQ_NONE & !remote_release[l].in_pipe;
         assert found "peer missed a line the filter holds and no write-back or evict is on its way";
         if remote_release[l].request = WRITE_BACK then
@@ -827,7 +827,7 @@ ruleset denied: boolean do
       remote_read[l].denied := denied;
       remote_read[l].in_pipe := false;
     else
-      -- write-backs and evicts complete at the peer when the link acknowledges them
+      -- releases complete on link ack
       assert remote_release[l].request = REQ_NONE "second peer release of one line";
       remote_release[l].request := p.request;
       if p.request = WRITE_BACK then
@@ -884,10 +884,10 @@ rule "quiet"
 begin
 end;
 
+-- properties
+
 liveness "every transaction drains"
   Quiet();
-
--- properties
 
 invariant "single writer or several readers"
   forall l: LineId do

@@ -1,6 +1,6 @@
--- Cross-die MESI protocol of lc_bridge for one domain, lines homed on die H
+-- Cross-die MESI protocol of lc_bridge, one domain
 
--- sizes of the base run, run_models.sh overrides them for the recall and reset runs
+-- base run sizes, run_models.sh overrides some for the other runs
 const
   LINES: 2;
   TRACKERS: 2;
@@ -143,7 +143,7 @@ var
   recalled: array[LineId] of boolean;
   tag_writes: 0..MAX_TAG_WRITES;
 
-  -- each cluster issues a bounded number of reads, so every run ends
+  -- read budget per cluster
   acquires: array[Die] of 0..MAX_ACQUIRES;
 
   -- die resets and recovery
@@ -152,7 +152,7 @@ var
   peer_cleaning: boolean;
   orphan: array[LineId] of StagedWrite;
 
--- helpers
+-- common functions
 
 function Allows(d: Die; r: Request): boolean;
 begin
@@ -298,7 +298,7 @@ begin
   way_held[l] := false;
 end;
 
--- a peer write-back or evict that crossed the home's snoop is folded into the transaction
+-- peer release crossing a home snoop
 procedure MergePeerRelease(l: LineId);
 var found: boolean;
 begin
@@ -325,7 +325,7 @@ begin
   assert found | home[l].untracked "peer missed a line the filter holds and no write-back or evict is on its way";
 end;
 
--- peer port receives from the link
+-- peer port receive
 procedure PeerReceive(p: Packet);
 begin
   if p.opcode = OP_GRANT | p.opcode = OP_ERROR then
@@ -358,7 +358,7 @@ begin
   end;
 end;
 
--- home receives from the link
+-- home receive
 procedure HomeReceive(p: Packet);
 var l: LineId;
 begin
@@ -668,7 +668,7 @@ begin
   p.opcode := OP_SNOOP_RESPONSE;
   p.line := l;
   if snoop_queue[0].snoop = SNOOP_PROBE then
-    -- answered by the port at the snoop bound, the cluster never sees it
+    -- port answers probes itself
     p.answer := ANSWER_PROBE;
   elsif peer_cache[l].state = CACHE_I then
     p.answer := ANSWER_MISS;
@@ -706,7 +706,7 @@ rule "to-home slot lost to a CRC error"
   to_home.sent > 0
 ==>
 begin
-  -- receiver drops it and everything behind it, sender rewinds on nak or timeout
+  -- go-back-N rewind on nak or timeout
   to_home.sent := 0;
 end;
 
@@ -719,7 +719,7 @@ begin
   PopFront(to_home);
   to_home.sent := to_home.sent - 1;
   if p.opcode = OP_REQUEST & IsRelease(p.request) then
-    -- write-backs and evicts complete at the cluster on link ack
+    -- releases complete on link ack
     assert peer_cache[p.line].request = p.request "ack for a release the cluster is not waiting on";
     peer_cache[p.line].request := REQ_NONE;
   end;
@@ -774,7 +774,7 @@ ruleset l: LineId do
     & home_cache[l].request = REQ_NONE
   ==>
   begin
-    -- the home does not track its own cluster, so a local evict ends at the port
+    -- untracked, so the evict ends at the port
     home_cache[l].state := CACHE_I;
     undefine home_cache[l].data;
   end;
@@ -824,12 +824,12 @@ ruleset l: LineId do
     home_cache[l].request := REQ_NONE;
     undefine local_response[l];
     local_response[l].valid := false;
-    -- the line's transaction stays open until this point
+    -- entry stays open until delivery
     ClearEntry(l);
   end;
 end;
 
--- home: starting transactions, the filter is read and written here only
+-- starting transactions, the only filter access
 
 ruleset l: LineId do
   rule "home starts a local request"
@@ -855,7 +855,7 @@ ruleset l: LineId do
       if home[l].denied then
         IssuePeerSnoop(l, SNOOP_PROBE);
       else
-        -- the peer is never downgraded, so it never keeps a copy of data the home holds dirty
+        -- invalidate, never downgrade, the peer
         IssuePeerSnoop(l, SNOOP_INVALIDATE);
         ReleaseWay(l);
       end;
@@ -884,8 +884,8 @@ ruleset t: TrackerId do
     home[l].denied := !Allows(DIE_PEER, r);
     home[l].peer_had_copy := filter[l] != FILTER_I;
     if !way_held[l] & WaysInUse() = WAYS then
-      -- full set: the victim's way moves to this line now and the victim
-      -- is back-invalidated under its own transaction
+      -- The victim's way moves to this line at once, and the victim is
+      -- back-invalidated under its own transaction.
       for v: LineId do
         if way_held[v] & v != l & LineFree(v) & !home[l].peer_snoop then
           if home[l].denied then
@@ -968,7 +968,7 @@ ruleset l: LineId do
     undefine home[l].local_kind;
   end;
 
-  -- home: finishing transactions
+  -- finishing transactions
 
   rule "home finishes a transaction"
     home[l].kind != TX_NONE & !home[l].local_snoop & !home[l].response_queued
@@ -1011,7 +1011,7 @@ ruleset l: LineId do
       home[l].response_queued := true;
 
     elsif home[l].kind = TX_PEER & home[l].discard then
-      -- the requester was reset: finish the memory side and drop the response
+      -- requester was reset, finish the memory side and drop the response
       if home[l].dirty then
         memory[l] := d;
       end;
@@ -1118,7 +1118,8 @@ end;
 
 -- die resets
 
--- dirty data held on each die, taken before a reset to tell an allowed loss from a protocol one
+-- Dirty data on each die. It is sampled before a reset to tell an allowed
+-- loss from a protocol one.
 
 function HomeDieDirty(l: LineId): boolean;
 begin
@@ -1185,7 +1186,7 @@ begin
   ClearStream(to_home);
   ClearStream(to_peer);
 
-  -- home drops the peer's reads and takes the write-backs it already has
+  -- drop peer reads, take held write-backs
   for t: TrackerId do
     if remote[t].valid then
       l := remote[t].line;
@@ -1208,7 +1209,7 @@ begin
     end;
   end;
 
-  -- snoops and probes to the peer are answered as misses
+  -- answer peer snoops and probes as misses
   for m: LineId do
     if home[m].kind != TX_NONE & home[m].peer_snoop then
       home[m].peer_snoop := false;
@@ -1258,7 +1259,7 @@ begin
   ClearStream(to_peer);
   home_recovery := true;
 
-  -- peer: snoops of the old session are dropped, reads not yet answered fail
+  -- peer drops old snoops and fails unanswered reads
   undefine snoop_queue;
   snoop_count := 0;
   old := to_home;
@@ -1281,7 +1282,7 @@ begin
     end;
   end;
 
-  -- write-backs, evicts and dirty snoop data not yet received are sent again
+  -- resend unreceived releases and dirty answers
   for i: SlotIndex do
     if i < old.count then
       p := old.slot[i];
@@ -1350,7 +1351,7 @@ invariant "peer owner is shown unique by the filter outside recovery"
 invariant "filter ways within the domain's share"
   WaysInUse() <= WAYS;
 
--- runs are finite, so a state where nothing can fire must be quiet
+-- runs are finite, so a dead end must be quiet
 rule "quiet"
   Quiet()
 ==>

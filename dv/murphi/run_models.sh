@@ -27,6 +27,8 @@ failed=0
 printf '%-16s %-8s %12s %14s %8s\n' model result states rules seconds
 for entry in "${configs[@]}"; do
   IFS='|' read -r name file overrides <<< "$entry"
+
+  # copy and set constants
   model="$out/$name.m"
   cp "$src/$file" "$model"
   for pair in $overrides; do
@@ -39,12 +41,14 @@ for entry in "${configs[@]}"; do
     sed -i "s/^  $key: .*;/  $key: $value;/" "$model"
   done
 
+  # generate, build and run
   rumur --quiet --deadlock-detection stuck --output "$out/$name.c" "$model"
   cc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread
 
   status=0
   timeout "$limit" "$out/$name" > "$out/$name.log" 2>&1 || status=$?
 
+  # last summary line
   summary="$(grep -E '^[[:space:]]+[0-9]+ states, [0-9]+ rules fired in [0-9]+s\.' "$out/$name.log" | tail -n 1 || true)"
   states="$(sed -E 's/^[[:space:]]+([0-9]+) states.*/\1/' <<< "$summary")"
   rules="$(sed -E 's/.* ([0-9]+) rules fired.*/\1/' <<< "$summary")"
