@@ -21,8 +21,8 @@ Ordinary operation
      - Covered by
    * - A 256-beat write burst of one domain fills its trackers, ``WREADY`` drops for hundreds of cycles and every other domain's W beats wait behind it
      - High
-     - Per-domain staging of 64 lines. An AW is accepted only when its domain can stage a whole maximum burst, so W beats of an accepted burst are never stalled
-     - ``iso_long_burst``
+     - Per-domain staging of 65 line entries. An AW is accepted only when its domain can stage a whole maximum burst, so W beats of an accepted burst are never stalled
+     - ``max_burst`` (paired systems, other domains compared every cycle)
    * - A snoop from the peer reaches the cluster before the data response it should follow, so the cluster answers "not present" and the peer reads stale memory
      - High
      - Coherent responses are tagged and never held for ID order, and a snoop from the link is issued only after every earlier coherent response of its domain has been delivered
@@ -38,7 +38,7 @@ Ordinary operation
    * - A denied coherent request answers at memory time while an allowed one waits for a snoop
      - Medium
      - Every snoop answer is used at a fixed bound, and a denied request runs the same path with its state changes suppressed and probes instead of snoops
-     - Not yet covered (coherence not built). Non-coherent denial timing: ``label_deny_timing``
+     - Not yet covered (coherence not built). Non-coherent denial timing: ``label``
 
 Limits, errors and mode changes
 -------------------------------
@@ -54,7 +54,7 @@ Limits, errors and mode changes
    * - A die resets, trains with the same generation count as before, and the survivor resumes with stale sequence numbers, so both sides nak for ever
      - High
      - A fresh bit set by reset and a session number in the training slots. A fresh peer forces a new session
-     - ``reset_die0``, ``reset_die1``, ``link_fresh_peer``
+     - ``reset_die0``, ``reset_die1``, and ``link_fresh_peer`` in the link testbench
    * - After a peer reset the survivor keeps copies of the reset die's lines that nobody tracks
      - High
      - Unacknowledged write-backs are resent in the new session, and the reset die snoops the survivor on every coherent access until software reports recovery
@@ -62,7 +62,7 @@ Limits, errors and mode changes
    * - A link-down timeout frees a tracker number while its old transaction is still alive, and the old response later completes a new request
      - High
      - A timeout forces a new session on both sides, timed-out numbers stay out of use until it is established, and the home drops old-session responses
-     - ``link_timeout``
+     - ``link_timeout`` in both testbenches
    * - Handing trackers or filter ways to another domain "once empty" leaks the loser's traffic and may never finish
      - High
      - Two-step handover at two epochs, with a drained status and a refused commit when not drained
@@ -74,7 +74,7 @@ Limits, errors and mode changes
    * - Two dies with different schedules keep passing the CRC and deliver slots to the wrong domain
      - Medium
      - The CRC seed includes the slot's owner, and training carries the schedule
-     - ``link_schedule_mismatch``
+     - ``link_schedule_mismatch`` in the link testbench
 
 Budgets
 -------
@@ -90,7 +90,7 @@ Budgets
    * - 64-line bursts cannot fit in 24 to 48 trackers (same fault as the first row, found by arithmetic)
      - High
      - Same fix
-     - ``iso_long_burst``
+     - ``max_burst``
    * - Coherent reads from the peer need two non-memory home cycles per line against one per turn, capping domain 0 at about 2 lines per frame
      - High
      - The local snoop answer is part of the read's own pipeline, and evicts complete on link acknowledgement
@@ -102,7 +102,7 @@ Budgets
    * - The CRC penalty ignores go-back-N knock-on and the phase between dies
      - Medium
      - The bring-up fixes the phase between the dies to the PHY delay, and the penalty is measured per domain at that phase
-     - ``perf_crc_penalty``
+     - ``link_crc_penalty`` (link testbench), ``perf_crc_d0`` to ``perf_crc_d3`` and ``perf_crc_slot6``. Two of these miss the limit and are known issues
 
 Second review of the plan
 -------------------------
@@ -126,15 +126,15 @@ Second review of the plan
    * - ``WREADY`` is always high, so W beats sent before their AW is accepted land nowhere
      - High
      - ``WREADY`` is high only while an accepted AW still has beats to come
-     - ``axi_w_before_aw``
+     - The top-level cluster model checks this ``WREADY`` rule every cycle of every test. No test yet drives W beats ahead of their AW
    * - A coherent request for an already recalled line of a page is granted under the old tag during the recall, and its later write-back is denied
      - High
      - Not built yet. New coherent requests to a page are held from the start of its recall until the new tag applies
      - Not yet covered (coherence not built)
    * - A tag write that waits for a recall makes the APB latency depend on another domain's traffic and can hang while the link is down
      - High
-     - Tag writes complete in a fixed time. The recall, once built, runs in the background with a status bit, and further tag writes are refused until it ends
-     - ``apb_fixed_latency``
+     - Tag writes complete in a fixed time (at most 16 cycles). The recall, once built, runs in the background with a status bit, and further tag writes are refused until it ends
+     - Not yet covered at the top level (no test measures APB transfer length)
    * - A new session drops dirty data that is still in a replay buffer as a snoop response
      - High
      - Not built yet. Dirty snoop data and write-backs are kept until acknowledged and resent as write-backs in any new session

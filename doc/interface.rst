@@ -351,7 +351,7 @@ bring-up (see `Link bring-up`_).
      - Domain 0 slots 0, 4, 8, 12. Domain 1 odd slots. Domain 2 slots 2, 6, 10. Domain 3 slot 14
    * - Home pipeline, label check, memory AR, AW and W
      - ``HOME_CAL``, owner of each of the 20 turns
-     - Turns 2, 7, 12, 17 domain 0. Turns 0, 1, 5, 6, 9, 10, 11, 15, 16, 19 domain 1. Turns 3, 8, 13, 18 domain 2. Turns 4, 14 domain 3
+     - Turns 3, 8, 13, 18 domain 0. Turns 1, 2, 5, 6, 7, 11, 12, 15, 16, 17 domain 1. Turns 4, 9, 14, 19 domain 2. Turns 0, 10 domain 3
    * - AXI R and B, coherent responses
      - ``RSP_CAL``, owner of each of the 20 turns
      - Same as ``HOME_CAL``
@@ -713,12 +713,12 @@ domains they affect are idle, and both dies must be given the same tables.
    * - 0x034, 0x038
      - ``HOME_CAL_LO``, ``_HI``
      - RW
-     - 0x78561785, 0x61
+     - 0x61785617, 0x85
      - Owner of turn t in bits 2t+1:2t of LO (turns 0 to 15) and bits 2(t-16)+1:2(t-16) of HI
    * - 0x03C, 0x040
      - ``RSP_CAL_LO``, ``_HI``
      - RW
-     - 0x78561785, 0x61
+     - 0x61785617, 0x85
      - Same layout for the response calendar
    * - 0x044
      - ``TRK_GROUPS``

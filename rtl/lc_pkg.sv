@@ -450,11 +450,13 @@ package lc_pkg;
       else t.slot_owner[s] = 2'd2;
     end
     for (int turn = 0; turn < MaxTurns; turn++) begin
+      // Domain 0 takes turn 3 of every five, which a request delivered from
+      // either die's domain 0 slots reaches with the least wait
       case (turn % 5)
-        0, 1: t.home_owner[turn] = 2'd1;
-        2: t.home_owner[turn] = 2'd0;
-        3: t.home_owner[turn] = 2'd2;
-        default: t.home_owner[turn] = ((turn / 5) % 2 == 0) ? 2'd3 : 2'd1;
+        0: t.home_owner[turn] = ((turn / 5) % 2 == 0) ? 2'd3 : 2'd1;
+        1, 2: t.home_owner[turn] = 2'd1;
+        3: t.home_owner[turn] = 2'd0;
+        default: t.home_owner[turn] = 2'd2;
       endcase
       t.rsp_owner[turn] = t.home_owner[turn];
     end

@@ -54,25 +54,69 @@ The specification is `doc/interface.rst`. The unit contracts are in
 
 ## Building and testing
 
-The tools are Verilator 5, slang, Yosys with read_slang and Python 3.
+The tools are Verilator 5, slang, Yosys with read_slang and Python 3. The test
+command is `make ci`, which `.ci/run` calls.
 
 | Command | What it does |
 |---|---|
-| `make ci` | The CI command: `lint`, `test`, `elab` and `mutants` |
+| `make ci` | `lint`, `test`, `elab` and `mutants`, as run by CI |
 | `make lint` | Verilator `-Wall` and slang on the full-size design |
-| `make test` | Link-layer testbench and top-level testbench, every listed test |
-| `make elab` | Yosys elaboration with checks for latches, loops, undriven and multiply driven nets |
-| `make mutants` | The planted faults that have joined, each on a copy of the RTL |
-| `make model` | The Murphi protocol models (needs the `rumur` package), outside CI |
+| `make test` | The link-layer testbench (`dv/link`) and the top-level two-die testbench (`dv/tb`), every listed test |
+| `make elab` | Yosys elaboration of the full design with checks for latches, loops, undriven and multiply driven nets |
+| `make mutants` | The planted faults that have joined, each applied to a copy of the RTL and run against its test |
+| `make model` | The Murphi models of the coherence protocol (`dv/murphi`, needs the `rumur` package), outside CI |
+
+The test plans are `doc/verification.rst` (top level) and
+`doc/verification_link.rst` (link layer). Tests that fail and stay in the suite
+are listed in `dv/known_issues.txt` and below. The mutant table
+`dv/mutants/table.tsv` lists deliberate test faults: each row is a one-line
+change to a copy of the RTL, never to the product, and the test that must catch
+it. Two rows are waived as equivalent, with the reason in the table.
+
+`make model` checks the protocol model in three configurations (base,
+page-tag recall, die reset) and the home pipeline model, each in under five
+minutes. `doc/coherence.rst` gives their sizes, results and what they leave out.
 
 ## Measured results
 
-Not yet measured.
+With the PHY model at 16 cycles each way and memory at 100 cycles.
+
+| Figure | Target | Measured | Target of `make` |
+|---|---|---|---|
+| Domain 0 remote 64-byte read, AR accepted to last R beat | at most 240 cycles | 214 to 233 cycles over 80 arrival phases, both dies | `test-top` (`perf_latency`) |
+| Spread of that latency over arrival phases | at most 40 cycles | 19 cycles | `test-top` (`perf_latency`) |
+| Remote read throughput, domains 0 to 3 (4, 8, 3, 1 slots) | 95% of k/80 lines per cycle | 100% of k/80 in every domain | `test-top` (`perf_throughput`) |
+| Remote full-line write throughput, domains 0 to 3 | 95% of k/80 lines per cycle | 100% of k/80 in every domain | `test-top` (`perf_throughput`) |
+| Added latency from one CRC error, domains 0, 1, 2 | at most 160 cycles | 140, 76 and 120 cycles, worst direction | `test-top` (`perf_crc_d0` to `perf_crc_d2`) |
+| Added latency from one CRC error, domain 3 | at most 160 cycles | 160 cycles from die 1 to die 0, 240 cycles from die 0 to die 1 (missed) | `test-top` (`perf_crc_d3`) |
+| Added packet delay from one CRC error, link layer alone, domains 0 to 3 | at most 160 cycles | 80, 70, 120 and 160 cycles | `test-link` (`link_crc_penalty`) |
+| Other domains' timing under one CRC error | unchanged | unchanged, cycle for cycle | `test-top` (`perf_crc_*`), `test-link` (`link_crc_penalty`) |
+| Isolation: each domain's port trace against paired runs with other traffic | identical | identical for every domain, with and without link errors | `test-top` (`isolation_*`, `max_burst`), `test-link` (`link_isolation`) |
+
+Synthesis, layout and the formal proofs have not been run to a result that is
+reported here.
 
 ## Known issues
 
+- `perf_crc_d3`: one CRC error in domain 3's slot from die 0 to die 1 adds 240
+  cycles to a domain 3 transaction against a limit of 160. The other direction
+  and the link testbench measure 160. The cause has not been found yet.
+- `perf_crc_slot6`: the test no longer finds an arrival phase that puts one
+  domain 2 write in slot 6 and the next in slot 10 under the present default
+  calendars, so the directed case is not measured at the top level. The link
+  testbench measures it (80 cycles for both packets).
 - Coherence, semaphores and live reconfiguration at epochs are not built.
-  Coherent requests are answered with SLVERR, and AXI accesses to coherent or
-  semaphore regions get SLVERR.
+  Coherent requests are answered with SLVERR, AXI accesses to coherent or
+  semaphore regions get SLVERR, and `irq_domain_o` is held low. The coherence
+  protocol is specified and model-checked (`doc/coherence.rst`), and its named
+  test cases wait for the RTL.
 - Tables written through APB take effect at once. They must be changed only
-  while the domains they affect are idle.
+  while the domains they affect are idle, and both dies must be given the same
+  schedule.
+- A cluster that stalls R or B for more than two responses loses responses,
+  and a memory that drops its ready signals breaks isolation (see the rules in
+  `doc/interface.rst`).
+- No test drives W beats ahead of their AW, and no test measures APB transfer
+  length at the top level.
+- `make synth`, `make pnr` and the SymbiYosys noninterference proofs are not
+  part of CI yet.
