@@ -1,0 +1,239 @@
+lc_bridge top-level verification
+================================
+
+The top-level testbench places two ``lc_bridge`` instances, die 0 and die 1,
+on one clock with separate resets, and joins them through a PHY model. Each
+die has its own cluster model, memory model and APB master. A transaction-level
+reference model of the two-die system, written from the interface
+specification only, predicts every response, and a scoreboard compares what
+the ports deliver against it. The testbench can hold two complete two-die
+systems in one simulation, which is how the paired runs of the isolation,
+label and CRC tests are made: both systems see the same clock, reset and
+configuration, and the comparison of a domain's port activity happens in
+every cycle.
+
+Testbench structure
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``lc_tb_pkg.sv``
+     - Transactions, the reference model, the scoreboard, traffic generators and the per-system environment
+   * - ``lc_tb_system.sv``
+     - One two-die system: both bridges, the PHY, each die's models, the per-domain port trace and the reset checks
+   * - ``lc_tb_axi_master.sv``
+     - Cluster model on the AXI4 slave and the coherent port
+   * - ``lc_tb_mem.sv``
+     - Memory model on the AXI4 master
+   * - ``lc_tb_phy.sv``
+     - PHY model with link monitor and bit error injection
+   * - ``lc_tb_apb.sv``
+     - APB4 master with the partition ID sideband
+   * - ``tb_top.sv``
+     - Clock, the two systems, the paired comparison and the tests
+
+Every model drives its outputs on the falling clock edge and samples on the
+rising edge, so a sample always sees the values the bridge registers. All
+random choices come from ``$urandom`` seeded by ``+seed``, and each traffic
+stream (one die, one domain) draws from its own generator. A stream therefore
+makes the same requests whatever the other streams do, which the paired runs
+rely on.
+
+Models
+~~~~~~
+
+The cluster model keeps a request queue per domain and kind (read, write,
+coherent). It presents the head of a queue only when the domain's can-accept
+flag is set, holds every response ready high and sends W beats, in AW order,
+from the cycle after the AW is accepted. It asserts the cluster rules of the
+specification: flags obeyed, ready held high, ``AxREADY`` equal to the flag
+of the presented domain, ``WREADY`` high exactly while accepted bursts still
+owe beats, and one AXI ID never used by two domains (the domain sits in ID
+bits 7:6). In free mode the channels are shared round-robin among domains.
+For paired runs it works in windowed mode instead, where the AR and coherent
+channels belong to domain ``cycle mod 4`` and the AW and W channels to one
+domain per window (72 or 264 cycles), a burst starting only if its W beats
+end inside the window. Without this the cluster itself would pass one domain's
+traffic into another domain's timing, because AXI4 W beats carry no ID.
+
+The memory model holds ``ARREADY``, ``AWREADY`` and ``WREADY`` high, answers
+the first R beat and the B response 100 cycles after the address, and keeps a
+sparse store of 16-byte words whose unwritten contents are a hash of die and
+address. It asserts the memory rules: one aligned four-beat INCR line per
+request, addresses inside ``MEM_BASE`` plus the window, W beats in the four
+cycles starting with the AW, at most 256 reads with distinct IDs, at most 64
+writes and 16 per domain, and ``RREADY`` and ``BREADY`` high out of reset. An
+optional jitter mode adds 0 to 12 cycles and interleaves R beats of different
+IDs. Lines can be marked to answer SLVERR.
+
+The PHY model delays each direction by 16 cycles, drives ``phy_ready`` and
+answers the deskew request after 8 cycles. Link drop lowers ``phy_ready`` on
+both dies. Its monitor finds the sender's frame from training slots, checks
+the CRC of every normal slot against an independent CRC model seeded with
+slot and owner, checks that every packet's tracker belongs to the slot's
+owner and that header and data slots carry the right opcodes, checks that die
+1 runs 16 cycles behind die 0, and logs request packets. Bit errors can be
+injected at a cycle and bit, at a slot position, beat and bit (optionally only
+in a slot carrying a given line), at the first busy slot of a domain, or as a
+count at random, per direction.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The model keeps each die's tables as software wrote them through APB (it
+also predicts ``PSLVERR`` from the configuration label rule) and each die's
+memory contents. For every burst it decodes the first address at the
+requesting die (window, first matching region, partition, class, domain
+set), splits the burst into line requests as the specification does, applies
+the label check at the home die with the home's tags, labels and partition
+table, and gives each line its response and data. Reads are predicted when
+their first beat arrives, and writes change the model when their B arrives.
+The scoreboard requires R data in AR order and B in AW order within each
+domain. Requests that may meet on one line in flight are never issued
+together, because their order is free. After a lost session the lines of a
+write that answered SLVERR become unknown and are not compared again until
+fully rewritten. At the end of a test the memory models are compared with the
+model.
+
+Port trace
+~~~~~~~~~~
+
+A domain's port trace in one cycle holds its three can-accept flags, its AR,
+AW, W, coherent request handshakes with their payloads, its R beats and B
+responses, its coherent responses, and on the memory port its AR, AW, W, R and
+B (memory reads are attributed through the tracker group of ``arid``, writes
+through ``awid``). Paired runs compare the traces of the selected domains of
+both systems on both dies every cycle, and the first mismatch names the
+fields that differ.
+
+Tests
+-----
+
+Each test brings both dies out of reset, waits for ``STATUS`` to report the
+link up, programs the standard tables (window, memory bases, twelve
+partitions, a home-0 and a home-1 region, a coherent, a semaphore and a
+domain-1-only region, a region shadowed by it, an invalid entry and unmapped
+pages) and then runs. A test ends with ``TEST PASSED <name>`` or
+``TEST FAILED <name>: <reason>``. A cycle watchdog and per-step timeouts fail
+a test that hangs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``bringup``
+     - Outputs low in reset, ready and flags low through the 8,192-cycle sweep, an APB read and a forced AR presented in the first cycle after reset complete after the sweep, ``ID``, ``DIE``, ``STATUS``, ``EPOCH`` counting frames on both dies, link up, every flag set on idle dies, first writes in every domain
+   * - ``regs``
+     - Reset values, read-back of every writable register, undefined addresses, tag store cleared by the sweep and written and read back by word, ``IRQ_STATUS`` clearing and ``irq_o``
+   * - ``basic_rw``
+     - Local and remote reads and writes in every domain from both dies, data written on one die read on the other, coherent requests answered SLVERR, and calendar conformance (below)
+   * - ``bursts``
+     - INCR up to 256 beats, WRAP 2, 4, 8 and 16, FIXED, every size, unaligned starts, partial strobes, then random shapes in every domain
+   * - ``errors``
+     - DECERR below, above and inside the window without a region or with an invalid entry, SLVERR for an invalid partition, coherent and semaphore classes and a domain outside the set, first-match order, fault log kind, domain, partition, line, overflow and count, errors mixed with served requests in one domain, memory errors on reads and within a write burst, coherent requests
+   * - ``label``
+     - Read and write rules, allowed and denied on confidentiality and on integrity, local and remote, in paired systems that differ only in the page tag, each denied request answered in the cycle of the allowed one, denied writes leaving memory unchanged, fault log at the home die, and the configuration label rule
+   * - ``noncoh_random``
+     - Random traffic in every domain on both dies with errors, coherent requests and memory jitter
+   * - ``max_burst``
+     - Paired systems where domain 1 sends 256-beat bursts in one only, domains 0, 2 and 3 compared every cycle
+   * - ``reset_die0``, ``reset_die1``
+     - One die reset in mid-traffic. The survivor's local traffic completes normally, its requests to the peer complete or answer SLVERR, a new session with an incremented number and a peer-reset interrupt follow, the reset die's first APB read and AXI request (presented in the first cycle after reset) complete after its sweep, and later traffic is correct
+   * - ``link_resume``
+     - Link dropped for 400 cycles and a software retrain, both with traffic. Nothing is lost and the session is kept
+   * - ``link_timeout``
+     - Link held down past a 3,000-cycle timeout. Requests already on the wire answer SLVERR at the timeout, unsent ones wait for the link, a new session starts, and later traffic is correct
+   * - ``isolation_dN``
+     - Paired systems in which domain N's traffic is identical and the other domains' traffic differs, domain N's trace compared on both dies every cycle
+   * - ``isolation_err_dN``
+     - The same with 16 identical random bit errors in both systems
+   * - ``perf_latency``
+     - Domain 0's remote 64-byte read from each die, one read at each of the 80 frame phases
+   * - ``perf_throughput``
+     - Remote reads of all domains at once, then remote full-line writes of each domain alone, from die 0
+   * - ``perf_crc_dN``
+     - Paired systems with identical traffic, one error in domain N's first busy slot in each direction in one system only
+   * - ``perf_crc_slot6``
+     - Two domain 2 writes swept over arrival phases until the first goes in slot 6 and the second in slot 10, with the error in slot 6
+
+Calendar conformance
+~~~~~~~~~~~~~~~~~~~~
+
+In ``basic_rw``, ``bursts`` and ``errors`` every R beat, B and coherent
+response and every memory AR and AW is recorded with its domain. At the end
+the testbench searches for a frame offset under which every response lies in
+a ``RSP_CAL`` turn of its domain (a line's beats from the first cycle of the
+turn, a B or coherent response in the first cycle), and separate offsets under
+which memory reads and memory writes lie in ``HOME_CAL`` turns of their
+domain, at most one of each per turn. The offsets are printed. With the
+response offset known, each coherent response must come in exactly the first
+turn of its domain at least four cycles after the request, one per turn.
+
+Cover points
+~~~~~~~~~~~~
+
+The tests are built so that these cases occur, and each test fails when its
+case did not happen (no denied case, no request on the wire at a link drop,
+no error placed in the wanted slot):
+
+* every burst kind, size 1 to 16 bytes, 1 and 256 beats, lines of 1 to 4
+  beats, a burst split into its first and last partial lines,
+* each row of the classification table, label denial by each half of each
+  rule, memory error on a read line and on one line of a write burst,
+* local and remote access from each die in each domain,
+* R beats of one domain between those of others, SLVERR lines inside an OKAY
+  burst, DECERR bursts between served bursts of one domain,
+* a CRC error in each domain's slot in each direction, random errors in any
+  slot, link drop shorter and longer than the timeout, retrain, reset of
+  each die.
+
+Measurements
+------------
+
+Measurements run with the PHY at 16 cycles each way and memory at 100 cycles,
+and print ``FIGURE`` lines. A measurement test runs to its end even after a
+figure misses its target, so every figure is printed. Latency is counted from the cycle the AR is
+accepted to the cycle of the last R beat. The arrival phase is set by
+presenting the read when die 0's transmit frame, as seen by the link
+monitor, is at the wanted position. Throughput counts lines whose last R beat
+or B falls in a window of 4,800 cycles after 1,600 cycles of warm-up, with
+each domain's queue kept full of single-line requests. The CRC penalty is the
+largest difference in completion cycle of the affected domain's requests
+between the two systems, while every other domain's trace is compared cycle
+by cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+   * - Domain 0 remote 64-byte read, worst case over phases
+     - 240 cycles at most
+   * - Spread of that latency over phases
+     - 40 cycles at most
+   * - Lines per cycle of a domain with k slots
+     - at least 0.95 k/80
+   * - Delay of the affected domain after one CRC error
+     - 160 cycles at most, other domains unchanged
+
+Running
+-------
+
+The testbench is built and run with::
+
+   verilator --binary --timing --assert -j 8 -Wno-fatal --x-assign unique \
+     --x-initial unique -f rtl/lc_bridge.f -f dv/tb/tb.f --top-module tb_top \
+     -Mdir build/tb/obj
+   build/tb/obj/Vtb_top +test=noncoh_random +seed=7 +verilator+rand+reset+2
+
+``dv/tb/tests.txt`` lists every test with its plusargs. ``+name`` sets the
+name printed in the result line, ``+max_cycles`` the watchdog and
+``+verbose`` prints every completed request and memory write. ``+keep_going``
+runs a test to its end after the first error, to see every figure and
+failure. ``+perturb`` changes the compared domain's traffic in the second
+system of an isolation test, which must then fail. It shows that the
+comparison can catch a difference.

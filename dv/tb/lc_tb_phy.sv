@@ -1,0 +1,277 @@
+// PHY model between the two dies, with a link monitor and bit error injection
+
+module lc_tb_phy
+  import lc_tb_pkg::*;
+#(
+    parameter int Sys = 0
+) (
+    input logic clk_i,
+    input logic [1:0] rst_ni,
+
+    input  logic [1:0][127:0] tx_i,
+    output logic [1:0][127:0] rx_o,
+    output logic [1:0]        ready_o,
+    input  logic [1:0]        deskew_req_i,
+    output logic [1:0]        deskew_done_o
+);
+
+  localparam int PipeDepth = 32;
+  localparam int DeskewCycles = 8;
+
+  // Direction dir carries die dir's transmit beats to die 1 - dir
+  bit [127:0] pipe[2][PipeDepth];
+  bit [127:0] slot_beats[2][5];
+  int position[2];
+  bit locked[2];
+  bit up[2];
+  int armed_beat[2];
+  lc_tb_err_cmd armed_cmd[2];
+  int deskew_count[2];
+  string bad_slot[2];
+  int reported;
+
+  function automatic lc_tb_env env();
+    if (envs[Sys] == null) envs[Sys] = new(Sys);
+    return envs[Sys];
+  endfunction
+
+  function automatic void complain(string msg);
+    if (reported < 10) tb_error($sformatf("sys%0d link: %s", Sys, msg));
+    reported++;
+  endfunction
+
+  initial begin
+    reported = 0;
+    for (int dir = 0; dir < 2; dir++) begin
+      locked[dir] = 1'b0;
+      up[dir] = 1'b0;
+      position[dir] = 0;
+      armed_beat[dir] = -1;
+      armed_cmd[dir] = null;
+      for (int i = 0; i < PipeDepth; i++) pipe[dir][i] = '0;
+    end
+  end
+
+  // Decode and check one complete non-training slot
+  function automatic void check_slot(int dir, int slot, bit [127:0] beats[5]);
+    bit [1:0] kind;
+    bit [83:0] packet;
+    bit [4:0] opcode;
+    bit [6:0] tracker;
+    int packets;
+    bit seen_none;
+    lc_tb_wire_t record;
+    lc_tb_die_cfg cfg;
+    cfg = env().model.cfg[dir];
+    kind = beats[0][95:94];
+    if (kind == 2'd0) return;
+    packets = kind == 2'd1 ? 5 : 1;
+    seen_none = 1'b0;
+    for (int i = 0; i < packets; i++) begin
+      packet = beats[i][83:0];
+      opcode = packet[83:79];
+      tracker = packet[78:72];
+      if (opcode == 5'd0) begin
+        seen_none = 1'b1;
+        if (kind == 2'd2) complain($sformatf("die%0d slot %0d: data slot without a packet", dir, slot));
+        continue;
+      end
+      if (seen_none) complain($sformatf("die%0d slot %0d: header packets not packed from beat 0", dir, slot));
+      if (kind == 2'd1 && !(opcode inside {OpRd, OpWmask, OpWrRsp}))
+        complain($sformatf("die%0d slot %0d: opcode %0d in a header slot", dir, slot, opcode));
+      if (kind == 2'd2 && !(opcode inside {OpWr, OpRdRsp}))
+        complain($sformatf("die%0d slot %0d: opcode %0d in a data slot", dir, slot, opcode));
+      if (cfg.group_owner[tracker[6:3]] != cfg.slot_owner[slot])
+        complain($sformatf("die%0d slot %0d of domain %0d carries tracker %0d of domain %0d", dir,
+                           slot, cfg.slot_owner[slot], tracker, cfg.group_owner[tracker[6:3]]));
+      if (env().log_wire && (opcode == OpRd || opcode == OpWr)) begin
+        record.cycle = cycle_now;
+        record.dir = dir;
+        record.slot = slot;
+        record.seq = beats[0][93:90];
+        record.opcode = opcode;
+        record.tracker = tracker;
+        record.line = packet[71:50];
+        record.pid = packet[49:46];
+        env().wire_log.push_back(record);
+      end
+    end
+  endfunction
+
+  // Which nearby control field the transmitted CRC was computed over
+  function automatic string crc_hint(int dir, int slot);
+    bit [127:0] beat0;
+    for (int field = 0; field < 64; field++) begin
+      beat0 = slot_beats[dir][0];
+      beat0[89:84] = 6'(field);
+      if (slot_crc(beat0, slot_beats[dir][1], slot_beats[dir][2], slot_beats[dir][3],
+                   slot_beats[dir][4], 4'(slot), env().model.cfg[dir].slot_owner[slot]) ==
+          slot_beats[dir][0][127:96])
+        return $sformatf(", CRC matches ack_seq %0d ack_valid %0d nak %0d", field[5:2], field[1],
+                         field[0]);
+    end
+    for (int seed = 0; seed < 64; seed++) begin
+      if (slot_crc(slot_beats[dir][0], slot_beats[dir][1], slot_beats[dir][2], slot_beats[dir][3],
+                   slot_beats[dir][4], 4'(seed), 2'(seed >> 4)) == slot_beats[dir][0][127:96])
+        return $sformatf(", CRC matches slot %0d owner %0d", seed % 16, seed / 16);
+    end
+    return "";
+  endfunction
+
+  // Error injection for the beat at this frame position
+  function automatic bit [127:0] inject(int dir, bit [127:0] beat);
+    lc_tb_env e;
+    int slot;
+    int beat_index;
+    bit [83:0] packet;
+    bit [127:0] result;
+    e = env();
+    result = beat;
+    slot = position[dir] / 5;
+    beat_index = position[dir] % 5;
+
+    if (locked[dir] && beat_index == 0) begin
+      armed_cmd[dir] = null;
+      armed_beat[dir] = -1;
+      foreach (e.err_q[i]) begin
+        lc_tb_err_cmd cmd;
+        cmd = e.err_q[i];
+        if (cmd.done || cmd.dir != dir || cmd.at_cycle >= 0 || cycle_now < cmd.not_before)
+          continue;
+        if (cmd.slot >= 0 && cmd.slot != slot) continue;
+        if (cmd.slot < 0 && int'(env().model.cfg[dir].slot_owner[slot]) != cmd.domain) continue;
+        if (cmd.nonnull && beat[95:94] == 2'd0) continue;
+        if (cmd.nonnull && beat[95:94] == 2'd3) continue;
+        packet = beat[83:0];
+        if (cmd.match_line && !(packet[83:79] inside {OpRd, OpWr} && packet[71:50] == cmd.line))
+          continue;
+        armed_cmd[dir] = cmd;
+        armed_beat[dir] = cmd.beat;
+        cmd.done = 1'b1;
+        cmd.hit_cycle = cycle_now;
+        cmd.hit_slot = slot;
+        break;
+      end
+    end
+    if (armed_cmd[dir] != null && beat_index == armed_beat[dir]) begin
+      result[armed_cmd[dir].bit_index] = ~result[armed_cmd[dir].bit_index];
+      if (verbose)
+        tb_info($sformatf("sys%0d: bit error dir %0d slot %0d beat %0d bit %0d", Sys, dir, slot,
+                          beat_index, armed_cmd[dir].bit_index));
+      env().err_done.push_back(armed_cmd[dir]);
+      armed_cmd[dir] = null;
+      armed_beat[dir] = -1;
+    end
+
+    foreach (e.err_q[i]) begin
+      if (!e.err_q[i].done && e.err_q[i].dir == dir && e.err_q[i].at_cycle == cycle_now) begin
+        result[e.err_q[i].bit_index] = ~result[e.err_q[i].bit_index];
+        e.err_q[i].done = 1'b1;
+        e.err_q[i].hit_cycle = cycle_now;
+        e.err_q[i].hit_slot = locked[dir] ? slot : -1;
+        e.err_done.push_back(e.err_q[i]);
+      end
+    end
+    return result;
+  endfunction
+
+  // Transmit side: frame tracking, checks and the delay line
+  always @(posedge clk_i) begin
+    for (int dir = 0; dir < 2; dir++) begin
+      bit [127:0] beat;
+      bit [31:0] crc;
+      bit [1:0] kind;
+      bit [1:0] owner;
+      int slot;
+      bit all_zero;
+      beat = tx_i[dir];
+
+      if (!rst_ni[dir]) begin
+        locked[dir] = 1'b0;
+        up[dir] = 1'b0;
+      end else begin
+        if (locked[dir]) position[dir] = (position[dir] + 1) % FrameCycles;
+        if (beat[95:94] == 2'd3 && beat[83:52] == TrainSync) begin
+          if (!locked[dir] || position[dir] != 5 * int'(beat[51:48])) begin
+            position[dir] = 5 * int'(beat[51:48]);
+            locked[dir] = 1'b1;
+          end
+        end
+      end
+
+      if (locked[dir]) begin
+        slot_beats[dir][position[dir]%5] = beat;
+        if (position[dir] % 5 == 4) begin
+          slot = position[dir] / 5;
+          all_zero = 1'b1;
+          for (int b = 0; b < 5; b++) if (slot_beats[dir][b] != '0) all_zero = 1'b0;
+          kind = slot_beats[dir][0][95:94];
+          owner = kind == 2'd3 ? 2'd0 : env().model.cfg[dir].slot_owner[slot];
+          crc = slot_crc(slot_beats[dir][0], slot_beats[dir][1], slot_beats[dir][2],
+                         slot_beats[dir][3], slot_beats[dir][4], 4'(slot), owner);
+          if (all_zero) begin
+            up[dir] = 1'b0;
+          end else if (kind == 2'd3) begin
+            up[dir] = 1'b0;
+            if (crc != slot_beats[dir][0][127:96]) locked[dir] = 1'b0;
+          end else if (crc != slot_beats[dir][0][127:96]) begin
+            // A slot cut short as the link leaves UP may fail, so a bad CRC
+            // counts only when the link is still up for the next slot
+            env().crc_bad[dir]++;
+            if (up[dir] && env().phy_up && bad_slot[dir] == "")
+              bad_slot[dir] = $sformatf("die%0d sent slot %0d with CRC %08h, expected %08h (beat 0 %032h)%s",
+                                        dir, slot, slot_beats[dir][0][127:96], crc,
+                                        slot_beats[dir][0], crc_hint(dir, slot));
+            if (verbose)
+              for (int b = 0; b < 5; b++)
+                tb_info($sformatf("dir %0d slot %0d beat %0d %032h", dir, slot, b, slot_beats[dir][b]));
+            up[dir] = 1'b0;
+          end else begin
+            if (bad_slot[dir] != "") complain(bad_slot[dir]);
+            up[dir] = 1'b1;
+            check_slot(dir, slot, slot_beats[dir]);
+          end
+          if (kind == 2'd3 || all_zero) bad_slot[dir] = "";
+        end
+      end
+
+      env().tx_locked[dir] = locked[dir];
+      env().tx_pos[dir] = position[dir];
+      env().tx_up[dir] = up[dir];
+
+      if (!env().phy_up) beat = '0;
+      else beat = inject(dir, beat);
+      pipe[dir][cycle_now%PipeDepth] = beat;
+    end
+
+    // Die 1 sends each beat as die 0's copy of it arrives
+    if (up[0] && up[1] && locked[0] && locked[1] && env().phy_up &&
+        position[1] != (position[0] + FrameCycles - PhyDelay) % FrameCycles)
+      complain($sformatf("frame phase: die0 at %0d, die1 at %0d, expected die1 %0d cycles behind",
+                         position[0], position[1], PhyDelay));
+
+    for (int die = 0; die < 2; die++) begin
+      if (!env().phy_up || !rst_ni[die]) begin
+        deskew_count[die] = 0;
+        deskew_done_o[die] <= 1'b0;
+      end else if (deskew_req_i[die] && deskew_count[die] < DeskewCycles) begin
+        deskew_count[die]++;
+        if (deskew_count[die] == DeskewCycles) deskew_done_o[die] <= 1'b1;
+      end
+    end
+  end
+
+  // Receive side, 16 cycles after transmit
+  always @(negedge clk_i) begin
+    ready_o[0] = env().phy_up;
+    ready_o[1] = env().phy_up;
+    if (cycle_now >= PhyDelay && env().phy_up) begin
+      rx_o[1] = pipe[0][(cycle_now-PhyDelay)%PipeDepth];
+      rx_o[0] = pipe[1][(cycle_now-PhyDelay)%PipeDepth];
+    end else begin
+      rx_o[0] = '0;
+      rx_o[1] = '0;
+    end
+  end
+
+endmodule

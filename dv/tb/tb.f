@@ -1,0 +1,8 @@
+dv/tb/lc_tb_pkg.sv
+dv/tb/lc_tb_mem.sv
+dv/tb/lc_tb_phy.sv
+dv/tb/lc_tb_apb.sv
+dv/tb/lc_tb_axi_master.sv
+dv/tb/lc_tb_system.sv
+dv/tb/lc_tb_tests.sv
+dv/tb/tb_top.sv

@@ -1,0 +1,124 @@
+// Top-level testbench of the two-die system
+
+module tb_top;
+  import lc_tb_pkg::*;
+  import lc_tb_tests_pkg::*;
+
+  bit clk;
+  lc_tb_trace_t [1:0][3:0] trace_a;
+  lc_tb_trace_t [1:0][3:0] trace_b;
+
+  string test_name;
+  string report_name;
+  int seed;
+  longint max_cycles;
+  lc_tb_tests tests;
+
+  lc_tb_system #(
+      .Sys(0)
+  ) u_sys_a (
+      .clk_i  (clk),
+      .trace_o(trace_a)
+  );
+
+  lc_tb_system #(
+      .Sys(1)
+  ) u_sys_b (
+      .clk_i  (clk),
+      .trace_o(trace_b)
+  );
+
+  // Clock and resets are two-state, so both dies start in reset before the first edge
+  initial forever #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle_now <= cycle_now + 1;
+    ->tick;
+  end
+
+  // Paired-run comparison of the selected domains, every cycle
+  function automatic string trace_diff(lc_tb_trace_t a, lc_tb_trace_t b);
+    string s;
+    s = "";
+    if (a.flags != b.flags) s = {s, $sformatf(" flags %03b/%03b", a.flags, b.flags)};
+    if (a.ar != b.ar || (a.ar && (a.ar_id != b.ar_id || a.ar_addr != b.ar_addr)))
+      s = {s, $sformatf(" ar %0d/%0d", a.ar, b.ar)};
+    if (a.aw != b.aw || (a.aw && (a.aw_id != b.aw_id || a.aw_addr != b.aw_addr)))
+      s = {s, $sformatf(" aw %0d/%0d", a.aw, b.aw)};
+    if (a.w != b.w || a.w_data != b.w_data || a.w_strb != b.w_strb) s = {s, " w"};
+    if (a.r != b.r || a.r_id != b.r_id || a.r_data != b.r_data || a.r_resp != b.r_resp ||
+        a.r_last != b.r_last)
+      s = {
+        s,
+        $sformatf(
+            " r %0d/%0d id %02h/%02h resp %0d/%0d", a.r, b.r, a.r_id, b.r_id, a.r_resp, b.r_resp
+        )
+      };
+    if (a.b != b.b || a.b_id != b.b_id || a.b_resp != b.b_resp)
+      s = {s, $sformatf(" b %0d/%0d id %02h/%02h", a.b, b.b, a.b_id, b.b_id)};
+    if (a.coh_req != b.coh_req || a.coh_rsp != b.coh_rsp || a.coh_tag != b.coh_tag) s = {s, " coh"};
+    if (a.m_ar != b.m_ar || a.m_ar_id != b.m_ar_id || a.m_ar_addr != b.m_ar_addr)
+      s = {s, $sformatf(" m_ar %0d/%0d", a.m_ar, b.m_ar)};
+    if (a.m_aw != b.m_aw || a.m_aw_addr != b.m_aw_addr)
+      s = {s, $sformatf(" m_aw %0d/%0d", a.m_aw, b.m_aw)};
+    if (a.m_w != b.m_w || a.m_w_data != b.m_w_data || a.m_w_strb != b.m_w_strb) s = {s, " m_w"};
+    if (a.m_r != b.m_r || a.m_r_id != b.m_r_id || a.m_r_data != b.m_r_data) s = {s, " m_r"};
+    if (a.m_b != b.m_b || a.m_b_id != b.m_b_id) s = {s, " m_b"};
+    return s;
+  endfunction
+
+  always @(negedge clk) begin
+    if (compare_on) begin
+      for (int die = 0; die < 2; die++) begin
+        for (int d = 0; d < 4; d++) begin
+          if (compare_mask[die][d] && trace_a[die][d] != trace_b[die][d]) begin
+            trace_mismatches++;
+            if (trace_mismatches <= 3)
+              tb_error($sformatf(
+                       "die%0d domain %0d port trace differs between the paired runs:%s",
+                       die,
+                       d,
+                       trace_diff(
+                           trace_a[die][d], trace_b[die][d]
+                       )
+                       ));
+          end
+        end
+      end
+    end
+  end
+
+  initial begin
+    cycle_now = 0;
+    error_count = 0;
+    first_error = "";
+    compare_on = 1'b0;
+    compare_mask = '1;
+    trace_mismatches = 0;
+    if (envs[0] == null) envs[0] = new(0);
+    if (envs[1] == null) envs[1] = new(1);
+    if (!$value$plusargs("test=%s", test_name)) test_name = "bringup";
+    if (!$value$plusargs("name=%s", report_name)) report_name = test_name;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
+    verbose = $test$plusargs("verbose");
+    void'($urandom(seed));
+    tests = new(seed);
+    tests.keep_going = $test$plusargs("keep_going");
+    tests.perturb = $test$plusargs("perturb");
+
+    fork
+      tests.run(test_name);
+      begin
+        while (cycle_now < max_cycles) @(posedge clk);
+        tb_error($sformatf("watchdog: test still running after %0d cycles", max_cycles));
+      end
+      begin
+        while (error_count == 0 || tests.keep_going) @(posedge clk);
+        repeat (4) @(posedge clk);
+      end
+    join_any
+    tests.end_test(report_name);
+  end
+
+endmodule
