@@ -157,20 +157,35 @@ def run_one(row, build, bench):
         parts = line.split(None, 1)
         if parts and parts[0] == test:
             plusargs = parts[1].strip() if len(parts) > 1 else ""
-    rtl_f = os.path.join(workdir, "rtl.f")
-    with open(rtl_f, "w") as handle:
+    # The build runs inside the copy with relative paths, so every mutant
+    # generates the same code for the files it leaves alone
+    root = os.path.relpath(os.getcwd(), workdir)
+    with open(os.path.join(workdir, "rtl.f"), "w") as handle:
         for line in open("rtl/lc_bridge.f"):
+            handle.write(line.strip() + "\n")
+    with open(os.path.join(workdir, "tb.f"), "w") as handle:
+        for line in open(filelist):
             line = line.strip()
-            if line and not line.startswith(("-", "+")):
-                line = os.path.join(workdir, line)
+            if line.startswith("+incdir+"):
+                line = "+incdir+" + os.path.join(root, line[len("+incdir+"):])
+            elif line and not line.startswith(("-", "+", "#", "//")):
+                line = os.path.join(root, line)
             handle.write(line + "\n")
     obj = os.path.join(workdir, "obj")
     build_cmd = [
         "verilator", "--binary", "--timing", "--assert", "-j", "2", "-Wno-fatal",
         "--x-assign", "unique", "--x-initial", "unique", "-CFLAGS", "-O1",
-        "-f", rtl_f, "-f", filelist, "--top-module", top, "-Mdir", obj,
+        "--output-split", "20000", "--output-split-cfuncs", "500",
+        "-f", "rtl.f", "-f", "tb.f", "--top-module", top, "-Mdir", "obj",
     ]
-    result = subprocess.run(build_cmd, capture_output=True, text=True)
+    # Generated code of the modules a mutant leaves alone repeats, so the
+    # compiler cache skips most of each build
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        env["OBJCACHE"] = "ccache"
+        env.setdefault("CCACHE_DIR", os.path.abspath(os.path.join(build, "ccache")))
+        env.setdefault("CCACHE_BASEDIR", os.path.abspath(build))
+    result = subprocess.run(build_cmd, capture_output=True, text=True, env=env, cwd=workdir)
     if result.returncode != 0:
         return row["id"], "no-build", result.stderr[-400:]
     try:

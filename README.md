@@ -73,9 +73,14 @@ are listed in `dv/known_issues.txt` and below. The mutant table
 change to a copy of the RTL, never to the product, and the test that must catch
 it. Two rows are waived as equivalent, with the reason in the table.
 
-`make model` checks the protocol model in three configurations (base,
-page-tag recall, die reset) and the home pipeline model, each in under five
-minutes. `doc/coherence.rst` gives their sizes, results and what they leave out.
+`make model` checks the cross-die protocol model of one domain (two dies, one
+home, the per-domain ordered link with loss and go-back-N replay) in three
+configurations (base, page-tag recall, die reset) and the home and snoop
+filter pipeline model with a two-turn calendar. Each run takes under five
+minutes and explores 0.7 to 4.1 million states. The main things left out are
+slot loss in the to-peer direction, a link timeout without a reset, and
+clean-unique, recall and resets in the pipeline model. `doc/coherence.rst`
+gives the details.
 
 ## Measured results
 
@@ -108,8 +113,16 @@ reported here.
 - Coherence, semaphores and live reconfiguration at epochs are not built.
   Coherent requests are answered with SLVERR, AXI accesses to coherent or
   semaphore regions get SLVERR, and `irq_domain_o` is held low. The coherence
-  protocol is specified and model-checked (`doc/coherence.rst`), and its named
-  test cases wait for the RTL.
+  protocol is specified and model-checked (`doc/coherence.rst`). These named
+  top-level tests come from its counterexamples and wait for the coherence RTL:
+  `coh_snoop_overtakes_response`, `coh_snoop_meets_peer_wb`,
+  `coh_snoop_answer_replay_full`, `coh_victim_busy`, `coh_filter_back_to_back`,
+  `coh_clean_unique_after_copy_lost`, `coh_wb_tracker_reuse`,
+  `coh_local_grant_vs_peer_snoop`, `coh_local_wb_vs_peer_snoop`,
+  `coh_recall_read_unique_wb`, `coh_recall_in_recovery`,
+  `coh_recovery_done_crosses_snoop`, `coh_home_reset_after_shared_snoop`,
+  `coh_home_reset_dirty_answer`, `coh_peer_reset_stale_filter_write` and
+  `coh_session_timeout_dirty_answer`.
 - Tables written through APB take effect at once. They must be changed only
   while the domains they affect are idle, and both dies must be given the same
   schedule.
