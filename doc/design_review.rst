@@ -102,7 +102,7 @@ Budgets
    * - The CRC penalty ignores go-back-N knock-on and the phase between dies
      - Medium
      - The bring-up fixes the phase between the dies to the PHY delay, and the penalty is measured per domain at that phase
-     - ``link_crc_penalty`` (link testbench), ``perf_crc_d0`` to ``perf_crc_d3`` and ``perf_crc_slot6``. Two of these miss the limit and are known issues
+     - ``link_crc_penalty`` (link testbench), ``perf_crc_d0`` to ``perf_crc_d3`` and ``perf_crc_slot6``
 
 Second review of the plan
 -------------------------

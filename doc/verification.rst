@@ -146,7 +146,7 @@ a test that hangs.
    * - ``link_resume``
      - Link dropped for 400 cycles and a software retrain, both with traffic. Nothing is lost and the session is kept
    * - ``link_timeout``
-     - Link held down past a 3,000-cycle timeout. Requests already on the wire answer SLVERR at the timeout, unsent ones wait for the link, a new session starts, and later traffic is correct
+     - Link held down past a 3,000-cycle timeout. Requests already on the wire answer SLVERR at the timeout and never before it, requests not seen on the wire answer SLVERR no earlier than the timeout or wait for the link, a new session starts, and later traffic is correct
    * - ``isolation_dN``
      - Paired systems in which domain N's traffic is identical and the other domains' traffic differs, domain N's trace compared on both dies every cycle
    * - ``isolation_err_dN``
@@ -158,20 +158,22 @@ a test that hangs.
    * - ``perf_crc_dN``
      - Paired systems with identical traffic, one error in domain N's first busy slot in each direction in one system only
    * - ``perf_crc_slot6``
-     - Two domain 2 writes swept over arrival phases until the first goes in slot 6 and the second in slot 10, with the error in slot 6
+     - Two domain 2 writes swept over 40 arrival phases, the error placed in slot 6 whenever the first write rides there. The case with the second write in slot 10 must occur
 
 Calendar conformance
 ~~~~~~~~~~~~~~~~~~~~
 
-In ``basic_rw``, ``bursts`` and ``errors`` every R beat, B and coherent
+In ``basic_rw``, ``bursts``, ``errors`` and ``noncoh_random`` every R beat, B and coherent
 response and every memory AR and AW is recorded with its domain. At the end
-the testbench searches for a frame offset under which every response lies in
-a ``RSP_CAL`` turn of its domain (a line's beats from the first cycle of the
-turn, a B or coherent response in the first cycle), and separate offsets under
-which memory reads and memory writes lie in ``HOME_CAL`` turns of their
-domain, at most one of each per turn. The offsets are printed. With the
-response offset known, each coherent response must come in exactly the first
-turn of its domain at least four cycles after the request, one per turn.
+the testbench searches for a frame offset under which, on die 0, every response lies in a
+``RSP_CAL`` turn of its domain (a line's beats from the first cycle of the
+turn, a B or coherent response in the first cycle), every memory AR leaves in
+the first cycle of a ``HOME_CAL`` turn of its domain and every AW in the first
+cycle of the turn after one, with at most one of each per turn, and under
+which the same holds on die 1 with the offset moved by the 16-cycle PHY delay.
+The offset is printed. With the response offset known, each
+coherent response must come in exactly the first turn of its domain at least
+four cycles after the request, one per turn.
 
 Cover points
 ~~~~~~~~~~~~

@@ -248,7 +248,11 @@ module lc_tb_mem
           end
         end
       end
-      if (ready_count > 1 && !env().mem_jitter) env().mem_collisions++;
+      if (ready_count > 1 && !env().mem_jitter) begin
+        lc_tb_env e;
+        e = env();
+        e.mem_collisions++;
+      end
       if (pick >= 0) begin
         bit [47:0] a;
         active_read = pick;

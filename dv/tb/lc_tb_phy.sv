@@ -28,6 +28,7 @@ module lc_tb_phy
   lc_tb_err_cmd armed_cmd[2];
   int deskew_count[2];
   string bad_slot[2];
+  int good_after[2];
   int reported;
 
   function automatic lc_tb_env env();
@@ -215,9 +216,9 @@ module lc_tb_phy
             up[dir] = 1'b0;
             if (crc != slot_beats[dir][0][127:96]) locked[dir] = 1'b0;
           end else if (crc != slot_beats[dir][0][127:96]) begin
-            // A slot cut short as the link leaves UP may fail, so a bad CRC
-            // counts only when the link is still up for the next slot
-            env().crc_bad[dir]++;
+            // A slot sent as the link leaves UP may fail, and slots are
+            // decided two ahead, so a bad CRC counts only when three good
+            // normal slots follow it
             if (up[dir] && env().phy_up && bad_slot[dir] == "")
               bad_slot[dir] = $sformatf("die%0d sent slot %0d with CRC %08h, expected %08h (beat 0 %032h)%s",
                                         dir, slot, slot_beats[dir][0][127:96], crc,
@@ -227,11 +228,18 @@ module lc_tb_phy
                 tb_info($sformatf("dir %0d slot %0d beat %0d %032h", dir, slot, b, slot_beats[dir][b]));
             up[dir] = 1'b0;
           end else begin
-            if (bad_slot[dir] != "") complain(bad_slot[dir]);
+            if (bad_slot[dir] != "") begin
+              good_after[dir]++;
+              if (good_after[dir] == 3) begin
+                complain(bad_slot[dir]);
+                bad_slot[dir] = "";
+              end
+            end
             up[dir] = 1'b1;
             check_slot(dir, slot, slot_beats[dir]);
           end
           if (kind == 2'd3 || all_zero) bad_slot[dir] = "";
+          if (bad_slot[dir] == "") good_after[dir] = 0;
         end
       end
 

@@ -4,13 +4,8 @@ package lc_tb_pkg;
 
   // Figures of the specification and of the testbench
   localparam int Domains = 4;
-  localparam int Dies = 2;
   localparam int Systems = 2;
   localparam int FrameCycles = 80;
-  localparam int SlotCycles = 5;
-  localparam int TurnCycles = 4;
-  localparam int Slots = 16;
-  localparam int Turns = 20;
   localparam int SweepCycles = 8192;
   localparam int PhyDelay = 16;
   localparam int MemLatency = 100;
@@ -24,7 +19,6 @@ package lc_tb_pkg;
   localparam bit [1:0] BurstIncr = 2'b01;
   localparam bit [1:0] BurstWrap = 2'b10;
 
-  localparam bit [1:0] ClassNoncoh = 2'd0;
   localparam bit [1:0] ClassCoherent = 2'd1;
   localparam bit [1:0] ClassSem = 2'd2;
 
@@ -347,8 +341,6 @@ package lc_tb_pkg;
     longint              done_cycle;
     longint              beat_cycle     [$];
     bit          [  1:0] resp;
-    bit          [  1:0] expect_resp;
-    bit                  expect_set;
     bit                  session_risk;
     bit                  force_present;
     bit                  abandoned;
@@ -951,12 +943,8 @@ package lc_tb_pkg;
     bit tx_locked[2];
     int tx_pos[2];
     bit tx_up[2];
-    int crc_bad[2];
     lc_tb_err_cmd err_q[$];
     lc_tb_err_cmd err_done[$];
-    longint rand_err_cycle[$];
-    int rand_err_dir[$];
-    int rand_err_bit[$];
     lc_tb_wire_t wire_log[$];
     bit log_wire;
 
@@ -1004,10 +992,6 @@ package lc_tb_pkg;
       return count;
     endfunction
 
-    function int pending_domain(int die, int d);
-      return ar_q[die][d].size() + aw_q[die][d].size() + coh_q[die][d].size() +
-          rd_out[die][d].size() + wr_out[die][d].size() + coh_out[die][d].size();
-    endfunction
 
     // Lines a request touches, for the in-flight rule
     function void busy_lines(lc_tb_txn t, ref bit [41:0] keys[$]);
@@ -1356,60 +1340,75 @@ package lc_tb_pkg;
       return mismatches;
     endfunction
 
-    // Find a frame offset under which every event lies in its owner's turn
-    function bit check_calendar(int die, bit home, output int offset, input int only_kind = -1);
+    // Whether every event lies in its owner's turn at frame offset k.
+    // Responses sit in RSP_CAL turns (a line's beats from the first cycle, B
+    // and coherent responses in the first cycle). A memory AR leaves in the
+    // first cycle of a HOME_CAL turn of its domain, an AW in the first cycle
+    // of the turn after one, and a turn carries at most one of each.
+    function bit calendar_fits(int die, bit home, int k);
       lc_tb_cal_event_t events[$];
       bit [1:0] owner[20];
-      bit ok;
       int position;
       int turn;
-      longint last_turn_ar;
-      longint last_turn_aw;
-      offset = -1;
+      longint last_turn[2];
       if (home) begin
-        foreach (home_events[die][i])
-        if (only_kind < 0 || home_events[die][i].kind == only_kind)
-          events.push_back(home_events[die][i]);
+        events = home_events[die];
         foreach (owner[t]) owner[t] = model.cfg[die].home_owner[t];
       end else begin
         events = rsp_events[die];
         foreach (owner[t]) owner[t] = model.cfg[die].rsp_owner[t];
       end
-      if (events.size() == 0) return 1'b1;
-      if (verbose) begin
-        string line;
-        line = "";
-        foreach (events[i])
-        if (i < 40) line = {line, $sformatf(" %0d:d%0d", events[i].cycle % 80, events[i].domain)};
-        tb_info($sformatf(
-                "die%0d %s events (frame position:domain):%s", die, home ? "home" : "response", line
-                ));
-      end
-      for (int k = 0; k < 80; k++) begin
-        ok = 1'b1;
-        last_turn_ar = -1;
-        last_turn_aw = -1;
-        foreach (events[i]) begin
-          position = int'((events[i].cycle + 80 - k) % 80);
-          turn = position / 4;
-          if (owner[turn] != 2'(events[i].domain)) ok = 1'b0;
-          if (events[i].turn_cycle >= 0 && position % 4 != events[i].turn_cycle) ok = 1'b0;
-          if (home && events[i].kind == 0) begin
-            if ((events[i].cycle + 80 - k) / 4 == last_turn_ar) ok = 1'b0;
-            last_turn_ar = (events[i].cycle + 80 - k) / 4;
-          end
-          if (home && events[i].kind == 1) begin
-            if ((events[i].cycle + 80 - k) / 4 == last_turn_aw) ok = 1'b0;
-            last_turn_aw = (events[i].cycle + 80 - k) / 4;
-          end
-          if (!ok) break;
+      last_turn = '{-1, -1};
+      foreach (events[i]) begin
+        position = int'((events[i].cycle + 80 - k) % 80);
+        turn = position / 4;
+        if (home) begin
+          if (events[i].kind == 1) turn = (turn + 19) % 20;
+          if (position % 4 != 0) return 1'b0;
+          if ((events[i].cycle + 80 - k) / 4 == last_turn[events[i].kind]) return 1'b0;
+          last_turn[events[i].kind] = (events[i].cycle + 80 - k) / 4;
+        end else if (position % 4 != events[i].turn_cycle) begin
+          return 1'b0;
         end
-        if (ok) begin
+        if (owner[turn] != 2'(events[i].domain)) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    // One frame offset for both calendars of die 0, and the same offset plus
+    // the PHY delay on die 1
+    function bit check_calendars(output int offset);
+      offset = -1;
+      for (int k = 0; k < 80; k++) begin
+        if (calendar_fits(
+                0, 1'b0, k
+            ) && calendar_fits(
+                0, 1'b1, k
+            ) && calendar_fits(
+                1, 1'b0, (k + PhyDelay) % 80
+            ) && calendar_fits(
+                1, 1'b1, (k + PhyDelay) % 80
+            )) begin
           offset = k;
           return 1'b1;
         end
       end
       return 1'b0;
+    endfunction
+
+    // Which calendar has no offset at all, for the failure message
+    function string calendar_misfits();
+      string result;
+      result = "";
+      for (int die = 0; die < 2; die++) begin
+        for (int home = 0; home < 2; home++) begin
+          bit any;
+          any = 1'b0;
+          for (int k = 0; k < 80; k++) if (calendar_fits(die, 1'(home), k)) any = 1'b1;
+          if (!any) result = {result, $sformatf(" die%0d %s", die, home ? "HOME_CAL" : "RSP_CAL")};
+        end
+      end
+      return result == "" ? " (each fits alone, not together)" : {" (no offset for", result, ")"};
     endfunction
   endclass
 
@@ -1441,7 +1440,6 @@ package lc_tb_pkg;
     int coh_percent;
     int long_percent;
     int max_beats;
-    bit full_lines_only;
     bit single_line;
     int pool_lines;
     longint start;
@@ -1498,14 +1496,11 @@ package lc_tb_pkg;
       int bytes;
       int beats;
       int room;
-      if (full_lines_only || single_line) begin
-        t.addr = line_addr;
-        t.size = 3'd4;
+      if (single_line) begin
+        t.addr  = line_addr;
+        t.size  = 3'd4;
         t.burst = BurstIncr;
-        t.len = full_lines_only && !single_line && rng.chance(long_percent) ?
-            8'(4 * rng.range(1, max_beats / 4) - 1) : 8'd3;
-        room = 4096 - int'(t.addr[11:0]);
-        if ((int'(t.len) + 1) * 16 > room) t.len = 8'(room / 16 - 1);
+        t.len   = 8'd3;
         return;
       end
       kind   = int'(rng.range(0, 9));
@@ -1582,7 +1577,7 @@ package lc_tb_pkg;
         if ((int'(t.len) + 1) * 16 > 4096 - int'(t.addr[11:0]))
           t.len = 8'((4096 - int'(t.addr[11:0])) / 16 - 1);
       end
-      if (t.write) fill_data(t, !full_lines_only);
+      if (t.write) fill_data(t, !single_line);
       return t;
     endfunction
 

@@ -1169,6 +1169,7 @@ package lc_tb_tests_pkg;
       lc_tb_gen g;
       bring_up(2'b01);
       std_tables(2'b01);
+      envs[0].cal_record = 1'b1;
       envs[0].mem_jitter = 1'b1;
       for (int die = 0; die < 2; die++) begin
         for (int d = 0; d < 4; d++) begin
@@ -1185,6 +1186,7 @@ package lc_tb_tests_pkg;
         end
       end
       wait_idle(2'b01, 400000, "random traffic");
+      check_cal = 1'b1;
     endtask
 
     // Test: a maximum burst in one domain beside another domain's writes
@@ -1912,6 +1914,8 @@ package lc_tb_tests_pkg;
     // Test: error in domain 2's slot 6, measured transaction in slot 10
     task test_perf_crc_slot6();
       lc_tb_gen g;
+      int worst;
+      int hits;
       bit found;
       keep_going = 1'b1;
       bring_up(2'b11);
@@ -1939,7 +1943,9 @@ package lc_tb_tests_pkg;
         end
       end
       found = 1'b0;
-      for (int phase = 0; phase < 80 && !found; phase += 2) begin
+      worst = 0;
+      hits  = 0;
+      for (int phase = 0; phase < 80; phase += 2) begin
         lc_tb_txn w[2][2];
         lc_tb_err_cmd cmd;
         longint when;
@@ -1962,6 +1968,9 @@ package lc_tb_tests_pkg;
               4'd2
           );
           w[0][k].not_before = when;
+          // Presented at once rather than in domain 2's write window, which
+          // would fix the frame phase; the same in both systems
+          w[0][k].force_present = 1'b1;
           w[1][k] = w[0][k].copy();
           lines[k] = 22'((w[0][k].addr - envs[0].model.cfg[0].window_base) >> 6);
         end
@@ -1992,17 +2001,25 @@ package lc_tb_tests_pkg;
             slot_second = envs[0].wire_log[i].slot;
         end
         if (verbose)
-          tb_info($sformatf("phase %0d: domain 2 writes in slots %0d and %0d, error %s", phase,
-                            slot_first, slot_second, cmd.hit_cycle > 0 ? "hit" : "missed"));
+          tb_info($sformatf(
+                  "phase %0d: domain 2 writes in slots %0d and %0d, error %s",
+                  phase,
+                  slot_first,
+                  slot_second,
+                  cmd.hit_cycle > 0 ? "hit" : "missed"
+                  ));
         if (cmd.hit_cycle > 0) begin
           int moved[2];
           for (int k = 0; k < 2; k++) moved[k] = int'(w[1][k].done_cycle - w[0][k].done_cycle);
+          hits++;
+          if (moved[0] > worst) worst = moved[0];
+          if (moved[1] > worst) worst = moved[1];
           if (moved[0] > 160 || moved[1] > 160 || moved[0] < 0 || moved[1] < 0)
             tb_error(
                 $sformatf(
                 "error in slot 6: writes moved by %0d and %0d cycles, limit 160", moved[0], moved[1]
                 ));
-          if (slot_first == 6 && slot_second == 10) begin
+          if (slot_first == 6 && slot_second == 10 && !found) begin
             found = 1'b1;
             figures.push_back($sformatf(
                               "CRC error in domain 2's slot 6: write in slot 6 moves by %0d, write in slot 10 by %0d cycles (limit 160)",
@@ -2012,6 +2029,11 @@ package lc_tb_tests_pkg;
           end
         end
       end
+      figures.push_back($sformatf(
+                        "CRC error in domain 2's slot 6 over %0d arrival phases: writes move by at most %0d cycles",
+                        hits,
+                        worst
+                        ));
       if (!found) tb_error("could not place a domain 2 write in slot 6 and the next in slot 10");
       wait_idle(2'b11, 100000, "background traffic");
     endtask
@@ -2022,7 +2044,7 @@ package lc_tb_tests_pkg;
       longint last_turn[4];
       int checked;
       last_turn = '{-1, -1, -1, -1};
-      checked = 0;
+      checked   = 0;
       foreach (envs[0].done_log[i]) begin
         lc_tb_txn t;
         longint c;
@@ -2040,12 +2062,18 @@ package lc_tb_tests_pkg;
         last_turn[t.domain] = c;
         checked++;
         if (t.done_cycle != c)
-          tb_error($sformatf("die%0d: %s accepted in cycle %0d answered in cycle %0d, expected %0d",
-                             die, t.describe(), t.accept_cycle, t.done_cycle, c));
+          tb_error($sformatf(
+                   "die%0d: %s accepted in cycle %0d answered in cycle %0d, expected %0d",
+                   die,
+                   t.describe(),
+                   t.accept_cycle,
+                   t.done_cycle,
+                   c
+                   ));
       end
       if (checked > 0)
-        figures.push_back($sformatf("die%0d: %0d coherent responses in their first response turn",
-                                    die, checked));
+        figures.push_back(
+            $sformatf("die%0d: %0d coherent responses in their first response turn", die, checked));
     endfunction
 
     // End of test
@@ -2054,30 +2082,20 @@ package lc_tb_tests_pkg;
         for (int s = 0; s < 2; s++) if (used[s]) void'(envs[s].check_memory());
       end
       if (error_count == 0 && check_cal) begin
-        for (int die = 0; die < 2; die++) begin
-          int offset;
-          if (!envs[0].check_calendar(die, 1'b0, offset))
-            tb_error($sformatf(
-                     "die%0d: R, B and coherent responses fit no response calendar offset", die));
-          else
-            figures.push_back($sformatf("die%0d responses follow RSP_CAL at offset %0d", die, offset
-                              ));
-          if (offset >= 0) check_coherent_timing(die, offset);
-          for (int kind = 0; kind < 2; kind++) begin
-            if (!envs[0].check_calendar(die, 1'b1, offset, kind))
-              tb_error($sformatf(
-                       "die%0d: memory %s requests fit no home calendar offset",
-                       die,
-                       kind == 0 ? "read" : "write"
-                       ));
-            else
-              figures.push_back($sformatf(
-                                "die%0d memory %s follow HOME_CAL at offset %0d",
-                                die,
-                                kind == 0 ? "reads" : "writes",
-                                offset
-                                ));
-          end
+        int offset;
+        if (!envs[0].check_calendars(offset)) begin
+          tb_error($sformatf(
+                   "responses and memory requests fit no common calendar offset%s",
+                   envs[0].calendar_misfits()
+                   ));
+        end else begin
+          figures.push_back($sformatf(
+                            "responses and memory requests follow RSP_CAL and HOME_CAL at frame offset %0d on die0, %0d on die1",
+                            offset,
+                            (offset + PhyDelay) % 80
+                            ));
+          check_coherent_timing(0, offset);
+          check_coherent_timing(1, (offset + PhyDelay) % 80);
         end
       end
       for (int s = 0; s < 2; s++) begin

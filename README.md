@@ -92,8 +92,8 @@ With the PHY model at 16 cycles each way and memory at 100 cycles.
 | Spread of that latency over arrival phases | at most 40 cycles | 19 cycles | `test-top` (`perf_latency`) |
 | Remote read throughput, domains 0 to 3 (4, 8, 3, 1 slots) | 95% of k/80 lines per cycle | 100% of k/80 in every domain | `test-top` (`perf_throughput`) |
 | Remote full-line write throughput, domains 0 to 3 | 95% of k/80 lines per cycle | 100% of k/80 in every domain | `test-top` (`perf_throughput`) |
-| Added latency from one CRC error, domains 0, 1, 2 | at most 160 cycles | 140, 76 and 120 cycles, worst direction | `test-top` (`perf_crc_d0` to `perf_crc_d2`) |
-| Added latency from one CRC error, domain 3 | at most 160 cycles | 160 cycles from die 1 to die 0, 240 cycles from die 0 to die 1 (missed) | `test-top` (`perf_crc_d3`) |
+| Added latency from one CRC error, domains 0 to 3, worst direction | at most 160 cycles | 80, 80, 120 and 160 cycles | `test-top` (`perf_crc_d0` to `perf_crc_d3`) |
+| Error in domain 2's slot 6, measured write in slot 10 | at most 160 cycles | both writes move by 80 cycles | `test-top` (`perf_crc_slot6`) |
 | Added packet delay from one CRC error, link layer alone, domains 0 to 3 | at most 160 cycles | 80, 70, 120 and 160 cycles | `test-link` (`link_crc_penalty`) |
 | Other domains' timing under one CRC error | unchanged | unchanged, cycle for cycle | `test-top` (`perf_crc_*`), `test-link` (`link_crc_penalty`) |
 | Isolation: each domain's port trace against paired runs with other traffic | identical | identical for every domain, with and without link errors | `test-top` (`isolation_*`, `max_burst`), `test-link` (`link_isolation`) |
@@ -103,13 +103,6 @@ reported here.
 
 ## Known issues
 
-- `perf_crc_d3`: one CRC error in domain 3's slot from die 0 to die 1 adds 240
-  cycles to a domain 3 transaction against a limit of 160. The other direction
-  and the link testbench measure 160. The cause has not been found yet.
-- `perf_crc_slot6`: the test no longer finds an arrival phase that puts one
-  domain 2 write in slot 6 and the next in slot 10 under the present default
-  calendars, so the directed case is not measured at the top level. The link
-  testbench measures it (80 cycles for both packets).
 - Coherence, semaphores and live reconfiguration at epochs are not built.
   Coherent requests are answered with SLVERR, AXI accesses to coherent or
   semaphore regions get SLVERR, and `irq_domain_o` is held low. The coherence
