@@ -365,6 +365,11 @@ The protocol rests on the rules below, each given with its reason.
 #. A recall holds new coherent requests to the page from its start until
    the new tag applies. Held write-backs are written under the old tag
    first. In recovery mode the recall snoops the peer for every line.
+#. The APB write that starts a recall completes in the usual fixed time and
+   the recall runs in the background, in the owning domain's turns. A status
+   bit shows it in progress, and a further tag write is refused with PSLVERR
+   until it ends. APB latency therefore never depends on a domain's traffic
+   or on the link being up.
 #. Coherent traffic survives a new session. The training exchange carries
    each domain's expected sequence number, so each side knows which of its
    packets the other received and resends the rest first, in order.
