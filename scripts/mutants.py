@@ -227,7 +227,9 @@ def run(args):
         if outcome in ("no-build", "line-gone", "timeout"):
             survivors += 1
     killed = sum(1 for row in joined if results[row["id"]][0] == "killed")
-    print(f"mutants: {killed} passed, {len(joined) - killed} failed")
+    waived = sum(1 for row in joined if row["status"] == "waived")
+    print(f"mutants run {len(joined)}, killed {killed}, waived {waived}, "
+          f"not killed and not waived {survivors}")
     return 1 if survivors else 0
 
 
