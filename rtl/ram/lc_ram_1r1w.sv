@@ -1,4 +1,10 @@
 // Two-port RAM wrapper, one read port and one write port
+//
+// Simulation uses the behavioral array. Synthesis keeps arrays of up to
+// FlopMaxBits as flops and tiles larger ones with the 1R1W fakeregfile macro
+// whose grid has the smallest footprint, placement halo included. The read
+// mux is selected by the row of the last read, and the word read is held
+// until the next read.
 
 module lc_ram_1r1w #(
     parameter int unsigned Depth = 128,
@@ -14,12 +20,193 @@ module lc_ram_1r1w #(
     output logic [    Width-1:0] rdata_o
 );
 
-  logic [Width-1:0] mem[Depth];
+  localparam int unsigned FlopMaxBits = 4096;
+  localparam int unsigned NumMacros = 3;
 
-  // A read of the address written in the same cycle returns the old data
-  always_ff @(posedge clk_i) begin
-    if (we_i) mem[waddr_i] <= wdata_i;
-    if (re_i) rdata_o <= mem[raddr_i];
+  typedef struct packed {
+    int unsigned depth;
+    int unsigned width;
+    int unsigned footprint;
+  } macro_t;
+
+  // Candidate macros, footprint in 0.01 um2 with a 2 um halo on every side
+  function automatic macro_t macro_shape(int unsigned index);
+    case (index)
+      0: return '{depth: 32, width: 46, footprint: 20966};
+      1: return '{depth: 64, width: 64, footprint: 39552};
+      default: return '{depth: 128, width: 64, footprint: 46474};
+    endcase
+  endfunction
+
+  function automatic int unsigned ceil_div(int unsigned numerator, int unsigned denominator);
+    return (numerator + denominator - 1) / denominator;
+  endfunction
+
+  // Smallest total footprint wins, ties go to the fewer tiles
+  function automatic int unsigned pick_macro();
+    longint unsigned best_cost = 0;
+    longint unsigned best_tiles = 0;
+    int unsigned best = 0;
+    for (int unsigned m = 0; m < NumMacros; m++) begin
+      macro_t shape;
+      longint unsigned tiles;
+      longint unsigned cost;
+      shape = macro_shape(m);
+      tiles = longint'(ceil_div(Depth, shape.depth)) * ceil_div(Width, shape.width);
+      cost  = tiles * shape.footprint;
+      if (m == 0 || cost < best_cost || (cost == best_cost && tiles < best_tiles)) begin
+        best_cost  = cost;
+        best_tiles = tiles;
+        best       = m;
+      end
+    end
+    return best;
+  endfunction
+
+`ifdef SYNTHESIS
+  localparam bit Synthesis = 1'b1;
+`else
+  localparam bit Synthesis = 1'b0;
+`endif
+  localparam bit UseMacros = Synthesis && (Depth * Width > FlopMaxBits);
+
+  if (!UseMacros) begin : g_flops
+    logic [Width-1:0] mem[Depth];
+
+    // A read of the address written in the same cycle returns the old data
+    always_ff @(posedge clk_i) begin
+      if (we_i) mem[waddr_i] <= wdata_i;
+      if (re_i) rdata_o <= mem[raddr_i];
+    end
+  end else begin : g_macros
+    localparam int unsigned Macro = pick_macro();
+    localparam macro_t Shape = macro_shape(Macro);
+    localparam int unsigned TileDepth = Shape.depth;
+    localparam int unsigned TileWidth = Shape.width;
+    localparam int unsigned TileAddrWidth = $clog2(TileDepth);
+    localparam int unsigned Rows = ceil_div(Depth, TileDepth);
+    localparam int unsigned Cols = ceil_div(Width, TileWidth);
+    localparam int unsigned RowWidth = (Rows > 1) ? AddrWidth - TileAddrWidth : 1;
+    localparam int unsigned PaddedWidth = Cols * TileWidth;
+
+    logic [TileAddrWidth-1:0] tile_waddr;
+    logic [TileAddrWidth-1:0] tile_raddr;
+    logic [RowWidth-1:0] write_row;
+    logic [RowWidth-1:0] read_row;
+    logic [PaddedWidth-1:0] wdata_padded;
+    logic [PaddedWidth-1:0] row_rdata[Rows];
+    // The padding of the last column is never read
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [PaddedWidth-1:0] read_data;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Address split
+    if (Rows > 1) begin : g_rows
+      assign tile_waddr = waddr_i[TileAddrWidth-1:0];
+      assign tile_raddr = raddr_i[TileAddrWidth-1:0];
+      assign write_row  = waddr_i[AddrWidth-1:TileAddrWidth];
+      assign read_row   = raddr_i[AddrWidth-1:TileAddrWidth];
+    end else begin : g_single_row
+      assign tile_waddr = TileAddrWidth'(waddr_i);
+      assign tile_raddr = TileAddrWidth'(raddr_i);
+      assign write_row  = '0;
+      assign read_row   = '0;
+    end
+
+    always_comb begin
+      wdata_padded = '0;
+      wdata_padded[Width-1:0] = wdata_i;
+    end
+
+    // Macro grid
+    for (genvar r = 0; r < Rows; r++) begin : g_row
+      logic row_we;
+      logic row_re;
+      logic [PaddedWidth-1:0] rdata;
+
+      assign row_we = we_i && (write_row == RowWidth'(r));
+      assign row_re = re_i && (read_row == RowWidth'(r));
+      assign row_rdata[r] = rdata;
+
+      // The macro must return the old word when one edge reads and writes
+      // the same address, as the behavioral model does.
+      for (genvar c = 0; c < Cols; c++) begin : g_col
+        logic [TileWidth-1:0] tile_wdata;
+        logic [TileWidth-1:0] tile_rdata;
+
+        assign tile_wdata = wdata_padded[c*TileWidth+:TileWidth];
+        assign rdata[c*TileWidth+:TileWidth] = tile_rdata;
+
+        case (Macro)
+          0: begin : g_32x46
+            fakeregfile_32x46 u_macro (
+                .wclk     (clk_i),
+                .wen_in   (row_we),
+                .waddr_in (tile_waddr),
+                .wdata_in (tile_wdata),
+                .wmask_in ({TileWidth{1'b1}}),
+                .rclk     (clk_i),
+                .ren_in   (row_re),
+                .raddr_in (tile_raddr),
+                .rdata_out(tile_rdata)
+            );
+          end
+          1: begin : g_64x64
+            fakeregfile_64x64 u_macro (
+                .wclk     (clk_i),
+                .wen_in   (row_we),
+                .waddr_in (tile_waddr),
+                .wdata_in (tile_wdata),
+                .wmask_in ({TileWidth{1'b1}}),
+                .rclk     (clk_i),
+                .ren_in   (row_re),
+                .raddr_in (tile_raddr),
+                .rdata_out(tile_rdata)
+            );
+          end
+          default:
+          begin : g_128x64
+            fakeregfile_128x64 u_macro (
+                .wclk     (clk_i),
+                .wen_in   (row_we),
+                .waddr_in (tile_waddr),
+                .wdata_in (tile_wdata),
+                .wmask_in ({TileWidth{1'b1}}),
+                .rclk     (clk_i),
+                .ren_in   (row_re),
+                .raddr_in (tile_raddr),
+                .rdata_out(tile_rdata)
+            );
+          end
+        endcase
+      end
+    end
+
+    // Read mux
+    if (Rows > 1) begin : g_read_select
+      logic [RowWidth-1:0] read_row_q;
+
+      always_ff @(posedge clk_i) begin
+        if (re_i) read_row_q <= read_row;
+      end
+
+      assign read_data = row_rdata[read_row_q];
+    end else begin : g_read_direct
+      assign read_data = row_rdata[0];
+    end
+
+    // The macro output is undefined after a cycle without a read, while the
+    // behavioral model keeps the last word read and the units rely on that.
+    // We hold that word in flops.
+    logic read_valid_q;
+    logic [Width-1:0] held_q;
+
+    always_ff @(posedge clk_i) begin
+      read_valid_q <= re_i;
+      held_q <= rdata_o;
+    end
+
+    assign rdata_o = read_valid_q ? read_data[Width-1:0] : held_q;
   end
 
 `ifndef SYNTHESIS

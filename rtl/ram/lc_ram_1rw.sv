@@ -1,4 +1,10 @@
 // Single-port RAM wrapper
+//
+// Simulation uses the behavioral array. Synthesis keeps arrays of up to
+// FlopMaxBits as flops and tiles larger ones with the one-port fakeram macro
+// whose grid has the smallest footprint, placement halo included. The read
+// mux is selected by the row of the last read, and the word read is held
+// until the next read.
 
 module lc_ram_1rw #(
     parameter int unsigned Depth = 256,
@@ -13,13 +19,285 @@ module lc_ram_1rw #(
     output logic [    Width-1:0] rdata_o
 );
 
-  logic [Width-1:0] mem[Depth];
+  localparam int unsigned FlopMaxBits = 4096;
+  localparam int unsigned NumMacros = 13;
 
-  always_ff @(posedge clk_i) begin
-    if (req_i) begin
-      if (we_i) mem[addr_i] <= wdata_i;
-      else rdata_o <= mem[addr_i];
+  typedef struct packed {
+    int unsigned depth;
+    int unsigned width;
+    int unsigned footprint;
+  } macro_t;
+
+  // Candidate macros, footprint in 0.01 um2 with a 2 um halo on every side
+  function automatic macro_t macro_shape(int unsigned index);
+    case (index)
+      0: return '{depth: 64, width: 21, footprint: 14455};
+      1: return '{depth: 64, width: 25, footprint: 17110};
+      2: return '{depth: 64, width: 28, footprint: 18630};
+      3: return '{depth: 64, width: 256, footprint: 189230};
+      4: return '{depth: 128, width: 64, footprint: 53043};
+      5: return '{depth: 256, width: 32, footprint: 56856};
+      6: return '{depth: 256, width: 34, footprint: 59478};
+      7: return '{depth: 256, width: 64, footprint: 95312};
+      8: return '{depth: 256, width: 128, footprint: 182336};
+      9: return '{depth: 256, width: 256, footprint: 327800};
+      10: return '{depth: 512, width: 8, footprint: 37628};
+      11: return '{depth: 2048, width: 39, footprint: 415070};
+      default: return '{depth: 32, width: 46, footprint: 15322};
+    endcase
+  endfunction
+
+  function automatic int unsigned ceil_div(int unsigned numerator, int unsigned denominator);
+    return (numerator + denominator - 1) / denominator;
+  endfunction
+
+  // Smallest total footprint wins, ties go to the fewer tiles
+  function automatic int unsigned pick_macro();
+    longint unsigned best_cost = 0;
+    longint unsigned best_tiles = 0;
+    int unsigned best = 0;
+    for (int unsigned m = 0; m < NumMacros; m++) begin
+      macro_t shape;
+      longint unsigned tiles;
+      longint unsigned cost;
+      shape = macro_shape(m);
+      tiles = longint'(ceil_div(Depth, shape.depth)) * ceil_div(Width, shape.width);
+      cost  = tiles * shape.footprint;
+      if (m == 0 || cost < best_cost || (cost == best_cost && tiles < best_tiles)) begin
+        best_cost  = cost;
+        best_tiles = tiles;
+        best       = m;
+      end
     end
+    return best;
+  endfunction
+
+`ifdef SYNTHESIS
+  localparam bit Synthesis = 1'b1;
+`else
+  localparam bit Synthesis = 1'b0;
+`endif
+  localparam bit UseMacros = Synthesis && (Depth * Width > FlopMaxBits);
+
+  if (!UseMacros) begin : g_flops
+    logic [Width-1:0] mem[Depth];
+
+    always_ff @(posedge clk_i) begin
+      if (req_i) begin
+        if (we_i) mem[addr_i] <= wdata_i;
+        else rdata_o <= mem[addr_i];
+      end
+    end
+  end else begin : g_macros
+    localparam int unsigned Macro = pick_macro();
+    localparam macro_t Shape = macro_shape(Macro);
+    localparam int unsigned TileDepth = Shape.depth;
+    localparam int unsigned TileWidth = Shape.width;
+    localparam int unsigned TileAddrWidth = $clog2(TileDepth);
+    localparam int unsigned Rows = ceil_div(Depth, TileDepth);
+    localparam int unsigned Cols = ceil_div(Width, TileWidth);
+    localparam int unsigned RowWidth = (Rows > 1) ? AddrWidth - TileAddrWidth : 1;
+    localparam int unsigned PaddedWidth = Cols * TileWidth;
+
+    logic [TileAddrWidth-1:0] tile_addr;
+    logic [RowWidth-1:0] row;
+    logic [PaddedWidth-1:0] wdata_padded;
+    logic [PaddedWidth-1:0] row_rdata[Rows];
+    // The padding of the last column is never read
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [PaddedWidth-1:0] read_data;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Address split
+    if (Rows > 1) begin : g_rows
+      assign tile_addr = addr_i[TileAddrWidth-1:0];
+      assign row = addr_i[AddrWidth-1:TileAddrWidth];
+    end else begin : g_single_row
+      assign tile_addr = TileAddrWidth'(addr_i);
+      assign row = '0;
+    end
+
+    always_comb begin
+      wdata_padded = '0;
+      wdata_padded[Width-1:0] = wdata_i;
+    end
+
+    // Macro grid
+    for (genvar r = 0; r < Rows; r++) begin : g_row
+      logic row_ce;
+      logic [PaddedWidth-1:0] rdata;
+
+      assign row_ce = req_i && (row == RowWidth'(r));
+      assign row_rdata[r] = rdata;
+
+      for (genvar c = 0; c < Cols; c++) begin : g_col
+        logic [TileWidth-1:0] tile_wdata;
+        logic [TileWidth-1:0] tile_rdata;
+
+        assign tile_wdata = wdata_padded[c*TileWidth+:TileWidth];
+        assign rdata[c*TileWidth+:TileWidth] = tile_rdata;
+
+        case (Macro)
+          0: begin : g_64x21
+            fakeram7_64x21 u_macro (
+                .clk   (clk_i),
+                .ce_in (row_ce),
+                .we_in (we_i),
+                .addr_in(tile_addr),
+                .wd_in (tile_wdata),
+                .rd_out(tile_rdata)
+            );
+          end
+          1: begin : g_64x25
+            fakeram7_64x25 u_macro (
+                .clk   (clk_i),
+                .ce_in (row_ce),
+                .we_in (we_i),
+                .addr_in(tile_addr),
+                .wd_in (tile_wdata),
+                .rd_out(tile_rdata)
+            );
+          end
+          2: begin : g_64x28
+            fakeram7_64x28 u_macro (
+                .clk   (clk_i),
+                .ce_in (row_ce),
+                .we_in (we_i),
+                .addr_in(tile_addr),
+                .wd_in (tile_wdata),
+                .rd_out(tile_rdata)
+            );
+          end
+          3: begin : g_64x256
+            fakeram7_64x256 u_macro (
+                .clk   (clk_i),
+                .ce_in (row_ce),
+                .we_in (we_i),
+                .addr_in(tile_addr),
+                .wd_in (tile_wdata),
+                .rd_out(tile_rdata)
+            );
+          end
+          4: begin : g_128x64
+            fakeram7_128x64 u_macro (
+                .clk   (clk_i),
+                .ce_in (row_ce),
+                .we_in (we_i),
+                .addr_in(tile_addr),
+                .wd_in (tile_wdata),
+                .rd_out(tile_rdata)
+            );
+          end
+          5: begin : g_256x32
+            fakeram7_256x32 u_macro (
+                .clk   (clk_i),
+                .ce_in (row_ce),
+                .we_in (we_i),
+                .addr_in(tile_addr),
+                .wd_in (tile_wdata),
+                .rd_out(tile_rdata)
+            );
+          end
+          6: begin : g_256x34
+            fakeram7_256x34 u_macro (
+                .clk   (clk_i),
+                .ce_in (row_ce),
+                .we_in (we_i),
+                .addr_in(tile_addr),
+                .wd_in (tile_wdata),
+                .rd_out(tile_rdata)
+            );
+          end
+          7: begin : g_256x64
+            fakeram_256x64 u_macro (
+                .clk   (clk_i),
+                .ce_in (row_ce),
+                .we_in (we_i),
+                .addr_in(tile_addr),
+                .wd_in (tile_wdata),
+                .rd_out(tile_rdata)
+            );
+          end
+          8: begin : g_256x128
+            fakeram_256x128 u_macro (
+                .clk   (clk_i),
+                .ce_in (row_ce),
+                .we_in (we_i),
+                .addr_in(tile_addr),
+                .wd_in (tile_wdata),
+                .rd_out(tile_rdata)
+            );
+          end
+          9: begin : g_256x256
+            fakeram7_256x256 u_macro (
+                .clk   (clk_i),
+                .ce_in (row_ce),
+                .we_in (we_i),
+                .addr_in(tile_addr),
+                .wd_in (tile_wdata),
+                .rd_out(tile_rdata)
+            );
+          end
+          10: begin : g_512x8
+            fakeram_512x8 u_macro (
+                .clk   (clk_i),
+                .ce_in (row_ce),
+                .we_in (we_i),
+                .addr_in(tile_addr),
+                .wd_in (tile_wdata),
+                .rd_out(tile_rdata)
+            );
+          end
+          11: begin : g_2048x39
+            fakeram7_2048x39 u_macro (
+                .clk   (clk_i),
+                .ce_in (row_ce),
+                .we_in (we_i),
+                .addr_in(tile_addr),
+                .wd_in (tile_wdata),
+                .rd_out(tile_rdata)
+            );
+          end
+          default:
+          begin : g_32x46
+            fakeram_32x46 u_macro (
+                .clk   (clk_i),
+                .ce_in (row_ce),
+                .we_in (we_i),
+                .addr_in(tile_addr),
+                .wd_in (tile_wdata),
+                .rd_out(tile_rdata)
+            );
+          end
+        endcase
+      end
+    end
+
+    // Read mux
+    if (Rows > 1) begin : g_read_select
+      logic [RowWidth-1:0] read_row_q;
+
+      always_ff @(posedge clk_i) begin
+        if (req_i && !we_i) read_row_q <= row;
+      end
+
+      assign read_data = row_rdata[read_row_q];
+    end else begin : g_read_direct
+      assign read_data = row_rdata[0];
+    end
+
+    // The macro output is undefined after a cycle without a read, while the
+    // behavioral model keeps the last word read and the units rely on that.
+    // We hold that word in flops.
+    logic read_valid_q;
+    logic [Width-1:0] held_q;
+
+    always_ff @(posedge clk_i) begin
+      read_valid_q <= req_i && !we_i;
+      held_q <= rdata_o;
+    end
+
+    assign rdata_o = read_valid_q ? read_data[Width-1:0] : held_q;
   end
 
 `ifndef SYNTHESIS

@@ -1,0 +1,21 @@
+// Simulation model of the fakeram_256x128 one-port macro
+
+module fakeram_256x128 (
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [  7:0] addr_in,
+    input  logic [127:0] wd_in,
+    output logic [127:0] rd_out
+);
+
+  logic [127:0] mem[256];
+
+  // Read data is only defined in the cycle after a read
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) mem[addr_in] <= wd_in;
+    if (ce_in && !we_in) rd_out <= mem[addr_in];
+    else rd_out <= 'x;
+  end
+
+endmodule

@@ -1,0 +1,21 @@
+// Simulation model of the fakeram_512x8 one-port macro
+
+module fakeram_512x8 (
+    input  logic       clk,
+    input  logic       ce_in,
+    input  logic       we_in,
+    input  logic [8:0] addr_in,
+    input  logic [7:0] wd_in,
+    output logic [7:0] rd_out
+);
+
+  logic [7:0] mem[512];
+
+  // Read data is only defined in the cycle after a read
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) mem[addr_in] <= wd_in;
+    if (ce_in && !we_in) rd_out <= mem[addr_in];
+    else rd_out <= 'x;
+  end
+
+endmodule

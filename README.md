@@ -122,6 +122,11 @@ reported here.
 - A cluster that stalls R or B for more than two responses loses responses,
   and a memory that drops its ready signals breaks isolation (see the rules in
   `doc/interface.rst`).
+- Mutant 13 of `dv/mutants/table.tsv` (the arrival-order count of remote
+  writes in `lc_home`) survives every top-level test, because the order of a
+  remote write against a local write of the same domain is not fixed at the
+  ports. It stays out of the CI run until a test or an equivalence proof
+  catches it.
 - No test drives W beats ahead of their AW, and no test measures APB transfer
   length at the top level.
 - `make synth`, `make pnr` and the SymbiYosys noninterference proofs are not
