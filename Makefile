@@ -55,3 +55,6 @@ model:
 
 clean:
 	rm -rf $(BUILD)
+
+# Synthesis, timing and the RAM mapping check, outside CI
+include syn/synth.mk

@@ -1,0 +1,327 @@
+lc_bridge synthesis
+===================
+
+We synthesize ``lc_bridge`` with the OpenROAD flow (ORFS) on the ASAP7
+platform for 533 MHz, a 1.876 ns cycle. The flow reads the RTL through the
+slang frontend, flattens the design and maps it onto the RVT standard cells.
+Every RAM wrapper of more than 4,096 bits is built from the platform's
+fakeram and fakeregfile macros. The netlist is then timed before placement,
+with ideal clocks and no wire parasitics, setup at the slow corner (WC) and
+hold at the fast corner (BC).
+
+Running synthesis
+-----------------
+
+The targets are in ``syn/synth.mk``, which the top ``Makefile`` includes.
+``FLOW_HOME`` must point to the ``flow`` directory of an ORFS installation.
+
+.. code-block:: text
+
+   make synth        # ORFS synthesis, then timing of the netlist
+   make ram-equiv    # mapped RAM wrappers against the behavioral ones
+
+``make synth`` runs the flow's own ``synth`` target with ``syn/config.mk`` as
+the design configuration and ``build/syn`` as ``WORK_HOME``, so nothing is
+written into the repository or the flow. It then runs
+``syn/report_timing.tcl`` in OpenROAD on the synthesized netlist. Every step
+gets ``TMPDIR=/tmp``, because ABC hangs when the temporary path is long. A
+full run takes about 20 to 30 minutes, most of it in ABC, and yosys peaks at
+about 1.2 GB. The flow only reruns yosys when the RTL, a library or a
+mapping file has changed.
+
+.. list-table:: Outputs under ``build/syn``
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``results/asap7/lc_bridge/base/1_2_yosys.v``
+     - Synthesized netlist
+   * - ``reports/asap7/lc_bridge/base/synth_stat.txt``
+     - Cell and macro counts and areas from yosys
+   * - ``reports/asap7/lc_bridge/base/synth_summary.txt``
+     - Size, slack per corner, the 50 worst setup and 20 worst hold paths with their logic depth, failing endpoints grouped by register
+   * - ``reports/asap7/lc_bridge/base/synth_setup_wc.rpt``
+     - Full report of the 10 worst setup paths at WC
+   * - ``reports/asap7/lc_bridge/base/synth_hold_bc.rpt``
+     - Full report of the 10 worst hold paths at BC
+   * - ``logs/asap7/lc_bridge/base/``
+     - Yosys and OpenROAD logs
+
+The configuration sets ``CORNER = WC`` for mapping and ``CORNERS = WC BC`` for
+timing. ``ADDER_MAP_FILE`` is empty, so yosys keeps its own adder mapping.
+``MACRO_PLACE_HALO`` is 2 um, and ``GDS_ALLOW_EMPTY`` accepts every fake macro.
+
+Constraints
+-----------
+
+``syn/constraint.sdc`` holds one clock, ``clk_i``, which times every port.
+The neighbouring blocks are assumed to launch from and capture into flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constraint
+     - Value
+     - Reason
+   * - ``clk_i`` period
+     - 1,876 ps
+     - 533 MHz
+   * - Input delay, max
+     - 563 ps (30% of the cycle)
+     - The driver's logic and the wire
+   * - Input delay, min
+     - 94 ps (5% of the cycle)
+     - The driver's fastest clock-to-output
+   * - Output delay, max
+     - 563 ps (30% of the cycle)
+     - The receiver's logic and the wire
+   * - Output delay, min
+     - 0 ps
+     - The receiver checks its own hold
+   * - False path from ``rst_ni``
+     -
+     - Before CTS the reset is one unbuffered net to every flop, so its recovery and removal checks mean nothing yet. The reset tree is timed after CTS.
+   * - False path from ``die_id_i``
+     -
+     - A strap, stable while the die is out of reset
+
+RAM mapping
+-----------
+
+The wrappers ``lc_ram_1rw`` and ``lc_ram_1r1w`` keep their behavioral array
+for simulation. With ``SYNTHESIS`` defined, an array of up to 4,096 bits stays
+in flops and a larger one is tiled with macros. A one-port RAM uses a
+fakeram, and a 1R1W RAM uses a fakeregfile. Among the macros of that kind the
+wrapper takes the one whose grid of ceil(Depth/d) x ceil(Width/w) tiles has
+the smallest footprint, counting the 2 um halo on every side, so a better fit
+beats a bigger macro. For example, the 8,192 x 64 page tag store fits 32
+fakeram_256x64 (30,499 um2 with halos) better than 8 fakeram7_2048x39
+(33,206 um2), because the 2048x39 grid wastes 14 of its 78 bits.
+
+The low address bits go to every tile and the high bits select a row of
+tiles. Only the selected row is enabled, the row of a read is registered,
+and it selects the read data in the next cycle. The last column is padded with
+zeros. The wrapper holds the last word read in flops and returns it until the
+next read, as the behavioral model does. The macro output is only defined in
+the cycle after a read, and the transmit queues in ``lc_sched`` and both line
+RAMs in ``lc_home`` use their read data in later cycles. Without the hold
+these units return wrong data in the top-level tests.
+
+.. list-table:: Macros used by the full-size design
+   :header-rows: 1
+
+   * - RAM
+     - Instance
+     - Size
+     - Macro
+     - Grid
+     - Macros
+   * - Page tag store
+     - ``u_label.u_tag_ram``
+     - 8,192 x 64
+     - ``fakeram_256x64``
+     - 32 x 1
+     - 32
+   * - Page label table
+     - ``u_label.u_page_label_ram``
+     - 256 x 32
+     - ``fakeram7_256x32``
+     - 1 x 1
+     - 1
+   * - Requester label table
+     - ``u_label.u_requester_label_ram``
+     - 256 x 32
+     - ``fakeram7_256x32``
+     - 1 x 1
+     - 1
+   * - Replay buffer
+     - ``u_rply.u_ram``
+     - 160 x 128
+     - ``fakeram_256x128``
+     - 1 x 1
+     - 1
+   * - Write staging, per domain
+     - ``u_port.u_wstage.g_domain[d].g_used.u_stage``
+     - 4 x (65 x 594)
+     - ``fakeregfile_128x64``
+     - 1 x 10
+     - 40
+   * - Inbound line buffer
+     - ``u_trk.u_inbound_buffer``
+     - 128 x 512
+     - ``fakeregfile_128x64``
+     - 1 x 8
+     - 8
+   * - Outbound line buffer
+     - ``u_trk.u_dispatch.u_outbound_buffer``
+     - 128 x 576
+     - ``fakeregfile_128x64``
+     - 1 x 9
+     - 9
+   * - Home remote write lines
+     - ``u_home.u_remote.u_line_ram``
+     - 128 x 576
+     - ``fakeregfile_128x64``
+     - 1 x 9
+     - 9
+   * - Home local write lines
+     - ``u_home.u_local.u_line_ram``
+     - 16 x 576
+     - ``fakeregfile_32x46``
+     - 1 x 13
+     - 13
+   * - Home read buffer, per beat
+     - ``u_home.u_rdbuf.g_bank[b].u_bank_ram``
+     - 4 x (256 x 128)
+     - ``fakeregfile_128x64``
+     - 2 x 2
+     - 16
+   * - Transmit queue banks
+     - ``u_sched.g_queue[q].u_queue.g_bank[b].u_ram``
+     - 8 x (8 x 596)
+     - ``fakeregfile_32x46``
+     - 1 x 13
+     - 104
+
+That is 35 fakerams and 199 fakeregfiles, 234 macros in all. No wrapper
+instance of the design stays in flops. The transmit queue banks are the
+costly case: 4,768 bits each is just over the limit, and each bank becomes
+13 macros that are only 8 words deep.
+
+The liberty and LEF views of the macros say nothing about function, so the
+wrappers assume the following, and the simulation models in ``syn/models``
+behave that way.
+
+* Enables (``ce_in``, ``we_in``, ``wen_in``, ``ren_in``) are active high, and
+  a set ``wmask_in`` bit writes its data bit. The wrappers tie the mask high.
+* A fakeregfile read and write of the same address at one edge returns the
+  old word, which is the read-during-write result of ``lc_ram_1r1w``.
+* Read data is defined only in the cycle after a read. The models return
+  ``X`` otherwise, so a use of stale data shows up in simulation.
+
+The platform's Verilog views of the fakeregfiles have the one-port pin names
+of the fakerams and do not match their LEF and liberty. Synthesis needs no
+Verilog for the macros, because slang takes them as black boxes from the
+liberty files, but simulation must use ``syn/models``.
+
+``make ram-equiv`` compiles each wrapper twice, as written and preprocessed
+with ``SYNTHESIS`` (renamed ``*_mapped``), and drives both with the same
+random traffic next to a reference array in the testbench. It covers the
+design's sizes and some odd shapes (300 x 50, 1000 x 9, 96 x 70, 200 x 70,
+100 x 100, 40 x 46), plus a flop-sized array of each kind. Each configuration
+first writes every word, then runs 20,000 random cycles, and about one 1R1W
+read in eight hits the word written in the same cycle. From the first read on,
+both outputs must equal the reference in every cycle. The test fails on any
+difference, on fewer than 5,000 checked cycles and on fewer than 500
+same-address reads.
+
+Results
+-------
+
+Measured with ``make synth`` on the full-size design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells, macros included
+     - 290,922
+   * - Flops
+     - 46,443
+   * - Macros
+     - 234
+   * - Standard cell area
+     - 39,008.0 um2
+   * - Macro area
+     - 59,562.7 um2
+   * - Worst setup slack at WC
+     - -1,008.6 ps
+   * - Total negative setup slack at WC
+     - -149,502.9 ps
+   * - Failing setup endpoints at WC
+     - 336
+   * - Worst hold slack at BC
+     - +2.4 ps
+   * - Failing hold endpoints at BC
+     - 0
+
+The areas are LEF footprints. Yosys, which uses the liberty areas, reports
+95,294.7 um2 for the whole chip. The hold flops of the RAM wrappers account
+for 10,172 of the flops.
+
+Yosys leaves high-fanout nets on small drivers, which the flow resizes and
+buffers later anyway. The script therefore also reports timing after
+``repair_design``, which only resizes here because there is no placement yet.
+That leaves 170 failing setup endpoints and the same worst slack of
+-1,008.6 ps. Of these, 138 are in ``lc_link`` and 32 are address pins of the
+page tag store. The worst hold slack, +2.4 ps, is a flop in ``lc_link`` that
+drives a ``fakeregfile_128x64`` data pin through a single cell against the
+macro's 50 ps hold time, which hold repair after CTS will take care of.
+
+Failing paths
+-------------
+
+Every failing path is in ``lc_link`` except those into the page tag store.
+The 10 worst setup paths at WC all start at ``u_link.rx_data_q[125]`` and
+end at ``u_link.expected_seq_o[*]``, with 48 logic levels and slacks from
+-1,008.6 ps to -981.3 ps. The table groups every failing endpoint by its
+worst path (depth in logic levels, not counting the two flops).
+
+.. list-table:: Failing setup paths at WC
+   :header-rows: 1
+
+   * - Unit
+     - Start point
+     - End points
+     - Worst slack
+     - Depth
+   * - ``lc_link`` receive
+     - ``u_link.rx_data_q[*]``
+     - 42 flops of the slot decision: ``expected_seq_o``, ``nak_raised_q``, ``nak_o``, ``good_count_q``, ``tracking_q``, ``rx_locked_o``, ``deliver_*``, ``peer_ack_valid_o``, ``crc_error_o``, ``rx_train_valid_o``, ``rx_slot_ok_o``
+     - -1,008.6 ps
+     - 46 to 49
+   * - ``lc_link`` transmit
+     - ``u_sched.build_beat_o[*]``
+     - ``u_link.tx_crc_q[*]`` and ``u_link.phy_tx_data_o[*]``, 64 flops
+     - -854.9 ps
+     - 46 to 47
+   * - ``lc_link`` receive CRC
+     - ``u_link.rx_data_q[*]``
+     - ``u_link.rx_crc_q[*]``, 32 flops
+     - -689.4 ps
+     - 42
+   * - ``lc_label`` tag store
+     - ``u_lctl.run_q``
+     - Address, enable and read row of ``u_label.u_tag_ram``, 198 pins
+     - -313.5 ps
+     - 14 to 21
+
+The three ``lc_link`` groups are one problem. ``lc_crc_beat`` (``lc_pkg.sv``,
+line 490) computes the CRC-32 of a 128-bit beat as a loop of 128 shift steps,
+and synthesis keeps most of that chain, about 36 XOR levels and 2 ns at WC.
+It is called for the transmit CRC (``lc_link.sv``, line 127), whose result
+goes straight into the outgoing beat 0 (line 157), and for the receive CRC
+(line 303), whose comparison ``crc_ok`` (line 306) then drives the slot
+decision (lines 392 and 393). The fixes, in order:
+
+#. Write ``lc_crc_beat`` in parallel form. Each output bit is the XOR
+   reduction of the state and beat bits selected by a constant mask, and the
+   masks come from a constant function that runs the same loop on bit
+   vectors. Synthesized alone with the same script and libraries, this form
+   of the 128-bit CRC takes 10 levels and 481 ps at WC, against 36 levels
+   and 2,058 ps for the loop. That is about 1.5 ns back on every path above,
+   enough for all three groups.
+#. On the receive side, move the seed choice behind the XOR trees. The CRC
+   is linear, so the CRC of (seed, beat) is the CRC of (seed, 0) XOR the CRC
+   of (0, beat). The seed terms can be computed from ``seed_train_q``,
+   ``seed_normal_q`` and the search seed a cycle early, and the selection on
+   ``rx_ctrl.kind`` and ``tracking_q`` becomes a mux at the end.
+#. If the slot decision still lacks margin, register ``crc_ok`` and take the
+   decision one cycle later.
+
+The tag store paths are not an RTL problem. Each of ``tag_addr`` and
+``tag_req`` (``lc_label.sv``, lines 274 to 296) drives 32 macros through one
+small gate, which costs about 1 ns in that stage alone. The rest of each path
+is at most 20 levels, several of them buffers that yosys put on ``run_q``,
+and the paths meet timing once the flow buffers these nets after placement.

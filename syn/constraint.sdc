@@ -1,0 +1,30 @@
+# lc_bridge timing constraints (ASAP7 libraries, times in ps)
+
+set clk_period 1876
+set clk_port [get_ports clk_i]
+create_clock -name clk_i -period $clk_period $clk_port
+
+# Port budgets
+# The neighbouring blocks are assumed to launch from and capture into flops,
+# leaving 30% of the cycle to their logic and the wires to us. The minimum
+# input delay is their fastest clock-to-output, and the minimum output delay
+# leaves the receiver's hold check to the receiver.
+set input_max [expr {0.30 * $clk_period}]
+set input_min [expr {0.05 * $clk_period}]
+set output_max [expr {0.30 * $clk_period}]
+set output_min 0
+
+set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clk_port]
+set_input_delay -clock clk_i -max $input_max $data_inputs
+set_input_delay -clock clk_i -min $input_min $data_inputs
+set_output_delay -clock clk_i -max $output_max [all_outputs]
+set_output_delay -clock clk_i -min $output_min [all_outputs]
+
+# Exceptions
+# Until CTS builds the reset tree, rst_ni drives every flop through one
+# unbuffered net, so its recovery and removal checks mean nothing yet. We
+# exclude it here and time the reset tree after CTS.
+set_false_path -from [get_ports rst_ni]
+
+# die_id_i is a strap that must stay stable while the die is out of reset.
+set_false_path -from [get_ports die_id_i]

@@ -65,6 +65,8 @@ command is `make ci`, which `.ci/run` calls.
 | `make elab` | Yosys elaboration of the full design with checks for latches, loops, undriven and multiply driven nets |
 | `make mutants` | The planted faults that have joined, each applied to a copy of the RTL and run against its test |
 | `make model` | The Murphi models of the coherence protocol (`dv/murphi`, needs the `rumur` package), outside CI |
+| `make synth` | Synthesis and timing of the full-size design with the OpenROAD flow on ASAP7 (`FLOW_HOME` set), outside CI |
+| `make ram-equiv` | The macro-mapped RAM wrappers against the behavioral ones, outside CI |
 
 The test plans are `doc/verification.rst` (top level) and
 `doc/verification_link.rst` (link layer). Tests that fail and stay in the suite
@@ -98,8 +100,19 @@ With the PHY model at 16 cycles each way and memory at 100 cycles.
 | Other domains' timing under one CRC error | unchanged | unchanged, cycle for cycle | `test-top` (`perf_crc_*`), `test-link` (`link_crc_penalty`) |
 | Isolation: each domain's port trace against paired runs with other traffic | identical | identical for every domain, with and without link errors | `test-top` (`isolation_*`, `max_burst`), `test-link` (`link_isolation`) |
 
-Synthesis, layout and the formal proofs have not been run to a result that is
-reported here.
+Synthesis of the full-size design with the stock OpenROAD flow on ASAP7
+(`make synth`, timing of the synthesized netlist before placement, ideal
+clocks, no wire parasitics):
+
+| Figure | Target | Measured |
+|---|---|---|
+| Setup slack at the slow corner, 1.876 ns clock | no negative slack | -1,008.6 ps worst, 336 failing endpoints (missed) |
+| Hold slack at the fast corner | no negative slack | +2.4 ps worst |
+| Cells, flops and macros | | 290,922 cells, 46,443 flops, 234 RAM macros |
+| Area | | 39,008 um2 of standard cells, 59,563 um2 of macros |
+
+`doc/synthesis.rst` gives the macro mapping and the failing paths. Layout
+(`make pnr`) and the formal proofs have not been run.
 
 ## Known issues
 
@@ -129,5 +142,15 @@ reported here.
   catches it.
 - No test drives W beats ahead of their AW, and no test measures APB transfer
   length at the top level.
-- `make synth`, `make pnr` and the SymbiYosys noninterference proofs are not
-  part of CI yet.
+- Timing at 533 MHz is missed by 1,008.6 ps at the slow corner after
+  synthesis (`make synth`). The worst paths are the CRC-32 trees of `lc_link`,
+  which `lc_crc_beat` in `lc_pkg` builds as a 128-step serial chain of about
+  36 XOR levels. Rewritten as one XOR per output bit over constant masks, the
+  same function synthesized alone takes 481 ps instead of 2,058 ps. The tag
+  store address in `lc_label` drives 32 macros and fails by 313 ps before
+  placement buffering. One synthesis run has been made.
+- The transmit queue banks (8 x 596 bits) are just over the flop limit and
+  take 104 small register-file macros, and the RAM wrappers hold the last word
+  read in flops (about 10,000 flops) because three units rely on it.
+- `make pnr` and the SymbiYosys noninterference proofs are not part of CI
+  yet, and layout has not been run.
