@@ -223,20 +223,32 @@ is behavioral, and synthesis maps the wrapper onto the platform's macros.
      - 1RW
      - ``lc_label``
    * - Write staging
-     - 4 domains x 64 lines x 512 bits (+64 mask bits)
+     - 4 domains x 65 entries x 594 bits (line, mask and its plan)
      - 1R1W per domain
      - ``lc_port``
    * - Inbound line buffer
      - 128 x 512 bits
      - 1R1W
      - ``lc_trk``
-   * - Home line buffers
-     - 256 x 512 bits (read data), 128 x 576 bits (remote write data and mask)
+   * - Outbound write buffer
+     - 128 x 576 bits (line and mask)
+     - 1R1W
+     - ``lc_trk``
+   * - Home read line buffer
+     - 256 entries x 4 banks of 128 bits
+     - 1R1W per bank
+     - ``lc_home``
+   * - Home remote write lines
+     - 128 x 576 bits
+     - 1R1W
+     - ``lc_home``
+   * - Home local write lines
+     - 4 domains x 4 x 576 bits
      - 1R1W
      - ``lc_home``
    * - Transmit queues
-     - 4 domains x 16 x 596 bits
-     - 1R1W per domain
+     - 4 domains x 2 banks x 8 x 596 bits
+     - 1R1W per bank
      - ``lc_sched``
    * - Replay buffer
      - 4 domains x 8 slots x 5 beats x 128 bits
