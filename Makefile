@@ -27,9 +27,12 @@ lint:
 
 # Self-checking tests
 $(BUILD)/top/obj/Vtb_top: $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+]')
+	@# Verilator's parallel writer does not create the output folder itself
+	mkdir -p $(BUILD)/top/obj
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -f $(RTL_F) -f $(TB_F) --top-module tb_top -Mdir $(BUILD)/top/obj
 
 $(BUILD)/link/obj/Vtb_link: $(shell cat $(RTL_F) $(LINK_F) 2>/dev/null | grep -v '^[-+]')
+	mkdir -p $(BUILD)/link/obj
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -f $(RTL_F) -f $(LINK_F) --top-module tb_link -Mdir $(BUILD)/link/obj
 
 test-link: $(BUILD)/link/obj/Vtb_link

@@ -172,6 +172,8 @@ def run_one(row, build, bench):
                 line = os.path.join(root, line)
             handle.write(line + "\n")
     obj = os.path.join(workdir, "obj")
+    # Verilator's parallel writer does not create the output folder itself
+    os.makedirs(obj, exist_ok=True)
     build_cmd = [
         "verilator", "--binary", "--timing", "--assert", "-j", "2", "-Wno-fatal",
         "--x-assign", "unique", "--x-initial", "unique", "-CFLAGS", "-O1",

@@ -24,6 +24,7 @@ $(SYN_EQUIV)/%_mapped.sv: rtl/ram/%.sv
 
 $(SYN_EQUIV)/obj/Vtb_ram_equiv: $(SYN_EQUIV_SOURCES) \
 		$(SYN_EQUIV)/lc_ram_1rw_mapped.sv $(SYN_EQUIV)/lc_ram_1r1w_mapped.sv
+	mkdir -p $(SYN_EQUIV)/obj
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) $^ --top-module tb_ram_equiv -Mdir $(SYN_EQUIV)/obj
 
 ram-equiv: $(SYN_EQUIV)/obj/Vtb_ram_equiv
