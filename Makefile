@@ -16,7 +16,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal \
 # The command CI runs
 ci: lint test elab mutants
 
-.PHONY: ci all lint test test-top test-link elab mutants mutants-table model synth clean
+.PHONY: ci all formal lint test test-top test-link elab mutants mutants-table model synth clean
 
 all: lint test elab
 
@@ -51,6 +51,17 @@ elab:
 # Planted faults, each applied to a copy of the RTL
 mutants:
 	python3 scripts/mutants.py run --table dv/mutants/table.tsv --build $(BUILD)/mutants
+
+# Noninterference and safety proofs at the small configuration, outside CI
+formal:
+	mkdir -p $(BUILD)/formal/sim
+	sby -f --prefix $(BUILD)/formal/lc_ni -j 2 formal/lc_ni.sby
+	$(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+		-Mdir $(BUILD)/formal/sim --top-module tb_ni -f formal/lc_ni.f
+	for seed in 1 2 3; do \
+		$(BUILD)/formal/sim/Vtb_ni +seed=$$seed +cycles=4000 +verilator+rand+reset+2 \
+			+verilator+seed+$$seed || exit 1; \
+	done
 
 # Protocol models, outside CI
 model:

@@ -64,6 +64,7 @@ command is `make ci`, which `.ci/run` calls.
 | `make test` | The link-layer testbench (`dv/link`) and the top-level two-die testbench (`dv/tb`), every listed test |
 | `make elab` | Yosys elaboration of the full design with checks for latches, loops, undriven and multiply driven nets |
 | `make mutants` | The planted faults that have joined, each applied to a copy of the RTL and run against its test |
+| `make formal` | SymbiYosys noninterference and safety proofs on two copies of `lc_sched`, `lc_rply` and `lc_trk` at 2 domains, 4 slots and 4 trackers, and the same properties as SVA in Verilator, outside CI |
 | `make model` | The Murphi models of the coherence protocol (`dv/murphi`, needs the `rumur` package), outside CI |
 | `make synth` | Synthesis and timing of the full-size design with the OpenROAD flow on ASAP7 (`FLOW_HOME` set), outside CI |
 | `make ram-equiv` | The macro-mapped RAM wrappers against the behavioral ones, outside CI |
@@ -112,7 +113,16 @@ clocks, no wire parasitics):
 | Area | | 39,008 um2 of standard cells, 59,563 um2 of macros |
 
 `doc/synthesis.rst` gives the macro mapping and the failing paths. Layout
-(`make pnr`) and the formal proofs have not been run.
+(`make pnr`) has not been run.
+
+`make formal` proves, at 2 domains, 4 slots and 4 trackers, that domain 0's
+outputs of two copies of `lc_sched` with `lc_rply` are equal when only domain 1's
+inputs differ (bounded, 50 cycles), the same for `lc_trk` with the second
+copy's domain 1 idle (bounded, 45 cycles), the safety properties of the three
+units (bounded, 40 to 50 cycles), and the calendar, acknowledgement and
+replay-window properties without a bound (abc pdr). The proofs fix the reset
+phase and receive offset, hold the calendar running and the tables constant,
+and `doc/formal.rst` lists what else they leave out. All tasks pass.
 
 ## Known issues
 
@@ -152,5 +162,5 @@ clocks, no wire parasitics):
 - The transmit queue banks (8 x 596 bits) are just over the flop limit and
   take 104 small register-file macros, and the RAM wrappers hold the last word
   read in flops (about 10,000 flops) because three units rely on it.
-- `make pnr` and the SymbiYosys noninterference proofs are not part of CI
-  yet, and layout has not been run.
+- `make formal` and `make pnr` are not part of CI yet, and layout has not
+  been run.
