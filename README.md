@@ -113,7 +113,7 @@ clocks, no wire parasitics):
 | Area | | 39,008 um2 of standard cells, 59,563 um2 of macros |
 
 `doc/synthesis.rst` gives the macro mapping and the failing paths. Layout
-(`make pnr`) has not been run.
+has not been run, and there is no layout target yet.
 
 `make formal` proves, at 2 domains, 4 slots and 4 trackers, that domain 0's
 outputs of two copies of `lc_sched` with `lc_rply` are equal when only domain 1's
@@ -162,5 +162,4 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
 - The transmit queue banks (8 x 596 bits) are just over the flop limit and
   take 104 small register-file macros, and the RAM wrappers hold the last word
   read in flops (about 10,000 flops) because three units rely on it.
-- `make formal` and `make pnr` are not part of CI yet, and layout has not
-  been run.
+- `make formal` is not part of CI yet, and there is no layout target.
