@@ -16,7 +16,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal \
 # The command CI runs
 ci: lint test elab mutants
 
-.PHONY: ci all formal lint test test-top test-link elab mutants mutants-table model synth clean
+.PHONY: ci all formal lint test test-top test-link elab mutants model clean
 
 all: lint test elab
 

@@ -30,7 +30,7 @@ OPERATORS = [
 
 CONTROL_WORDS = re.compile(
     r"(?i)valid|ready|state|full|empty|pending|busy|grant|free|done|count|ptr|head|tail|fill|"
-    r"stage|timer|commit|start|accept|taken|push|pop|lock|armed|hold|_we\b|_req\b|\bif\b|\bcase\b"
+    r"stage|timer|commit|start|accept|taken|push|pop|lock|armed|hold|_we\b|_req\b"
 )
 
 CONDITIONS = re.compile(r"\bif\b|\bcase\b|==|!=|&&|\|\||\?")
