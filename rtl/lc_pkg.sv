@@ -487,7 +487,11 @@ package lc_pkg;
   endfunction
 
   // CRC-32 of one 128-bit beat, MSB first, no reflection
-  function automatic logic [CrcWidth-1:0] lc_crc_beat(
+  //
+  // The serial form is used only at elaboration, to build the XOR masks of
+  // the parallel form below. Synthesis keeps most of a 128-step shift chain
+  // as logic depth, while the masks give one XOR tree per output bit.
+  function automatic logic [CrcWidth-1:0] lc_crc_beat_serial(
       input logic [CrcWidth-1:0] crc_in, input logic [DataWidth-1:0] beat);
     logic [CrcWidth-1:0] crc;
     logic feedback;
@@ -496,6 +500,43 @@ package lc_pkg;
       feedback = crc[CrcWidth-1] ^ beat[i];
       crc = {crc[CrcWidth-2:0], 1'b0};
       if (feedback) crc = crc ^ CrcPoly;
+    end
+    return crc;
+  endfunction
+
+  typedef logic [CrcWidth-1:0][CrcWidth-1:0] crc_state_masks_t;
+  typedef logic [CrcWidth-1:0][DataWidth-1:0] crc_data_masks_t;
+
+  function automatic crc_state_masks_t lc_crc_state_masks();
+    crc_state_masks_t masks;
+    logic [CrcWidth-1:0] column;
+    masks = '0;
+    for (int i = 0; i < CrcWidth; i++) begin
+      column = lc_crc_beat_serial(CrcWidth'(1) << i, '0);
+      for (int j = 0; j < CrcWidth; j++) masks[j][i] = column[j];
+    end
+    return masks;
+  endfunction
+
+  function automatic crc_data_masks_t lc_crc_data_masks();
+    crc_data_masks_t masks;
+    logic [CrcWidth-1:0] column;
+    masks = '0;
+    for (int i = 0; i < DataWidth; i++) begin
+      column = lc_crc_beat_serial('0, DataWidth'(1) << i);
+      for (int j = 0; j < CrcWidth; j++) masks[j][i] = column[j];
+    end
+    return masks;
+  endfunction
+
+  localparam crc_state_masks_t CrcStateMasks = lc_crc_state_masks();
+  localparam crc_data_masks_t CrcDataMasks = lc_crc_data_masks();
+
+  function automatic logic [CrcWidth-1:0] lc_crc_beat(
+      input logic [CrcWidth-1:0] crc_in, input logic [DataWidth-1:0] beat);
+    logic [CrcWidth-1:0] crc;
+    for (int j = 0; j < CrcWidth; j++) begin
+      crc[j] = ^(crc_in & CrcStateMasks[j]) ^ ^(beat & CrcDataMasks[j]);
     end
     return crc;
   endfunction
