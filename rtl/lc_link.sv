@@ -77,6 +77,7 @@ module lc_link
   localparam int unsigned FrameLength = NumSlots * NumBeats;
   localparam int unsigned TrainWidth = $bits(lc_train_t);
   localparam int unsigned HeadWidth = DataWidth - CrcWidth;
+  localparam logic [HeadWidth-1:0] HeadZero = '0;
 
   localparam logic [BeatIndexWidth-1:0] LastBeat = BeatIndexWidth'(NumBeats - 1);
   localparam logic [SlotIndexWidth-1:0] LastSlot = SlotIndexWidth'(NumSlots - 1);
@@ -99,11 +100,11 @@ module lc_link
   logic                                tx_enable;
   logic                                tx_first;
   logic                                tx_last;
-  logic [DataWidth-1:0]                tx_beat_in;
-  logic [DataWidth-1:0]                tx_crc_input;
-  logic [ CrcWidth-1:0]                tx_crc_start;
+  logic [ CrcWidth-1:0]                tx_seed;
+  logic [ CrcWidth-1:0]                tx_data_term;
+  logic [ CrcWidth-1:0]                tx_state_term;
   logic [ CrcWidth-1:0]                tx_crc_d;
-  logic [ CrcWidth-1:0]                tx_crc_q;
+  logic [ CrcWidth-1:0]                tx_carry_q;
   logic [HeadWidth-1:0]                tx_head_q;
   logic [ NumBeats-1:1][DataWidth-1:0] tx_tail_q;
   logic                                tx_build_live_q;
@@ -114,34 +115,39 @@ module lc_link
   assign tx_enable = (link_state_i != LC_LINK_RESET) && (link_state_i != LC_LINK_DESKEW);
   assign tx_first = time_i.beat == '0;
   assign tx_last = time_i.beat == LastBeat;
-  assign tx_beat_in = build_valid_i ? build_beat_i : '0;
+  assign tx_seed = lc_crc_seed(build_slot_i, build_owner_i, build_train_i);
 
   // Slot CRC, beat 0 with the crc field zero
+  //
+  // The CRC is linear, so the beat and the running state go through separate
+  // XOR trees. The state part of the next beat is registered as tx_carry_q,
+  // and only the beat's own tree stays between build_beat_i and the PHY flop.
   always_comb begin
-    tx_crc_input = tx_beat_in;
-    tx_crc_start = tx_crc_q;
-    if (tx_first) begin
-      tx_crc_input[DataWidth-1-:CrcWidth] = '0;
-      tx_crc_start = lc_crc_seed(build_slot_i, build_owner_i, build_train_i);
-    end
-    tx_crc_d = lc_crc_beat(tx_crc_start, tx_crc_input);
+    tx_data_term = lc_crc_beat('0, {{CrcWidth{1'b0}}, build_beat_i[HeadWidth-1:0]});
+    if (!tx_first) tx_data_term ^= lc_crc_beat('0, {build_beat_i[DataWidth-1-:CrcWidth], HeadZero});
+    if (!build_valid_i) tx_data_term = '0;
+
+    tx_state_term = tx_carry_q;
+    if (tx_first) tx_state_term = lc_crc_beat(tx_seed, '0);
+
+    tx_crc_d = tx_state_term ^ tx_data_term;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tx_crc_q <= '0;
+      tx_carry_q <= '0;
       tx_head_q <= '0;
       tx_tail_q <= '0;
       tx_build_live_q <= 1'b0;
       tx_send_live_q <= 1'b0;
     end else if (time_i.run) begin
-      tx_crc_q <= tx_crc_d;
+      tx_carry_q <= lc_crc_beat(tx_crc_d, '0);
       if (tx_first) begin
-        tx_head_q <= tx_beat_in[HeadWidth-1:0];
+        tx_head_q <= build_valid_i ? build_beat_i[HeadWidth-1:0] : '0;
         tx_build_live_q <= build_valid_i;
       end
       for (int b = 1; b < NumBeats; b++) begin
-        if (time_i.beat == BeatIndexWidth'(b)) tx_tail_q[b] <= tx_beat_in;
+        if (time_i.beat == BeatIndexWidth'(b)) tx_tail_q[b] <= build_valid_i ? build_beat_i : '0;
       end
       if (tx_last) tx_send_live_q <= tx_build_live_q;
     end
@@ -259,15 +265,21 @@ module lc_link
   // Receive CRC and slot capture
   // ---------------------------------------------------------------------------
 
-  // Seeds and owner of the slot of rx_data_q, registered from the head position
+  // Owner and seed terms of the slot of rx_data_q, registered from the head
+  // position
   domain_t                       owner_q;
-  logic          [ CrcWidth-1:0] seed_train_q;
-  logic          [ CrcWidth-1:0] seed_normal_q;
+  logic          [ CrcWidth-1:0] seed_train_term_q;
+  logic          [ CrcWidth-1:0] seed_normal_term_q;
 
-  logic          [ CrcWidth-1:0] rx_crc_q;
+  // Beat terms of rx_data_q, registered from the PHY input
+  logic          [ CrcWidth-1:0] body_term_q;
+  logic          [ CrcWidth-1:0] field_term_q;
+  logic          [ CrcWidth-1:0] search_term_q;
+
+  logic          [ CrcWidth-1:0] rx_carry_q;
   logic          [ CrcWidth-1:0] rx_crc_d;
-  logic          [ CrcWidth-1:0] rx_crc_start;
-  logic          [DataWidth-1:0] rx_crc_input;
+  logic          [ CrcWidth-1:0] rx_data_term;
+  logic          [ CrcWidth-1:0] rx_state_term;
   logic                          crc_ok;
 
   // Beat 0 fields of the slot in progress
@@ -280,41 +292,54 @@ module lc_link
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       owner_q <= '0;
-      seed_train_q <= '0;
-      seed_normal_q <= '0;
+      seed_train_term_q <= '0;
+      seed_normal_term_q <= '0;
+      body_term_q <= '0;
+      field_term_q <= '0;
+      search_term_q <= '0;
     end else begin
       owner_q <= tables_i.slot_owner[head_slot_q];
-      seed_train_q <= lc_crc_seed(head_slot_q, '0, 1'b1);
-      seed_normal_q <= lc_crc_seed(head_slot_q, tables_i.slot_owner[head_slot_q], 1'b0);
+      seed_train_term_q <= lc_crc_beat(lc_crc_seed(head_slot_q, '0, 1'b1), '0);
+      seed_normal_term_q <= lc_crc_beat(
+          lc_crc_seed(head_slot_q, tables_i.slot_owner[head_slot_q], 1'b0), '0);
+      body_term_q <= lc_crc_beat('0, {{CrcWidth{1'b0}}, phy_rx_data_i[HeadWidth-1:0]});
+      field_term_q <= lc_crc_beat('0, {phy_rx_data_i[DataWidth-1-:CrcWidth], HeadZero});
+      search_term_q <= lc_crc_beat(
+          lc_crc_seed(phy_rx_data_i[PaySlotLsb+:SlotIndexWidth], '0, 1'b1), '0);
     end
   end
 
-  // While searching every beat is treated as a beat 0, so the seed choice
-  // waits for no candidate decode. The result only matters on a candidate.
+  // The CRC is linear, so the beat and the seed or running state go through
+  // separate XOR trees and meet in one XOR. Every term is ready in flops, the
+  // state part of the next beat included (rx_carry_q), and the seed choice is
+  // a mux in front of that XOR. While searching every beat is treated as a
+  // beat 0, and the result only matters on a candidate.
   always_comb begin
-    rx_crc_input = rx_data_q;
-    rx_crc_start = rx_crc_q;
-    if (!tracking_q || (rx_beat_q == '0)) begin
-      rx_crc_input[DataWidth-1-:CrcWidth] = '0;
-      if (!tracking_q) rx_crc_start = lc_crc_seed(candidate_slot, '0, 1'b1);
-      else if (rx_ctrl.kind == LC_SLOT_TRAIN) rx_crc_start = seed_train_q;
-      else rx_crc_start = seed_normal_q;
+    rx_data_term  = body_term_q;
+    rx_state_term = rx_carry_q;
+    if (!tracking_q) begin
+      rx_state_term = search_term_q;
+    end else if (rx_beat_q == '0) begin
+      rx_state_term = (rx_ctrl.kind == LC_SLOT_TRAIN) ? seed_train_term_q : seed_normal_term_q;
+    end else begin
+      rx_data_term = body_term_q ^ field_term_q;
     end
-    rx_crc_d = lc_crc_beat(rx_crc_start, rx_crc_input);
+    rx_crc_d = rx_state_term ^ rx_data_term;
   end
 
-  assign crc_ok = rx_crc_d == cap_ctrl_q.crc;
+  // Beat 4 of a slot is never a beat 0, so the slot end skips the seed mux
+  assign crc_ok = (rx_carry_q ^ body_term_q ^ field_term_q) == cap_ctrl_q.crc;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rx_crc_q <= '0;
+      rx_carry_q <= '0;
       cap_ctrl_q <= '0;
       cap_train_head_q <= 1'b0;
       cap_slot_match_q <= 1'b0;
       cap_owner_q <= '0;
       cap_up_q <= 1'b0;
     end else begin
-      rx_crc_q <= rx_crc_d;
+      rx_carry_q <= lc_crc_beat(rx_crc_d, '0);
       if (rx_first) begin
         cap_ctrl_q <= rx_ctrl;
         cap_train_head_q <= rx_train_head;
