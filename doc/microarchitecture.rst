@@ -82,7 +82,7 @@ rotation cycle.
    * - Label checks
      - ``lc_home`` to ``lc_label``
      - ``lc_label_req_t``, ``lc_label_rsp_t``
-     - One check per cycle, result exactly ``LabelLatency`` (3) cycles later
+     - One check per cycle, result exactly ``LabelLatency`` (3) cycles later. Each check is announced in the cycle before on a second ``lc_label_req_t`` port, which may also announce checks that do not start
    * - Configuration access
      - ``lc_cfg`` to ``lc_label``
      - ``lc_lbl_cfg_req_t``

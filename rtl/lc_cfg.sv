@@ -2,10 +2,10 @@
 //
 // An APB4 slave holds the tables, the status view, the fault log and the
 // interrupt state. Reads of plain registers answer in the access phase. Every
-// write first sends a configuration check to lc_label in its configuration
-// cycle (turn cycle 3) and is performed only when allowed. Label table entries
-// and the tag store live in lc_label, so their accesses take a second trip
-// through the same port after the check.
+// write first sends a configuration check to lc_label, which takes it in its
+// configuration cycle (turn cycle 3), and is performed only when allowed.
+// Label table entries and the tag store live in lc_label, so their accesses
+// take a second trip through the same port after the check.
 
 module lc_cfg
   import lc_pkg::*;
@@ -311,18 +311,15 @@ module lc_cfg
     end
   end
 
-  // The check is offered in the setup cycle and the follow-up in the cycle
-  // the check answers. Label writes and tag commands take two trips through
-  // a port that opens once per turn, and these two cycles keep them inside
-  // the 16-cycle transfer bound.
+  // The check is registered and offered from the cycle after the setup
+  // cycle, so no APB input reaches lc_label. The follow-up is offered in the
+  // cycle the check answers, which lc_label takes at once. Label writes and
+  // tag commands take two trips through a port that opens once per turn, and
+  // this keeps them inside the 16-cycle transfer bound.
   always_comb begin
     lbl_req_valid_o = 1'b0;
     lbl_req_o = lbl_req_q;
     unique case (state_q)
-      StIdle: begin
-        lbl_req_valid_o = start && apb_pwrite_i;
-        lbl_req_o = check_request;
-      end
       StCheckWait: begin
         lbl_req_valid_o = follow_up;
         lbl_req_o = follow_request;
@@ -352,7 +349,7 @@ module lc_cfg
             pid_q   <= apb_pid_i;
             if (apb_pwrite_i) begin
               lbl_req_q <= check_request;
-              state_q   <= lbl_req_ready_i ? StCheckWait : StCheckReq;
+              state_q   <= StCheckReq;
             end else if (read_decode.is_label) begin
               lbl_req_q.op <= LC_LBL_LABEL_READ;
               lbl_req_q.index <= TagWordIndexWidth'(read_decode.label_index);

@@ -5,8 +5,9 @@
 // we prepare the owner's next read (local and remote in turn), and in the
 // cycle before turn cycle 1 its oldest write. The read's AR and the label
 // check go out in turn cycle 0, the write's check in turn cycle 1 and its AW
-// and W beats three cycles later. Finished operations wait in per-domain
-// response queues and leave on the rotation channels.
+// and W beats three cycles later. The check is announced to lc_label a cycle
+// ahead, from the same candidates the preparation takes. Finished operations
+// wait in per-domain response queues and leave on the rotation channels.
 
 module lc_home
   import lc_pkg::*;
@@ -26,6 +27,7 @@ module lc_home
     input lc_time_t   time_i,
     input lc_tables_t tables_i,
     input logic       session_reset_i,
+    input logic       init_done_i,
 
     // Local requests and responses, lc_trk
     input  logic                       req_valid_i,
@@ -42,9 +44,11 @@ module lc_home
     output tx_pkt_t                  tx_pkt_o,
     input  logic    [MaxDomains-1:0] tx_ready_i,
 
-    // Label check
+    // Label check, and the check that may start in the next cycle
     output logic       label_req_valid_o,
     output label_req_t label_req_o,
+    output logic       label_ahead_valid_o,
+    output label_req_t label_ahead_o,
     input  logic       label_rsp_valid_i,
     input  label_rsp_t label_rsp_i,
 
@@ -87,8 +91,6 @@ module lc_home
   localparam int unsigned HomeTurns = Cfg.home_turns;
   localparam int unsigned TrackerIndexWidth = (NumTrackers > 1) ? $clog2(NumTrackers) : 1;
   localparam int unsigned LineBufferEntries = 2 * NumTrackers;
-  localparam int unsigned InitCycles = Cfg.tag_entries / TagsPerWord;
-  localparam int unsigned InitWidth = $clog2(InitCycles);
   localparam int unsigned LocalReadDepth = 4;
   localparam int unsigned LocalWriteDepth = 4;
   localparam int unsigned LocalSlotWidth = $clog2(LocalWriteDepth);
@@ -109,27 +111,13 @@ module lc_home
   assign unused_inputs = ^{die_id_i, time_i, tables_i};
   // verilator lint_on UNUSEDSIGNAL
 
-  // Initialization
-  //
-  // lc_label clears its tables for InitCycles cycles after reset and serves no
-  // check before then. We count the same cycles here, because the peer may
-  // already send requests during the sweep.
-  logic [InitWidth-1:0] init_count_q;
-  logic init_done_q;
+  // Nothing starts before lc_label has swept its tables, because the peer may
+  // already send requests during the sweep
   logic out_of_reset_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_count_q   <= '0;
-      init_done_q    <= 1'b0;
-      out_of_reset_q <= 1'b0;
-    end else begin
-      out_of_reset_q <= 1'b1;
-      if (!init_done_q) begin
-        init_count_q <= init_count_q + 1'b1;
-        if (init_count_q == InitWidth'(InitCycles - 1)) init_done_q <= 1'b1;
-      end
-    end
+    if (!rst_ni) out_of_reset_q <= 1'b0;
+    else out_of_reset_q <= 1'b1;
   end
 
   assign m_axi_rready_o = out_of_reset_q;
@@ -225,7 +213,7 @@ module lc_home
   ) u_local (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .init_done_i       (init_done_q),
+      .init_done_i       (init_done_i),
       .req_valid_i       (req_valid_i),
       .req_i             (req_i),
       .req_ready_o       (req_ready_o),
@@ -313,8 +301,8 @@ module lc_home
         read_cand_valid_q[d]  <= 1'b0;
         write_cand_valid_q[d] <= 1'b0;
       end else begin
-        read_cand_valid_q[d]  <= init_done_q && (local_read_ok || remote_read_ok);
-        write_cand_valid_q[d] <= init_done_q && write_ok;
+        read_cand_valid_q[d]  <= init_done_i && (local_read_ok || remote_read_ok);
+        write_cand_valid_q[d] <= init_done_i && write_ok;
       end
     end
 
@@ -328,17 +316,21 @@ module lc_home
   end
 
   // Prepare the owner's operation in the cycle before it starts
+  logic read_prep_valid_d;
+  logic write_prep_valid_d;
+
+  assign read_prep_valid_d = (next_turn_cycle == TurnCycleWidth'(ReadCycle)) && next_owner_ok &&
+      read_cand_valid_q[next_owner] && !(read_cand_remote_q[next_owner] && session_reset_i);
+  assign write_prep_valid_d = (next_turn_cycle == TurnCycleWidth'(WriteCycle)) && next_owner_ok &&
+      write_cand_valid_q[next_owner] && !(write_cand_remote_q[next_owner] && session_reset_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_prep_valid_q  <= 1'b0;
       write_prep_valid_q <= 1'b0;
     end else begin
-      read_prep_valid_q <= (next_turn_cycle == TurnCycleWidth'(ReadCycle)) && next_owner_ok &&
-          read_cand_valid_q[next_owner] &&
-          !(read_cand_remote_q[next_owner] && session_reset_i);
-      write_prep_valid_q <= (next_turn_cycle == TurnCycleWidth'(WriteCycle)) && next_owner_ok &&
-          write_cand_valid_q[next_owner] &&
-          !(write_cand_remote_q[next_owner] && session_reset_i);
+      read_prep_valid_q  <= read_prep_valid_d;
+      write_prep_valid_q <= write_prep_valid_d;
     end
   end
 
@@ -392,7 +384,7 @@ module lc_home
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ar_hold_q <= 1'b0;
+      ar_hold_q <= '0;
     end else if (read_start && !m_axi_arready_i) begin
       ar_hold_q <= 1'b1;
     end else if (m_axi_arready_i) begin
@@ -437,6 +429,23 @@ module lc_home
     end
   end
   assign label_req_valid_o = read_start || write_start;
+
+  // The check of the next cycle, if it starts, is the one being prepared now
+  always_comb begin
+    label_ahead_o = '0;
+    if (next_turn_cycle == TurnCycleWidth'(WriteCycle)) begin
+      label_ahead_o.domain = next_owner;
+      label_ahead_o.write  = 1'b1;
+      label_ahead_o.line   = write_cand_head_q[next_owner].line;
+      label_ahead_o.pid    = write_cand_head_q[next_owner].pid;
+    end else begin
+      label_ahead_o.domain = next_owner;
+      label_ahead_o.write  = 1'b0;
+      label_ahead_o.line   = read_cand_head_q[next_owner].line;
+      label_ahead_o.pid    = read_cand_head_q[next_owner].pid;
+    end
+  end
+  assign label_ahead_valid_o = read_prep_valid_d || write_prep_valid_d;
 
   // Operations waiting for their label result
   logic [LabelLatency-1:0] check_valid_q;
@@ -627,13 +636,13 @@ module lc_home
   a_read_owner :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       read_start |-> time_i.run && (time_i.turn_cycle == TurnCycleWidth'(ReadCycle)) &&
-          (read_prep_domain_q == owner) && init_done_q)
+          (read_prep_domain_q == owner) && init_done_i)
   else $error("lc_home: read started outside a read cycle of its domain");
 
   a_write_owner :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       write_start |-> time_i.run && (time_i.turn_cycle == TurnCycleWidth'(WriteCycle)) &&
-          (write_prep_domain_q == owner) && init_done_q)
+          (write_prep_domain_q == owner) && init_done_i)
   else $error("lc_home: write started outside a write cycle of its domain");
 
   a_ar_with_read :
@@ -656,6 +665,20 @@ module lc_home
   else $error("lc_home: label check in the configuration cycle");
 
   // Label result exactly LabelLatency cycles after the check
+  // Every check was announced in the cycle before
+  label_req_t label_ahead_q;
+  logic label_ahead_valid_q;
+
+  always_ff @(posedge clk_i) begin
+    label_ahead_q <= label_ahead_o;
+    label_ahead_valid_q <= label_ahead_valid_o;
+  end
+
+  a_label_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      label_req_valid_o |-> label_ahead_valid_q && (label_req_o == label_ahead_q))
+  else $error("lc_home: label check not announced a cycle ahead");
+
   a_label_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       check_valid_q[LabelLatency-1] == label_rsp_valid_i)

@@ -3,10 +3,13 @@
 // Every check reads the page tag in its first cycle, then the page label and
 // the requester label from two identical label table copies, and compares
 // them in the third cycle, so the result is registered exactly LabelLatency
-// cycles after the check. Configuration accesses are taken only in the last
-// cycle of a turn, when the home starts no check. Their writes are held back
-// to the next such cycle, which is also when the response is given, so a
-// check sees either the old or the new value of both the tag and the labels.
+// cycles after the check. The tag store port is driven from registers that
+// are loaded a cycle ahead, from the check the home announces and from our
+// own configuration state. Configuration accesses are taken only in the last
+// cycle of a turn, when the home starts no check. Their tag accesses and
+// writes are held back to the next such cycle, which is also when the
+// response is given, so a check sees either the old or the new value of both
+// the tag and the labels.
 
 module lc_label
   import lc_pkg::*;
@@ -24,6 +27,11 @@ module lc_label
     // verilator lint_on UNUSEDSIGNAL
     input  logic                   check_valid_i,
     input  label_req_t             check_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the line of the announced check is used.
+    input  logic                   check_ahead_valid_i,
+    input  label_req_t             check_ahead_i,
+    // verilator lint_on UNUSEDSIGNAL
     output logic                   result_valid_o,
     output label_rsp_t             result_o,
     input  logic                   cfg_req_valid_i,
@@ -45,6 +53,12 @@ module lc_label
   localparam int unsigned LabelAddrWidth = (LabelEntries > 1) ? $clog2(LabelEntries) : 1;
   localparam int unsigned LabelWidth = 2 * LabelHalfWidth;
   localparam int unsigned ReservedCycle = 3;
+  // At full size each bank is eight macros, and each bank has its own copy of
+  // the port registers
+  localparam int unsigned TagBanks = (TagWords >= 4096) ? 4 : 1;
+  localparam int unsigned TagBankWords = TagWords / TagBanks;
+  localparam int unsigned TagBankAddrWidth = (TagBankWords > 1) ? $clog2(TagBankWords) : 1;
+  localparam int unsigned TagBankWidth = (TagBanks > 1) ? $clog2(TagBanks) : 1;
 
   typedef logic [LabelHalfWidth-1:0] half_t;
   typedef logic [LabelWidth-1:0] label_t;
@@ -206,11 +220,13 @@ module lc_label
   // Configuration access
   logic reserved_cycle;
   logic cfg_accept;
+  logic cfg_handover;
   logic cfg_busy_q;
   logic cfg_stage1_q;
   logic cfg_stage2_q;
   logic cfg_commit;
   logic label_commit_q;
+  logic tag_read_done_q;
   lc_lbl_op_e cfg_op_q;
   logic [TagWordIndexWidth-1:0] cfg_index_q;
   logic [63:0] cfg_wdata_q;
@@ -222,25 +238,42 @@ module lc_label
   // verilator lint_on UNUSEDSIGNAL
 
   assign reserved_cycle = time_i.run && (time_i.turn_cycle == TurnCycleWidth'(ReservedCycle));
-  assign cfg_req_ready_o = init_done_q && !cfg_busy_q && reserved_cycle;
+
+  // The response cycle of a request that writes no label and answers at once
+  // can take the next request, which lets a write's follow-up go straight
+  // after its check
+  assign cfg_handover = cfg_commit && (cfg_op_q != LC_LBL_LABEL_WRITE) &&
+      (cfg_op_q != LC_LBL_TAG_READ);
+  assign cfg_req_ready_o = init_done_q && (!cfg_busy_q || cfg_handover) && reserved_cycle;
   assign cfg_accept = cfg_req_valid_i && cfg_req_ready_o;
 
-  // The response and the tag write wait for the next reserved cycle
+  // The tag access and the response wait for the next reserved cycle
   assign cfg_commit = cfg_busy_q && !cfg_stage1_q && !cfg_stage2_q && reserved_cycle;
   assign cfg_partition = tables_i.partition[cfg_req_i.index[PartIdWidth-1:0]];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cfg_busy_q     <= 1'b0;
-      cfg_stage1_q   <= 1'b0;
-      cfg_stage2_q   <= 1'b0;
-      label_commit_q <= 1'b0;
+      cfg_busy_q      <= 1'b0;
+      cfg_stage1_q    <= 1'b0;
+      cfg_stage2_q    <= 1'b0;
+      label_commit_q  <= 1'b0;
+      tag_read_done_q <= 1'b0;
     end else begin
-      cfg_stage1_q   <= cfg_accept;
-      cfg_stage2_q   <= cfg_stage1_q;
-      label_commit_q <= cfg_commit && (cfg_op_q == LC_LBL_LABEL_WRITE);
+      cfg_stage1_q    <= cfg_accept;
+      cfg_stage2_q    <= cfg_stage1_q;
+      label_commit_q  <= cfg_commit && (cfg_op_q == LC_LBL_LABEL_WRITE);
+      tag_read_done_q <= cfg_commit && (cfg_op_q == LC_LBL_TAG_READ);
       if (cfg_accept) cfg_busy_q <= 1'b1;
-      else if (cfg_commit) cfg_busy_q <= 1'b0;
+      else if ((cfg_commit && (cfg_op_q != LC_LBL_TAG_READ)) || tag_read_done_q) cfg_busy_q <= 1'b0;
+    end
+  end
+
+  // The write data is zero until the first request, so the sweep can use it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_wdata_q <= '0;
+    end else if (cfg_accept) begin
+      cfg_wdata_q <= cfg_req_i.wdata;
     end
   end
 
@@ -248,7 +281,6 @@ module lc_label
     if (cfg_accept) begin
       cfg_op_q        <= cfg_req_i.op;
       cfg_index_q     <= cfg_req_i.index;
-      cfg_wdata_q     <= cfg_req_i.wdata;
       cfg_requester_q <= cfg_partition.valid ? cfg_partition.label_index : '0;
     end
   end
@@ -258,7 +290,7 @@ module lc_label
       cfg_rdata_q <= '0;
       cfg_allow_q <= 1'b0;
     end else if (cfg_stage1_q) begin
-      cfg_rdata_q <= (cfg_op_q == LC_LBL_TAG_READ) ? tag_rdata : '0;
+      cfg_rdata_q <= '0;
       cfg_allow_q <= 1'b0;
     end else if (cfg_stage2_q) begin
       if (cfg_op_q == LC_LBL_LABEL_READ) cfg_rdata_q <= {32'b0, page_label};
@@ -266,49 +298,101 @@ module lc_label
     end
   end
 
-  assign cfg_rsp_valid_o = cfg_commit;
-  assign cfg_rsp_rdata_o = cfg_rdata_q;
+  // A tag read answers in the cycle after its read
+  assign cfg_rsp_valid_o = (cfg_commit && (cfg_op_q != LC_LBL_TAG_READ)) || tag_read_done_q;
+  assign cfg_rsp_rdata_o = tag_read_done_q ? tag_rdata : cfg_rdata_q;
   assign cfg_rsp_allow_o = cfg_allow_q;
 
   // Tag store port
-  logic tag_req;
-  logic tag_we;
-  logic [TagAddrWidth-1:0] tag_addr;
-  logic [TagWordWidth-1:0] tag_wdata;
+  //
+  // The port of cycle t is registered at the end of t-1, so the macros see
+  // only flops. Its user is known a cycle ahead: the sweep, a configuration
+  // access in the next cycle of turn cycle 3, or the check the home announces
+  // on check_ahead_i. A check that is announced but not started costs a
+  // read and nothing else. A configuration write whose reserved cycle falls
+  // into a calendar hold is performed in every held cycle, which no check can
+  // see, because checks start only while the calendar runs.
+  logic [TurnCycleWidth-1:0] next_turn_cycle;
+  logic [TagAddrWidth-1:0] ahead_word;
+  logic next_req;
+  logic next_we;
+  logic [TagAddrWidth-1:0] next_word;
+  logic [TagBanks-1:0] bank_req_q;
+  logic [TagBanks-1:0] bank_we_q;
+  logic [TagBanks-1:0][TagBankAddrWidth-1:0] bank_addr_q;
+  logic [TagBanks-1:0][TagWordWidth-1:0] bank_rdata;
+  logic [TagBankWidth-1:0] read_bank_q;
+
+  function automatic logic [TagBankWidth-1:0] bank_of(input logic [TagAddrWidth-1:0] word);
+    return TagBankWidth'(word >> TagBankAddrWidth);
+  endfunction
+
+  assign next_turn_cycle = time_i.run ? time_i.turn_cycle + 1'b1 : time_i.turn_cycle;
+  assign ahead_word = check_ahead_i.line[LineOffsetWidth-PageWidth+TagByteWidth+:TagAddrWidth];
 
   always_comb begin
-    tag_req   = 1'b0;
-    tag_we    = 1'b0;
-    tag_addr  = check_page[TagByteWidth+:TagAddrWidth];
-    tag_wdata = '0;
+    next_req  = 1'b0;
+    next_we   = 1'b0;
+    next_word = ahead_word;
     if (!init_done_q) begin
-      tag_req  = 1'b1;
-      tag_we   = 1'b1;
-      tag_addr = sweep_index_q;
-    end else if (cfg_commit && (cfg_op_q == LC_LBL_TAG_WRITE)) begin
-      tag_req   = 1'b1;
-      tag_we    = 1'b1;
-      tag_addr  = cfg_index_q[TagAddrWidth-1:0];
-      tag_wdata = cfg_wdata_q;
-    end else if (cfg_accept && (cfg_req_i.op == LC_LBL_TAG_READ)) begin
-      tag_req  = 1'b1;
-      tag_addr = cfg_req_i.index[TagAddrWidth-1:0];
-    end else if (check_valid_i) begin
-      tag_req = 1'b1;
+      next_req  = sweep_index_q != TagAddrWidth'(TagWords - 1);
+      next_we   = 1'b1;
+      next_word = sweep_index_q + 1'b1;
+    end else if (cfg_busy_q && !cfg_stage1_q &&
+                 (next_turn_cycle == TurnCycleWidth'(ReservedCycle)) &&
+                 ((cfg_op_q == LC_LBL_TAG_WRITE) || (cfg_op_q == LC_LBL_TAG_READ))) begin
+      next_req  = 1'b1;
+      next_we   = cfg_op_q == LC_LBL_TAG_WRITE;
+      next_word = cfg_index_q[TagAddrWidth-1:0];
+    end else if (check_ahead_valid_i) begin
+      next_req = 1'b1;
     end
   end
 
-  lc_ram_1rw #(
-      .Depth(TagWords),
-      .Width(TagWordWidth)
-  ) u_tag_ram (
-      .clk_i  (clk_i),
-      .req_i  (tag_req),
-      .we_i   (tag_we),
-      .addr_i (tag_addr),
-      .wdata_i(tag_wdata),
-      .rdata_o(tag_rdata)
-  );
+  // The sweep writes word 0 in the first cycle after reset
+  for (genvar b = 0; b < TagBanks; b++) begin : g_tag_bank
+    logic hit;
+
+    assign hit = next_req && (bank_of(next_word) == TagBankWidth'(b));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bank_req_q[b]  <= b == 0;
+        bank_we_q[b]   <= 1'b1;
+        bank_addr_q[b] <= '0;
+      end else begin
+        bank_req_q[b] <= hit;
+        if (hit) begin
+          bank_we_q[b]   <= next_we;
+          bank_addr_q[b] <= next_word[TagBankAddrWidth-1:0];
+        end
+      end
+    end
+
+    lc_ram_1rw #(
+        .Depth(TagBankWords),
+        .Width(TagWordWidth)
+    ) u_tag_ram (
+        .clk_i  (clk_i),
+        .req_i  (bank_req_q[b]),
+        .we_i   (bank_we_q[b]),
+        .addr_i (bank_addr_q[b]),
+        .wdata_i(cfg_wdata_q),
+        .rdata_o(bank_rdata[b])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_bank_q <= '0;
+    end else begin
+      for (int b = 0; b < TagBanks; b++) begin
+        if (bank_req_q[b] && !bank_we_q[b]) read_bank_q <= TagBankWidth'(b);
+      end
+    end
+  end
+
+  assign tag_rdata = bank_rdata[read_bank_q];
 
   // Label table ports, page side and requester side
   logic label_req;
@@ -394,6 +478,40 @@ module lc_label
       check_valid_i, LabelLatency
   ))
   else $error("lc_label: result without a check");
+
+  // The registered tag port carries the access of its cycle
+  logic [TagAddrWidth-1:0] check_word;
+  logic [TagBankWidth-1:0] check_bank;
+  logic [TagBankWidth-1:0] cfg_bank;
+  logic [TagBankWidth-1:0] sweep_bank;
+
+  assign check_word = check_page[TagByteWidth+:TagAddrWidth];
+  assign check_bank = bank_of(check_word);
+  assign cfg_bank   = bank_of(cfg_index_q[TagAddrWidth-1:0]);
+  assign sweep_bank = bank_of(sweep_index_q);
+
+  a_tag_port_check :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      check_valid_i |-> bank_req_q[check_bank] && !bank_we_q[check_bank] &&
+      (bank_addr_q[check_bank] == check_word[TagBankAddrWidth-1:0]))
+  else $error("lc_label: tag port not set up for the check");
+
+  a_tag_port_cfg :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cfg_commit && ((cfg_op_q == LC_LBL_TAG_WRITE) || (cfg_op_q == LC_LBL_TAG_READ)) |->
+      bank_req_q[cfg_bank] && (bank_we_q[cfg_bank] == (cfg_op_q == LC_LBL_TAG_WRITE)) &&
+      (bank_addr_q[cfg_bank] == cfg_index_q[TagBankAddrWidth-1:0]))
+  else $error("lc_label: tag port not set up for the configuration access");
+
+  a_tag_port_sweep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !init_done_q |-> bank_req_q[sweep_bank] && bank_we_q[sweep_bank] &&
+      (bank_addr_q[sweep_bank] == sweep_index_q[TagBankAddrWidth-1:0]))
+  else $error("lc_label: tag port not set up for the sweep");
+
+  a_tag_port_one_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(bank_req_q))
+  else $error("lc_label: two tag banks in one cycle");
 
   // Port users never meet
   a_tag_port_free :

@@ -113,9 +113,9 @@ module lc_link
   logic [DataWidth-1:0]                tx_data_q;
 
   assign tx_enable = (link_state_i != LC_LINK_RESET) && (link_state_i != LC_LINK_DESKEW);
-  assign tx_first = time_i.beat == '0;
-  assign tx_last = time_i.beat == LastBeat;
-  assign tx_seed = lc_crc_seed(build_slot_i, build_owner_i, build_train_i);
+  assign tx_first  = time_i.beat == '0;
+  assign tx_last   = time_i.beat == LastBeat;
+  assign tx_seed   = lc_crc_seed(build_slot_i, build_owner_i, build_train_i);
 
   // Slot CRC, beat 0 with the crc field zero
   //
@@ -267,27 +267,27 @@ module lc_link
 
   // Owner and seed terms of the slot of rx_data_q, registered from the head
   // position
-  domain_t                       owner_q;
-  logic          [ CrcWidth-1:0] seed_train_term_q;
-  logic          [ CrcWidth-1:0] seed_normal_term_q;
+  domain_t                      owner_q;
+  logic          [CrcWidth-1:0] seed_train_term_q;
+  logic          [CrcWidth-1:0] seed_normal_term_q;
 
   // Beat terms of rx_data_q, registered from the PHY input
-  logic          [ CrcWidth-1:0] body_term_q;
-  logic          [ CrcWidth-1:0] field_term_q;
-  logic          [ CrcWidth-1:0] search_term_q;
+  logic          [CrcWidth-1:0] body_term_q;
+  logic          [CrcWidth-1:0] field_term_q;
+  logic          [CrcWidth-1:0] search_term_q;
 
-  logic          [ CrcWidth-1:0] rx_carry_q;
-  logic          [ CrcWidth-1:0] rx_crc_d;
-  logic          [ CrcWidth-1:0] rx_data_term;
-  logic          [ CrcWidth-1:0] rx_state_term;
-  logic                          crc_ok;
+  logic          [CrcWidth-1:0] rx_carry_q;
+  logic          [CrcWidth-1:0] rx_crc_d;
+  logic          [CrcWidth-1:0] rx_data_term;
+  logic          [CrcWidth-1:0] rx_state_term;
+  logic                         crc_ok;
 
   // Beat 0 fields of the slot in progress
-  lc_slot_ctrl_t                 cap_ctrl_q;
-  logic                          cap_train_head_q;
-  logic                          cap_slot_match_q;
-  domain_t                       cap_owner_q;
-  logic                          cap_up_q;
+  lc_slot_ctrl_t                cap_ctrl_q;
+  logic                         cap_train_head_q;
+  logic                         cap_slot_match_q;
+  domain_t                      cap_owner_q;
+  logic                         cap_up_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -301,11 +301,13 @@ module lc_link
       owner_q <= tables_i.slot_owner[head_slot_q];
       seed_train_term_q <= lc_crc_beat(lc_crc_seed(head_slot_q, '0, 1'b1), '0);
       seed_normal_term_q <= lc_crc_beat(
-          lc_crc_seed(head_slot_q, tables_i.slot_owner[head_slot_q], 1'b0), '0);
+          lc_crc_seed(head_slot_q, tables_i.slot_owner[head_slot_q], 1'b0), '0
+      );
       body_term_q <= lc_crc_beat('0, {{CrcWidth{1'b0}}, phy_rx_data_i[HeadWidth-1:0]});
       field_term_q <= lc_crc_beat('0, {phy_rx_data_i[DataWidth-1-:CrcWidth], HeadZero});
       search_term_q <= lc_crc_beat(
-          lc_crc_seed(phy_rx_data_i[PaySlotLsb+:SlotIndexWidth], '0, 1'b1), '0);
+          lc_crc_seed(phy_rx_data_i[PaySlotLsb+:SlotIndexWidth], '0, 1'b1), '0
+      );
     end
   end
 

@@ -24,17 +24,18 @@ sends ``LABEL_READ`` to ``lc_label`` and completes in the cycle its answer
 arrives. Reads are never checked.
 
 Every write, to any address, first sends ``CFG_CHECK`` with the requester's
-partition ID to ``lc_label``. The check request is offered combinationally in
-the setup cycle, so a write whose setup falls on turn cycle 3 is checked at
-once. When the answer denies the write, the transfer completes with
+partition ID to ``lc_label``. The check request is registered in the setup
+cycle and offered from the next cycle on, so no APB input reaches ``lc_label``
+in the same cycle. When the answer denies the write, the transfer completes with
 ``PSLVERR`` one cycle later, nothing changes and a ``CFG_WRITE`` fault is
 reported to the fault log. When it allows the write, an ordinary register is
 written at the end of the answer cycle and the transfer completes in the next
 cycle, so ``tables_o`` already shows the new value in the completion cycle.
 A ``LABEL[i]`` write and a ``TAG_CMD`` of 1 or 2 need a second trip
 (``LABEL_WRITE``, ``TAG_WRITE`` or ``TAG_READ``). Its request is offered in
-the same cycle as the allowing answer and held until ``lc_label`` takes it,
-and the transfer completes in the cycle of its answer. A ``TAG_READ`` answer
+the same cycle as the allowing answer, which ``lc_label`` takes at once, and
+the transfer completes in the cycle of its answer. This request depends only
+on our own registers and the answer, which comes from a flop in ``lc_label``. A ``TAG_READ`` answer
 is written into ``TAG_DATA_LO`` and ``TAG_DATA_HI``.
 
 We wait for the answer pulse of every request, including the write requests,
@@ -45,9 +46,11 @@ Timing
 
 Cycle 0 is the setup cycle (for a transfer started during the sweep, the first
 cycle with ``init_done_i`` high). The figures assume ``lc_label`` as built,
-which takes one configuration request at a time in turn cycle 3 and answers it
-in its next reserved cycle, four cycles later. A transfer length counts every
-cycle from the setup cycle to the completion cycle, both included.
+which takes one configuration request at a time in turn cycle 3, answers it in
+its next reserved cycle four cycles later (a ``TAG_READ`` one cycle after
+that), and takes the follow-up of a check in the cycle of its answer. A
+transfer length counts every cycle from the setup cycle to the completion
+cycle, both included.
 
 .. list-table::
    :header-rows: 1
@@ -62,14 +65,21 @@ cycle from the setup cycle to the completion cycle, both included.
      - 5 to 8
      - 6 to 9
    * - Write that needs one trip, or any denied write
-     - 5 to 8
      - 6 to 9
-   * - Allowed write of ``LABEL[i]`` or ``TAG_CMD`` 1 or 2
-     - 12 to 15
-     - 13 to 16
+     - 7 to 10
+   * - Allowed write of ``LABEL[i]`` or ``TAG_CMD`` 1
+     - 9 to 12
+     - 10 to 13
+   * - Allowed write of ``TAG_CMD`` 2
+     - 10 to 13
+     - 11 to 14
 
-The spread within each row comes from the phase of the turn at cycle 0. Every
-transfer therefore completes within 16 cycles while the calendar runs. The one
+The spread within each row comes from the phase of the turn at cycle 0. The
+check is taken in cycle 1 when cycle 0 is turn cycle 2, and in cycle 4 when
+cycle 0 is turn cycle 3. For example a ``LABEL[i]`` write whose setup falls on
+turn cycle 3 has its check taken in cycle 4, answered and followed up in cycle
+8, and completes in cycle 12, 13 cycles in all. Every transfer therefore
+completes within 16 cycles while the calendar runs. The one
 exception is the hold of up to 79 cycles that die 1 takes once at bring-up to
 follow die 0's frame (``time_i.run`` low), during which ``lc_label`` takes no
 request, so a write in flight at that moment is stretched by the hold.
@@ -184,14 +194,12 @@ Decisions the specification leaves open
 Interface notes
 ---------------
 
-The transfer bound of 16 cycles is met with no cycle to spare for label writes
-and tag commands, and only because the check and its follow-up are offered in
-the cycle they become known. These two requests are combinational paths from
-the APB inputs and from the ``lc_label`` answer into ``lc_label``. The bound
-would have margin, and both paths could be registered, if ``lc_label`` took
-the follow-up request in the cycle it answers the check (we already offer it
-then), or if ``LABEL_WRITE`` and the tag operations carried the configuration
-check themselves. Wiring ``session_timeout_o`` of ``lc_lctl`` to ``lc_cfg``
+The transfer bound of 16 cycles is met with two cycles to spare, because
+``lc_label`` takes a follow-up in the cycle it answers the check. The
+follow-up is still a combinational path from the ``lc_label`` answer flop
+through our state into ``lc_label``. It could be registered too if
+``LABEL_WRITE`` and the tag operations carried the configuration check
+themselves. Wiring ``session_timeout_o`` of ``lc_lctl`` to ``lc_cfg``
 would let bit 5 use the controller's own timer instead of a copy.
 
 Assertions

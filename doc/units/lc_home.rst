@@ -80,8 +80,8 @@ from flops.
      - Read (started in turn cycle 0)
      - Write (started in turn cycle 1)
    * - s-1
-     - Owner's read prepared
-     - Owner's write prepared
+     - Owner's read prepared and announced to ``lc_label``
+     - Owner's write prepared and announced to ``lc_label``
    * - s
      - AR, label check, queue pop, line buffer entry claimed
      - Label check, queue pop, line RAM read
@@ -94,6 +94,13 @@ from flops.
    * - s+4 to s+6
      -
      - W beats 1 to 3, ``WLAST`` on beat 3
+
+In the preparation cycle the home drives ``label_ahead_valid_o`` and
+``label_ahead_o`` with the check that the start would send. ``lc_label`` loads
+its tag store address registers from it, so the 32 macros of the tag store are
+driven from flops. The start itself can still fail (calendar held, an AR still
+held, no room on the write path, a session reset), and then the announced
+check costs only a tag read.
 
 A request transferred in cycle n can start in cycle n+3 at the earliest. Turn
 cycle 2 starts nothing, and turn cycle 3 is left to the configuration port of
@@ -159,9 +166,9 @@ response is offered in the cycle of ``session_reset_i``.
 Initialization
 --------------
 
-The home starts nothing during the 8,192 cycles of the tag sweep of
-``lc_label``, and counts them itself. ``req_ready_o`` stays low during the
-sweep. Remote requests that arrive during the sweep are stored and start after
+The home starts nothing until ``init_done_i`` from ``lc_label`` is set, which
+happens after the 8,192 cycles of its tag sweep. ``req_ready_o`` stays low
+during the sweep. Remote requests that arrive during the sweep are stored and start after
 it. ``m_axi_rready_o`` and ``m_axi_bready_o`` are high from the first cycle
 after reset.
 
@@ -194,9 +201,6 @@ decided here.
   response in that cycle.
 * The queue depths are four local reads and four local writes per domain, and
   32, 32, 16 and 16 responses per domain for the four response queues.
-* The home has no ``init_done`` input and repeats the sweep length of
-  ``lc_label``. An ``init_done_i`` port on ``lc_home`` would remove this
-  duplication.
 * Faults are reported by ``lc_label`` only. The home adds none.
 
 Checks
@@ -206,7 +210,8 @@ The assertions at the end of each module cover the memory ready rules, at most
 one read start and one write start per turn and only for the turn's owner, the
 AW and its four consecutive W beats ``LabelLatency`` cycles after the write
 start with ``WLAST`` on the fourth, no label check in turn cycle 3, the label
-result exactly ``LabelLatency`` cycles after each check, one outstanding read
+result exactly ``LabelLatency`` cycles after each check, every check announced
+on ``label_ahead_o`` in the cycle before, one outstanding read
 per ID and at most 16 writes per domain, remote entries written only when
 free, a ``WMASK`` followed by the ``WR`` of its tracker, R data only for reads
 in memory with ``RLAST`` on the fourth beat, B only for outstanding writes,

@@ -20,8 +20,8 @@ Storage
      - Size
      - Wrapper
    * - Page tag store
-     - 8,192 words of 64 bits, eight 8-bit tags per word
-     - ``lc_ram_1rw``
+     - 8,192 words of 64 bits, eight 8-bit tags per word, in four banks of 2,048 words
+     - ``lc_ram_1rw`` per bank
    * - Label table, page side
      - 256 x 32 bits
      - ``lc_ram_1rw``
@@ -30,8 +30,31 @@ Storage
      - ``lc_ram_1rw``
 
 The two label tables always hold the same contents. Page p lives in tag word
-``p[15:3]``, byte ``p[2:0]``, where p is bits 21:6 of the line offset. A label
-has its confidentiality set in bits 31:16 and its integrity set in bits 15:0.
+``p[15:3]``, byte ``p[2:0]``, where p is bits 21:6 of the line offset. The top
+two bits of the word select the bank. A label has its confidentiality set in
+bits 31:16 and its integrity set in bits 15:0.
+
+Tag store port
+--------------
+
+The tag store is 32 macros at full size, so its address, enable and write
+enable must come straight from flops. Each bank has its own copy of these
+registers (eight macros each), loaded at the end of cycle t-1 for the access
+of cycle t. A bank's registers load only for an access to that bank, so the
+copies stay distinct in synthesis. The user of cycle t is known in t-1:
+
+* during the sweep, the next word of the sweep,
+* when the next cycle has turn cycle 3 and an accepted ``TAG_WRITE`` or
+  ``TAG_READ`` has finished its reads, that access,
+* otherwise the check that ``lc_home`` announces on ``check_ahead_valid_i``
+  and ``check_ahead_i``, the check it has prepared for the next cycle.
+
+An announced check that does not start (the calendar is held, or the home
+cannot start it) costs a tag read and nothing else. The write data is the
+configuration write data register, which is zero until the first request, so
+the sweep needs no mux in front of the macros. The bank of the last read is
+registered and selects the read data. Assertions check that the registers hold
+the access of every check, sweep step and configuration tag access.
 
 Check pipeline
 --------------
@@ -41,6 +64,8 @@ Check pipeline
 
    * - Cycle
      - Work
+   * - t-1
+     - Check announced on ``check_ahead_i``, tag port registers loaded
    * - t
      - ``check_valid_i``. Tag word read. Partition entry of ``pid`` looked up
    * - t+1
@@ -66,7 +91,12 @@ Configuration port
 
 ``cfg_req_ready_o`` is high in a cycle with ``time_i.run`` high and turn cycle
 3, after the sweep, when no earlier request is still open. One request is
-served at a time.
+served at a time, but the response cycle of a ``CFG_CHECK``, ``LABEL_READ`` or
+``TAG_WRITE`` also takes the next request. That lets ``lc_cfg`` send the
+second trip of a label write or tag command in the cycle its check answers.
+A ``LABEL_WRITE`` still writes the label tables in the cycle after its
+response, and a ``TAG_READ`` answers a cycle after its reserved cycle, so
+neither hands over.
 
 .. list-table::
    :header-rows: 1
@@ -96,23 +126,30 @@ or entry 0 when the partition entry is not valid. The write rule is applied
 with the configuration label in the place of the page label. ``allow`` is zero
 for every other operation.
 
-A request accepted in cycle c (turn cycle 3) reads the tag store in c and the
-label tables in c+1. Its response is a single pulse in the next reserved cycle,
-which is c+4 while the calendar runs. A tag write is performed in that
-response cycle and a label write, to both tables, in the cycle after it. Every
-check that starts before the response therefore sees the old tag and the old
-labels, and every check that starts after it sees the new ones. ``lc_cfg``
-completes its APB write in the response cycle, so this is also the APB
-completion.
+A request accepted in cycle c (turn cycle 3) reads the label tables in c+1.
+Its response is a single pulse in the next reserved cycle, which is c+4 while
+the calendar runs. The tag store is read or written in that reserved cycle,
+because its address registers are loaded a cycle ahead, and the configuration
+request itself comes from ``lc_cfg`` only in cycle c. A ``TAG_READ`` therefore
+answers in c+5, with the word straight from the tag store. A label write, to
+both tables, is performed in the cycle after the response. Every check that
+starts before the response therefore sees the old tag and the old labels, and
+every check that starts after it sees the new ones. ``lc_cfg`` completes its
+APB write in the response cycle, so this is also the APB completion.
+
+When the calendar is held in the reserved cycle of a tag write, the write is
+performed in every held cycle and the response follows in the first reserved
+cycle after the hold. No check can tell the difference, because checks start
+only while the calendar runs.
 
 Initialization
 --------------
 
 After reset ``lc_label`` clears tag word i in cycle i (0 to 8,191) and label
-entry i of both tables in cycle i (0 to 255). ``init_done_o`` rises in cycle
-8,192 and stays high. Before that neither checks nor configuration requests
-are taken. The home has no ``init_done`` input and counts the same 8,192 cycles
-itself.
+entry i of both tables in cycle i (0 to 255). The port registers of bank 0 are
+reset to the write of word 0. ``init_done_o`` rises in cycle 8,192 and stays
+high. Before that neither checks nor configuration requests are taken.
+``lc_home``, ``lc_port`` and ``lc_cfg`` take ``init_done_o``.
 
 Decisions
 ---------

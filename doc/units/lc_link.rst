@@ -17,6 +17,13 @@ with ``lc_crc_beat``. Beat 0 enters the CRC with its ``crc`` field forced to
 zero and with the seed ``lc_crc_seed(build_slot, build_owner, build_train)``,
 which we sample together with beat 0. In the cycle that brings beat 4 the CRC
 is complete, and beat 0 goes into the PHY flop with the CRC in bits 127:96.
+
+The CRC is linear, so the CRC of a beat b from a state c is the CRC of (c, 0)
+XOR the CRC of (0, b). We build the two parts with separate XOR trees. The
+state part of the next beat, the CRC of (c, 0), is registered at the end of
+each beat (``tx_carry_q``), and the seed part of beat 0 depends only on the
+seed inputs. The beat's own tree is then the only deep logic between
+``build_beat_i`` and the PHY flop, followed by one XOR and the beat mux.
 Beats 1 to 4 follow from the buffer, so beat b of slot s is on
 ``phy_tx_data_o`` in the cycle with ``time.slot == s`` and ``time.beat == b``.
 
@@ -88,7 +95,7 @@ check runs as follows.
    * - 5s
      - Beat 0 on ``phy_rx_data_i``
    * - 5s + 1
-     - Beat 0 in the input register. Control field captured, CRC started with the seed of the position (training seed when ``kind`` is 3)
+     - Beat 0 in the input register, its CRC terms in their registers. Control field captured, CRC started with the seed of the position (training seed when ``kind`` is 3)
    * - 5s + 2 to 5s + 4
      - Beats 1 to 3 added to the CRC
    * - 5s + 5
@@ -166,12 +173,40 @@ Decisions the specification leaves open
 Timing
 ------
 
-The longest receive path is the slot end in cycle 5s + 5: the 128-bit CRC
-update of beat 4, the 32-bit compare, the decision and the sequence number
-update, about 16 gate levels. The sequence comparison runs in parallel with the
-CRC. The transmit CRC of beat 4 feeds the PHY flop directly, about 11 levels
-after ``build_beat_i``. The seeds of the next receive slot are registered one
-cycle ahead from the head position.
+The receive CRC is split in the same way as the transmit CRC, and every term
+is a flop by the time its beat is in ``rx_data_q``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Contents
+     - Loaded from
+   * - ``body_term_q``
+     - CRC of (0, bits 95:0 of the beat)
+     - ``phy_rx_data_i``
+   * - ``field_term_q``
+     - CRC of (0, bits 127:96 of the beat), left out for a beat 0
+     - ``phy_rx_data_i``
+   * - ``search_term_q``
+     - CRC of (training seed of the beat's own slot field, 0)
+     - ``phy_rx_data_i``
+   * - ``seed_train_term_q``, ``seed_normal_term_q``
+     - CRC of (training or normal seed of the position, 0)
+     - Head position and ``tables_i.slot_owner``
+   * - ``rx_carry_q``
+     - CRC of (state after the beat, 0)
+     - The CRC of the beat
+
+The seed choice on ``tracking_q``, the beat index and ``rx_ctrl.kind`` is a
+mux in front of one final XOR. At the slot end the CRC of beat 4 is
+``rx_carry_q ^ body_term_q ^ field_term_q``, so ``crc_ok`` is a 32-bit compare
+of flops and the decision and sequence update have most of the cycle. The
+trees behind ``phy_rx_data_i`` are about eight XOR levels, after the input
+delay. The sequence comparison runs in parallel with the CRC.
+
+On the transmit side the beat tree, one XOR with ``tx_carry_q`` or the seed
+term and the beat mux lie between ``build_beat_i`` and the PHY flop.
 
 Assertions
 ----------
