@@ -94,9 +94,9 @@ in flops and a larger one is tiled with macros. A one-port RAM uses a
 fakeram, and a 1R1W RAM uses a fakeregfile. Among the macros of that kind the
 wrapper takes the one whose grid of ceil(Depth/d) x ceil(Width/w) tiles has
 the smallest footprint, counting the 2 um halo on every side, so a better fit
-beats a bigger macro. For example, the 8,192 x 64 page tag store fits 32
-fakeram_256x64 (30,499 um2 with halos) better than 8 fakeram7_2048x39
-(33,206 um2), because the 2048x39 grid wastes 14 of its 78 bits.
+beats a bigger macro. For example, each 2,048 x 64 bank of the page tag store
+fits 8 fakeram_256x64 (7,625 um2 with halos) better than 2 fakeram7_2048x39
+(8,301 um2), because the 2048x39 grid wastes 14 of its 78 bits.
 
 The low address bits go to every tile and the high bits select a row of
 tiles. Only the selected row is enabled, the row of a read is registered,
@@ -116,11 +116,11 @@ these units return wrong data in the top-level tests.
      - Macro
      - Grid
      - Macros
-   * - Page tag store
-     - ``u_label.u_tag_ram``
-     - 8,192 x 64
+   * - Page tag store, per bank
+     - ``u_label.g_tag_bank[b].u_tag_ram``
+     - 4 x (2,048 x 64)
      - ``fakeram_256x64``
-     - 32 x 1
+     - 8 x 1
      - 32
    * - Page label table
      - ``u_label.u_page_label_ram``

@@ -34,28 +34,6 @@ The two label tables always hold the same contents. Page p lives in tag word
 two bits of the word select the bank. A label has its confidentiality set in
 bits 31:16 and its integrity set in bits 15:0.
 
-Tag store port
---------------
-
-The tag store is 32 macros at full size, so its address, enable and write
-enable must come straight from flops. Each bank has its own copy of these
-registers (eight macros each), loaded at the end of cycle t-1 for the access
-of cycle t. A bank's registers load only for an access to that bank, so the
-copies stay distinct in synthesis. The user of cycle t is known in t-1:
-
-* during the sweep, the next word of the sweep,
-* when the next cycle has turn cycle 3 and an accepted ``TAG_WRITE`` or
-  ``TAG_READ`` has finished its reads, that access,
-* otherwise the check that ``lc_home`` announces on ``check_ahead_valid_i``
-  and ``check_ahead_i``, the check it has prepared for the next cycle.
-
-An announced check that does not start (the calendar is held, or the home
-cannot start it) costs a tag read and nothing else. The write data is the
-configuration write data register, which is zero until the first request, so
-the sweep needs no mux in front of the macros. The bank of the last read is
-registered and selects the read data. Assertions check that the registers hold
-the access of every check, sweep step and configuration tag access.
-
 Check pipeline
 --------------
 
@@ -85,6 +63,27 @@ domain, partition ID and line offset in cycle t+3.
 The home starts checks in turn cycles 0 to 2 only, so the tag port is free in
 turn cycle 3 and the label ports are free in turn cycle 0. The configuration
 port uses exactly those two cycles.
+
+Tag store port
+--------------
+
+The tag store is 32 macros at full size, so its address, enable and write
+enable must come straight from flops. Each bank has its own copy of these
+registers (eight macros each), loaded at the end of cycle t-1 for the access
+of cycle t. A bank's registers load only for an access to that bank, so the
+copies stay distinct in synthesis. The user of cycle t is known in t-1:
+
+* during the sweep, the next word of the sweep,
+* when the next cycle has turn cycle 3 and an accepted ``TAG_WRITE`` or
+  ``TAG_READ`` has finished its reads, that access,
+* otherwise the check that ``lc_home`` announces on ``check_ahead_valid_i``
+  and ``check_ahead_i``, the check it has prepared for the next cycle.
+
+An announced check that does not start (the calendar is held, or the home
+cannot start it) costs a tag read and nothing else. The write data is the
+configuration write data register, which is zero until the first request, so
+the sweep needs no mux in front of the macros. The bank of the last read is
+registered and selects the read data.
 
 Configuration port
 ------------------
@@ -174,6 +173,7 @@ Checks
 
 The assertions at the end of the module cover checks only after the sweep and
 never in the reserved cycle, a result exactly ``LabelLatency`` cycles after
-every check and never without one, the RAM ports never claimed by two users in
-one cycle, a response only after its reads have completed, and a one-cycle
+every check and never without one, the tag port registers holding the access
+of every check, sweep step and configuration tag access, one tag bank per
+cycle, the RAM ports never claimed by two users in one cycle, a response only after its reads have completed, and a one-cycle
 response pulse.
