@@ -202,8 +202,8 @@ The seed choice on ``tracking_q``, the beat index and ``rx_ctrl.kind`` is a
 mux in front of one final XOR. At the slot end the CRC of beat 4 is
 ``rx_carry_q ^ body_term_q ^ field_term_q``, so ``crc_ok`` is a 32-bit compare
 of flops and the decision and sequence update have most of the cycle. The
-trees behind ``phy_rx_data_i`` are about eight XOR levels, after the input
-delay. The sequence comparison runs in parallel with the CRC.
+trees behind ``phy_rx_data_i`` have the cycle less the port's input delay.
+The sequence comparison runs in parallel with the CRC.
 
 On the transmit side the beat tree, one XOR with ``tx_carry_q`` or the seed
 term and the beat mux lie between ``build_beat_i`` and the PHY flop.
