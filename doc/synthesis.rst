@@ -226,102 +226,84 @@ Measured with ``make synth`` on the full-size design.
    * - Figure
      - Value
    * - Cells, macros included
-     - 290,922
+     - 296,907
    * - Flops
-     - 46,443
+     - 46,767
    * - Macros
      - 234
    * - Standard cell area
-     - 39,008.0 um2
+     - 40,011.4 um2
    * - Macro area
      - 59,562.7 um2
    * - Worst setup slack at WC
-     - -1,008.6 ps
+     - +129.4 ps
    * - Total negative setup slack at WC
-     - -149,502.9 ps
+     - 0 ps
    * - Failing setup endpoints at WC
-     - 336
+     - 0
    * - Worst hold slack at BC
      - +2.4 ps
    * - Failing hold endpoints at BC
      - 0
 
 The areas are LEF footprints. Yosys, which uses the liberty areas, reports
-95,294.7 um2 for the whole chip. The hold flops of the RAM wrappers account
-for 10,172 of the flops.
+96,298.1 um2 for the whole chip. The hold flops of the RAM wrappers account
+for 10,344 of the flops, 256 of them in the four banks of the page tag store.
 
 Yosys leaves high-fanout nets on small drivers, which the flow resizes and
 buffers later anyway. The script therefore also reports timing after
 ``repair_design``, which only resizes here because there is no placement yet.
-That leaves 170 failing setup endpoints and the same worst slack of
--1,008.6 ps. Of these, 138 are in ``lc_link`` and 32 are address pins of the
-page tag store. The worst hold slack, +2.4 ps, is a flop in ``lc_link`` that
-drives a ``fakeregfile_128x64`` data pin through a single cell against the
-macro's 50 ps hold time, which hold repair after CTS will take care of.
+After it the worst setup slack is +174.6 ps. The worst hold slack, +2.4 ps,
+is a flop in ``lc_link`` that drives a ``fakeregfile_128x64`` data pin of the
+home's remote line RAM through a single cell against the macro's 50 ps hold
+time, which hold repair after CTS will take care of.
 
 Failing paths
 -------------
 
-Every failing path is in ``lc_link`` except those into the page tag store.
-The 10 worst setup paths at WC all start at ``u_link.rx_data_q[125]`` and
-end at ``u_link.expected_seq_o[*]``, with 48 logic levels and slacks from
--1,008.6 ps to -981.3 ps. The table groups every failing endpoint by its
-worst path (depth in logic levels, not counting the two flops).
+No setup path fails at WC. The closest ones are listed below, grouped by
+their start and end points (depth in logic levels, not counting the two
+flops). No path of ``lc_link``, ``lc_label`` or ``lc_cfg`` is among the 50
+worst, which end at +230.9 ps.
 
-.. list-table:: Failing setup paths at WC
+.. list-table:: Worst setup paths at WC
    :header-rows: 1
 
-   * - Unit
-     - Start point
-     - End points
-     - Worst slack
+   * - Start point
+     - End point
+     - Slack
      - Depth
-   * - ``lc_link`` receive
-     - ``u_link.rx_data_q[*]``
-     - 42 flops of the slot decision: ``expected_seq_o``, ``nak_raised_q``, ``nak_o``, ``good_count_q``, ``tracking_q``, ``rx_locked_o``, ``deliver_*``, ``peer_ack_valid_o``, ``crc_error_o``, ``rx_train_valid_o``, ``rx_slot_ok_o``
-     - -1,008.6 ps
-     - 46 to 49
-   * - ``lc_link`` transmit
-     - ``u_sched.build_beat_o[*]``
-     - ``u_link.tx_crc_q[*]`` and ``u_link.phy_tx_data_o[*]``, 64 flops
-     - -854.9 ps
-     - 46 to 47
-   * - ``lc_link`` receive CRC
-     - ``u_link.rx_data_q[*]``
-     - ``u_link.rx_crc_q[*]``, 32 flops
-     - -689.4 ps
-     - 42
-   * - ``lc_label`` tag store
-     - ``u_lctl.run_q``
-     - Address, enable and read row of ``u_label.u_tag_ram``, 198 pins
-     - -313.5 ps
-     - 14 to 21
+   * - ``u_lctl.slot_q[0]``
+     - ``read_ptr_q`` of the transmit queues in ``u_sched``
+     - +129.4 ps
+     - 12 to 13
+   * - ``u_lctl.turn_cycle_q[0]``
+     - ``tail_q`` of transmit queue 0 in ``u_sched``
+     - +187.7 ps
+     - 19
+   * - ``s_axi_awuser_i[0]``
+     - ``s_axi_awready_o``
+     - +208.8 ps
+     - 14
+   * - ``u_lctl.turn_cycle_q[0]``
+     - Read address pins of the home read buffer macros (``u_home.u_rdbuf``)
+     - +230.9 ps
+     - 18
 
-The three ``lc_link`` groups are one problem. ``lc_crc_beat`` (``lc_pkg.sv``,
-line 490) computes the CRC-32 of a 128-bit beat as a loop of 128 shift steps,
-and synthesis keeps most of that chain, about 36 XOR levels and 2 ns at WC.
-It is called for the transmit CRC (``lc_link.sv``, line 127), whose result
-goes straight into the outgoing beat 0 (line 157), and for the receive CRC
-(line 303), whose comparison ``crc_ok`` (line 306) then drives the slot
-decision (lines 392 and 393). The fixes, in order:
+The earlier runs failed in ``lc_link`` and at the page tag store. These are
+the changes that closed them.
 
-#. Write ``lc_crc_beat`` in parallel form. Each output bit is the XOR
-   reduction of the state and beat bits selected by a constant mask, and the
-   masks come from a constant function that runs the same loop on bit
-   vectors. Synthesized alone with the same script and libraries, this form
-   of the 128-bit CRC takes 10 levels and 481 ps at WC, against 36 levels
-   and 2,058 ps for the loop. That is about 1.5 ns back on every path above,
-   enough for all three groups.
-#. On the receive side, move the seed choice behind the XOR trees. The CRC
-   is linear, so the CRC of (seed, beat) is the CRC of (seed, 0) XOR the CRC
-   of (0, beat). The seed terms can be computed from ``seed_train_q``,
-   ``seed_normal_q`` and the search seed a cycle early, and the selection on
-   ``rx_ctrl.kind`` and ``tracking_q`` becomes a mux at the end.
-#. If the slot decision still lacks margin, register ``crc_ok`` and take the
-   decision one cycle later.
-
-The tag store paths are not an RTL problem. Each of ``tag_addr`` and
-``tag_req`` (``lc_label.sv``, lines 274 to 296) drives 32 macros through one
-small gate, which costs about 1 ns in that stage alone. The rest of each path
-is at most 20 levels, several of them buffers that yosys put on ``run_q``,
-and the paths meet timing once the flow buffers these nets after placement.
+* ``lc_crc_beat`` builds the CRC-32 of a beat as one XOR tree per output bit
+  over constant masks, instead of a 128-step shift chain (36 XOR levels).
+* ``lc_link`` splits each CRC into the beat's own tree and the seed or running
+  state part, which is ready in a flop. On the receive side the beat terms are
+  registered straight from ``phy_rx_data_i``, the seed choice is a mux in
+  front of one XOR, and ``crc_ok`` is a compare of flops, so the slot decision
+  keeps its cycle (5s + 5). On the transmit side only the beat's tree and one
+  XOR lie between ``build_beat_i`` and the PHY flop.
+* ``lc_label`` drives the tag store from registers loaded a cycle ahead, from
+  the check ``lc_home`` announces and from its own configuration state. The
+  store is split into four banks of eight macros, each with its own copy of
+  the registers. ``LabelLatency`` stays 3.
+* ``lc_cfg`` registers its configuration check request, so no APB input
+  reaches ``lc_label`` combinationally.

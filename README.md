@@ -107,12 +107,12 @@ clocks, no wire parasitics):
 
 | Figure | Target | Measured |
 |---|---|---|
-| Setup slack at the slow corner, 1.876 ns clock | no negative slack | -1,008.6 ps worst, 336 failing endpoints (missed) |
+| Setup slack at the slow corner, 1.876 ns clock | no negative slack | +129.4 ps worst, no failing endpoint |
 | Hold slack at the fast corner | no negative slack | +2.4 ps worst |
-| Cells, flops and macros | | 290,922 cells, 46,443 flops, 234 RAM macros |
-| Area | | 39,008 um2 of standard cells, 59,563 um2 of macros |
+| Cells, flops and macros | | 296,907 cells, 46,767 flops, 234 RAM macros |
+| Area | | 40,011 um2 of standard cells, 59,563 um2 of macros |
 
-`doc/synthesis.rst` gives the macro mapping and the failing paths. Layout
+`doc/synthesis.rst` gives the macro mapping and the paths closest to failing. Layout
 has not been run, and there is no layout target yet.
 
 `make formal` proves, at 2 domains, 4 slots and 4 trackers, that domain 0's
@@ -152,13 +152,8 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   catches it.
 - No test drives W beats ahead of their AW, and no test measures APB transfer
   length at the top level.
-- Timing at 533 MHz is missed by 1,008.6 ps at the slow corner after
-  synthesis (`make synth`). The worst paths are the CRC-32 trees of `lc_link`,
-  which `lc_crc_beat` in `lc_pkg` builds as a 128-step serial chain of about
-  36 XOR levels. Rewritten as one XOR per output bit over constant masks, the
-  same function synthesized alone takes 481 ps instead of 2,058 ps. The tag
-  store address in `lc_label` drives 32 macros and fails by 313 ps before
-  placement buffering. One synthesis run has been made.
+- Timing at 533 MHz is met only in synthesis, with ideal clocks and no wire
+  parasitics (`make synth`, +129.4 ps worst setup slack at the slow corner).
 - The transmit queue banks (8 x 596 bits) are just over the flop limit and
   take 104 small register-file macros, and the RAM wrappers hold the last word
   read in flops (about 10,000 flops) because three units rely on it.
