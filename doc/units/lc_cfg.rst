@@ -25,9 +25,9 @@ arrives. Reads are never checked.
 
 Every write, to any address, first sends ``CFG_CHECK`` with the requester's
 partition ID to ``lc_label``. The check request is registered in the setup
-cycle and offered from the next cycle on, so no APB input reaches ``lc_label``
-in the same cycle. When the answer denies the write, the transfer completes with
-``PSLVERR`` one cycle later, nothing changes and a ``CFG_WRITE`` fault is
+cycle and offered from the next cycle on, so no APB input reaches
+``lc_label`` in the same cycle. When the answer denies the write, the transfer
+completes with ``PSLVERR`` one cycle later, nothing changes and a ``CFG_WRITE`` fault is
 reported to the fault log. When it allows the write, an ordinary register is
 written at the end of the answer cycle and the transfer completes in the next
 cycle, so ``tables_o`` already shows the new value in the completion cycle.
@@ -35,8 +35,9 @@ A ``LABEL[i]`` write and a ``TAG_CMD`` of 1 or 2 need a second trip
 (``LABEL_WRITE``, ``TAG_WRITE`` or ``TAG_READ``). Its request is offered in
 the same cycle as the allowing answer, which ``lc_label`` takes at once, and
 the transfer completes in the cycle of its answer. This request depends only
-on our own registers and the answer, which comes from a flop in ``lc_label``. A ``TAG_READ`` answer
-is written into ``TAG_DATA_LO`` and ``TAG_DATA_HI``.
+on our own registers and on the answer, which comes from a flop in
+``lc_label``. A ``TAG_READ`` answer is written into ``TAG_DATA_LO`` and
+``TAG_DATA_HI``.
 
 We wait for the answer pulse of every request, including the write requests,
 so the figures below follow ``lc_label`` if its answer time changes.
@@ -79,10 +80,10 @@ check is taken in cycle 1 when cycle 0 is turn cycle 2, and in cycle 4 when
 cycle 0 is turn cycle 3. For example a ``LABEL[i]`` write whose setup falls on
 turn cycle 3 has its check taken in cycle 4, answered and followed up in cycle
 8, and completes in cycle 12, 13 cycles in all. Every transfer therefore
-completes within 16 cycles while the calendar runs. The one
-exception is the hold of up to 79 cycles that die 1 takes once at bring-up to
-follow die 0's frame (``time_i.run`` low), during which ``lc_label`` takes no
-request, so a write in flight at that moment is stretched by the hold.
+completes within 16 cycles while the calendar runs. The one exception is the
+hold of up to 79 cycles that die 1 takes once at bring-up to follow die 0's
+frame (``time_i.run`` low), during which ``lc_label`` takes no request, so a
+write in flight at that moment is stretched by the hold.
 
 Tables
 ------
