@@ -6,6 +6,7 @@ root="$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)"
 src="$root/dv/murphi"
 out="$root/build/murphi"
 limit=300
+threads="${MURPHI_THREADS:-2}"
 
 for tool in rumur cc timeout; do
   if ! command -v "$tool" > /dev/null; then
@@ -42,7 +43,7 @@ for entry in "${configs[@]}"; do
   done
 
   # generate, build and run
-  rumur --quiet --deadlock-detection stuck --output "$out/$name.c" "$model"
+  rumur --quiet --threads "$threads" --deadlock-detection stuck --output "$out/$name.c" "$model"
   cc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread
 
   status=0
