@@ -7,7 +7,9 @@ const
   WAYS: 1;
   MAX_VERSION: 2;
   STREAM_DEPTH: 4;
+  STREAM_SLOTS: 5;
   SNOOP_DEPTH: 2;
+  ANSWER_BUFFERS: 1;
   MAX_TAG_WRITES: 0;
   MAX_ACQUIRES: 3;
   MAX_RESETS: 0;
@@ -18,8 +20,8 @@ type
   LineId: scalarset(LINES);
   TrackerId: scalarset(TRACKERS);
   Version: 0..MAX_VERSION;
-  SlotIndex: 0..STREAM_DEPTH - 1;
-  SlotCount: 0..STREAM_DEPTH;
+  SlotIndex: 0..STREAM_SLOTS - 1;
+  SlotCount: 0..STREAM_SLOTS;
   SnoopIndex: 0..SNOOP_DEPTH - 1;
   SnoopCount: 0..SNOOP_DEPTH;
 
@@ -30,7 +32,7 @@ type
   Die: enum {DIE_HOME, DIE_PEER};
 
   Opcode: enum {OP_REQUEST, OP_SNOOP_RESPONSE, OP_ORPHAN_WRITE, OP_RECOVERY_DONE,
-                OP_GRANT, OP_ERROR, OP_DONE, OP_SNOOP};
+                OP_GRANT, OP_ERROR, OP_DONE, OP_SNOOP, OP_ANSWER_WRITTEN};
   Snoop: enum {SNOOP_SHARED, SNOOP_INVALIDATE, SNOOP_PROBE};
   SnoopAnswer: enum {ANSWER_MISS, ANSWER_CLEAN, ANSWER_DIRTY, ANSWER_PROBE};
   Grant: enum {GRANT_S, GRANT_E, GRANT_M, GRANT_UNIQUE_NO_DATA};
@@ -46,7 +48,8 @@ type
     data: Version;
   end;
 
-  -- go-back-N stream, [0, sent) is on the wire
+  -- go-back-N stream, [0, sent) is on the wire. The peer sends below
+  -- STREAM_DEPTH, the home and a resend after a reset may use every slot.
   Stream: record
     slot: array[SlotIndex] of Packet;
     count: SlotCount;
@@ -70,8 +73,10 @@ type
     local_kind: Snoop;
     peer_snoop: boolean;
     peer_kind: Snoop;
+    peer_owner: boolean;
     peer_keeps: boolean;
     peer_had_copy: boolean;
+    answer_buffer: boolean;
     dirty: boolean;
     data: Version;
     response_queued: boolean;
@@ -131,6 +136,7 @@ var
   peer_response: array[TrackerId] of Response;
   snoop_queue: array[SnoopIndex] of SnoopEntry;
   snoop_count: SnoopCount;
+  kept_answer: array[LineId] of StagedWrite;
 
   -- link, one domain each way
   to_home: Stream;
@@ -198,7 +204,7 @@ end;
 
 procedure Push(var s: Stream; p: Packet);
 begin
-  assert s.count < STREAM_DEPTH "link stream overflow";
+  assert s.count < STREAM_SLOTS "link stream overflow";
   s.slot[s.count] := p;
   s.count := s.count + 1;
 end;
@@ -257,6 +263,15 @@ begin
   Push(to_peer, p);
 end;
 
+procedure SendAnswerWritten(l: LineId);
+var p: Packet;
+begin
+  undefine p;
+  p.opcode := OP_ANSWER_WRITTEN;
+  p.line := l;
+  Push(to_peer, p);
+end;
+
 procedure ClearEntry(l: LineId);
 begin
   undefine home[l];
@@ -273,6 +288,7 @@ begin
   home[l].peer_snoop := false;
   home[l].peer_keeps := false;
   home[l].peer_had_copy := false;
+  home[l].answer_buffer := false;
   home[l].dirty := false;
   home[l].response_queued := false;
   home[l].discard := false;
@@ -289,7 +305,31 @@ procedure IssuePeerSnoop(l: LineId; k: Snoop);
 begin
   home[l].peer_snoop := true;
   home[l].peer_kind := k;
+  home[l].peer_owner := filter[l] = FILTER_U;
   SendSnoop(l, k);
+end;
+
+-- peer answer buffers promised to snoop-shared answers
+function AnswerBuffersInUse(): 0..LINES;
+var n: 0..LINES;
+begin
+  n := 0;
+  for l: LineId do
+    if home[l].kind != TX_NONE then
+      if home[l].answer_buffer then n := n + 1; end;
+    end;
+  end;
+  return n;
+end;
+
+function KeptAnswers(): 0..LINES;
+var n: 0..LINES;
+begin
+  n := 0;
+  for l: LineId do
+    if kept_answer[l].valid then n := n + 1; end;
+  end;
+  return n;
 end;
 
 procedure ReleaseWay(l: LineId);
@@ -299,10 +339,10 @@ begin
 end;
 
 -- peer release crossing a home snoop
-procedure MergePeerRelease(l: LineId);
+procedure MergePeerRelease(l: LineId; took_orphan: boolean);
 var found: boolean;
 begin
-  found := false;
+  found := took_orphan;
   for t: TrackerId do
     if remote[t].valid & IsRelease(remote[t].request) & remote[t].line = l then
       if remote[t].request = WRITE_BACK then
@@ -315,14 +355,9 @@ begin
       found := true;
     end;
   end;
-  if orphan[l].valid then
-    home[l].dirty := true;
-    home[l].data := orphan[l].data;
-    undefine orphan[l];
-    orphan[l].valid := false;
-    found := true;
-  end;
-  assert found | home[l].untracked "peer missed a line the filter holds and no write-back or evict is on its way";
+  -- a shared entry may outlive the copy, an owner must have released it
+  assert found | home[l].untracked | !home[l].peer_owner
+    "peer owner missed and no write-back or evict is on its way";
 end;
 
 -- peer port receive
@@ -353,6 +388,10 @@ begin
       snoop_queue[snoop_count].wait[t] := peer_response[t].valid;
     end;
     snoop_count := snoop_count + 1;
+  elsif p.opcode = OP_ANSWER_WRITTEN then
+    assert kept_answer[p.line].valid "answer written for no kept answer";
+    undefine kept_answer[p.line];
+    kept_answer[p.line].valid := false;
   else
     error "unexpected packet at the peer";
   end;
@@ -361,6 +400,7 @@ end;
 -- home receive
 procedure HomeReceive(p: Packet);
 var l: LineId;
+var took_orphan: boolean;
 begin
   if p.opcode = OP_REQUEST then
     assert !remote[p.tracker].valid "remote entry still in use when its tracker number arrives again";
@@ -384,15 +424,32 @@ begin
       assert p.answer = ANSWER_PROBE "probe answered by the cluster";
     else
       assert p.answer != ANSWER_PROBE "snoop answered as a probe";
+
+      -- A held orphaned write-back is newer than memory, so the transaction
+      -- takes it whatever the answer. A clean answer can come from a shared
+      -- copy whose dirty answer the reset home never wrote.
+      took_orphan := orphan[l].valid;
+      if took_orphan then
+        home[l].dirty := true;
+        home[l].data := orphan[l].data;
+        undefine orphan[l];
+        orphan[l].valid := false;
+      end;
+
       if p.answer = ANSWER_DIRTY then
         home[l].dirty := true;
         home[l].data := p.data;
-      elsif p.answer = ANSWER_MISS then
-        MergePeerRelease(l);
+      else
+        if p.answer = ANSWER_MISS then
+          MergePeerRelease(l, took_orphan);
+        end;
+        -- the peer freed its answer buffer when it answered
+        home[l].answer_buffer := false;
       end;
     end;
     home[l].peer_snoop := false;
     undefine home[l].peer_kind;
+    undefine home[l].peer_owner;
     if home[l].kind = TX_PEER & home[l].response_queued then
       -- a denied request's victim probe, its response has already gone
       ClearEntry(l);
@@ -408,7 +465,7 @@ begin
     & !home_recovery & !peer_cleaning
     & (forall l: LineId do
          home[l].kind = TX_NONE & local_request[l] = REQ_NONE & !local_write_back[l].valid
-         & !orphan[l].valid
+         & !orphan[l].valid & !kept_answer[l].valid
          & !local_response[l].valid & home_cache[l].request = REQ_NONE
          & peer_cache[l].request = REQ_NONE
        end)
@@ -463,6 +520,8 @@ begin
     recalled[l] := false;
     undefine orphan[l];
     orphan[l].valid := false;
+    undefine kept_answer[l];
+    kept_answer[l].valid := false;
   end;
   for t: TrackerId do
     undefine remote[t];
@@ -678,10 +737,17 @@ begin
   else
     p.answer := ANSWER_CLEAN;
   end;
-  assert snoop_queue[0].snoop != SNOOP_SHARED "snoop-shared sent across the link";
   if snoop_queue[0].snoop = SNOOP_INVALIDATE then
     peer_cache[l].state := CACHE_I;
     undefine peer_cache[l].data;
+  elsif snoop_queue[0].snoop = SNOOP_SHARED & peer_cache[l].state != CACHE_I then
+    if p.answer = ANSWER_DIRTY then
+      -- kept until the home has written it, for a home die reset
+      assert KeptAnswers() < ANSWER_BUFFERS "no answer buffer for a snoop-shared";
+      kept_answer[l].valid := true;
+      kept_answer[l].data := p.data;
+    end;
+    peer_cache[l].state := CACHE_S;
   end;
   for i: SnoopIndex do
     if i + 1 < snoop_count then
@@ -847,15 +913,20 @@ ruleset l: LineId do
       snoop_needed := true;
     elsif r = READ_SHARED then
       snoop_needed := filter[l] = FILTER_U;
-      home[l].peer_keeps := filter[l] = FILTER_S;
+      home[l].peer_keeps := filter[l] != FILTER_I;
     else
       snoop_needed := filter[l] != FILTER_I;
     end;
     if snoop_needed then
       if home[l].denied then
         IssuePeerSnoop(l, SNOOP_PROBE);
+      elsif home[l].peer_keeps & AnswerBuffersInUse() < ANSWER_BUFFERS then
+        IssuePeerSnoop(l, SNOOP_SHARED);
+        home[l].answer_buffer := true;
+        filter[l] := FILTER_S;
       else
-        -- invalidate, never downgrade, the peer
+        -- no answer buffer free, take the line from the peer
+        home[l].peer_keeps := false;
         IssuePeerSnoop(l, SNOOP_INVALIDATE);
         ReleaseWay(l);
       end;
@@ -874,11 +945,8 @@ ruleset t: TrackerId do
   begin
     l := remote[t].line;
     r := remote[t].request;
-    if r = CLEAN_UNIQUE then
-      assert filter[l] != FILTER_U "clean-unique from a peer the filter shows as owner";
-    else
-      assert filter[l] = FILTER_I "peer read of a line the filter shows it holding";
-    end;
+    -- S may remain after a snoop-shared met the peer's release
+    assert filter[l] != FILTER_U "peer read of a line the filter shows it owning";
     OpenEntry(l, TX_PEER, r);
     home[l].tracker := t;
     home[l].denied := !Allows(DIE_PEER, r);
@@ -891,9 +959,9 @@ ruleset t: TrackerId do
           if home[l].denied then
             IssuePeerSnoop(l, SNOOP_PROBE);
           else
-            ReleaseWay(v);
             OpenEntry(v, TX_BACK_INVALIDATE, REQ_NONE);
             IssuePeerSnoop(v, SNOOP_INVALIDATE);
+            ReleaseWay(v);
           end;
         end;
       end;
@@ -988,10 +1056,16 @@ ruleset l: LineId do
         local_response[l].valid := true;
         local_response[l].failed := true;
       else
-        if home[l].request = READ_SHARED & home[l].dirty & permission[DIE_HOME] != PERM_WRITE then
-          -- a reader without write permission must not own dirty data
+        if home[l].request = READ_SHARED & home[l].dirty
+           & (home[l].peer_keeps | permission[DIE_HOME] != PERM_WRITE) then
+          -- dirty data under two shared copies, or a reader without write
+          -- permission, goes to memory
           memory[l] := d;
           g := GRANT_S;
+          if home[l].answer_buffer then
+            SendAnswerWritten(l);
+            home[l].answer_buffer := false;
+          end;
         elsif home[l].request = READ_SHARED & !home[l].dirty then
           if home[l].peer_keeps | permission[DIE_HOME] != PERM_WRITE then
             g := GRANT_S;
@@ -1174,6 +1248,8 @@ begin
     undefine peer_cache[m];
     peer_cache[m].state := CACHE_I;
     peer_cache[m].request := REQ_NONE;
+    undefine kept_answer[m];
+    kept_answer[m].valid := false;
   end;
   for t: TrackerId do
     undefine tracker[t];
@@ -1209,11 +1285,15 @@ begin
     end;
   end;
 
-  -- answer peer snoops and probes as misses
+  -- answer peer snoops and probes as misses, the new peer has no answer buffers
   for m: LineId do
+    if home[m].kind != TX_NONE then
+      home[m].answer_buffer := false;
+    end;
     if home[m].kind != TX_NONE & home[m].peer_snoop then
       home[m].peer_snoop := false;
       undefine home[m].peer_kind;
+      undefine home[m].peer_owner;
       if home[m].kind = TX_PEER & home[m].response_queued then
         ClearEntry(m);
       end;
@@ -1288,11 +1368,24 @@ begin
       p := old.slot[i];
       if p.opcode = OP_REQUEST & IsRelease(p.request) then
         Push(to_home, p);
-      elsif p.opcode = OP_SNOOP_RESPONSE & p.answer = ANSWER_DIRTY then
+      elsif p.opcode = OP_SNOOP_RESPONSE & p.answer = ANSWER_DIRTY & !kept_answer[p.line].valid then
         undefine p.answer;
         p.opcode := OP_ORPHAN_WRITE;
         Push(to_home, p);
       end;
+    end;
+  end;
+
+  -- kept snoop-shared answers, received or not
+  for l: LineId do
+    if kept_answer[l].valid then
+      undefine p;
+      p.opcode := OP_ORPHAN_WRITE;
+      p.line := l;
+      p.data := kept_answer[l].data;
+      Push(to_home, p);
+      undefine kept_answer[l];
+      kept_answer[l].valid := false;
     end;
   end;
   peer_cleaning := true;
@@ -1337,6 +1430,12 @@ begin
   return home[l].kind != TX_NONE & home[l].peer_snoop & home[l].peer_kind = SNOOP_INVALIDATE;
 end;
 
+-- and set to S when the snoop-shared is sent
+function BeingDowngraded(l: LineId): boolean;
+begin
+  return home[l].kind != TX_NONE & home[l].peer_snoop & home[l].peer_kind = SNOOP_SHARED;
+end;
+
 invariant "peer copy is tracked by the filter outside recovery"
   home_recovery | (forall l: LineId do
     peer_cache[l].state = CACHE_I | filter[l] != FILTER_I | BeingInvalidated(l)
@@ -1345,7 +1444,7 @@ invariant "peer copy is tracked by the filter outside recovery"
 invariant "peer owner is shown unique by the filter outside recovery"
   home_recovery | (forall l: LineId do
     (peer_cache[l].state != CACHE_E & peer_cache[l].state != CACHE_M) | filter[l] = FILTER_U
-    | BeingInvalidated(l)
+    | BeingInvalidated(l) | BeingDowngraded(l)
   end);
 
 invariant "filter ways within the domain's share"
