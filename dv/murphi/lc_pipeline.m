@@ -39,6 +39,7 @@ type
     writes: boolean;
     written: FilterWay;
     snoop_peer: boolean;
+    shared: boolean;
     probe: boolean;
     victim: boolean;
     victim_line: LineId;
@@ -55,6 +56,7 @@ type
     local_timer: SnoopTimer;
     local_kind: Request;
     peer_snoop: boolean;
+    peer_owner: boolean;
     peer_keeps: boolean;
     dirty: boolean;
     data: Version;
@@ -69,6 +71,7 @@ type
     line: LineId;
     data: Version;
     snoop: boolean;
+    shared: boolean;
     probe: boolean;
     miss: boolean;
     dirty: boolean;
@@ -188,6 +191,7 @@ begin
   home[l].in_pipe := true;
   home[l].local_timer := 0;
   home[l].peer_snoop := false;
+  home[l].peer_owner := false;
   home[l].peer_keeps := false;
   home[l].dirty := false;
   home[l].needs_write := false;
@@ -202,12 +206,13 @@ begin
   s.op := OP_NONE;
 end;
 
-procedure SendToPeer(l: LineId; snoop: boolean; probe: boolean);
+procedure SendToPeer(l: LineId; snoop: boolean; shared: boolean; probe: boolean);
 var p: Packet;
 begin
   undefine p;
   p.line := l;
   p.snoop := snoop;
+  p.shared := shared;
   p.probe := probe;
   Push(to_peer, p);
 end;
@@ -252,6 +257,7 @@ begin
   s0.captured := filter;
   s0.writes := false;
   s0.snoop_peer := false;
+  s0.shared := false;
   s0.probe := false;
   s0.victim := false;
   if o = OP_LOCAL_READ then
@@ -274,7 +280,9 @@ begin
     OpenEntry(l, TX_EVICT);
     remote_release[l].in_pipe := true;
   else
+    -- pending from issue, so nothing closes the entry before stage 2
     home[l].needs_write := false;
+    home[l].write_pending := true;
   end;
 end;
 
@@ -304,17 +312,26 @@ begin
   cancel := false;
 
   if s1.op = OP_LOCAL_READ then
-    if x = FILTER_U | (x = FILTER_S & home[l].request = READ_UNIQUE) then
+    home[l].peer_keeps := x != FILTER_I & home[l].request = READ_SHARED;
+    home[l].peer_owner := x = FILTER_U;
+    if x = FILTER_U & home[l].request = READ_SHARED then
+      -- downgrade the peer
+      s1.writes := true;
+      s1.written := view;
+      s1.written.state := FILTER_S;
+      s1.snoop_peer := true;
+      s1.shared := true;
+    elsif x != FILTER_I & home[l].request = READ_UNIQUE then
       s1.writes := true;
       undefine s1.written;
       s1.written.valid := false;
       s1.snoop_peer := true;
     end;
-    home[l].peer_keeps := x = FILTER_S & home[l].request = READ_SHARED;
 
   elsif s1.op = OP_PEER_READ then
-    assert x = FILTER_I "peer read of a line the filter shows it holding";
-    if view.valid then
+    -- S may remain after a snoop-shared met the peer's release
+    assert x != FILTER_U "peer read of a line the filter shows it owning";
+    if view.valid & x = FILTER_I then
       -- full set, victim must be idle
       if !LineFree(view.line) then
         cancel := true;
@@ -324,6 +341,7 @@ begin
         s1.victim := true;
         s1.victim_line := view.line;
         OpenEntry(view.line, TX_BACK_INVALIDATE);
+        home[view.line].peer_owner := view.state = FILTER_U;
       end;
     end;
     if !cancel & !home[l].denied then
@@ -384,13 +402,13 @@ begin
       local_read[l].in_pipe := false;
       if s2.snoop_peer then
         home[l].peer_snoop := true;
-        SendToPeer(l, true, false);
+        SendToPeer(l, true, s2.shared, false);
       end;
     else
       remote_read[l].in_pipe := false;
       if s2.probe then
         home[l].peer_snoop := true;
-        SendToPeer(l, false, true);
+        SendToPeer(l, false, false, true);
       end;
       if !home[l].denied then
         home[l].local_timer := SNOOP_BOUND;
@@ -399,7 +417,7 @@ begin
       if s2.victim then
         home[s2.victim_line].in_pipe := false;
         home[s2.victim_line].peer_snoop := true;
-        SendToPeer(s2.victim_line, true, false);
+        SendToPeer(s2.victim_line, true, false, false);
       end;
     end;
 
@@ -586,7 +604,11 @@ ruleset l: LineId do
   ==>
   var g: CacheState;
   begin
-    if home[l].dirty then
+    if home[l].dirty & home[l].peer_keeps then
+      -- both dies keep S, memory takes the dirty answer
+      g := CACHE_S;
+      home[l].needs_write := true;
+    elsif home[l].dirty then
       g := CACHE_M;
     elsif home[l].peer_keeps then
       g := CACHE_S;
@@ -659,7 +681,12 @@ ruleset l: LineId do
     home_cache[l].request := REQ_NONE;
     undefine local_response[l];
     local_response[l].valid := false;
-    ClearEntry(l);
+    if home[l].needs_write | home[l].write_pending then
+      -- entry stays open for the memory write
+      home[l].answered := true;
+    else
+      ClearEntry(l);
+    end;
   end;
 end;
 
@@ -807,14 +834,17 @@ ruleset denied: boolean do
       elsif p.miss then
         -- crossing release carries the line
         found := remote_release[l].request != REQ_NONE & !remote_release[l].in_pipe;
-        assert found "peer missed a line the filter holds and no write-back or evict is on its way";
+        -- a shared entry may outlive the copy, an owner must have released it
+        assert found | !home[l].peer_owner "peer owner missed and no write-back or evict is on its way";
         if remote_release[l].request = WRITE_BACK then
           home[l].dirty := true;
           home[l].data := remote_release[l].data;
         end;
-        undefine remote_release[l];
-        remote_release[l].request := REQ_NONE;
-        remote_release[l].in_pipe := false;
+        if found then
+          undefine remote_release[l];
+          remote_release[l].request := REQ_NONE;
+          remote_release[l].in_pipe := false;
+        end;
       end;
       home[l].peer_snoop := false;
       if home[l].kind = TX_READ & home[l].from_peer & home[l].response_queued
@@ -862,8 +892,12 @@ begin
       elsif peer_cache[l].state = CACHE_I then
         a.miss := true;
       end;
-      undefine peer_cache[l].data;
-      peer_cache[l].state := CACHE_I;
+      if !p.shared then
+        undefine peer_cache[l].data;
+        peer_cache[l].state := CACHE_I;
+      elsif peer_cache[l].state != CACHE_I then
+        peer_cache[l].state := CACHE_S;
+      end;
     end;
     Push(to_home, a);
   else
