@@ -11,10 +11,11 @@ cluster, and a local request snoops the peer only when the filter shows a
 peer copy.
 
 Each domain's packets in each direction travel as one ordered,
-exactly-once stream. The protocol relies on that order in two places. A
+exactly-once stream. The protocol relies on that order in three places. A
 write-back or evict sent before a snoop answer reaches the home before it,
-and a grant sent before a snoop of the same line reaches the requester
-before it.
+a grant sent before a snoop of the same line reaches the requester before
+it, and an answer written (see `Snoop-shared to the peer`_) reaches the peer
+before any later snoop or grant of the line.
 
 Every coherent region belongs to one domain, so a domain's coherence
 traffic never meets another domain's and everything below holds per
@@ -43,11 +44,14 @@ makes the filter a one-pass read-modify-write (see `Home pipeline`_).
      - snoops
      - grant and filter
    * - local read-shared
-     - snoop-invalidate to the peer if the filter shows ``U``
-     - ``S`` if the filter shows ``S``, otherwise ``E`` (``S`` without
-       write permission). Dirty data from the peer is passed as ``M`` to a
+     - snoop-shared to the peer if the filter shows ``U``, or
+       snoop-invalidate when no answer buffer is free
+     - ``S`` if the filter shows ``S`` or the peer was snooped shared,
+       otherwise ``E`` (``S`` without write permission). Dirty data from a snoop-shared is written
+       to memory. Dirty data from a snoop-invalidate is passed as ``M`` to a
        requester with write permission, otherwise written to memory first.
-       Filter becomes ``I`` if the peer was snooped
+       Filter becomes ``S`` after a snoop-shared, ``I`` after a
+       snoop-invalidate
    * - local read-unique, local clean-unique
      - snoop-invalidate to the peer if the filter shows ``S`` or ``U``
      - ``E``, or ``M`` with dirty data. Always with data. Filter becomes
@@ -88,6 +92,42 @@ because the stream keeps any later snoop behind the grant.
 On the requester die the port issues a snoop from the link to the cluster
 only after every coherent response of the domain that arrived before it has
 been delivered.
+
+Snoop-shared to the peer
+------------------------
+
+A local read-shared that finds the filter ``U`` leaves the peer a shared
+copy. The home sends snoop-shared to the peer and writes ``S`` into the
+filter in the same pass. The peer port downgrades its cluster's copy to
+``S`` and answers clean for ``E``, dirty with the line for ``M``, and miss
+when the cluster has already given the line up. The home writes dirty data
+to memory and grants the local cluster ``S`` with it. A miss means the
+peer's write-back or evict crossed the snoop, and the home takes it as it
+does for any snoop. The local cluster still gets ``S``, and the filter stays
+``S`` although the peer holds nothing (see `States`_).
+
+The peer's ``S`` copy of dirty data is the one place where a die keeps data
+that memory does not yet hold while the die itself has no dirty line. A
+home die reset between receiving the dirty answer and writing it would
+leave the peer reading a value that memory has lost. The peer port
+therefore keeps each dirty snoop-shared answer in an answer buffer until the
+home returns answer written. The home sends answer written once memory has
+taken the data (its B), before the line's table entry closes. After a home
+die reset the port resends every kept answer as an orphaned write-back.
+
+The answer buffers are counted by the home. A snoop-shared takes one when
+it is sent, and the home gives it back when a clean or miss answer arrives
+or when it sends answer written. A local read-shared that finds no buffer
+free sends snoop-invalidate instead, and the filter becomes ``I``. The
+number of answer buffers per domain is a parameter that the port and the
+home must agree on. The models use one.
+
+For example, the peer holds line A in ``M`` with version 3 and memory holds
+version 2. A local read-shared of A sends snoop-shared, and the filter
+becomes ``S``. The peer cluster goes to ``S``, and the port sends a dirty
+answer with version 3 and keeps a copy. The home writes version 3, sends
+answer written and grants the local cluster ``S`` with version 3. The port
+frees its copy when answer written arrives.
 
 Messages
 --------
@@ -135,16 +175,18 @@ starts with the 5-bit opcode.
        so it leaves when that grant would
    * - done
      - up to two returned tracker numbers
-   * - snoop-invalidate
+   * - snoop-shared, snoop-invalidate
      - home transaction number, line offset
+   * - answer written
+     - home transaction number of a snoop-shared whose dirty answer memory
+       has taken
    * - probe
      - home transaction number
 
 The home transaction number is the line's entry number in the domain's home
 transaction table. Returned tracker numbers ride in spare bits of grants
 and errors (a valid bit and 7 bits each, two per packet). When numbers are
-waiting and no response is due, the home sends a done packet. The home
-never sends snoop-shared across the link.
+waiting and no response is due, the home sends a done packet.
 
 States
 ------
@@ -168,6 +210,10 @@ States
      - write-back or evict sent. It completes at the cluster on link ack,
        and the cluster may then request the line again. Its tracker number
        stays in use until the home returns it
+   * - ``S``, answer kept
+     - a snoop-shared took the cluster's ``M``. The port keeps the dirty
+       answer in an answer buffer until answer written arrives. The cluster
+       sees only ``S``
 
 .. list-table:: Home transaction table entry
    :header-rows: 1
@@ -177,7 +223,8 @@ States
      - phases
    * - local read
      - peer snoop or probe outstanding, then response queued at the port,
-       closed when the port delivers it
+       closed when the port delivers it. After a dirty snoop-shared answer
+       it also waits for the memory write and sends answer written
    * - peer read
      - local snoop or probe outstanding (answered at the bound), then grant
        sent. Stays open for the memory write of dirty local data or for a
@@ -207,13 +254,17 @@ write-back's data (or the evict) as its snoop answer instead.
      - meaning
    * - ``I``, ``S``, ``U``
      - none
-     - stable. ``S`` is a peer read-shared grant, ``U`` a peer read-unique
-       or clean-unique grant
+     - stable. ``S`` is a peer read-shared grant or a downgraded peer
+       owner, ``U`` a peer read-unique or clean-unique grant
    * - ``S`` or ``U``
      - peer read
      - grant decided, not yet delivered
+   * - ``S``
+     - local read, peer snoop-shared outstanding
+     - peer copy being downgraded. A peer write-back or evict crossing the
+       snoop is taken when the miss arrives, and the entry stays ``S``
    * - ``I``
-     - local read or recall, peer snoop outstanding
+     - local read or recall, peer snoop-invalidate outstanding
      - peer copy being invalidated. A peer write-back or evict crossing the
        snoop is taken when the miss arrives
    * - ``I`` (way moved)
@@ -222,6 +273,20 @@ write-back's data (or the evict) as its snoop answer instead.
    * - any
      - held write-back or evict
      - line blocked until written or merged
+
+The filter is exact for ``U`` and may be stale for ``S``. A snoop-shared
+that meets the peer's write-back or evict leaves ``S`` behind with no peer
+copy, because the filter is written only when a transaction starts. Nothing
+relies on an ``S`` entry being exact. A peer read may find ``S`` and is
+served as if the entry were ``I``, except that the way is already held. A
+local read-shared finds ``S`` and grants ``S`` where ``E`` would have done.
+A local read-unique or clean-unique, a back-invalidation or a recall
+snoops the peer, and a miss from a peer the filter showed ``S`` is accepted. A peer clean-unique that
+finds ``S`` is granted without data, which is right because the stale entry
+appears only after the peer's own release, and the peer must read the line
+again before it can send a clean-unique. A ``U`` entry is never stale in
+this way, so a miss from a peer the filter showed ``U`` still needs a
+crossing write-back or evict.
 
 Home pipeline
 -------------
@@ -286,9 +351,20 @@ the link or are held up.
      - home
    * - home snoop meets a peer write-back or evict of the line
      - the cluster answers miss. The write-back was sent first, so it is
-       already at the home
+       already at the home. A snoop-shared's answer buffer is freed
      - the miss takes the held write-back's data or the evict, returns its
-       tracker number and finishes the transaction with it
+       tracker number and finishes the transaction with it. After a
+       snoop-shared the filter stays ``S``
+   * - snoop-shared meets a peer clean-unique
+     - the filter showed ``U``, so the clean-unique was granted before the
+       snoop-shared left. The port delivers the grant first and the cluster
+       goes from ``E`` to ``S``
+     - nothing. A clean-unique not yet started finds the filter ``S`` and
+       no snoop-shared is sent
+   * - answer written meets a later snoop or grant of the line
+     - answer written arrives first and frees the buffer
+     - sends answer written before the entry closes, so every later
+       transaction's packets follow it
    * - local snoop meets a local write-back staged after the transaction
        started
      - the cluster answers miss at the bound
@@ -299,8 +375,23 @@ the link or are held up.
      - the clean-unique waits for the victim's entry, finds the filter
        ``I`` and is granted with data
    * - snoop answer lost to a CRC error
-     - replayed by go-back-N in the domain's own slots
+     - replayed by go-back-N in the domain's own slots. A dirty
+       snoop-shared answer also stays in its answer buffer
      - waits. There is no home-side timeout for a peer snoop
+   * - back-invalidation or recall of a line left ``S`` with no peer copy
+     - the cluster answers miss
+     - accepts the miss, because the filter showed ``S``
+   * - peer die reset with a snoop-shared outstanding or its dirty answer
+       not yet written
+     - the answer buffers are lost with the die
+     - answers the snoop as a miss, writes any dirty data it already has
+       and sends no answer written
+   * - home die reset with a kept answer
+     - resends the kept answer as an orphaned write-back, whether or not
+       the home had received it
+     - a transaction that snoops the line in recovery takes the held
+       orphaned write-back whatever the answer, because the peer's ``S``
+       copy answers clean
    * - snoop arriving behind the data response it follows
      - the port delivers the response first, then issues the snoop
      - nothing. On the home die the local response is delivered before
@@ -329,12 +420,19 @@ The protocol rests on the rules below, each given with its reason.
 #. The filter is read and written only when a transaction starts. Every
    transient condition lives in the line's home transaction table entry.
    This makes each filter access one pipeline pass with a fixed write
-   cycle.
-#. The home never downgrades the peer. A local read-shared of a line the
-   peer holds unique invalidates it. This lets the filter entry be cleared
-   at the start, and it means the peer never holds a shared copy of data
-   that only the home has dirty (test
-   ``coh_home_reset_after_shared_snoop``).
+   cycle. The price is that an ``S`` entry can outlive the peer's copy,
+   which is safe because nothing relies on ``S`` being exact (test
+   ``coh_shared_snoop_meets_evict``).
+#. A local read-shared downgrades a peer owner with snoop-shared, and both
+   dies keep ``S``. The filter becomes ``S`` at the start, and dirty data
+   in the answer goes to memory. The peer port keeps a dirty snoop-shared
+   answer in an answer buffer until the home returns answer written, which
+   the home sends after the memory write and before the entry closes.
+   After a home die reset the port resends the kept answer as an orphaned
+   write-back, so the peer's ``S`` copy never holds data that memory has
+   lost (test ``coh_home_reset_after_shared_snoop``). When no answer buffer
+   is free the home invalidates the peer instead (test
+   ``coh_answer_buffers_full``).
 #. A peer read-shared is always granted ``S``. The filter value written at
    the start must be final, and the home cannot know before the local snoop
    answers whether the local cluster keeps a copy. The peer upgrades with a
@@ -346,19 +444,25 @@ The protocol rests on the rules below, each given with its reason.
 #. A peer clean-unique is granted without data only if the filter showed
    the peer holding the line when it started. Otherwise the peer lost the
    copy to a snoop or a back-invalidation and gets data.
-#. Dirty data crosses the link only in write-backs and snoop answers, never
-   in a grant. When a peer read finds the local cluster dirty, the home
-   writes memory and grants ``S`` or ``E``, and the line stays blocked until
-   the B. A lost grant therefore never loses data. The local cluster gets
-   dirty data as ``M`` if it has write permission, and otherwise memory is
-   written and it gets ``S``. Ownership (``E`` or ``M``) is only granted to
-   requesters with write permission, so a write-back from a legitimate
-   owner is never denied.
+#. Dirty data crosses the link only in write-backs, snoop answers and
+   orphaned write-backs, never in a grant. When a peer read finds the local
+   cluster dirty, the home writes memory and grants ``S`` or ``E``, and the
+   line stays blocked until the B. A lost grant therefore never loses data.
+   The local cluster gets dirty peer data as ``M`` if the peer was
+   invalidated and the cluster has write permission. After a snoop-shared,
+   or without write permission, memory is written and the cluster gets
+   ``S``. The entry then stays open until the B, even if the port has
+   already delivered the response (test
+   ``coh_shared_answer_write_after_delivery``). Ownership (``E`` or ``M``)
+   is only granted to requesters with write permission, so a write-back
+   from a legitimate owner is never denied.
 #. A write-back or evict blocks its line from the moment it is staged (local)
    or received (peer) until it is written or merged. A peer miss for a line
-   the filter shows held can only mean a crossing write-back or evict, which
-   has already arrived. The home treats any other miss as an error outside
-   recovery.
+   the filter shows ``U`` can only mean a crossing write-back or evict,
+   which has already arrived. The home treats any other miss for a ``U``
+   entry as an error outside recovery. A miss for an ``S`` entry is
+   accepted, because ``S`` may outlive the copy (test
+   ``coh_stale_shared_entry_miss``).
 #. A back-invalidation victim must have no open transaction and no held
    write-back. If it has one, the request is cancelled in its pipeline and
    retried in a later turn.
@@ -380,31 +484,38 @@ The protocol rests on the rules below, each given with its reason.
    peer's outstanding snoops and probes as misses, writes the peer's held
    write-backs and clears the domain's filter entries. A read already in
    progress finishes its memory side, writes any dirty data it collected
-   and drops its response. The clearing sweep cancels filter writes still
-   in the pipeline.
+   and drops its response. The peer's answer buffers are gone, so the home
+   counts them all free and sends no answer written for a snoop of the old
+   peer (test ``coh_peer_reset_answer_written``). The clearing sweep cancels
+   filter writes still in the pipeline.
 #. When the home die resets, the surviving peer completes its reads that
    have no response with SLVERR. It sends again the write-backs and evicts
-   the home has not received, and sends the dirty snoop answers the home
-   has not received as orphaned write-backs. The reset die's home runs in
-   recovery mode until recovery done arrives. In recovery mode every local
-   coherent request invalidates the peer, misses without a held write-back
-   are accepted, and untracked write-backs, evicts and orphaned write-backs
-   are accepted. Each transaction remembers whether it started in recovery,
-   so a recovery done overtaking its snoop answer does no harm. The
-   survivor's software cleans and invalidates its copies of the reset die's
-   lines and makes no coherent read of them until it sets recovery done.
-   The port sends recovery done once its trackers are free.
+   the home has not received. It sends the dirty snoop-invalidate answers
+   the home has not received, and every kept snoop-shared answer, as
+   orphaned write-backs. The reset die's home runs in recovery mode until
+   recovery done arrives. In recovery mode every local coherent request
+   invalidates the peer, misses without a held write-back are accepted, and
+   untracked write-backs, evicts and orphaned write-backs are accepted. A
+   transaction that snoops the peer takes a held orphaned write-back of the
+   line whatever the answer, because the ``S`` copy behind a kept answer
+   answers clean (test ``coh_orphan_meets_clean_answer``). Each transaction
+   remembers whether it started in recovery, so a recovery done overtaking
+   its snoop answer does no harm. The survivor's software cleans and
+   invalidates its copies of the reset die's lines and makes no coherent
+   read of them until it sets recovery done. The port sends recovery done
+   once its trackers are free.
 #. A die reset loses only the dirty data held on that die. For the home die
-   that includes write-backs and snoop data it had received and not yet
-   written, because the survivor keeps only what the home has not
-   received. For the peer die it is the peer's own dirty lines and
-   unsent write-backs. The models allow exactly these losses and no
-   others.
+   that includes write-backs and snoop-invalidate data it had received and
+   not yet written, because the survivor keeps only what the home has not
+   received. Snoop-shared data is not lost, because the survivor keeps it
+   until it is written. For the peer die it is the peer's own dirty lines,
+   unsent write-backs and unsent snoop answers. The models allow exactly
+   these losses and no others.
 
 Hazards
 -------
 
-The four hazards below are easy to miss. Each has its own directed test.
+The five hazards below are easy to miss. Each has its own directed test.
 
 A tracker number must not be reused too early. Write-backs and evicts
 still complete at the cluster on link ack, which keeps the home's
@@ -427,6 +538,16 @@ recalled. Label, partition and region table switches recall the affected
 pages the same way before the switch epoch, which is not modelled (test
 ``coh_recall_read_unique_wb``).
 
+A shared copy must not hold data that memory has lost. After a
+snoop-shared of an ``M`` line, the peer's ``S`` copy and the dirty answer
+hold the same new data, and memory has it only after the home's write. A
+home die reset in between would leave the peer reading data that no longer
+exists. The peer port keeps the answer until answer written and resends it
+as an orphaned write-back after the reset, and a transaction in recovery
+takes a held orphaned write-back even when the peer's copy answers clean
+(tests ``coh_home_reset_after_shared_snoop`` and
+``coh_orphan_meets_clean_answer``).
+
 Dirty snoop data must not be lost to a new session. No coherent packet is
 dropped by a new session after a link-down timeout. Unreceived packets,
 dirty snoop answers among them, are resent, and the home's transaction
@@ -440,8 +561,9 @@ Models
 
 Two Murphi models in ``dv/murphi`` are run by ``make model``
 (``dv/murphi/run_models.sh``) with the Debian package of rumur. The script
-compiles each generated verifier with ``cc -O2 -mcx16`` and fails on any
-error, deadlock, timeout past 300 s or unparsed result. Both models check
+generates each verifier for two threads (``MURPHI_THREADS`` sets another
+count), compiles it with ``cc -O2 -mcx16`` and fails on any error,
+deadlock, timeout past 300 s or unparsed result. Both models check
 the following properties:
 
 - single writer or several readers per line,
@@ -455,11 +577,12 @@ A message that a state does not expect is an assertion failure.
 
 The protocol model has two dies, one home, two lines on one page, one
 filter way (so a second line forces a back-invalidation), two tracker
-numbers, the local cluster and port on the home die, the peer cluster and
-port, and the domain's ordered stream each way. The to-home stream loses
-slots and replays them by go-back-N. Each cluster issues a bounded number
-of read and upgrade requests. Every run therefore ends, and a state where
-nothing can fire must be quiet. The model runs in three configurations.
+numbers, one answer buffer, the local cluster and port on the home die,
+the peer cluster and port with its kept answers, and the domain's ordered
+stream each way. The to-home stream loses slots and replays them by
+go-back-N. Each cluster issues a bounded number of read and upgrade
+requests. Every run therefore ends, and a state where nothing can fire
+must be quiet. The model runs in four configurations.
 
 .. list-table:: Protocol model configurations
    :header-rows: 1
@@ -469,6 +592,9 @@ nothing can fire must be quiet. The model runs in three configurations.
      - sizes
    * - base
      - three read or upgrade requests per cluster, two writes per line
+   * - buffers
+     - as base with two filter ways, so both lines can be owned by the peer
+       and a second snoop-shared finds the answer buffer taken
    * - recall
      - two requests per cluster, one page tag write to read-only or no
        access
@@ -480,8 +606,9 @@ nothing can fire must be quiet. The model runs in three configurations.
 The pipeline model runs the home pipeline cycle by cycle with a two-turn
 calendar, both turns owned by the domain, and the same clusters and streams
 around it. It keeps the filter set, the home transaction table and the
-pending entries, and checks at every stage 1 that the forwarded filter
-value equals the value after every earlier decision. Freedom from deadlock
+pending entries, sends snoop-shared for a local read-shared that finds
+``U``, and checks at every stage 1 that the forwarded filter value equals
+the value after every earlier decision. Freedom from deadlock
 is checked as a liveness property (a quiet state is reachable from every
 state).
 
@@ -528,10 +655,16 @@ there only delays, which the model's free delivery order covers. A link-down
 timeout without a reset is not modelled, because coherent traffic survives a
 new session and the timeout only delays. The local snoop is one step at some
 time after issue, and memory acts at once. The reset run only recalls during
-recovery, so a recall meeting a reset in other orders is left out. The
-pipeline model leaves out clean-unique, local denials, the recall, both
-resets and the filter sweep, link loss and tracker numbers (its remote
-entries are indexed by line). It uses one write per line, four read requests
+recovery, so a recall meeting a reset in other orders is left out. Each
+run has at most one reset, so a second home die reset while the orphaned
+write-backs of the first are in flight is left out, and the reset run has
+one filter way, so the answer buffer limit and a reset are never reached
+together. The home never waits for room in the to-peer stream, which holds
+five packets. The pipeline model leaves out clean-unique, local denials, the
+recall, both resets and the filter sweep, link loss and tracker numbers
+(its remote entries are indexed by line). It always finds an answer buffer
+free and leaves out answer written, which matter only to the buffer count
+and to a home die reset. It uses one write per line, four read requests
 in all, a snoop bound of two cycles and memory that answers in one cycle.
 Table switch handovers, semaphores, non-coherent traffic and partial writes
 are outside both models.
@@ -541,9 +674,14 @@ Tests from the models
 
 Each sequence below is a counterexample that the models report when the
 rule in the last column is left out. All of them become directed tests of
-the top-level testbench, together with ``coh_session_timeout_dirty_answer``
-(a dirty snoop answer in the replay buffer when the link times out). No
-model covers that one, because a timeout without a reset only delays.
+the top-level testbench, together with two that no model reports. The
+first is ``coh_session_timeout_dirty_answer`` (a dirty snoop answer in the
+replay buffer when the link times out), because a timeout without a reset
+only delays. The second is ``coh_peer_reset_stale_filter_write`` (a local
+read-shared reads the filter as ``S``, the peer die resets, and the read
+writes ``S`` back when it ends). It tests rule 1 at the filter sweep. The
+protocol model accepts the stale ``S`` it leaves, because an ``S`` entry
+may outlive the peer's copy, and the pipeline model has no resets.
 
 .. list-table:: Directed tests from the models
    :header-rows: 1
@@ -565,12 +703,31 @@ model covers that one, because a timeout without a reset only delays.
      - the peer holds ``M``, a local read-shared downgrades it to ``S``,
        the home die resets before writing the dirty answer, and the peer's
        ``S`` copy differs from memory
-     - the home never downgrades the peer
-   * - ``coh_peer_reset_stale_filter_write``
-     - a local read-shared reads the filter as ``S``, the peer die resets,
-       and the read writes ``S`` back when it ends, so the peer's next read
-       finds an entry
-     - the filter is written only when a transaction starts
+     - dirty snoop-shared answer kept until answer written
+   * - ``coh_orphan_meets_clean_answer``
+     - the home die resets with a kept answer, a local read in recovery
+       snoops the peer before the orphaned write-back arrives, the peer's
+       ``S`` copy answers clean, and the read returns stale memory
+     - a held orphaned write-back is taken on any answer
+   * - ``coh_peer_reset_answer_written``
+     - a local read-shared snoops the peer shared, the peer die resets, the
+       read finishes with dirty data from a held write-back, and the new
+       peer gets answer written for a buffer it never had
+     - no answer written after a peer reset
+   * - ``coh_answer_buffers_full``
+     - the peer owns both lines in ``M``, a local read-shared of one gets a
+       dirty answer, and a local read-shared of the other sends a second
+       snoop-shared before answer written, with one answer buffer
+     - snoop-invalidate when no answer buffer is free
+   * - ``coh_shared_snoop_meets_evict``
+     - a snoop-shared crosses the peer's evict, the filter stays ``S``, and
+       the peer's next read-shared of the line finds the entry
+     - a peer read may find ``S``
+   * - ``coh_stale_shared_entry_miss``
+     - a snoop-shared crosses the peer's evict, the filter stays ``S``, and
+       a local clean-unique's snoop-invalidate misses with nothing on its
+       way
+     - a miss for an ``S`` entry is accepted
    * - ``coh_recall_in_recovery``
      - after a home die reset a tag write recalls the page, the recall
        trusts the empty filter, and the peer's untracked ``M`` is written
@@ -610,6 +767,11 @@ model covers that one, because a timeout without a reset only delays.
      - a dirty snoop answer sits in the replay buffer when the home die
        resets
      - resent as an orphaned write-back
+   * - ``coh_shared_answer_write_after_delivery``
+     - a local read-shared takes a dirty snoop-shared answer, the port
+       delivers the response while the memory write is in the pipeline, and
+       the entry closes under the write
+     - entry open until the memory write's B
    * - ``coh_filter_back_to_back``
      - two operations on the same set in consecutive cycles, the second
        reading the filter before the first has written it

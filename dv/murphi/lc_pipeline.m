@@ -834,7 +834,7 @@ ruleset denied: boolean do
       elsif p.miss then
         -- crossing release carries the line
         found := remote_release[l].request != REQ_NONE & !remote_release[l].in_pipe;
-        -- a shared entry may outlive the copy, an owner must have released it
+        -- an S entry may outlive the copy, so only an owner's miss needs a release
         assert found | !home[l].peer_owner "peer owner missed and no write-back or evict is on its way";
         if remote_release[l].request = WRITE_BACK then
           home[l].dirty := true;

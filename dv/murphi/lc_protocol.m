@@ -48,8 +48,8 @@ type
     data: Version;
   end;
 
-  -- go-back-N stream, [0, sent) is on the wire. The peer sends below
-  -- STREAM_DEPTH, the home and a resend after a reset may use every slot.
+  -- go-back-N stream, [0, sent) is on the wire. Peer sends wait below
+  -- STREAM_DEPTH, and the home and a resend after a reset may fill every slot.
   Stream: record
     slot: array[SlotIndex] of Packet;
     count: SlotCount;
@@ -355,7 +355,7 @@ begin
       found := true;
     end;
   end;
-  -- a shared entry may outlive the copy, an owner must have released it
+  -- an S entry may outlive the copy, so only an owner's miss needs a release
   assert found | home[l].untracked | !home[l].peer_owner
     "peer owner missed and no write-back or evict is on its way";
 end;
@@ -1285,7 +1285,7 @@ begin
     end;
   end;
 
-  -- answer peer snoops and probes as misses, the new peer has no answer buffers
+  -- answer peer snoops and probes as misses and drop answer buffers
   for m: LineId do
     if home[m].kind != TX_NONE then
       home[m].answer_buffer := false;
@@ -1430,7 +1430,7 @@ begin
   return home[l].kind != TX_NONE & home[l].peer_snoop & home[l].peer_kind = SNOOP_INVALIDATE;
 end;
 
--- and set to S when the snoop-shared is sent
+-- and set to S when the snoop-shared is sent, ahead of the downgrade
 function BeingDowngraded(l: LineId): boolean;
 begin
   return home[l].kind != TX_NONE & home[l].peer_snoop & home[l].peer_kind = SNOOP_SHARED;

@@ -77,10 +77,10 @@ change to a copy of the RTL, never to the product, and the test that must catch
 it. Two rows are waived as equivalent, with the reason in the table.
 
 `make model` checks the cross-die protocol model of one domain (two dies, one
-home, the per-domain ordered link with loss and go-back-N replay) in three
-configurations (base, page-tag recall, die reset) and the home and snoop
-filter pipeline model with a two-turn calendar. Each run takes under five
-minutes and explores 0.7 to 4.1 million states. The main things left out are
+home, the per-domain ordered link with loss and go-back-N replay) in four
+configurations (base, two filter ways, page-tag recall, die reset) and the
+home and snoop filter pipeline model with a two-turn calendar. Each run takes
+under five minutes on two threads and explores 0.9 to 5.6 million states. The main things left out are
 slot loss in the to-peer direction, a link timeout without a reset, and
 clean-unique, recall and resets in the pipeline model. `doc/coherence.rst`
 gives the details.
@@ -137,6 +137,9 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   `coh_local_grant_vs_peer_snoop`, `coh_local_wb_vs_peer_snoop`,
   `coh_recall_read_unique_wb`, `coh_recall_in_recovery`,
   `coh_recovery_done_crosses_snoop`, `coh_home_reset_after_shared_snoop`,
+  `coh_orphan_meets_clean_answer`, `coh_peer_reset_answer_written`,
+  `coh_answer_buffers_full`, `coh_shared_snoop_meets_evict`,
+  `coh_stale_shared_entry_miss`, `coh_shared_answer_write_after_delivery`,
   `coh_home_reset_dirty_answer`, `coh_peer_reset_stale_filter_write` and
   `coh_session_timeout_dirty_answer`.
 - Tables written through APB take effect at once. They must be changed only
