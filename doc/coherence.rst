@@ -612,39 +612,44 @@ the value after every earlier decision. Freedom from deadlock
 is checked as a liveness property (a quiet state is reachable from every
 state).
 
-.. list-table:: Results of ``bash dv/murphi/run_models.sh``
+.. list-table:: Results of ``make model``
    :header-rows: 1
-   :widths: 22 12 18 16 16
+   :widths: 24 12 20 20 24
 
    * - run
      - result
      - states
-     - time, 8 cores (s)
-     - time, 2 cores (s)
+     - rules fired
+     - time, two threads (s)
    * - protocol base
      - pass
-     - 4,123,413
-     - 64
-     - 87
+     - 5,609,717
+     - 22,881,125
+     - 177
+   * - protocol buffers
+     - pass
+     - 4,255,265
+     - 16,598,501
+     - 99
    * - protocol recall
      - pass
-     - 3,094,751
-     - 34
-     - 79
+     - 4,013,319
+     - 18,046,504
+     - 111
    * - protocol reset
      - pass
-     - 2,592,133
-     - 50
+     - 2,937,424
+     - 14,459,101
      - 68
    * - pipeline
      - pass
-     - 744,046
-     - 43
-     - 48
+     - 944,290
+     - 3,335,557
+     - 54
 
-Times are the verifiers' own, without generation and compilation. The
-whole script took 5 minutes on 8 cores and 6.5 minutes pinned to two cores
-(rumur 2025.02.02, gcc 12).
+Times are the verifiers' own, without generation and compilation, on an
+8-core machine that other jobs were loading at the same time. The whole
+script took 10 minutes (rumur 2025.02.02, gcc 12).
 
 Both models cover one domain, because no other domain can touch its lines or
 ways. The protocol model gives each cluster a bounded number of reads and at
@@ -654,20 +659,22 @@ what was received. The to-peer stream does not lose slots, because a loss
 there only delays, which the model's free delivery order covers. A link-down
 timeout without a reset is not modelled, because coherent traffic survives a
 new session and the timeout only delays. The local snoop is one step at some
-time after issue, and memory acts at once. The reset run only recalls during
-recovery, so a recall meeting a reset in other orders is left out. Each
-run has at most one reset, so a second home die reset while the orphaned
-write-backs of the first are in flight is left out, and the reset run has
-one filter way, so the answer buffer limit and a reset are never reached
-together. The home never waits for room in the to-peer stream, which holds
-five packets. The pipeline model leaves out clean-unique, local denials, the
-recall, both resets and the filter sweep, link loss and tracker numbers
-(its remote entries are indexed by line). It always finds an answer buffer
-free and leaves out answer written, which matter only to the buffer count
-and to a home die reset. It uses one write per line, four read requests
-in all, a snoop bound of two cycles and memory that answers in one cycle.
-Table switch handovers, semaphores, non-coherent traffic and partial writes
-are outside both models.
+time after issue, and memory acts at once. A home die reset after a peer
+read's grant has left and before the B of the dirty local data it carries is
+therefore not modelled. The reset run only recalls during recovery, so a
+recall meeting a reset in other orders is left out. Each run has at most one
+reset, so a second home die reset while the orphaned write-backs of the
+first are in flight is left out, and the reset run has one filter way, so
+the answer buffer limit and a reset are never reached together. The home
+never waits for room in the to-peer stream, which holds five packets. The
+pipeline model leaves out clean-unique, local denials, the recall, both
+resets and the filter sweep, link loss and tracker numbers (its remote
+entries are indexed by line). It always finds an answer buffer free and
+leaves out answer written, which matter only to the buffer count and to a
+home die reset. It uses one write per line, four read requests in all, a
+snoop bound of two cycles and memory that answers in one cycle. Table switch
+handovers, semaphores, non-coherent traffic and partial writes are outside
+both models.
 
 Tests from the models
 ---------------------
