@@ -664,17 +664,16 @@ read's grant has left and before the B of the dirty local data it carries is
 therefore not modelled. The reset run only recalls during recovery, so a
 recall meeting a reset in other orders is left out. Each run has at most one
 reset, so a second home die reset while the orphaned write-backs of the
-first are in flight is left out, and the reset run has one filter way, so
-the answer buffer limit and a reset are never reached together. The home
-never waits for room in the to-peer stream, which holds five packets. The
-pipeline model leaves out clean-unique, local denials, the recall, both
-resets and the filter sweep, link loss and tracker numbers (its remote
-entries are indexed by line). It always finds an answer buffer free and
-leaves out answer written, which matter only to the buffer count and to a
-home die reset. It uses one write per line, four read requests in all, a
-snoop bound of two cycles and memory that answers in one cycle. Table switch
-handovers, semaphores, non-coherent traffic and partial writes are outside
-both models.
+first are in flight is left out. The reset run has one filter way and never
+reaches the answer buffer limit. The home never waits for room in the to-
+peer stream, which holds five packets. The pipeline model leaves out clean-
+unique, local denials, the recall, both resets and the filter sweep, link
+loss and tracker numbers (its remote entries are indexed by line). It always
+finds an answer buffer free and leaves out answer written, which matter only
+to the buffer count and to a home die reset. It uses one write per line,
+four read requests in all, a snoop bound of two cycles and memory that
+answers in one cycle. Table switch handovers, semaphores, non-coherent
+traffic and partial writes are outside both models.
 
 Tests from the models
 ---------------------
