@@ -47,9 +47,10 @@ makes the filter a one-pass read-modify-write (see `Home pipeline`_).
      - snoop-shared to the peer if the filter shows ``U``, or
        snoop-invalidate when no answer buffer is free
      - ``S`` if the filter shows ``S`` or the peer was snooped shared,
-       otherwise ``E`` (``S`` without write permission). Dirty data from a snoop-shared is written
-       to memory. Dirty data from a snoop-invalidate is passed as ``M`` to a
-       requester with write permission, otherwise written to memory first.
+       otherwise ``E`` (``S`` without write permission). Dirty data from a
+       snoop-shared is written to memory. Dirty data from a
+       snoop-invalidate is passed as ``M`` to a requester with write
+       permission, otherwise written to memory first.
        Filter becomes ``S`` after a snoop-shared, ``I`` after a
        snoop-invalidate
    * - local read-unique, local clean-unique
@@ -280,13 +281,13 @@ copy, because the filter is written only when a transaction starts. Nothing
 relies on an ``S`` entry being exact. A peer read may find ``S`` and is
 served as if the entry were ``I``, except that the way is already held. A
 local read-shared finds ``S`` and grants ``S`` where ``E`` would have done.
-A local read-unique or clean-unique, a back-invalidation or a recall
-snoops the peer, and a miss from a peer the filter showed ``S`` is accepted. A peer clean-unique that
-finds ``S`` is granted without data, which is right because the stale entry
-appears only after the peer's own release, and the peer must read the line
-again before it can send a clean-unique. A ``U`` entry is never stale in
-this way, so a miss from a peer the filter showed ``U`` still needs a
-crossing write-back or evict.
+A local read-unique or clean-unique, a back-invalidation or a recall snoops
+the peer, and a miss from a peer the filter showed ``S`` is accepted. A
+peer clean-unique that finds ``S`` is granted without data, which is right
+because the stale entry appears only after the peer's own release, and the
+peer must read the line again before it can send a clean-unique. A ``U``
+entry is never stale in this way, so a miss from a peer the filter showed
+``U`` still needs a crossing write-back or evict.
 
 Home pipeline
 -------------
@@ -665,14 +666,14 @@ therefore not modelled. The reset run only recalls during recovery, so a
 recall meeting a reset in other orders is left out. Each run has at most one
 reset, so a second home die reset while the orphaned write-backs of the
 first are in flight is left out. The reset run has one filter way and never
-reaches the answer buffer limit. The home never waits for room in the to-
-peer stream, which holds five packets. The pipeline model leaves out clean-
-unique, local denials, the recall, both resets and the filter sweep, link
-loss and tracker numbers (its remote entries are indexed by line). It always
-finds an answer buffer free and leaves out answer written, which matter only
-to the buffer count and to a home die reset. It uses one write per line,
-four read requests in all, a snoop bound of two cycles and memory that
-answers in one cycle. Table switch handovers, semaphores, non-coherent
+reaches the answer buffer limit. The home never waits for room in the
+to-peer stream, which holds five packets. The pipeline model leaves out
+clean-unique, local denials, the recall, both resets and the filter sweep,
+link loss and tracker numbers (its remote entries are indexed by line). It
+always finds an answer buffer free and leaves out answer written, which
+matter only to the buffer count and to a home die reset. It uses one write
+per line, four read requests in all, a snoop bound of two cycles and memory
+that answers in one cycle. Table switch handovers, semaphores, non-coherent
 traffic and partial writes are outside both models.
 
 Tests from the models
