@@ -3,10 +3,12 @@
 // A write started in turn cycle 1 reads its line from a queue RAM, waits two
 // cycles in the pipeline and issues its AW and four W beats from the third
 // cycle, when its label result arrives, so a denied write goes out with every
-// strobe low. Each domain keeps its writes in issue order until their B
-// responses, which come back in that order because the AXI ID is the domain.
-// If the memory drops a ready, the transfer and the write behind it are held
-// and the home starts no further write until they have moved on.
+// strobe low. The line is copied into stage 2 in the cycle after the read,
+// the only cycle in which the RAM output is defined. Each domain keeps its
+// writes in issue order until their B responses, which come back in that
+// order because the AXI ID is the domain. If the memory drops a ready, the
+// transfer and the write behind it are held and the home starts no further
+// write until they have moved on.
 
 module lc_home_wrpath
   import lc_pkg::*;
@@ -34,7 +36,7 @@ module lc_home_wrpath
     output logic                          ready_o,
     output logic         [NumDomains-1:0] room_o,
 
-    // Line and mask, valid from the cycle after the start
+    // Line and mask, valid only in the cycle after the start
     input logic [WriteEntryWidth-1:0] local_line_i,
     input logic [WriteEntryWidth-1:0] remote_line_i,
 
@@ -81,11 +83,11 @@ module lc_home_wrpath
   domain_t stage1_domain_q;
   domain_t stage2_domain_q;
   logic stage1_remote_q;
-  logic stage2_remote_q;
   line_offset_t stage1_line_q;
   line_offset_t stage2_line_q;
   logic [2:0] stage1_prot_q;
   logic [2:0] stage2_prot_q;
+  logic [WriteEntryWidth-1:0] stage2_entry_q;
   logic stage2_allow_q;
   logic stage2_allow_known_q;
 
@@ -107,7 +109,6 @@ module lc_home_wrpath
   logic result_to_issue;
   logic result_to_stage2;
   logic w_allow;
-  logic [WriteEntryWidth-1:0] stage2_entry;
 
   assign aw_free = !aw_pending_q || m_axi_awready_i;
   assign w_free = !w_active_q || (m_axi_wready_i && (w_beat_q == BeatCountWidth'(LineBeats - 1)));
@@ -117,8 +118,6 @@ module lc_home_wrpath
   assign result_to_issue = result_i && (aw_pending_q || w_active_q) && !w_allow_known_q;
   assign result_to_stage2 = result_i && !result_to_issue;
   assign w_allow = w_allow_known_q ? w_allow_q : result_allow_i;
-
-  assign stage2_entry = stage2_remote_q ? remote_line_i : local_line_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -173,16 +172,16 @@ module lc_home_wrpath
     end
     if (stage1_valid_q) begin
       stage2_domain_q <= stage1_domain_q;
-      stage2_remote_q <= stage1_remote_q;
       stage2_line_q   <= stage1_line_q;
       stage2_prot_q   <= stage1_prot_q;
+      stage2_entry_q  <= stage1_remote_q ? remote_line_i : local_line_i;
     end
     if (issue) begin
       aw_domain_q <= stage2_domain_q;
       aw_line_q   <= stage2_line_q;
       aw_prot_q   <= stage2_prot_q;
-      w_data_q    <= stage2_entry[LineWidth-1:0];
-      w_mask_q    <= stage2_entry[LineWidth+:LineBytes];
+      w_data_q    <= stage2_entry_q[LineWidth-1:0];
+      w_mask_q    <= stage2_entry_q[LineWidth+:LineBytes];
     end else if (m_axi_wvalid_o && m_axi_wready_i) begin
       w_data_q <= w_data_q >> DataWidth;
       w_mask_q <= w_mask_q >> StrbWidth;
