@@ -76,6 +76,11 @@ module lc_sched
   localparam int unsigned CountWidth = $clog2(Beats + 1);
   localparam int unsigned QueueIndexWidth = $clog2(Cfg.tx_queue_depth);
   localparam int unsigned QueuePtrWidth = QueueIndexWidth + 1;
+  localparam int unsigned BankDepth = Cfg.tx_queue_depth / NumProducers;
+  localparam int unsigned BankAddrWidth = (BankDepth > 1) ? $clog2(BankDepth) : 1;
+  localparam int unsigned BankRamDepth = NumDomains * BankDepth;
+  localparam int unsigned BankRamAddrWidth = (BankRamDepth > 1) ? $clog2(BankRamDepth) : 1;
+  localparam int unsigned EntryWidth = PktWidth + LineWidth;
   localparam int unsigned DecideBeat = Beats - 3;
   localparam int unsigned ReleaseBeat = Beats - 2;
   localparam int unsigned TrainWidth = $bits(lc_train_t);
@@ -139,6 +144,13 @@ module lc_sched
   line_data_t [NumDomains-1:0] queue_data;
   logic [NumDomains-1:0] read_head;
   logic [NumDomains-1:0] read_next;
+  logic [NumDomains-1:0] read_again;
+  logic [NumDomains-1:0][NumProducers-1:0] bank_we;
+  logic [NumDomains-1:0][NumProducers-1:0][BankAddrWidth-1:0] bank_waddr;
+  logic [NumDomains-1:0][NumProducers-1:0][EntryWidth-1:0] bank_wdata;
+  logic [NumDomains-1:0][NumProducers-1:0] bank_re;
+  logic [NumDomains-1:0][BankAddrWidth-1:0] bank_raddr;
+  logic [NumProducers-1:0][EntryWidth-1:0] bank_rdata;
   logic [NumDomains-1:0] take;
   logic [NumDomains-1:0] release_entries;
   logic [NumDomains-1:0][NumProducers-1:0] queue_ready;
@@ -167,8 +179,15 @@ module lc_sched
         .header_run_o   (header_run[d]),
         .read_head_i    (read_head[d]),
         .read_next_i    (read_next[d]),
+        .read_again_i   (read_again[d]),
         .read_pkt_o     (queue_pkt[d]),
         .read_data_o    (queue_data[d]),
+        .bank_we_o      (bank_we[d]),
+        .bank_waddr_o   (bank_waddr[d]),
+        .bank_wdata_o   (bank_wdata[d]),
+        .bank_re_o      (bank_re[d]),
+        .bank_raddr_o   (bank_raddr[d]),
+        .bank_rdata_i   (bank_rdata),
         .take_i         (take[d]),
         .take_count_i   (s1_count_q),
         .release_i      (release_entries[d]),
@@ -181,6 +200,52 @@ module lc_sched
     for (int p = 0; p < NumProducers; p++) begin
       for (int d = 0; d < NumDomains; d++) prod_ready_o[p][d] = queue_ready[d][p];
     end
+  end
+
+  // Queue banks, one RAM per bank with a region per domain
+  //
+  // Pushes come only in the domain's rotation cycle and reads only at its
+  // decision or in its build cycles, so at most one domain uses each port in
+  // a cycle and the ports follow the calendar alone. One bank of one domain
+  // would fill only a quarter of the 32-word macro it maps to.
+  for (genvar b = 0; b < NumProducers; b++) begin : g_bank
+    logic we;
+    logic [BankRamAddrWidth-1:0] waddr;
+    logic [EntryWidth-1:0] wdata;
+    logic re;
+    logic [BankRamAddrWidth-1:0] raddr;
+
+    always_comb begin
+      we = 1'b0;
+      waddr = '0;
+      wdata = '0;
+      re = 1'b0;
+      raddr = '0;
+      for (int d = 0; d < NumDomains; d++) begin
+        if (bank_we[d][b]) begin
+          we = 1'b1;
+          waddr = waddr | BankRamAddrWidth'(d * BankDepth + int'(bank_waddr[d][b]));
+          wdata = wdata | bank_wdata[d][b];
+        end
+        if (bank_re[d][b]) begin
+          re = 1'b1;
+          raddr = raddr | BankRamAddrWidth'(d * BankDepth + int'(bank_raddr[d]));
+        end
+      end
+    end
+
+    lc_ram_1r1w #(
+        .Depth(BankRamDepth),
+        .Width(EntryWidth)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .we_i   (we),
+        .waddr_i(waddr),
+        .wdata_i(wdata),
+        .re_i   (re),
+        .raddr_i(raddr),
+        .rdata_o(bank_rdata[b])
+    );
   end
 
   // Slot decision
@@ -278,12 +343,18 @@ module lc_sched
   always_comb begin
     read_head = '0;
     read_next = '0;
+    read_again = '0;
     take = '0;
     release_entries = '0;
     if (decide && owner_ok && link_up) read_head[owner_index] = 1'b1;
     if (s1_active && s1_kind_q == BuildHeader &&
         {1'b0, compose_beat} + 1'b1 < (BeatIndexWidth + 1)'(s1_count_q)) begin
       read_next[s1_index] = 1'b1;
+    end
+    // A data slot reads its head entry again for each line beat, because the
+    // RAM output is valid only in the cycle after a read
+    if (s1_active && s1_kind_q == BuildData && compose_beat < beat_t'(LineBeats)) begin
+      read_again[s1_index] = 1'b1;
     end
     if (s1_active && s1_fresh && compose_beat == '0) take[s1_index] = 1'b1;
     if (s1_active && s1_fresh && compose_beat == beat_t'(ReleaseBeat)) begin
@@ -478,6 +549,24 @@ module lc_sched
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rply_resent_valid_o |-> rply_pending_i[rply_resent_domain_o])
   else $error("lc_sched: resent slot without a pending replay");
+
+  for (genvar b = 0; b < NumProducers; b++) begin : g_bank_check
+    logic [NumDomains-1:0] bank_writers;
+    logic [NumDomains-1:0] bank_readers;
+
+    for (genvar d = 0; d < NumDomains; d++) begin : g_domain
+      assign bank_writers[d] = bank_we[d][b];
+      assign bank_readers[d] = bank_re[d][b];
+    end
+
+    a_bank_one_writer :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(bank_writers))
+    else $error("lc_sched: two domains write queue bank %0d in one cycle", b);
+
+    a_bank_one_reader :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(bank_readers))
+    else $error("lc_sched: two domains read queue bank %0d in one cycle", b);
+  end
 `endif
 
 endmodule

@@ -1,9 +1,10 @@
 // Ordered transmit queue of one domain. Every producer of the domain that
 // finds room is taken in the same rotation cycle, so the entries are spread
 // over one RAM bank per producer and consecutive entries never share a bank.
-// The scheduler takes packets off the head when it decides a slot and
-// releases their entries after its last read, so a push can never overwrite
-// an entry that is still to be read.
+// The banks themselves sit in lc_sched, shared with the other domains, and
+// this module drives its own region of them. The scheduler takes packets off
+// the head when it decides a slot and releases their entries after its last
+// read, so a push can never overwrite an entry that is still to be read.
 
 module lc_sched_queue
   import lc_pkg::*;
@@ -14,7 +15,11 @@ module lc_sched_queue
     localparam int unsigned Depth = Cfg.tx_queue_depth,
     localparam int unsigned IndexWidth = (Depth > 1) ? $clog2(Depth) : 1,
     localparam int unsigned PtrWidth = IndexWidth + 1,
-    localparam int unsigned CountWidth = $clog2(Cfg.beats_per_slot + 1)
+    localparam int unsigned CountWidth = $clog2(Cfg.beats_per_slot + 1),
+    localparam int unsigned NumBanks = NumProducers,
+    localparam int unsigned BankDepth = Depth / NumBanks,
+    localparam int unsigned BankAddrWidth = (BankDepth > 1) ? $clog2(BankDepth) : 1,
+    localparam int unsigned EntryWidth = PktWidth + LineWidth
 ) (
     input logic clk_i,
     // The assertions sample the reset in their disable condition
@@ -33,11 +38,21 @@ module lc_sched_queue
     output logic                  head_data_o,
     output logic [CountWidth-1:0] header_run_o,
 
-    // Reads, data one cycle later and held until the next read
+    // Reads of the head, the entry after the last one read, or the last one
+    // again. The data is valid only in the next cycle.
     input  logic       read_head_i,
     input  logic       read_next_i,
+    input  logic       read_again_i,
     output lc_pkt_t    read_pkt_o,
     output line_data_t read_data_o,
+
+    // Bank ports, addresses within this domain's region
+    output logic [     NumBanks-1:0]                    bank_we_o,
+    output logic [     NumBanks-1:0][BankAddrWidth-1:0] bank_waddr_o,
+    output logic [     NumBanks-1:0][   EntryWidth-1:0] bank_wdata_o,
+    output logic [     NumBanks-1:0]                    bank_re_o,
+    output logic [BankAddrWidth-1:0]                    bank_raddr_o,
+    input  logic [     NumBanks-1:0][   EntryWidth-1:0] bank_rdata_i,
 
     // Head and release pointers
     input logic                  take_i,
@@ -47,12 +62,8 @@ module lc_sched_queue
 );
 
   localparam int unsigned MaxRun = Cfg.beats_per_slot;
-  localparam int unsigned NumBanks = NumProducers;
   localparam int unsigned BankBits = (NumBanks > 1) ? $clog2(NumBanks) : 1;
   localparam int unsigned BankShift = $clog2(NumBanks);
-  localparam int unsigned BankDepth = Depth / NumBanks;
-  localparam int unsigned BankAddrWidth = (BankDepth > 1) ? $clog2(BankDepth) : 1;
-  localparam int unsigned EntryWidth = PktWidth + LineWidth;
 
   typedef logic [PtrWidth-1:0] ptr_t;
   typedef logic [IndexWidth-1:0] index_t;
@@ -77,7 +88,7 @@ module lc_sched_queue
   ptr_t tail_q;
   ptr_t head_q;
   ptr_t release_q;
-  ptr_t read_ptr_q;
+  ptr_t read_entry_q;
   bank_t first_q;
   bank_t read_bank_q;
   logic [Depth-1:0] has_data_q;
@@ -127,56 +138,45 @@ module lc_sched_queue
   end
 
   // Bank writes
-  logic [NumBanks-1:0] bank_we;
-  bank_addr_t [NumBanks-1:0] bank_waddr;
-  logic [NumBanks-1:0][EntryWidth-1:0] bank_wdata;
-
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
-      bank_we[b] = 1'b0;
-      bank_waddr[b] = '0;
-      bank_wdata[b] = '0;
+      bank_we_o[b] = 1'b0;
+      bank_waddr_o[b] = '0;
+      bank_wdata_o[b] = '0;
       for (int p = 0; p < NumProducers; p++) begin
         if (accept[p] && bank_of(tail_q + position[p]) == bank_t'(b)) begin
-          bank_we[b] = 1'b1;
-          bank_waddr[b] = bank_addr_of(tail_q + position[p]);
-          bank_wdata[b] = {push_pkt_i[p].pkt, push_pkt_i[p].data};
+          bank_we_o[b] = 1'b1;
+          bank_waddr_o[b] = bank_addr_of(tail_q + position[p]);
+          bank_wdata_o[b] = {push_pkt_i[p].pkt, push_pkt_i[p].data};
         end
       end
     end
   end
 
   // Bank reads
+  //
+  // The next entry is the one after the last read. A data slot reads its
+  // entry again for each line beat, because the bank output is defined only
+  // in the cycle after a read.
   ptr_t read_entry;
   logic read_en;
-  logic [NumBanks-1:0] bank_re;
-  logic [NumBanks-1:0][EntryWidth-1:0] bank_rdata;
 
-  assign read_entry = read_head_i ? head_q : read_ptr_q;
-  assign read_en = (read_head_i && queued_o != '0) || read_next_i;
+  always_comb begin
+    read_entry = read_entry_q + 1'b1;
+    if (read_head_i) read_entry = head_q;
+    else if (read_again_i) read_entry = read_entry_q;
+  end
+
+  assign read_en = (read_head_i && queued_o != '0) || read_next_i || read_again_i;
+  assign bank_raddr_o = bank_addr_of(read_entry);
 
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
-      bank_re[b] = read_en && bank_of(read_entry) == bank_t'(b);
+      bank_re_o[b] = read_en && bank_of(read_entry) == bank_t'(b);
     end
   end
 
-  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
-    lc_ram_1r1w #(
-        .Depth(BankDepth),
-        .Width(EntryWidth)
-    ) u_ram (
-        .clk_i  (clk_i),
-        .we_i   (bank_we[b]),
-        .waddr_i(bank_waddr[b]),
-        .wdata_i(bank_wdata[b]),
-        .re_i   (bank_re[b]),
-        .raddr_i(bank_addr_of(read_entry)),
-        .rdata_o(bank_rdata[b])
-    );
-  end
-
-  assign {read_pkt_o, read_data_o} = bank_rdata[read_bank_q];
+  assign {read_pkt_o, read_data_o} = bank_rdata_i[read_bank_q];
 
   // Header run at the head
   logic [MaxRun-1:0] header_at;
@@ -200,13 +200,13 @@ module lc_sched_queue
       tail_q <= '0;
       head_q <= '0;
       release_q <= '0;
-      read_ptr_q <= '0;
+      read_entry_q <= '0;
       first_q <= '0;
       read_bank_q <= '0;
     end else begin
       if (read_en) begin
-        read_ptr_q  <= read_entry + 1'b1;
-        read_bank_q <= bank_of(read_entry);
+        read_entry_q <= read_entry;
+        read_bank_q  <= bank_of(read_entry);
       end
       if (flush_i) begin
         tail_q <= '0;
@@ -261,11 +261,13 @@ module lc_sched_queue
 
   a_read_occupied :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      read_next_i |-> ptr_t'(read_ptr_q - release_q) < used)
+      read_next_i || read_again_i |-> ptr_t'(read_entry - release_q) < used)
   else $error("lc_sched_queue: read of a free entry");
 
   a_one_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(read_head_i && read_next_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {read_head_i, read_next_i, read_again_i}
+  ))
   else $error("lc_sched_queue: two reads in one cycle");
 `endif
 
