@@ -2,9 +2,9 @@
 //
 // Simulation uses the behavioral array. Synthesis keeps arrays of up to
 // FlopMaxBits as flops and tiles larger ones with the 1R1W fakeregfile macro
-// whose grid has the smallest footprint, placement halo included. The read
-// mux is selected by the row of the last read, and the word read is held
-// until the next read.
+// whose grid has the smallest footprint, placement halo included. Read data
+// is defined only in the cycle after a read, as on the macros, and users
+// capture it there.
 
 module lc_ram_1r1w #(
     parameter int unsigned Depth = 128,
@@ -70,6 +70,15 @@ module lc_ram_1r1w #(
 `endif
   localparam bit UseMacros = Synthesis && (Depth * Width > FlopMaxBits);
 
+  // Output after a cycle without a read. With LC_RAM_POISON defined the
+  // model returns a fixed byte pattern instead of X, which is easier to spot
+  // in a waveform or a log than a random value.
+`ifdef LC_RAM_POISON
+  localparam logic [Width-1:0] StaleWord = Width'({(Width + 7) / 8{8'hA5}});
+`else
+  localparam logic [Width-1:0] StaleWord = 'x;
+`endif
+
   if (!UseMacros) begin : g_flops
     logic [Width-1:0] mem[Depth];
 
@@ -77,6 +86,7 @@ module lc_ram_1r1w #(
     always_ff @(posedge clk_i) begin
       if (we_i) mem[waddr_i] <= wdata_i;
       if (re_i) rdata_o <= mem[raddr_i];
+      else rdata_o <= StaleWord;
     end
   end else begin : g_macros
     localparam int unsigned Macro = pick_macro();
@@ -195,18 +205,7 @@ module lc_ram_1r1w #(
       assign read_data = row_rdata[0];
     end
 
-    // The macro output is undefined after a cycle without a read, while the
-    // behavioral model keeps the last word read and the units rely on that.
-    // We hold that word in flops.
-    logic read_valid_q;
-    logic [Width-1:0] held_q;
-
-    always_ff @(posedge clk_i) begin
-      read_valid_q <= re_i;
-      held_q <= rdata_o;
-    end
-
-    assign rdata_o = read_valid_q ? read_data[Width-1:0] : held_q;
+    assign rdata_o = read_data[Width-1:0];
   end
 
 `ifndef SYNTHESIS
