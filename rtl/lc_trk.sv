@@ -423,22 +423,8 @@ module lc_trk
   assign burst_pick = select_active && burst_nonempty[domain_list_t'(select_domain_q)];
 
   line_data_t inbound_rdata;
-
-  // Read data, by tracker
-  lc_ram_1r1w #(
-      .Depth(NumTrackers),
-      .Width(LineWidth)
-  ) u_inbound_buffer (
-      .clk_i  (clk_i),
-      .we_i   (inbound_we),
-      .waddr_i(inbound_waddr),
-      .wdata_i(inbound_wdata),
-      .re_i   (read_pick),
-      .raddr_i(read_head),
-      .rdata_o(inbound_rdata)
-  );
-
   logic rd_sel_q;
+  index_t rd_index_q;
   domain_t rd_domain_q;
   lc_resp_e rd_resp_q;
   logic [AxiIdWidth-1:0] rd_axi_id_q;
@@ -449,6 +435,20 @@ module lc_trk
   domain_t wr_domain_q;
   lc_resp_e wr_resp_q;
   logic [AxiIdWidth-1:0] wr_axi_id_q;
+
+  // Read data, by tracker. A picked line is read again while run is low.
+  lc_ram_1r1w #(
+      .Depth(NumTrackers),
+      .Width(LineWidth)
+  ) u_inbound_buffer (
+      .clk_i  (clk_i),
+      .we_i   (inbound_we),
+      .waddr_i(inbound_waddr),
+      .wdata_i(inbound_wdata),
+      .re_i   (read_pick || (rd_sel_q && !time_i.run)),
+      .raddr_i(read_pick ? read_head : rd_index_q),
+      .rdata_o(inbound_rdata)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -478,6 +478,7 @@ module lc_trk
 
   always_ff @(posedge clk_i) begin
     if (read_pick) begin
+      rd_index_q  <= read_head;
       rd_axi_id_q <= axi_id_q[read_head];
       rd_last_q   <= last_q[read_head];
       rd_beats_q  <= beats_q[read_head];

@@ -162,14 +162,30 @@ module lc_trk_dispatch
   end
 
   // Write masks and data, by tracker
+  //
+  // While run is low between the decision and the rotation cycle we read the
+  // same line again every cycle, because the RAM output is valid only in the
+  // cycle after a read.
   logic outbound_re;
   index_t outbound_raddr;
+  logic outbound_read_q;
+  index_t outbound_raddr_q;
   logic [OutboundWidth-1:0] outbound_rdata;
   line_mask_t outbound_mask;
   line_data_t outbound_data;
 
   assign outbound_re = decide && (tx_gets_ram || home_gets_ram);
   assign outbound_raddr = tx_gets_ram ? tx_tracker : home_head;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outbound_read_q  <= 1'b0;
+      outbound_raddr_q <= '0;
+    end else if (time_i.run) begin
+      outbound_read_q  <= outbound_re;
+      outbound_raddr_q <= outbound_raddr;
+    end
+  end
   assign outbound_mask = outbound_rdata[LineWidth+:LineBytes];
   assign outbound_data = outbound_rdata[LineWidth-1:0];
 
@@ -181,8 +197,8 @@ module lc_trk_dispatch
       .we_i   (alloc_i && alloc_write_i),
       .waddr_i(alloc_index_i),
       .wdata_i({alloc_mask_i, alloc_data_i}),
-      .re_i   (outbound_re),
-      .raddr_i(outbound_raddr),
+      .re_i   (outbound_re || (outbound_read_q && !time_i.run)),
+      .raddr_i(time_i.run ? outbound_raddr : outbound_raddr_q),
       .rdata_o(outbound_rdata)
   );
 
