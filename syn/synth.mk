@@ -28,4 +28,4 @@ $(SYN_EQUIV)/obj/Vtb_ram_equiv: $(SYN_EQUIV_SOURCES) \
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) $^ --top-module tb_ram_equiv -Mdir $(SYN_EQUIV)/obj
 
 ram-equiv: $(SYN_EQUIV)/obj/Vtb_ram_equiv
-	$<
+	$< +verilator+rand+reset+2

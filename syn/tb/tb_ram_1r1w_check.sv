@@ -26,7 +26,6 @@ module tb_ram_1r1w_check #(
   logic [    Width-1:0] shadow           [Depth];
   logic [    Width-1:0] expected;
   logic                 read_q = 1'b0;
-  logic                 held_q = 1'b0;
 
   lc_ram_1r1w #(
       .Depth(Depth),
@@ -95,15 +94,14 @@ module tb_ram_1r1w_check #(
     done_o = 1'b1;
   end
 
-  // Reference model and checks, on the values before the edge. After the
-  // first read the output must hold the last word read on every cycle.
+  // Reference model and checks, on the values before the edge. Read data is
+  // defined only in the cycle after a read, so only those cycles compare.
   always_ff @(posedge clk_i) begin
     read_q <= re;
-    if (read_q) held_q <= 1'b1;
     if (we) shadow[waddr] <= wdata;
     if (re) expected <= shadow[raddr];
     if (we && re && waddr == raddr) collisions_o <= collisions_o + 1;
-    if (read_q || held_q) begin
+    if (read_q) begin
       checks_o <= checks_o + 1;
       if (behavioral_rdata != expected || mapped_rdata != expected) begin
         errors_o <= errors_o + 1;

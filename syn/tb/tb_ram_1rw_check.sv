@@ -24,7 +24,6 @@ module tb_ram_1rw_check #(
   logic [    Width-1:0] shadow           [Depth];
   logic [    Width-1:0] expected;
   logic                 read_q = 1'b0;
-  logic                 held_q = 1'b0;
 
   lc_ram_1rw #(
       .Depth(Depth),
@@ -94,14 +93,13 @@ module tb_ram_1rw_check #(
     done_o = 1'b1;
   end
 
-  // Reference model and checks, on the values before the edge. After the
-  // first read the output must hold the last word read on every cycle.
+  // Reference model and checks, on the values before the edge. Read data is
+  // defined only in the cycle after a read, so only those cycles compare.
   always_ff @(posedge clk_i) begin
     read_q <= req && !we;
-    if (read_q) held_q <= 1'b1;
     if (req && we) shadow[addr] <= wdata;
     if (req && !we) expected <= shadow[addr];
-    if (read_q || held_q) begin
+    if (read_q) begin
       checks_o <= checks_o + 1;
       if (behavioral_rdata != expected || mapped_rdata != expected) begin
         errors_o <= errors_o + 1;
