@@ -206,6 +206,12 @@ RAMs
 
 Every RAM sits behind ``lc_ram_1rw`` or ``lc_ram_1r1w``. The simulation model
 is behavioral, and synthesis maps the wrapper onto the platform's macros.
+Read data is defined only in the cycle after a read, and every user takes it
+in that cycle or reads again. In every other cycle the model returns ``X``
+(the byte pattern ``A5`` with ``LC_RAM_POISON`` defined), so a use of stale
+data fails in simulation. A 1R1W read of the word written at the same edge
+returns the old word. The macro column is the wrapper's own choice at full
+size, as described under RAM mapping in ``synthesis.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -214,43 +220,56 @@ is behavioral, and synthesis maps the wrapper onto the platform's macros.
      - Size
      - Ports
      - Unit
+     - Macros
    * - Page tag store
      - 8,192 x 64 bits
      - 1RW
      - ``lc_label``
-   * - Label table
-     - 256 x 32 bits
-     - 1RW
+     - 32 ``fakeram_256x64``
+   * - Label tables, page and requester copies
+     - 2 x 256 x 32 bits
+     - 1RW each
      - ``lc_label``
+     - 2 ``fakeram7_256x32``
    * - Write staging
      - 4 domains x 65 entries x 594 bits (line, mask and its plan)
      - 1R1W per domain
      - ``lc_port``
+     - 40 ``fakeregfile_128x64``
    * - Inbound line buffer
      - 128 x 512 bits
      - 1R1W
      - ``lc_trk``
+     - 8 ``fakeregfile_128x64``
    * - Outbound write buffer
      - 128 x 576 bits (line and mask)
      - 1R1W
      - ``lc_trk``
+     - 9 ``fakeregfile_128x64``
    * - Home read line buffer
      - 256 entries x 4 banks of 128 bits
      - 1R1W per bank
      - ``lc_home``
+     - 16 ``fakeregfile_128x64``
    * - Home remote write lines
      - 128 x 576 bits
      - 1R1W
      - ``lc_home``
+     - 9 ``fakeregfile_128x64``
    * - Home local write lines
      - 4 domains x 4 x 576 bits
      - 1R1W
      - ``lc_home``
+     - 13 ``fakeregfile_32x46``
    * - Transmit queues
-     - 4 domains x 2 banks x 8 x 596 bits
+     - 2 banks x 4 domains x 8 x 596 bits. Each bank is one RAM of 32 words
+       shared by the domains, because a bank of one domain (4,768 bits) would
+       fill only a quarter of the 32-word macros it maps to
      - 1R1W per bank
      - ``lc_sched``
+     - 26 ``fakeregfile_32x46``
    * - Replay buffer
      - 4 domains x 8 slots x 5 beats x 128 bits
      - 1RW
      - ``lc_rply``
+     - 1 ``fakeram_256x128``

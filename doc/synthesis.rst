@@ -101,11 +101,19 @@ fakeram_256x64 (30,499 um2 with halos) better than 8 fakeram7_2048x39
 The low address bits go to every tile and the high bits select a row of
 tiles. Only the selected row is enabled, the row of a read is registered,
 and it selects the read data in the next cycle. The last column is padded with
-zeros. The wrapper holds the last word read in flops and returns it until the
-next read, as the behavioral model does. The macro output is only defined in
-the cycle after a read, and the transmit queues in ``lc_sched`` and both line
-RAMs in ``lc_home`` use their read data in later cycles. Without the hold
-these units return wrong data in the top-level tests.
+zeros. The wrapper output is the macro output, with no flops behind it. It is
+defined only in the cycle after a read, and every user takes its data in that
+cycle, so the wrappers need no copy of the last word read. An array that stays
+in flops keeps its output register, but nothing may rely on it either, and the
+behavioral model returns ``X`` in every other cycle (or the byte pattern
+``A5`` with ``LC_RAM_POISON`` defined), so a use of stale data fails in
+simulation. Three users had to change for this. The home write path copies
+the write line into its stage 2 register in the cycle after the read. A data
+slot in ``lc_sched`` reads its queue entry again for each of the four line
+beats instead of keeping the line. The inbound and outbound buffers of
+``lc_trk`` are read again with the same address in every cycle in which
+``run`` is low between the read and the use, so the line is valid when the
+calendar moves on.
 
 .. list-table:: Macros used by the full-size design
    :header-rows: 1
@@ -177,16 +185,26 @@ these units return wrong data in the top-level tests.
      - 2 x 2
      - 16
    * - Transmit queue banks
-     - ``u_sched.g_queue[q].u_queue.g_bank[b].u_ram``
-     - 8 x (8 x 596)
+     - ``u_sched.g_bank[b].u_ram``
+     - 2 x (32 x 596)
      - ``fakeregfile_32x46``
      - 1 x 13
-     - 104
+     - 26
 
-That is 35 fakerams and 199 fakeregfiles, 234 macros in all. No wrapper
-instance of the design stays in flops. The transmit queue banks are the
-costly case: 4,768 bits each is just over the limit, and each bank becomes
-13 macros that are only 8 words deep.
+That is 35 fakerams and 121 fakeregfiles, 156 macros in all, computed with the
+wrappers' own choice function for each size. No wrapper instance of the design
+stays in flops. The transmit queues used to have a RAM per domain and bank of
+8 x 596 bits, 4,768 bits each, just over the flop limit, so each became 13
+fakeregfile_32x46 of which only 8 of the 32 words were used, 104 macros in all.
+The pushes of a domain come only in its rotation cycle, and its queue reads
+only at its slot decision and in the build cycles of its slot, which end
+before the next decision. Two domains therefore never use a port of the same
+bank in one cycle (asserted in ``lc_sched``). We therefore put the four domains' banks
+of one producer into one RAM of 32 x 596 bits, one region of 8 words per
+domain, which fills the macros. The alternative, splitting every bank into
+two arrays under the flop limit, would put 38,144 bits into flops. Their
+DFFHQNx1 cells alone take 11,123 um2, twice the 5,451 um2 of the 26 macros
+with their halos, before any write enable or read multiplexer.
 
 The liberty and LEF views of the macros say nothing about function, so the
 wrappers assume the following, and the simulation models in ``syn/models``
@@ -210,15 +228,19 @@ random traffic next to a reference array in the testbench. It covers the
 design's sizes and some odd shapes (300 x 50, 1000 x 9, 96 x 70, 200 x 70,
 100 x 100, 40 x 46), plus a flop-sized array of each kind. Each configuration
 first writes every word, then runs 20,000 random cycles, and about one 1R1W
-read in eight hits the word written in the same cycle. From the first read on,
-both outputs must equal the reference in every cycle. The test fails on any
-difference, on fewer than 5,000 checked cycles and on fewer than 500
-same-address reads.
+read in eight hits the word written in the same cycle. In the cycle after
+every read both outputs must equal the reference. Other cycles are not
+compared, and the run gives ``X`` random values, so neither output has a
+defined value there. The test fails on any difference, on fewer than 5,000
+checked cycles and on fewer than 500 same-address reads.
 
 Results
 -------
 
-Measured with ``make synth`` on the full-size design.
+Measured with ``make synth`` on the full-size design, before the wrappers lost
+their hold flops and before the transmit queues were merged into one RAM per
+bank. The flop and macro counts and the areas below are therefore those of the
+earlier design, which had 234 macros and 10,172 hold flops.
 
 .. list-table::
    :header-rows: 1
@@ -248,7 +270,8 @@ Measured with ``make synth`` on the full-size design.
 
 The areas are LEF footprints. Yosys, which uses the liberty areas, reports
 95,294.7 um2 for the whole chip. The hold flops of the RAM wrappers account
-for 10,172 of the flops.
+for 10,172 of the flops, and the home write path now adds 576 flops for its
+copy of the write line.
 
 Yosys leaves high-fanout nets on small drivers, which the flow resizes and
 buffers later anyway. The script therefore also reports timing after

@@ -87,7 +87,8 @@ from flops.
      - Label check, queue pop, line RAM read
    * - s+1, s+2
      - Waits for data
-     - Line and mask move to the W register at the end of s+2
+     - Line and mask copied from the RAM at the end of s+1, moved to the W
+       register at the end of s+2
    * - s+3
      - Label result stored for the entry
      - Label result. AW and W beat 0 (turn cycle 0 of the next turn)

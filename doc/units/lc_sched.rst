@@ -9,8 +9,9 @@ training slot. The five beats of a slot go to ``lc_link`` one slot ahead of
 the wire, and every fresh header or data slot is copied into ``lc_rply`` while
 it is built.
 
-The unit is split into ``lc_sched`` (decision and build pipeline) and
-``lc_sched_queue`` (one transmit queue, instantiated per domain).
+The unit is split into ``lc_sched`` (decision, build pipeline and the queue
+RAMs) and ``lc_sched_queue`` (pointers and RAM requests of one transmit queue,
+instantiated per domain).
 
 Transmit queues
 ---------------
@@ -18,8 +19,17 @@ Transmit queues
 Each domain has a queue of ``tx_queue_depth`` (16) entries. An entry holds the
 84-bit packet and the 512-bit line. Its ``has_data`` flag is kept in flops, so
 the slot decision never waits for a RAM read. The entries are spread over one
-``lc_ram_1r1w`` bank per producer (two banks of 8 x 596 bits per domain at
-full size), with consecutive entries in different banks.
+bank per producer, with consecutive entries in different banks. Bank p of
+every domain lives in one ``lc_ram_1r1w`` that ``lc_sched`` shares between the
+domains, each domain owning a region of ``tx_queue_depth / 2`` words. At full
+size that is two RAMs of 32 x 596 bits, where a bank per domain would be
+8 x 596 bits and fill only a quarter of the 32-word macro it maps to.
+
+The sharing is free of interference because each port follows the calendar.
+A domain pushes only in its own rotation cycle, and it reads only at the
+decision of its slot and in that slot's build cycles. The last read of a slot
+comes in the fourth build cycle and the next decision in the fifth, so no two
+domains read or write the same RAM in one cycle, which ``lc_sched`` asserts.
 
 Producers push in their domain's rotation cycle. Because consecutive entries
 sit in different banks, both producers of a domain can push in the same cycle
@@ -80,9 +90,10 @@ whatever its owner.
        Training payload captured
    * - (s-2, 3), (s-2, 4), (s-1, 0), (s-1, 1), (s-1, 2)
      - Beat k = 0 to 4 composed in the k-th of these cycles, and stored to or
-       loaded from ``lc_rply``. A header slot reads its packet k+1 here. The
-       head advances in the first of these cycles and the entries are released
-       in the fourth
+       loaded from ``lc_rply``. A header slot reads its packet k+1 here, and a
+       data slot reads its head entry again for line beat k. The head
+       advances in the first of these cycles and the entries are released in
+       the fourth
    * - (s-2, 4)
      - Acknowledgement fields of d sampled into beat 0, ``ack_sent_o`` and
        ``nak_sent_o`` pulse
@@ -90,6 +101,11 @@ whatever its owner.
      - Beat b on ``build_beat_o`` (a flop) with ``build_valid_o``
    * - (s, b)
      - Beat b on the wire (``lc_link``)
+
+A queue or replay read returns its data in the next cycle only, so every beat
+is composed from a read of the cycle before. A data slot therefore reads its
+entry five times, once at the decision for the packet and once for each line
+beat, rather than keeping the line in flops.
 
 The replay accesses run two cycles ahead of the beat they serve, because a
 load returns one cycle after its request and the build output is registered.
@@ -232,6 +248,8 @@ Assertions
      - Replay store and load only for the owner of the slot being composed
    * - ``a_fresh_window``, ``a_resent_pending``
      - No fresh slot with a full window, no resend without a pending replay
+   * - ``a_bank_one_writer``, ``a_bank_one_reader``
+     - At most one domain writes and one domain reads each queue RAM in a cycle
    * - ``lc_sched_queue`` checks
      - No push without room, no take past the tail, no release of an entry not
-       taken, no read of a free entry
+       taken, no read of a free entry, at most one read per cycle

@@ -138,7 +138,9 @@ queue keeps its packets across a resumed session.
 
 An offer not taken is simply made again in a later rotation. If the calendar
 is held (``time_i.run`` low) between decision and offer, the offer waits for
-the domain's cycle with ``run`` high. A request allocated in cycle c is offered
+the domain's cycle with ``run`` high. The outbound buffer returns its data in
+the cycle after a read only, so in every held cycle it is read again at the
+same address. A request allocated in cycle c is offered
 at the earliest in cycle c + 4.
 
 Responses
@@ -173,7 +175,9 @@ In turn cycle 2 of turn t we look at the domain s that owns turn t + 1 in
 selected, its line is read from the inbound buffer and its tracker is freed.
 In turn cycle 3 it is presented on ``rd_rsp_valid_o`` and ``rd_rsp_o`` with the
 echoed ``axi_id``, ``beats``, ``lane`` and ``burst_last``, and the port drives it
-from the first cycle of turn t + 1.
+from the first cycle of turn t + 1. If ``run`` is low before turn cycle 3, the
+line is read again from the inbound buffer in every held cycle, so it is valid
+when it is presented.
 
 For example, with the default tables domain 0 owns turn 2 (frame cycles 8 to
 11). A remote read of domain 0 whose ``RD_RSP`` is delivered in frame cycle 4 is

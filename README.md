@@ -112,8 +112,10 @@ clocks, no wire parasitics):
 | Cells, flops and macros | | 290,922 cells, 46,443 flops, 234 RAM macros |
 | Area | | 39,008 um2 of standard cells, 59,563 um2 of macros |
 
-`doc/synthesis.rst` gives the macro mapping and the failing paths. Layout
-has not been run, and there is no layout target yet.
+`doc/synthesis.rst` gives the macro mapping and the failing paths. The run
+predates the removal of the RAM wrappers' hold flops (10,172) and the merged
+transmit queue RAMs, with which the wrappers pick 156 macros instead of 234.
+Layout has not been run, and there is no layout target yet.
 
 `make formal` proves, at 2 domains, 4 slots and 4 trackers, that domain 0's
 outputs of two copies of `lc_sched` with `lc_rply` are equal when only domain 1's
@@ -159,7 +161,4 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   same function synthesized alone takes 481 ps instead of 2,058 ps. The tag
   store address in `lc_label` drives 32 macros and fails by 313 ps before
   placement buffering. One synthesis run has been made.
-- The transmit queue banks (8 x 596 bits) are just over the flop limit and
-  take 104 small register-file macros, and the RAM wrappers hold the last word
-  read in flops (about 10,000 flops) because three units rely on it.
 - `make formal` is not part of CI yet, and there is no layout target.
