@@ -191,8 +191,10 @@ calendar moves on.
      - 1 x 13
      - 26
 
-That is 35 fakerams and 121 fakeregfiles, 156 macros in all, computed with the
-wrappers' own choice function for each size. No wrapper instance of the design
+That is 35 fakerams and 121 fakeregfiles, 156 macros in all. These are the
+macro instances of the design elaborated by yosys with ``SYNTHESIS`` defined
+and the macros read as black boxes, so they come from the wrappers' own choice
+function. No wrapper instance of the design
 stays in flops. The transmit queues used to have a RAM per domain and bank of
 8 x 596 bits, 4,768 bits each, just over the flop limit, so each became 13
 fakeregfile_32x46 of which only 8 of the 32 words were used, 104 macros in all.

@@ -186,6 +186,7 @@ module lc_trk_dispatch
       outbound_raddr_q <= outbound_raddr;
     end
   end
+
   assign outbound_mask = outbound_rdata[LineWidth+:LineBytes];
   assign outbound_data = outbound_rdata[LineWidth-1:0];
 
