@@ -145,6 +145,8 @@ a test that hangs.
      - One die reset in mid-traffic. The survivor's local traffic completes normally, its requests to the peer complete or answer SLVERR, a new session with an incremented number and a peer-reset interrupt follow, the reset die's first APB read and AXI request (presented in the first cycle after reset) complete after its sweep, and later traffic is correct
    * - ``link_resume``
      - Link dropped for 400 cycles and a software retrain, both with traffic. Nothing is lost and the session is kept
+   * - ``realign_local``
+     - Die 0 reset twelve times, with reset lengths of 40 to 117 cycles, while die 1 runs dense local reads and writes. Each time die 1 locks to die 0's new frame it holds its calendar (``run`` low) to realign, with line buffer reads of ``lc_trk`` waiting between their read and their use. Every read returns the model's data and memory ends as the model predicts
    * - ``link_timeout``
      - Link held down past a 3,000-cycle timeout. Requests already on the wire answer SLVERR at the timeout and never before it, requests not seen on the wire answer SLVERR no earlier than the timeout or wait for the link, a new session starts, and later traffic is correct
    * - ``isolation_dN``

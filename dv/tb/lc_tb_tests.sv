@@ -1378,6 +1378,49 @@ package lc_tb_tests_pkg;
           tb_error("late request marked at risk");
     endtask
 
+    // Test: die 0 reset again and again while die 1 runs local traffic. Die 1
+    // locks to die 0's new frame right after the reset and holds its calendar
+    // to realign, with its own line buffer reads between pick and use. The
+    // reset length changes every round, so the hold starts on other cycles of
+    // the rotation.
+    task test_realign_local();
+      localparam int Rounds = 12;
+      lc_tb_gen g;
+      bring_up(2'b01);
+      std_tables(2'b01);
+
+      for (int round = 0; round < Rounds; round++) begin
+        // Dense local reads and writes on die 1 across the realignment
+        for (int d = 0; d < 4; d++) begin
+          g = make_gen(0, 1, d, stream_seed(1, d, round + 1));
+          g.count = 100;
+          g.max_beats = 8;
+          g.gap_min = 0;
+          g.gap_max = 6;
+          g.remote_percent = 0;
+          g.start = cycle_now;
+          g.run();
+        end
+        wait_cycles(300);
+
+        // Die 0 has no traffic of its own, so only its tables need restoring
+        envs[0].mem_range_check[0] = 1'b0;
+        envs[0].rst_n[0] = 1'b0;
+        envs[0].init_seen[0] = 1'b0;
+        wait_cycles(40 + 7 * round);
+        envs[0].model.die_reset(0, cycle_now);
+        @(tick);
+        envs[0].rst_n[0] = 1'b1;
+
+        // APB reads of die 0 wait for its sweep, so the link state is read after it
+        wait_cycles(SweepCycles + 100);
+        wait_link_up(2'b01, "die 0 reset");
+        std_tables(2'b01, 2'b01);
+        envs[0].mem_range_check[0] = 1'b1;
+        wait_idle(2'b01, 100000, "local traffic across the realignment");
+      end
+    endtask
+
     // Which outstanding remote requests have been put on the wire
     function bit sent_on_wire(lc_tb_txn t, longint limit);
       bit [21:0] line;
@@ -2141,6 +2184,7 @@ package lc_tb_tests_pkg;
         "reset_die0": test_reset(0);
         "reset_die1": test_reset(1);
         "link_resume": test_link_resume();
+        "realign_local": test_realign_local();
         "link_timeout": test_link_timeout();
         "isolation_d0": test_isolation(0, 1'b0);
         "isolation_d1": test_isolation(1, 1'b0);
