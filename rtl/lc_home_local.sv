@@ -40,7 +40,7 @@ module lc_home_local
     input  logic                                              write_pop_i,
     input  domain_t                                           write_pop_domain_i,
 
-    // Write line read-out
+    // Write line read-out, data valid in the next cycle only
     input  logic                          line_read_i,
     input  domain_t                       line_domain_i,
     input  logic    [  LineSlotWidth-1:0] line_slot_i,

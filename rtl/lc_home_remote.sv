@@ -37,7 +37,7 @@ module lc_home_remote
     input  logic                           write_pop_i,
     input  domain_t                        write_pop_domain_i,
 
-    // Write line read-out
+    // Write line read-out, data valid in the next cycle only
     input  logic                           line_read_i,
     input  tracker_t                       line_tracker_i,
     output logic     [WriteEntryWidth-1:0] line_o
