@@ -112,8 +112,10 @@ clocks, no wire parasitics):
 | Cells, flops and macros | | 296,907 cells, 46,767 flops, 234 RAM macros |
 | Area | | 40,011 um2 of standard cells, 59,563 um2 of macros |
 
-`doc/synthesis.rst` gives the macro mapping and the paths closest to failing. Layout
-has not been run, and there is no layout target yet.
+`doc/synthesis.rst` gives the macro mapping and the paths closest to failing. The run
+predates the removal of the RAM wrappers' hold flops (10,172) and the merged
+transmit queue RAMs, with which the wrappers pick 156 macros instead of 234.
+Layout has not been run, and there is no layout target yet.
 
 `make formal` proves, at 2 domains, 4 slots and 4 trackers, that domain 0's
 outputs of two copies of `lc_sched` with `lc_rply` are equal when only domain 1's
@@ -157,7 +159,4 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   length at the top level.
 - Timing at 533 MHz is met only in synthesis, with ideal clocks and no wire
   parasitics (`make synth`, +129.4 ps worst setup slack at the slow corner).
-- The transmit queue banks (8 x 596 bits) are just over the flop limit and
-  take 104 small register-file macros, and the RAM wrappers hold the last word
-  read in flops (about 10,000 flops) because three units rely on it.
 - `make formal` is not part of CI yet, and there is no layout target.
