@@ -195,7 +195,7 @@ requires the following of the devices around it.
    * - Rule
      - What is lost if it is broken
    * - The cluster holds ``s_axi_rready_i``, ``s_axi_bready_i``, ``coh_rsp_ready_i`` and ``coh_snp_ready_i`` high
-     - The bridge holds the beat until it is taken and queues up to two further lines and two further B responses behind it. Later beats of every domain are delayed, so isolation is lost. A longer stall loses responses
+     - Nothing is lost, duplicated or reordered, but responses of every domain are delayed and isolation is lost (see `Response backpressure`_). Each stall writes a ``PORT`` fault log entry
    * - The cluster presents an AR, AW or coherent request only when the flag of its domain is set, and keeps per-domain request queues
      - A request presented without its flag waits on the channel and blocks every other domain behind it
    * - The cluster never uses one AXI ID for two domains at once
@@ -321,6 +321,76 @@ memory answered with an error, or the link session it depended on was lost.
 The B response of a burst is the worst response of its lines (DECERR over
 SLVERR over OKAY). A write is answered only after the memory's B response at
 its home.
+
+Response backpressure
+~~~~~~~~~~~~~~~~~~~~~
+
+The response turns above assume that the cluster takes every response in the
+cycle it is offered. AXI allows a master to hold ``RREADY`` or ``BREADY`` low,
+and the bridge then keeps every response but can no longer keep the turns.
+
+An R beat or B response that is not taken stays on its channel, unchanged,
+until it is taken. The responses behind it wait inside the bridge, in a short
+queue at the port or in their trackers. A response that cannot be handed to the
+port in its response turn stays in its tracker and is handed over in a later
+response turn of its domain. Nothing is dropped, duplicated or reordered. R
+data still returns in AR acceptance order and B responses in AW acceptance
+order within each domain, with the data and response codes they would have had
+without the stall. A domain whose trackers all hold answered requests takes no
+further line requests, which in time lowers its can-accept flags.
+
+R and B are each one channel for all domains. A stall on either therefore
+holds up the responses of every domain, and the isolation guarantee does not
+hold while a stall lasts or while the responses it held up drain. During that
+time R beats and B responses can leave in any cycle, in any domain's turn, and
+several lines can leave in one turn. The delay that a stall adds is not
+specified. Once the port has sent the responses it holds, every response again
+starts in the first cycle of a response turn of its own domain, possibly a
+later turn than it would have had without the stall. While the cluster holds
+every ready high, none of this applies and the timing is exactly as described
+above.
+
+Coherent answers behave in the same way. An answer that is not taken stays on
+``coh_rsp_o``, and later answers wait in their domain's coherent queue and
+leave in the first cycle of a later response turn of their domain.
+
+Every stall is logged, whether or not a response ends up late. A stall cycle
+of a channel is a cycle in which its valid is high and its ready is low
+(``s_axi_rvalid_o`` and ``s_axi_rready_i`` for R, ``s_axi_bvalid_o`` and
+``s_axi_bready_i`` for B, ``coh_rsp_valid_o`` and ``coh_rsp_ready_i`` for
+coherent answers). Each run of consecutive stall cycles on one channel writes
+one fault log entry of kind ``PORT``, so a stall cycle that directly follows a
+transfer on the same channel starts a new run. The entry describes the
+response held in the first cycle of the run.
+
+.. list-table:: ``PORT`` fault log entries
+   :header-rows: 1
+
+   * - Channel
+     - ``FAULT_STATUS.domain``
+     - ``FAULT_STATUS`` partition ID
+     - ``FAULT_LINE``
+   * - R
+     - Domain of the AR
+     - ``ARUSER`` of the AR
+     - Bits 27:6 of the held beat's address
+   * - B
+     - Domain of the AW
+     - ``AWUSER`` of the AW
+     - Bits 27:6 of the address of the burst's last beat
+   * - Coherent
+     - Domain of the request
+     - ``pid`` of the request
+     - Bits 27:6 of the request address
+
+The domain of a request is the one it is counted in for flow control, which is
+``pid[1:0]`` when its partition entry is invalid. The entry reaches
+``FAULT_STATUS``, ``FAULT_LINE`` and ``FAULT_COUNT`` at most four cycles after
+the first stall cycle. For example, a cluster that holds ``RREADY`` low for ten
+cycles while a read beat of domain 1 from partition 5 at address 0x1234_5670
+waits logs one entry with kind 6, domain 1, partition ID 5 and ``FAULT_LINE``
+0x8D159, and a cluster that drops ``RREADY`` for one cycle in the middle of
+every line logs one entry per line.
 
 Coherent port and semaphores
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -807,7 +877,39 @@ domains they affect are idle, and both dies must be given the same tables.
      - Label table entry i, confidentiality in bits 31:16, integrity in bits 15:0
 
 The fault log keeps the first fault until software clears ``valid``. Later
-faults set ``overflow`` and increment ``FAULT_COUNT``.
+faults set ``overflow`` and increment ``FAULT_COUNT``. When several faults
+reach an empty log in one cycle, the log keeps the first of them in this
+order and sets ``overflow``: ``REGION`` or ``DECODE``, ``LABEL_READ`` or
+``LABEL_WRITE``, ``PORT`` of R, ``PORT`` of B, ``PORT`` of coherent answers,
+``CFG_WRITE``. Every one of them is counted.
+
+.. list-table:: Fault kinds
+   :header-rows: 1
+
+   * - Kind
+     - Name
+     - Written for
+   * - 0
+     - ``LABEL_READ``
+     - A read denied by the label check at its home
+   * - 1
+     - ``LABEL_WRITE``
+     - A write denied by the label check at its home
+   * - 2
+     - ``REGION``
+     - An AXI burst classified SLVERR
+   * - 3
+     - ``DECODE``
+     - An AXI burst classified DECERR
+   * - 4
+     - ``CFG_WRITE``
+     - A denied APB write
+   * - 5
+     - ``SCHEDULE``
+     - Schedules that differ between the dies at training
+   * - 6
+     - ``PORT``
+     - A run of stall cycles on R, B or the coherent answers (see `Response backpressure`_)
 
 Meeting points
 --------------
