@@ -405,6 +405,9 @@ What the proofs leave out
 * Calendar holds. ``run`` is always 1, so the hold of die 1's alignment is not
   covered.
 * Tables. The tables are constant, with one schedule and one calendar.
+* Port room. ``rd_rsp_room_i`` and ``wr_rsp_room_i`` of ``lc_trk`` are tied
+  high, as with a cluster that takes every response, so responses waiting in
+  their trackers for room are only simulated.
 * Data. Copy A's lines and bodies carry tags of a few bits, and copy B's free
   domain 1 data repeats 16 free bits in the lowest and highest byte of every
   beat. A fault that only corrupts other data bits is not seen by the order

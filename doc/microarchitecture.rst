@@ -62,7 +62,7 @@ rotation cycle.
    * - Read lines and write completions
      - ``lc_trk`` to ``lc_port``
      - ``lc_line_rsp_t``
-     - The cycle before a response turn of the item's domain (turn cycle 3 of the turn before it), no ready. The port registers the item and drives it from the turn's first cycle
+     - The cycle before a response turn of the item's domain (turn cycle 3 of the turn before it), with a room flag per channel instead of a ready (see below)
    * - Local requests
      - ``lc_trk`` to ``lc_home``
      - ``lc_home_req_t``
@@ -100,6 +100,15 @@ plan, the AXI ID and ``burst_last`` in the read response, so the port needs no
 state of its own to format R beats. For writes, ``lc_trk`` returns one
 completion per burst, on its ``burst_last`` line, with the worst response of
 the burst's lines.
+
+The port drives ``rd_rsp_room_o`` and ``wr_rsp_room_o``. ``lc_trk`` samples
+them in turn cycle 2, when it selects the item, and selects nothing for a
+channel whose flag is low. The port then takes every item presented in turn
+cycle 3 without fail and drives it from the turn's first cycle. An item that
+is not selected stays in its tracker and is offered again in a later response
+turn of its domain. The flags are high whenever the cluster takes every
+response. They are shared by all domains, because R and B are each one
+channel at the port.
 
 A response becomes eligible for a response turn a fixed number of cycles after
 its data reaches ``lc_trk``, whatever else the inbound line buffer's write port

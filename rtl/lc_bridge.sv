@@ -149,8 +149,10 @@ module lc_bridge
   logic [MaxDomains-1:0] port_req_ready;
   logic trk_rd_rsp_valid;
   line_rsp_t trk_rd_rsp;
+  logic trk_rd_rsp_room;
   logic trk_wr_rsp_valid;
   line_rsp_t trk_wr_rsp;
+  logic trk_wr_rsp_room;
 
   // lc_trk and lc_home
   logic trk_home_req_valid;
@@ -235,8 +237,9 @@ module lc_bridge
   logic [63:0] lbl_cfg_rdata;
   logic lbl_cfg_allow;
 
-  // Fault reports: 0 lc_port, 1 lc_label
-  localparam int unsigned NumFaultSources = 2;
+  // Fault reports: 0 lc_port failed bursts, 1 lc_label, 2 to 4 lc_port stalls
+  // of R, B and coherent answers
+  localparam int unsigned NumFaultSources = 5;
   logic [NumFaultSources-1:0] fault_valid;
   lc_fault_t [NumFaultSources-1:0] fault;
 
@@ -312,10 +315,14 @@ module lc_bridge
       .req_ready_i          (port_req_ready),
       .rd_rsp_valid_i       (trk_rd_rsp_valid),
       .rd_rsp_i             (trk_rd_rsp),
+      .rd_rsp_room_o        (trk_rd_rsp_room),
       .wr_rsp_valid_i       (trk_wr_rsp_valid),
       .wr_rsp_i             (trk_wr_rsp),
+      .wr_rsp_room_o        (trk_wr_rsp_room),
       .fault_valid_o        (fault_valid[0]),
-      .fault_o              (fault[0])
+      .fault_o              (fault[0]),
+      .stall_fault_valid_o  (fault_valid[4:2]),
+      .stall_fault_o        (fault[4:2])
   );
 
   // Outbound trackers
@@ -340,8 +347,10 @@ module lc_bridge
       .req_ready_o       (port_req_ready),
       .rd_rsp_valid_o    (trk_rd_rsp_valid),
       .rd_rsp_o          (trk_rd_rsp),
+      .rd_rsp_room_i     (trk_rd_rsp_room),
       .wr_rsp_valid_o    (trk_wr_rsp_valid),
       .wr_rsp_o          (trk_wr_rsp),
+      .wr_rsp_room_i     (trk_wr_rsp_room),
       .home_req_valid_o  (trk_home_req_valid),
       .home_req_o        (trk_home_req),
       .home_req_ready_i  (trk_home_req_ready),

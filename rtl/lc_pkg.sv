@@ -280,6 +280,8 @@ package lc_pkg;
   typedef struct packed {
     domain_t              domain;
     logic [AxiIdWidth-1:0] axi_id;
+    line_offset_t         line;
+    part_id_t             pid;
     lc_resp_e             resp;
     logic                 burst_last;
     logic [2:0]           beats;

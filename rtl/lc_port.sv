@@ -99,13 +99,20 @@ module lc_port
     input  logic      [MaxDomains-1:0] req_ready_i,
 
     // Read lines and write completions from lc_trk
-    input logic      rd_rsp_valid_i,
-    input line_rsp_t rd_rsp_i,
-    input logic      wr_rsp_valid_i,
-    input line_rsp_t wr_rsp_i,
+    input  logic      rd_rsp_valid_i,
+    input  line_rsp_t rd_rsp_i,
+    output logic      rd_rsp_room_o,
+    input  logic      wr_rsp_valid_i,
+    input  line_rsp_t wr_rsp_i,
+    output logic      wr_rsp_room_o,
 
+    // Failed bursts
     output logic      fault_valid_o,
-    output lc_fault_t fault_o
+    output lc_fault_t fault_o,
+
+    // Stalled response channels, 0 R, 1 B and 2 coherent answers
+    output logic      [2:0] stall_fault_valid_o,
+    output lc_fault_t [2:0] stall_fault_o
 );
 
   localparam int unsigned NumDomains = Cfg.num_domains;
@@ -312,8 +319,10 @@ module lc_port
       .tables_i      (tables_i),
       .rd_rsp_valid_i(rd_rsp_valid_i),
       .rd_rsp_i      (rd_rsp_i),
+      .rd_rsp_room_o (rd_rsp_room_o),
       .wr_rsp_valid_i(wr_rsp_valid_i),
       .wr_rsp_i      (wr_rsp_i),
+      .wr_rsp_room_o (wr_rsp_room_o),
       .s_axi_rvalid_o(s_axi_rvalid_o),
       .s_axi_rready_i(s_axi_rready_i),
       .s_axi_rid_o   (s_axi_rid_o),
@@ -323,7 +332,9 @@ module lc_port
       .s_axi_bvalid_o(s_axi_bvalid_o),
       .s_axi_bready_i(s_axi_bready_i),
       .s_axi_bid_o   (s_axi_bid_o),
-      .s_axi_bresp_o (s_axi_bresp_o)
+      .s_axi_bresp_o (s_axi_bresp_o),
+      .fault_valid_o (stall_fault_valid_o[1:0]),
+      .fault_o       (stall_fault_o[1:0])
   );
 
   // Coherent port
@@ -344,7 +355,9 @@ module lc_port
       .coh_req_can_accept_o(coh_req_can_accept_o),
       .coh_rsp_valid_o     (coh_rsp_valid_o),
       .coh_rsp_ready_i     (coh_rsp_ready_i),
-      .coh_rsp_o           (coh_rsp_o)
+      .coh_rsp_o           (coh_rsp_o),
+      .fault_valid_o       (stall_fault_valid_o[2]),
+      .fault_o             (stall_fault_o[2])
   );
 
   assign coh_snp_valid_o = 1'b0;

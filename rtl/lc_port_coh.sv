@@ -3,7 +3,8 @@
 // Every accepted request is queued in its domain and answered with SLVERR,
 // state I and no data. The answer goes out in the first cycle of a response
 // turn of the domain, once the request has waited four cycles, oldest first
-// and at most one per turn.
+// and at most one per turn. While the cluster holds an answer, the next ones
+// stay queued and wait for a later turn of their domain.
 
 module lc_port_coh
   import lc_pkg::*;
@@ -30,14 +31,18 @@ module lc_port_coh
 
     input  logic                      coh_req_valid_i,
     output logic                      coh_req_ready_o,
-    // Only the partition ID and the tag matter until coherence is built
+    // Only the partition ID, the tag and the line matter until coherence is built
     /* verilator lint_off UNUSEDSIGNAL */
     input  coh_req_t                  coh_req_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic     [MaxDomains-1:0] coh_req_can_accept_o,
     output logic                      coh_rsp_valid_o,
     input  logic                      coh_rsp_ready_i,
-    output coh_rsp_t                  coh_rsp_o
+    output coh_rsp_t                  coh_rsp_o,
+
+    // Stall report
+    output logic                      fault_valid_o,
+    output lc_fault_t                 fault_o
 );
 
   localparam int unsigned NumDomains = Cfg.num_domains;
@@ -69,11 +74,15 @@ module lc_port_coh
   assign out_free = !coh_rsp_valid_o || coh_rsp_ready_i;
 
   tag_t [MaxDomains-1:0] head_tag;
+  part_id_t [MaxDomains-1:0] head_pid;
+  line_offset_t [MaxDomains-1:0] head_line;
   logic [MaxDomains-1:0] issue;
 
   for (genvar d = 0; d < MaxDomains; d++) begin : g_domain
     if (d < NumDomains) begin : g_used
       tag_t tag_q[Depth];
+      part_id_t pid_q[Depth];
+      line_offset_t line_q[Depth];
       logic [1:0] age_q[Depth];
       logic [PtrWidth-1:0] write_q;
       logic [PtrWidth-1:0] read_q;
@@ -85,13 +94,17 @@ module lc_port_coh
       assign issue[d] = decide && next_owner == domain_t'(d) && head_ready && out_free;
       assign head_ready = (fill_q != '0) && (age_q[read_q] >= MinAge);
       assign head_tag[d] = tag_q[read_q];
+      assign head_pid[d] = pid_q[read_q];
+      assign head_line[d] = line_q[read_q];
       assign coh_req_can_accept_o[d] = init_done_i && (fill_q < CountWidth'(Depth));
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           for (int i = 0; i < Depth; i++) begin
-            tag_q[i] <= '0;
-            age_q[i] <= '0;
+            tag_q[i]  <= '0;
+            pid_q[i]  <= '0;
+            line_q[i] <= '0;
+            age_q[i]  <= '0;
           end
           write_q <= '0;
           read_q  <= '0;
@@ -103,6 +116,8 @@ module lc_port_coh
           end
           if (push) begin
             tag_q[write_q] <= coh_req_i.tag;
+            pid_q[write_q] <= coh_req_i.pid;
+            line_q[write_q] <= coh_req_i.addr[WindowOffsetWidth-1-:LineOffsetWidth];
             write_q <= (write_q == LastPtr) ? '0 : write_q + 1'b1;
           end
           if (issue[d]) read_q <= (read_q == LastPtr) ? '0 : read_q + 1'b1;
@@ -113,15 +128,24 @@ module lc_port_coh
     end else begin : g_unused
       assign issue[d] = 1'b0;
       assign head_tag[d] = '0;
+      assign head_pid[d] = '0;
+      assign head_line[d] = '0;
       assign coh_req_can_accept_o[d] = 1'b0;
     end
   end
 
-  // Response register
+  // Response register and the request behind it
+  domain_t rsp_domain_q;
+  part_id_t rsp_pid_q;
+  line_offset_t rsp_line_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       coh_rsp_valid_o <= 1'b0;
       coh_rsp_o       <= '0;
+      rsp_domain_q    <= '0;
+      rsp_pid_q       <= '0;
+      rsp_line_q      <= '0;
     end else if (|issue) begin
       coh_rsp_valid_o    <= 1'b1;
       coh_rsp_o          <= '0;
@@ -129,23 +153,42 @@ module lc_port_coh
       coh_rsp_o.resp     <= LC_RESP_SLVERR;
       coh_rsp_o.state    <= LC_MESI_I;
       coh_rsp_o.has_data <= 1'b0;
+      rsp_domain_q       <= next_owner;
+      rsp_pid_q          <= head_pid[next_owner];
+      rsp_line_q         <= head_line[next_owner];
     end else if (coh_rsp_ready_i) begin
       coh_rsp_valid_o <= 1'b0;
     end
   end
 
-`ifndef SYNTHESIS
-  logic stall_seen_q;
-  domain_t rsp_domain_q;
+  // One fault per run of stall cycles
+  logic stall;
+  logic stall_q;
+
+  assign stall = coh_rsp_valid_o && !coh_rsp_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stall_seen_q <= 1'b0;
-      rsp_domain_q <= '0;
+      stall_q       <= 1'b0;
+      fault_valid_o <= 1'b0;
+      fault_o       <= '0;
     end else begin
-      if (coh_rsp_valid_o && !coh_rsp_ready_i) stall_seen_q <= 1'b1;
-      if (|issue) rsp_domain_q <= next_owner;
+      stall_q        <= stall;
+      fault_valid_o  <= stall && !stall_q;
+      fault_o.kind   <= LC_FAULT_PORT;
+      fault_o.domain <= rsp_domain_q;
+      fault_o.pid    <= rsp_pid_q;
+      fault_o.line   <= rsp_line_q;
     end
+  end
+
+`ifndef SYNTHESIS
+  logic stall_seen_q;
+
+  // After a stall the held answer leaves late, so the turn check stops
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) stall_seen_q <= 1'b0;
+    else if (stall) stall_seen_q <= 1'b1;
   end
 
   a_one_issue :
@@ -159,9 +202,10 @@ module lc_port_coh
   ))
   else $error("lc_port_coh: response changed before it was taken");
 
-  a_rsp_ready_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) coh_rsp_valid_o |-> coh_rsp_ready_i)
-  else $error("lc_port_coh: cluster dropped the coherent response ready");
+  // A queued answer waits while the register is held, so nothing is overwritten
+  a_rsp_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stall |-> !(|issue))
+  else $error("lc_port_coh: answer issued over a held one");
 
   a_rsp_turn :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -36,11 +36,13 @@ module lc_trk
     input  line_req_t                  req_i,
     output logic      [MaxDomains-1:0] req_ready_o,
 
-    // Read lines and write completions to lc_port
+    // Read lines and write completions to lc_port, selected only with room
     output logic      rd_rsp_valid_o,
     output line_rsp_t rd_rsp_o,
+    input  logic      rd_rsp_room_i,
     output logic      wr_rsp_valid_o,
     output line_rsp_t wr_rsp_o,
+    input  logic      wr_rsp_room_i,
 
     // Local requests and responses, lc_home
     output logic                       home_req_valid_o,
@@ -236,6 +238,8 @@ module lc_trk
   logic tx_first;
   domain_t tx_domain;
   index_t tx_tracker;
+  line_offset_t [NumTrackers-1:0] tracker_line;
+  part_id_t [NumTrackers-1:0] tracker_pid;
 
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) peer_wait[t] = (state_q[t] == TRK_PEER);
@@ -251,7 +255,7 @@ module lc_trk
       .time_i          (time_i),
       .link_up_i       (link_up_i),
       .session_event_i (session_event),
-      .alloc_i         (alloc && alloc_ok),
+      .alloc_i         (alloc),
       .alloc_index_i   (alloc_index),
       .alloc_line_i    (req_i.line),
       .alloc_pid_i     (req_i.pid),
@@ -259,6 +263,8 @@ module lc_trk
       .alloc_write_i   (req_i.write),
       .alloc_mask_i    (req_i.mask),
       .alloc_data_i    (req_i.data),
+      .line_o          (tracker_line),
+      .pid_o           (tracker_pid),
       .write_i         (write_q),
       .peer_wait_i     (peer_wait),
       .list_nonempty_i (dispatch_nonempty),
@@ -401,7 +407,9 @@ module lc_trk
   end
 
   // Response selection two cycles before the response turn, presentation in
-  // the cycle before it
+  // the cycle before it. A response is selected only when the port has room
+  // for it, otherwise it stays DONE at the head of its list and is tried
+  // again in the domain's next response turn.
   domain_t select_domain_q;
   logic select_active;
   pair_list_t read_list;
@@ -418,9 +426,11 @@ module lc_trk
   assign select_active = select_cycle && domain_live(select_domain_q);
   assign read_list = pair_list(select_domain_q, 1'b0);
   assign read_head = order_head[read_list];
-  assign read_pick = select_active && order_nonempty[read_list] && (state_q[read_head] == TRK_DONE);
+  assign read_pick = select_active && rd_rsp_room_i && order_nonempty[read_list] &&
+      (state_q[read_head] == TRK_DONE);
   assign burst_pick_head = burst_head[domain_list_t'(select_domain_q)];
-  assign burst_pick = select_active && burst_nonempty[domain_list_t'(select_domain_q)];
+  assign burst_pick = select_active && wr_rsp_room_i &&
+      burst_nonempty[domain_list_t'(select_domain_q)];
 
   line_data_t inbound_rdata;
 
@@ -442,6 +452,8 @@ module lc_trk
   domain_t rd_domain_q;
   lc_resp_e rd_resp_q;
   logic [AxiIdWidth-1:0] rd_axi_id_q;
+  line_offset_t rd_line_q;
+  part_id_t rd_pid_q;
   logic rd_last_q;
   logic [2:0] rd_beats_q;
   logic [3:0][1:0] rd_lane_q;
@@ -449,6 +461,8 @@ module lc_trk
   domain_t wr_domain_q;
   lc_resp_e wr_resp_q;
   logic [AxiIdWidth-1:0] wr_axi_id_q;
+  line_offset_t wr_line_q;
+  part_id_t wr_pid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -479,11 +493,17 @@ module lc_trk
   always_ff @(posedge clk_i) begin
     if (read_pick) begin
       rd_axi_id_q <= axi_id_q[read_head];
+      rd_line_q   <= tracker_line[read_head];
+      rd_pid_q    <= tracker_pid[read_head];
       rd_last_q   <= last_q[read_head];
       rd_beats_q  <= beats_q[read_head];
       rd_lane_q   <= lane_q[read_head];
     end
-    if (burst_pick) wr_axi_id_q <= axi_id_q[burst_pick_head];
+    if (burst_pick) begin
+      wr_axi_id_q <= axi_id_q[burst_pick_head];
+      wr_line_q   <= tracker_line[burst_pick_head];
+      wr_pid_q    <= tracker_pid[burst_pick_head];
+    end
   end
 
   assign rd_rsp_valid_o = rd_sel_q && present_cycle;
@@ -494,6 +514,8 @@ module lc_trk
     rd_rsp_o = '0;
     rd_rsp_o.domain = rd_domain_q;
     rd_rsp_o.axi_id = rd_axi_id_q;
+    rd_rsp_o.line = rd_line_q;
+    rd_rsp_o.pid = rd_pid_q;
     rd_rsp_o.resp = rd_resp_q;
     rd_rsp_o.burst_last = rd_last_q;
     rd_rsp_o.beats = rd_beats_q;
@@ -503,6 +525,8 @@ module lc_trk
     wr_rsp_o = '0;
     wr_rsp_o.domain = wr_domain_q;
     wr_rsp_o.axi_id = wr_axi_id_q;
+    wr_rsp_o.line = wr_line_q;
+    wr_rsp_o.pid = wr_pid_q;
     wr_rsp_o.resp = wr_resp_q;
     wr_rsp_o.burst_last = 1'b1;
   end
@@ -700,6 +724,61 @@ module lc_trk
       wr_rsp_valid_o |-> time_i.run && time_i.turn_cycle == LastCycle &&
           tables_i.rsp_owner[turn_next] == wr_rsp_o.domain)
   else $error("lc_trk: write completion outside the cycle before its response turn");
+
+  // Nothing lost or reordered while responses wait for room: each domain's
+  // reads and bursts are numbered at allocation, and the selections must
+  // follow those numbers without a gap
+  typedef logic [7:0] serial_t;
+
+  serial_t serial_q[NumTrackers];
+  serial_t [NumDomains-1:0] read_alloc_q;
+  serial_t [NumDomains-1:0] burst_alloc_q;
+  serial_t [NumDomains-1:0] read_sent_q;
+  serial_t [NumDomains-1:0] burst_sent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_alloc_q  <= '0;
+      burst_alloc_q <= '0;
+      read_sent_q   <= '0;
+      burst_sent_q  <= '0;
+    end else begin
+      if (alloc && !req_i.write) begin
+        serial_q[alloc_index] <= read_alloc_q[domain_list_t'(alloc_domain)];
+        read_alloc_q[domain_list_t'(alloc_domain)] <= read_alloc_q[domain_list_t'(alloc_domain)] + 1'b1;
+      end
+      if (alloc && req_i.write && req_i.burst_last) begin
+        serial_q[alloc_index] <= burst_alloc_q[domain_list_t'(alloc_domain)];
+        burst_alloc_q[domain_list_t'(alloc_domain)] <=
+            burst_alloc_q[domain_list_t'(alloc_domain)] + 1'b1;
+      end
+      if (read_pick) begin
+        read_sent_q[domain_list_t'(select_domain_q)] <=
+            read_sent_q[domain_list_t'(select_domain_q)] + 1'b1;
+      end
+      if (burst_pick) begin
+        burst_sent_q[domain_list_t'(select_domain_q)] <=
+            burst_sent_q[domain_list_t'(select_domain_q)] + 1'b1;
+      end
+    end
+  end
+
+  a_read_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_pick |-> serial_q[read_head] == read_sent_q[domain_list_t'(select_domain_q)])
+  else $error("lc_trk: read line selected out of allocation order");
+
+  a_burst_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      burst_pick |-> serial_q[burst_pick_head] == burst_sent_q[domain_list_t'(select_domain_q)])
+  else $error("lc_trk: write completion selected out of burst order");
+
+  // A response waiting for room keeps its tracker
+  a_wait_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      select_active && !rd_rsp_room_i && order_nonempty[read_list] &&
+      state_q[read_head] == TRK_DONE |=> state_q[$past(read_head)] == TRK_DONE)
+  else $error("lc_trk: read line released without room at the port");
 
   // Tracker state
   for (genvar t = 0; t < NumTrackers; t++) begin : g_state_check

@@ -25,7 +25,7 @@ module lc_trk_dispatch
     input logic link_up_i,
     input logic session_event_i,
 
-    // Request fields, taken at allocation
+    // Request fields, taken at every allocation, failed lines included
     input logic                          alloc_i,
     input logic         [IndexWidth-1:0] alloc_index_i,
     input line_offset_t                  alloc_line_i,
@@ -34,6 +34,10 @@ module lc_trk_dispatch
     input logic                          alloc_write_i,
     input line_mask_t                    alloc_mask_i,
     input line_data_t                    alloc_data_i,
+
+    // Line and partition of every tracker, for the response side
+    output line_offset_t [NumTrackers-1:0] line_o,
+    output part_id_t     [NumTrackers-1:0] pid_o,
 
     // Tracker state seen by the decision
     input logic [NumTrackers-1:0] write_i,
@@ -108,6 +112,13 @@ module lc_trk_dispatch
       line_q[alloc_index_i] <= alloc_line_i;
       pid_q[alloc_index_i]  <= alloc_pid_i;
       prot_q[alloc_index_i] <= alloc_prot_i;
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      line_o[t] = line_q[t];
+      pid_o[t]  = pid_q[t];
     end
   end
 

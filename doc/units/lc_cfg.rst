@@ -91,8 +91,9 @@ above ``Cfg.label_entries``, read zero and ignore writes.
 Fault log and counters
 ----------------------
 
-The fault sources are the ``NumFaultSources`` inputs (0 ``lc_port``,
-1 ``lc_label``) followed by our own ``CFG_WRITE`` source. The reports of one
+The fault sources are the ``NumFaultSources`` inputs (0 ``lc_port`` failed
+bursts, 1 ``lc_label``, 2 to 4 ``lc_port`` stalls of R, B and coherent
+answers) followed by our own ``CFG_WRITE`` source. The reports of one
 cycle are registered once before they reach the log, because the saturating
 add of ``FAULT_COUNT`` would otherwise sit behind the label answer in the same
 cycle. A fault reported in cycle c is therefore visible in ``FAULT_STATUS``,

@@ -24,9 +24,9 @@ changes the flags, the offers or the response cycles of another.
    * - ``lc_port_wstage``
      - AW order queue, W beat walk, line merge and the staging RAM of every domain
    * - ``lc_port_rsp``
-     - R and B output registers and the queues behind them
+     - R and B output registers, the queues behind them, room for lc_trk and stall reports
    * - ``lc_port_coh``
-     - Coherent request queues and their SLVERR answers
+     - Coherent request queues, their SLVERR answers and stall reports
    * - ``lc_port_pkg``
      - Internal records and the burst walking functions
 
@@ -174,21 +174,60 @@ the line in its lane. ``RLAST`` is set on the last beat of a line whose
 ``burst_last`` is set. Once started, the beats of a line continue one per cycle
 even through a calendar hold.
 
+Behind each output register there is a queue of two entries (``Depth``), two
+read lines behind R and two completions behind B. A line stays in the R queue
+until its last beat has been loaded into the register, so the queue also holds
+the line being sent. lc_trk only selects a response in turn cycle 2 when we
+report room for it on ``rd_rsp_room_o`` or ``wr_rsp_room_o``, which is high
+while the queue has a free entry. Nothing enters the queues between the
+selection and the presentation, so a presented response always finds its
+entry. The room flags come straight from the fill counters, and they are the
+same for every domain because the channel they guard is shared.
+
+With the ready inputs high, a line presented in turn cycle 3 finds the R queue
+empty, because the previous line loaded its last beat in turn cycle 2 at the
+latest, and a B finds its register free. Both room flags are then always high
+and the timing is exactly the calendar. When the cluster holds ``RREADY`` low,
+the held beat stays in the register, the rest of its line and one more line
+wait in the queue, and the room flag falls. From then on, lc_trk keeps every
+further response of every domain in its tracker and offers it again in later
+response turns of its domain. B works the same way with its own queue.
+
+A queued line or completion starts only in turn cycle 3, with its first beat
+or its B on the port in the first cycle of the next turn, which may belong to
+another domain. Later beats of a started line follow as soon as the register
+frees. Because a new line never starts in the middle of a turn, the R channel
+is back on the calendar once the queue has drained. For example, if the cluster
+holds ``RREADY`` low for one cycle in the middle of a four-beat line of domain 0,
+the line's last beat goes out in the first cycle of the next turn. The line
+lc_trk presented for that turn waits in the queue, starts one turn late, and
+the room flag stays low in the turn after that. The next line after it is on
+the calendar again.
+
 Coherent requests are answered with SLVERR, state I, no data and the request's
 tag, in the first cycle of a response turn of their domain. The decision is
 taken in the cycle before the turn, and a request qualifies when it was
 accepted at least four cycles before the turn's first cycle. Requests of one
 domain are answered oldest first, one per turn, so a request that arrives
 while an older one is waiting is answered in a later turn than the first
-qualifying one. ``coh_snp_valid_o`` is always low.
+qualifying one. An answer is issued only when the response register is free
+or its answer is being taken in that cycle. A held answer therefore delays
+later answers of every domain to later turns of their own domain, and they
+stay in their queues meanwhile. ``coh_snp_valid_o`` is always low.
 
-A cluster that drops ``RREADY``, ``BREADY`` or ``coh_rsp_ready_i`` breaks the
-rules of the interface. The output register then holds its beat, and lines
-presented meanwhile wait in a queue of two read lines and two write
-completions. Every later response of every domain slips by the stall. A read
-line that arrives while two earlier lines still wait is dropped, and likewise
-a write completion, and an assertion reports it.
-A coherent answer that is held blocks later coherent answers until it is taken.
+Stall reports
+-------------
+
+Every run of stall cycles (valid high and ready low) on R, B or the coherent
+answers raises one of ``stall_fault_valid_o[2:0]`` (0 R, 1 B, 2 coherent) in
+the cycle after the run's first cycle. The report has kind ``PORT`` and the
+domain, partition ID and line of the request whose response was held in that
+first cycle. lc_trk carries the partition ID and line of every read line and
+write completion in ``lc_line_rsp_t``, and the coherent queue keeps them for
+each request (address bits 27:6). We keep a copy of these fields next to each
+output register, loaded with it, so the report needs no lookup. ``lc_bridge``
+wires the three reports to fault sources 2 to 4 of ``lc_cfg``, after the
+failed-burst report of source 0 and ``lc_label``.
 
 Timing
 ------
@@ -213,4 +252,5 @@ These points are not fixed by the interface specification.
 * ``AxSIZE`` above 16 bytes is treated as 16 bytes and burst type 3 as INCR. Beat addresses wrap inside the first address's 4 KiB page, which only an illegal burst notices.
 * In a build with fewer than four domains, a request whose domain is not built is never accepted.
 * Bytes outside the mask of a write line request are zero, and read line requests carry zero mask and data.
-* A stalled R or B channel loses data once the queue behind it is full. A lossless design would need a way for the port to hold back lc_trk's presentation, which the internal channel does not have.
+* The queues behind the R and B registers hold two entries each. Two is the least that keeps the room flag high at the calendar's pace, because the line being sent still counts in turn cycle 2.
+* A stall is reported once per run of stall cycles and channel, not once per late response.

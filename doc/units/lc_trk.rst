@@ -78,7 +78,7 @@ counted modulo 4 and every action needs ``time_i.run``, except the pick).
    * - d + 1
      - Free tracker pick for the next rotation
    * - 2, when d owns the next response turn
-     - Selection of the next read line and B, inbound buffer read
+     - Selection of the next read line and B when the port has room, inbound buffer read
    * - 3, when d owns the next response turn
      - ``rd_rsp_valid_o`` and ``wr_rsp_valid_o`` with the selected items
 
@@ -169,11 +169,26 @@ Order and presentation
 ----------------------
 
 In turn cycle 2 of turn t we look at the domain s that owns turn t + 1 in
-``tables_i.rsp_owner``. If the oldest unanswered read of s is ``DONE``, it is
-selected, its line is read from the inbound buffer and its tracker is freed.
-In turn cycle 3 it is presented on ``rd_rsp_valid_o`` and ``rd_rsp_o`` with the
-echoed ``axi_id``, ``beats``, ``lane`` and ``burst_last``, and the port drives it
-from the first cycle of turn t + 1.
+``tables_i.rsp_owner``. If the oldest unanswered read of s is ``DONE`` and
+``rd_rsp_room_i`` is high, it is selected, its line is read from the inbound
+buffer and its tracker is freed. In turn cycle 3 it is presented on
+``rd_rsp_valid_o`` and ``rd_rsp_o`` with the echoed ``axi_id``, ``beats``,
+``lane`` and ``burst_last``, and the port drives it from the first cycle of turn
+t + 1. The line also carries the request's ``line`` and ``pid``, which the
+port only uses to report a stalled channel. They are read from the dispatch
+module's field flops, which therefore take the fields of every allocation,
+failed lines included.
+
+The room inputs are the port's promise that it can take a presented item in
+turn cycle 3. The port drops them while the cluster stalls R or B. A ``DONE``
+read that finds no room stays ``DONE`` at the head of its order list, keeps its
+tracker and its data in the inbound buffer, and is tried again in the next
+response turn of s. Later reads of s wait behind it, so the order is kept, and
+nothing else in the unit changes. Trackers that wait this way are not free,
+so a long stall eventually stops s from taking new line requests, which is
+the bound on what can wait here. With the room inputs high, which is always
+the case while the cluster takes every response, the selection is exactly the
+one described above.
 
 For example, with the default tables domain 0 owns turn 2 (frame cycles 8 to
 11). A remote read of domain 0 whose ``RD_RSP`` is delivered in frame cycle 4 is
@@ -187,8 +202,10 @@ SLVERR over OKAY) and frees its tracker. The last line of a burst instead
 takes the worst response and moves to the domain's B list, and its tracker
 stays in use until the B has been presented. In turn cycle 2 before a
 response turn of s the oldest B of s is selected, as long as it joined the
-list in an earlier cycle, and it is presented in turn cycle 3 with
-``burst_last`` set and zero ``beats``, ``lane`` and ``data``.
+list in an earlier cycle and ``wr_rsp_room_i`` is high, and it is presented in
+turn cycle 3 with ``burst_last`` set and zero ``beats``, ``lane`` and ``data``.
+Its ``line`` and ``pid`` are those of the burst's last line. A B that finds no
+room stays at the head of the B list for the next response turn of s.
 
 Sessions
 --------
@@ -224,7 +241,7 @@ Storage
      - ``lc_ram_1r1w``, written on responses, read in turn cycle 2
    * - Request fields (ID, beat plan, line, partition, prot)
      - trackers x 48 bits
-     - Flop arrays, each under 4,096 bits
+     - Flop arrays, each under 4,096 bits. Line and partition are read by dispatch and by the response selection
    * - State, response, flags
      - trackers x 9 bits
      - Flops with reset
@@ -253,6 +270,8 @@ decided here.
 * Session events win over a peer response in the same cycle, and suppress
   ``tx_valid_o``.
 * Write completions carry zero ``beats``, ``lane`` and ``data``.
+* A response without room waits in its tracker rather than in a buffer of its
+  own, so the space for waiting responses is the domain's trackers.
 
 Checks
 ------
@@ -263,4 +282,8 @@ by its own ``WR``, responses only for waiting trackers, the hold register
 being empty when a received line arrives, list pushes of entries not already
 listed and pops of non-empty lists only, rotation channels used only in the
 domain's cycle, and responses presented only in the cycle before the
-domain's response turn.
+domain's response turn. Every read line and write completion is numbered per
+domain at allocation, and the selection must follow those numbers without a
+gap, which checks that a response waiting for room is neither lost nor
+overtaken. A ``DONE`` read head that finds no room must still be ``DONE`` in
+the next cycle.
