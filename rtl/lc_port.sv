@@ -118,7 +118,6 @@ module lc_port
   localparam int unsigned NumDomains = Cfg.num_domains;
   localparam int unsigned ReadQueueDepth = 4;
   localparam int unsigned CohQueueDepth = 4;
-  localparam int unsigned RspQueueDepth = 2;
 
   // Request domains and flags
   domain_t ar_domain;
@@ -310,8 +309,7 @@ module lc_port
   // Responses
   lc_port_rsp #(
       .Cfg       (Cfg),
-      .line_rsp_t(line_rsp_t),
-      .Depth     (RspQueueDepth)
+      .line_rsp_t(line_rsp_t)
   ) u_rsp (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

@@ -41,8 +41,8 @@ module lc_port_coh
     output coh_rsp_t                  coh_rsp_o,
 
     // Stall report
-    output logic                      fault_valid_o,
-    output lc_fault_t                 fault_o
+    output logic      fault_valid_o,
+    output lc_fault_t fault_o
 );
 
   localparam int unsigned NumDomains = Cfg.num_domains;

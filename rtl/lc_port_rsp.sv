@@ -13,8 +13,7 @@ module lc_port_rsp
   import lc_pkg::*;
 #(
     parameter lc_cfg_t Cfg = LcDefaultCfg,
-    parameter type line_rsp_t = lc_line_rsp_t,
-    parameter int unsigned Depth = 2
+    parameter type line_rsp_t = lc_line_rsp_t
 ) (
     input logic clk_i,
     // The reset also disables the assertions, which Verilator counts as a synchronous use
@@ -54,9 +53,11 @@ module lc_port_rsp
     output lc_fault_t [1:0] fault_o
 );
 
-  localparam int unsigned PtrWidth = (Depth > 1) ? $clog2(Depth) : 1;
-  localparam int unsigned CountWidth = $clog2(Depth + 1);
-  localparam logic [PtrWidth-1:0] LastPtr = PtrWidth'(Depth - 1);
+  // The R queue holds the line being sent and one waiting line, the B queue
+  // one waiting completion
+  localparam int unsigned ReadDepth = 2;
+  localparam int unsigned ReadPtrWidth = 1;
+  localparam int unsigned ReadCountWidth = 2;
   localparam logic [TurnCycleWidth-1:0] LastCycle = TurnCycleWidth'(Cfg.turn_cycles - 1);
   localparam int unsigned BeatWidth = 2;
 
@@ -76,10 +77,10 @@ module lc_port_rsp
   assign start_cycle = time_i.run && (time_i.turn_cycle == LastCycle);
 
   // Read lines behind the output register
-  line_rsp_t read_q[Depth];
-  logic [PtrWidth-1:0] read_write_q;
-  logic [PtrWidth-1:0] read_read_q;
-  logic [CountWidth-1:0] read_fill_q;
+  line_rsp_t read_q[ReadDepth];
+  logic [ReadPtrWidth-1:0] read_write_q;
+  logic [ReadPtrWidth-1:0] read_read_q;
+  logic [ReadCountWidth-1:0] read_fill_q;
   logic [BeatWidth-1:0] read_beat_q;
 
   line_rsp_t read_source;
@@ -101,11 +102,13 @@ module lc_port_rsp
   assign read_lane = read_source.lane[read_source_beat];
   assign read_source_beats = read_source.data;
 
-  // The arriving line is kept unless its only beat goes straight out. lc_trk
-  // presents only after we reported room, so a push always finds a free entry.
+  // The arriving line is kept unless its only beat goes straight out. We
+  // report room only while no queued line is waiting to start, which leaves an
+  // entry free for the presented line and puts the channel back on the
+  // calendar one line after a stall.
   assign read_pop = (read_fill_q != '0) && read_load && read_source_done;
   assign read_push = rd_rsp_valid_i && !((read_fill_q == '0) && read_load && read_source_done);
-  assign rd_rsp_room_o = read_fill_q < CountWidth'(Depth);
+  assign rd_rsp_room_o = (read_fill_q == '0) || ((read_fill_q == 2'd1) && (read_beat_q != '0));
 
   always_ff @(posedge clk_i) begin
     if (read_push) read_q[read_write_q] <= rd_rsp_i;
@@ -118,8 +121,8 @@ module lc_port_rsp
       read_fill_q  <= '0;
       read_beat_q  <= '0;
     end else begin
-      if (read_push) read_write_q <= (read_write_q == LastPtr) ? '0 : read_write_q + 1'b1;
-      if (read_pop) read_read_q <= (read_read_q == LastPtr) ? '0 : read_read_q + 1'b1;
+      if (read_push) read_write_q <= read_write_q + 1'b1;
+      if (read_pop) read_read_q <= read_read_q + 1'b1;
       if (read_push && !read_pop) read_fill_q <= read_fill_q + 1'b1;
       else if (!read_push && read_pop) read_fill_q <= read_fill_q - 1'b1;
       if (read_load) read_beat_q <= read_source_done ? '0 : read_source_beat + 1'b1;
@@ -157,11 +160,9 @@ module lc_port_rsp
     if (read_load) s_axi_rdata_o <= read_source_beats[read_lane];
   end
 
-  // Write completions behind the output register
-  write_done_t write_q[Depth];
-  logic [PtrWidth-1:0] write_write_q;
-  logic [PtrWidth-1:0] write_read_q;
-  logic [CountWidth-1:0] write_fill_q;
+  // Write completion waiting behind the output register
+  write_done_t write_q;
+  logic write_full_q;
 
   write_done_t write_new;
   write_done_t write_source;
@@ -176,25 +177,21 @@ module lc_port_rsp
   assign write_new.pid = wr_rsp_i.pid;
   assign write_new.resp = wr_rsp_i.resp;
 
-  assign write_source = (write_fill_q != '0) ? write_q[write_read_q] : write_new;
-  assign write_source_valid = (write_fill_q != '0) || wr_rsp_valid_i;
+  assign write_source = write_full_q ? write_q : write_new;
+  assign write_source_valid = write_full_q || wr_rsp_valid_i;
   assign write_load = write_source_valid && (!s_axi_bvalid_o || s_axi_bready_i) && start_cycle;
-  assign write_pop = (write_fill_q != '0) && write_load;
-  assign write_push = wr_rsp_valid_i && !((write_fill_q == '0) && write_load);
-  assign wr_rsp_room_o = write_fill_q < CountWidth'(Depth);
+  assign write_pop = write_full_q && write_load;
+  assign write_push = wr_rsp_valid_i && !(!write_full_q && write_load);
+  assign wr_rsp_room_o = !write_full_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int i = 0; i < Depth; i++) write_q[i] <= '0;
-      write_write_q <= '0;
-      write_read_q  <= '0;
-      write_fill_q  <= '0;
+      write_q <= '0;
+      write_full_q <= 1'b0;
     end else begin
-      if (write_push) write_q[write_write_q] <= write_new;
-      if (write_push) write_write_q <= (write_write_q == LastPtr) ? '0 : write_write_q + 1'b1;
-      if (write_pop) write_read_q <= (write_read_q == LastPtr) ? '0 : write_read_q + 1'b1;
-      if (write_push && !write_pop) write_fill_q <= write_fill_q + 1'b1;
-      else if (!write_push && write_pop) write_fill_q <= write_fill_q - 1'b1;
+      if (write_push) write_q <= write_new;
+      if (write_push) write_full_q <= 1'b1;
+      else if (write_pop) write_full_q <= 1'b0;
     end
   end
 
@@ -257,7 +254,7 @@ module lc_port_rsp
 `ifndef SYNTHESIS
   // Once a ready has been high for this many running cycles, every response
   // lc_trk presents goes straight to the port again
-  localparam int unsigned ResyncCycles = 4 * (Depth + 3);
+  localparam int unsigned ResyncCycles = 20;
   localparam int unsigned RunWidth = $clog2(ResyncCycles + 1);
 
   logic [TurnIndexWidth-1:0] next_turn;
@@ -355,12 +352,11 @@ module lc_port_rsp
   // Nothing is dropped: lc_trk presents only into room we reported
   a_read_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_rsp_valid_i |-> read_fill_q < CountWidth'(Depth))
+      rd_rsp_valid_i |-> read_fill_q < ReadCountWidth'(ReadDepth))
   else $error("lc_port_rsp: read line presented with the queue full");
 
   a_write_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_rsp_valid_i |-> write_fill_q < CountWidth'(Depth))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_rsp_valid_i |-> !write_full_q)
   else $error("lc_port_rsp: write completion presented with the queue full");
 
   // Order kept: every line and B leaves in the order it was presented
@@ -372,18 +368,18 @@ module lc_port_rsp
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_order_ok_q)
   else $error("lc_port_rsp: write completion sent out of order");
 
-  // Taken when ready is high: after a stall has ended, a response presented
+  // Taken when ready is high: once a stall has ended, a response presented
   // goes onto the port at once
   a_read_resync :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_rsp_valid_i && read_ready_run_q == RunWidth'(ResyncCycles) |->
+      rd_rsp_valid_i && s_axi_rready_i && read_ready_run_q == RunWidth'(ResyncCycles) |->
       read_fill_q == '0 && read_load)
   else $error("lc_port_rsp: read line still queued long after RREADY returned");
 
   a_write_resync :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_rsp_valid_i && write_ready_run_q == RunWidth'(ResyncCycles) |->
-      write_fill_q == '0 && write_load)
+      wr_rsp_valid_i && s_axi_bready_i && write_ready_run_q == RunWidth'(ResyncCycles) |->
+      !write_full_q && write_load)
   else $error("lc_port_rsp: write completion still queued long after BREADY returned");
 `endif
 

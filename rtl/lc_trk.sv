@@ -745,7 +745,8 @@ module lc_trk
     end else begin
       if (alloc && !req_i.write) begin
         serial_q[alloc_index] <= read_alloc_q[domain_list_t'(alloc_domain)];
-        read_alloc_q[domain_list_t'(alloc_domain)] <= read_alloc_q[domain_list_t'(alloc_domain)] + 1'b1;
+        read_alloc_q[domain_list_t'(alloc_domain)] <=
+            read_alloc_q[domain_list_t'(alloc_domain)] + 1'b1;
       end
       if (alloc && req_i.write && req_i.burst_last) begin
         serial_q[alloc_index] <= burst_alloc_q[domain_list_t'(alloc_domain)];
@@ -773,13 +774,6 @@ module lc_trk
       burst_pick |-> serial_q[burst_pick_head] == burst_sent_q[domain_list_t'(select_domain_q)])
   else $error("lc_trk: write completion selected out of burst order");
 
-  // A response waiting for room keeps its tracker
-  a_wait_kept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      select_active && !rd_rsp_room_i && order_nonempty[read_list] &&
-      state_q[read_head] == TRK_DONE |=> state_q[$past(read_head)] == TRK_DONE)
-  else $error("lc_trk: read line released without room at the port");
-
   // Tracker state
   for (genvar t = 0; t < NumTrackers; t++) begin : g_state_check
     a_state_legal :
@@ -787,6 +781,13 @@ module lc_trk
         state_q[t] inside {TRK_FREE, TRK_QUEUED, TRK_HOME, TRK_PEER, TRK_LANDING, TRK_DONE,
                            TRK_QUARANTINE})
     else $error("lc_trk: illegal tracker state");
+
+    // A read waiting for room keeps its tracker until it is selected
+    a_read_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        state_q[t] == TRK_DONE && !write_q[t] && !(read_pick && read_head == index_t'(t)) |=>
+            state_q[t] == TRK_DONE)
+    else $error("lc_trk: read line released without being selected");
 
     a_quarantine_done :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -174,35 +174,39 @@ the line in its lane. ``RLAST`` is set on the last beat of a line whose
 ``burst_last`` is set. Once started, the beats of a line continue one per cycle
 even through a calendar hold.
 
-Behind each output register there is a queue of two entries (``Depth``), two
-read lines behind R and two completions behind B. A line stays in the R queue
-until its last beat has been loaded into the register, so the queue also holds
-the line being sent. lc_trk only selects a response in turn cycle 2 when we
-report room for it on ``rd_rsp_room_o`` or ``wr_rsp_room_o``, which is high
-while the queue has a free entry. Nothing enters the queues between the
+Behind the R register there is a queue of two read lines, and behind the B
+register room for one write completion. A line stays in the R queue until its
+last beat has been loaded into the register, so the queue also holds the line
+being sent. lc_trk selects a response in turn cycle 2 only when we report room
+for it on ``rd_rsp_room_o`` or ``wr_rsp_room_o``. We report room while nothing
+in the queue is waiting to start, which for R means an empty queue or one that
+holds only a line already being sent. Nothing enters the queues between the
 selection and the presentation, so a presented response always finds its
-entry. The room flags come straight from the fill counters, and they are the
-same for every domain because the channel they guard is shared.
+entry. The room flags come from the fill state in flops, and they are the same
+for every domain because the channel they guard is shared.
 
 With the ready inputs high, a line presented in turn cycle 3 finds the R queue
 empty, because the previous line loaded its last beat in turn cycle 2 at the
-latest, and a B finds its register free. Both room flags are then always high
-and the timing is exactly the calendar. When the cluster holds ``RREADY`` low,
-the held beat stays in the register, the rest of its line and one more line
-wait in the queue, and the room flag falls. From then on, lc_trk keeps every
-further response of every domain in its tracker and offers it again in later
-response turns of its domain. B works the same way with its own queue.
+latest, and a B finds its register free. Both room flags are then high in every
+turn cycle 2 and the timing is exactly the calendar. When the cluster holds
+``RREADY`` low, the held beat stays in the register, the rest of its line and
+the line presented next wait in the queue, and the room flag falls. From then
+on lc_trk keeps every further read of every domain in its tracker and offers it
+again in later response turns of its domain. B works the same way.
 
-A queued line or completion starts only in turn cycle 3, with its first beat
-or its B on the port in the first cycle of the next turn, which may belong to
+A queued line or completion starts only in turn cycle 3, so its first beat or
+its B is on the port in the first cycle of the next turn, which may belong to
 another domain. Later beats of a started line follow as soon as the register
-frees. Because a new line never starts in the middle of a turn, the R channel
-is back on the calendar once the queue has drained. For example, if the cluster
-holds ``RREADY`` low for one cycle in the middle of a four-beat line of domain 0,
-the line's last beat goes out in the first cycle of the next turn. The line
-lc_trk presented for that turn waits in the queue, starts one turn late, and
-the room flag stays low in the turn after that. The next line after it is on
-the calendar again.
+frees. Because a new line never starts in the middle of a turn and no room is
+reported while a line waits to start, the channel is back on the calendar one
+line after the stall ends. For example, with the default tables domain 0 owns
+turn 13, domain 2 turn 14 and domain 1 turns 15 and 16. If the cluster holds
+``RREADY`` low for one cycle at the second beat of a four-beat line of domain
+0 in turn 13, the line's last beat leaves in the first cycle of turn 14 and the
+channel is idle for the rest of that turn. Domain 2's line, already presented
+for turn 14, waits and leaves in turn 15. The room flag is low when lc_trk
+selects for turn 15, so a read of domain 1 for turn 15 stays in its tracker,
+and the line selected for turn 16 leaves on the calendar.
 
 Coherent requests are answered with SLVERR, state I, no data and the request's
 tag, in the first cycle of a response turn of their domain. The decision is
@@ -252,5 +256,5 @@ These points are not fixed by the interface specification.
 * ``AxSIZE`` above 16 bytes is treated as 16 bytes and burst type 3 as INCR. Beat addresses wrap inside the first address's 4 KiB page, which only an illegal burst notices.
 * In a build with fewer than four domains, a request whose domain is not built is never accepted.
 * Bytes outside the mask of a write line request are zero, and read line requests carry zero mask and data.
-* The queues behind the R and B registers hold two entries each. Two is the least that keeps the room flag high at the calendar's pace, because the line being sent still counts in turn cycle 2.
+* The R queue holds two lines, the line being sent and one more, and the B queue one completion. These are the least that keep the room flags high at the calendar's pace, because the line being sent still counts in turn cycle 2.
 * A stall is reported once per run of stall cycles and channel, not once per late response.

@@ -285,5 +285,4 @@ domain's cycle, and responses presented only in the cycle before the
 domain's response turn. Every read line and write completion is numbered per
 domain at allocation, and the selection must follow those numbers without a
 gap, which checks that a response waiting for room is neither lost nor
-overtaken. A ``DONE`` read head that finds no room must still be ``DONE`` in
-the next cycle.
+overtaken, and a ``DONE`` read keeps its tracker until it is selected.

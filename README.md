@@ -142,9 +142,11 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
 - Tables written through APB take effect at once. They must be changed only
   while the domains they affect are idle, and both dies must be given the same
   schedule.
-- A cluster that stalls R or B for more than two responses loses responses,
-  and a memory that drops its ready signals breaks isolation (see the rules in
-  `doc/interface.rst`).
+- A cluster that stalls R, B or the coherent answers delays the responses of
+  every domain, and a memory that drops its ready signals delays every
+  domain's home turns, so both break isolation (see the rules in
+  `doc/interface.rst`). No response is lost, and each stall of the cluster is
+  logged as a `PORT` fault.
 - Mutant 13 of `dv/mutants/table.tsv` (the arrival-order count of remote
   writes in `lc_home`) survives every top-level test, because the order of a
   remote write against a local write of the same domain is not fixed at the
