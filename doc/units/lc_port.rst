@@ -233,12 +233,27 @@ output register, loaded with it, so the report needs no lookup. ``lc_bridge``
 wires the three reports to fault sources 2 to 4 of ``lc_cfg``, after the
 failed-burst report of source 0 and ``lc_label``.
 
+Response checks
+---------------
+
+The assertions of ``lc_port_rsp`` check that lc_trk presents a line or a B
+only into room we reported, so nothing is dropped, and that a held beat or B
+does not change until it is taken. A simulation-only copy of the presentation
+order, kept apart from the queue pointers, checks that every line starts and
+every B leaves in the order it was presented, with the same contents. Once
+``RREADY`` (or ``BREADY``) has been high for 20 running cycles, every response
+presented must go onto the port at once, which checks that a stall ends and
+that the channel returns to the calendar. ``lc_port_coh`` checks that no
+answer is issued over a held one. The turn checks of both modules stop after
+the first stall.
+
 Timing
 ------
 
 Every output is driven from a register except the ready outputs (partition
 lookup and flag select) and the line request, whose write data comes from the
 staging RAM read of the previous cycle through a 4-way domain select. The
+room flags to lc_trk are a few gates on the queue state flops. The
 deepest logic is the beat walk of a line (12-bit adders followed by line
 compares), which is split over two register stages both in the classification
 pipeline and in the read splitter. The region lookup likewise compares in one
