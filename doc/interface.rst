@@ -388,9 +388,9 @@ The domain of a request is the one it is counted in for flow control, which is
 ``FAULT_STATUS``, ``FAULT_LINE`` and ``FAULT_COUNT`` at most four cycles after
 the first stall cycle. For example, a cluster that holds ``RREADY`` low for ten
 cycles while a read beat of domain 1 from partition 5 at address 0x1234_5670
-waits logs one entry with kind 6, domain 1, partition ID 5 and ``FAULT_LINE``
-0x8D159, and a cluster that drops ``RREADY`` for one cycle in the middle of
-every line logs one entry per line.
+waits logs one entry, which reads ``FAULT_STATUS`` = 0x00005161 (kind 6,
+domain 1, partition ID 5) and ``FAULT_LINE`` = 0x8D159. A cluster that drops
+``RREADY`` for one cycle in the middle of every line logs one entry per line.
 
 Coherent port and semaphores
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
