@@ -81,6 +81,16 @@ module lc_tb_axi_master
   int       coh_turn;
   bit       was_reset;
   int       reported;
+  bit       aw_early;
+  longint   aw_release;
+  bit       w_early_beat;
+  lc_tb_rng ready_rng;
+  int       stall_left     [2];
+  bit       stalls_on;
+  bit       r_waiting;
+  bit       b_waiting;
+  logic     [137:0] r_held;
+  logic     [9:0] b_held;
 
   function automatic lc_tb_env env();
     if (envs[Sys] == null) envs[Sys] = new(Sys);
@@ -92,9 +102,7 @@ module lc_tb_axi_master
     reported++;
   endfunction
 
-  // Responses are always taken at once
-  assign rready_o = 1'b1;
-  assign bready_o = 1'b1;
+  // Coherent responses and snoops are always taken at once
   assign coh_rsp_ready_o = 1'b1;
   assign coh_snp_ready_o = 1'b1;
   assign coh_snp_rsp_valid_o = 1'b0;
@@ -110,6 +118,14 @@ module lc_tb_axi_master
     awvalid_o = 1'b0;
     wvalid_o = 1'b0;
     coh_req_valid_o = 1'b0;
+    rready_o = 1'b1;
+    bready_o = 1'b1;
+    stalls_on = 1'b0;
+    stall_left = '{0, 0};
+    aw_early = 1'b0;
+    w_early_beat = 1'b0;
+    r_waiting = 1'b0;
+    b_waiting = 1'b0;
   end
 
   // Head request of a domain that may go now
@@ -166,6 +182,53 @@ module lc_tb_axi_master
     return null;
   endfunction
 
+  // Write of a domain in w_early chosen ahead of its flag, with its first W
+  // beat presented at once. In windowed mode the flag must already be set so
+  // that the burst still ends inside its window.
+  function automatic lc_tb_txn choose_early(logic [3:0] flags);
+    lc_tb_txn t;
+    int d;
+    if (env().windowed) begin
+      d = int'((cycle_now / longint'(env().window_len)) % 4);
+      if (!env().w_early[d] || !flags[d]) return null;
+      t = head(1, d);
+      if (t == null) return null;
+      if (cycle_now % longint'(env().window_len) + longint'(env().aw_delay_max) +
+          longint'(t.beats()) + 2 > longint'(env().window_len))
+        return null;
+      return t;
+    end
+    for (int i = 0; i < 4; i++) begin
+      d = (aw_turn + i) % 4;
+      if (!env().w_early[d]) continue;
+      t = head(1, d);
+      if (t != null) begin
+        aw_turn = (d + 1) % 4;
+        return t;
+      end
+    end
+    return null;
+  endfunction
+
+  // Ready of one response channel: high, or low for a short or long stall
+  function automatic logic stall_ready(int channel);
+    lc_tb_env e;
+    e = env();
+    if (ready_rng == null) ready_rng = new(env().stall_seed ^ 64'(Sys * 4 + Die * 2 + 1));
+    if (stall_left[channel] == 0 && ready_rng.chance(env().stall_percent)) begin
+      if (ready_rng.chance(env().long_stall_percent)) begin
+        stall_left[channel] = int'(ready_rng.range(50, 500));
+        e.stalls_long[Die][channel]++;
+      end else begin
+        stall_left[channel] = int'(ready_rng.range(1, 3));
+      end
+    end
+    if (stall_left[channel] == 0) return 1'b1;
+    stall_left[channel]--;
+    e.stall_cycles[Die][channel]++;
+    return 1'b0;
+  endfunction
+
   // Present requests and write data
   always @(negedge clk_i) begin
     if (!rst_ni) begin
@@ -180,7 +243,21 @@ module lc_tb_axi_master
       aw_current = null;
       coh_current = null;
       wbeats.delete();
+      aw_early = 1'b0;
+      w_early_beat = 1'b0;
+      rready_o = 1'b1;
+      bready_o = 1'b1;
+      stall_left = '{0, 0};
     end else begin
+      stalls_on = env().stall_percent > 0;
+      if (stalls_on) begin
+        rready_o = stall_ready(0);
+        bready_o = stall_ready(1);
+      end else begin
+        rready_o = 1'b1;
+        bready_o = 1'b1;
+      end
+
       if (ar_current == null) begin
         ar_current = choose(0, ar_can_accept_i, ar_turn);
         if (ar_current != null) begin
@@ -202,13 +279,30 @@ module lc_tb_axi_master
       end
 
       if (aw_current == null) begin
-        aw_current = choose(1, aw_can_accept_i, aw_turn);
+        aw_early = 1'b0;
+        if (env().w_early != 0 && wbeats.size() == 0) begin
+          aw_current = choose_early(aw_can_accept_i);
+          aw_early   = aw_current != null;
+        end
+        if (aw_current == null) aw_current = choose(1, aw_can_accept_i, aw_turn);
         if (aw_current != null) begin
           aw_current.present_cycle = cycle_now;
+          aw_release = cycle_now;
+          if (aw_early) begin
+            if (ready_rng == null) ready_rng = new(env().stall_seed ^ 64'(Sys * 4 + Die * 2 + 1));
+            aw_release += longint'(ready_rng.range(0, env().aw_delay_max));
+            begin
+              lc_tb_env e;
+              e = env();
+              e.w_early_bursts[Die]++;
+            end
+          end
           env().hold_lines(aw_current);
         end
       end
-      awvalid_o = aw_current != null;
+      // An early burst raises AWVALID after its delay and only under its flag
+      awvalid_o = aw_current != null &&
+          (!aw_early || (cycle_now >= aw_release && aw_can_accept_i[aw_current.domain]));
       aw_forced = aw_current != null && aw_current.force_present;
       if (aw_current != null) begin
         awid_o = aw_current.id;
@@ -221,12 +315,18 @@ module lc_tb_axi_master
         aw_domain_o = 2'(aw_current.domain);
       end
 
-      wvalid_o = wbeats.size() > 0;
+      w_early_beat = wbeats.size() == 0 && aw_early && aw_current != null;
+      wvalid_o = wbeats.size() > 0 || w_early_beat;
       if (wbeats.size() > 0) begin
         wdata_o = wbeats[0].txn.wdata[wbeats[0].beat];
         wstrb_o = wbeats[0].txn.wstrb[wbeats[0].beat];
         wlast_o = wbeats[0].beat == wbeats[0].txn.beats() - 1;
         w_domain_o = 2'(wbeats[0].txn.domain);
+      end else if (w_early_beat) begin
+        wdata_o = aw_current.wdata[0];
+        wstrb_o = aw_current.wstrb[0];
+        wlast_o = aw_current.beats() == 1;
+        w_domain_o = 2'(aw_current.domain);
       end
 
       if (coh_current == null) begin
@@ -274,6 +374,14 @@ module lc_tb_axi_master
         complain($sformatf("WREADY %0d with %0d beats owed by accepted bursts", wready_i,
                            wbeats.size()));
       if (wvalid_o && wready_i && wbeats.size() > 0) void'(wbeats.pop_front());
+      if (wvalid_o && w_early_beat) begin
+        if (wready_i) complain("W beat taken before its AW was accepted");
+        begin
+          lc_tb_env e;
+          e = env();
+          e.w_early_cycles[Die]++;
+        end
+      end
 
       if (awvalid_o && aw_current != null) begin
         if (awready_i != aw_can_accept_i[aw_current.domain])
@@ -289,6 +397,7 @@ module lc_tb_axi_master
             wbeats.push_back(w);
           end
           aw_current = null;
+          aw_early = 1'b0;
         end else if (!aw_current.force_present) begin
           complain($sformatf("AW of domain %0d presented under its flag was not accepted",
                              aw_current.domain));
@@ -306,8 +415,18 @@ module lc_tb_axi_master
         end
       end
 
-      if (rvalid_i) env().on_r(Die, rid_i, rdata_i, rresp_i, rlast_i, c);
-      if (bvalid_i) env().on_b(Die, bid_i, bresp_i, c);
+      // A stalled response holds its valid and payload until it is taken
+      if (r_waiting && !(rvalid_i && {rid_i, rdata_i, rresp_i} == r_held))
+        complain($sformatf("R beat id %02h withdrawn or changed while RREADY was low", r_held[137:130]));
+      if (b_waiting && !(bvalid_i && {bid_i, bresp_i} == b_held))
+        complain($sformatf("B id %02h withdrawn or changed while BREADY was low", b_held[9:2]));
+      r_waiting = rvalid_i && !rready_o;
+      b_waiting = bvalid_i && !bready_o;
+      r_held = {rid_i, rdata_i, rresp_i};
+      b_held = {bid_i, bresp_i};
+
+      if (rvalid_i && rready_o) env().on_r(Die, rid_i, rdata_i, rresp_i, rlast_i, c);
+      if (bvalid_i && bready_o) env().on_b(Die, bid_i, bresp_i, c);
       if (coh_rsp_valid_i)
         env().on_coh_rsp(Die, coh_rsp_i.tag, coh_rsp_i.resp, coh_rsp_i.state,
                          coh_rsp_i.has_data, c);
@@ -318,7 +437,8 @@ module lc_tb_axi_master
 `ifndef SYNTHESIS
   // Rules of the cluster side
   responses_taken :
-  assert property (@(posedge clk_i) rready_o && bready_o && coh_rsp_ready_o && coh_snp_ready_o)
+  assert property (@(posedge clk_i) (stalls_on || (rready_o && bready_o)) && coh_rsp_ready_o &&
+                   coh_snp_ready_o)
   else tb_error($sformatf("sys%0d cluster%0d: a response ready dropped", Sys, Die));
 
   ar_under_flag :

@@ -184,6 +184,14 @@ module lc_tb_mem
         w.error = line_error(awaddr_i);
         writes.push_back(w);
         writes_by_domain[awid_i[1:0]]++;
+        if (env().log_mem_aw) begin
+          lc_tb_mem_aw_t record;
+          record.cycle = c;
+          record.die = Die;
+          record.id = awid_i;
+          record.addr = awaddr_i;
+          env().mem_aw_log.push_back(record);
+        end
         env().record_home(Die, int'(awid_i[1:0]), c, 1);
       end
 

@@ -343,6 +343,8 @@ package lc_tb_pkg;
     bit          [  1:0] resp;
     bit                  session_risk;
     bit                  force_present;
+    bit                  overlap_ok;
+    bit                  defer_commit;
     bit                  abandoned;
     bit                  busy_held;
     bit          [ 41:0] busy_keys      [$];
@@ -391,6 +393,8 @@ package lc_tb_pkg;
       t.index = index;
       t.not_before = not_before;
       t.force_present = force_present;
+      t.overlap_ok = overlap_ok;
+      t.defer_commit = defer_commit;
       return t;
     endfunction
 
@@ -898,6 +902,14 @@ package lc_tb_pkg;
     bit [3:0]  pid;
   } lc_tb_wire_t;
 
+  // Memory write address seen at the memory model
+  typedef struct {
+    longint    cycle;
+    int        die;
+    bit [7:0]  id;
+    bit [47:0] addr;
+  } lc_tb_mem_aw_t;
+
   // Response event for the calendar check
   typedef struct {
     longint cycle;
@@ -953,6 +965,19 @@ package lc_tb_pkg;
     bit [3:0] aw_flags[2];
     bit [3:0] coh_flags[2];
     bit irq[2];
+
+    // Cluster response stalls and write data ahead of its address
+    int stall_percent;
+    int long_stall_percent;
+    bit [63:0] stall_seed;
+    int stall_cycles[2][2];
+    int stalls_long[2][2];
+    bit [3:0] w_early;
+    int aw_delay_max;
+    int w_early_cycles[2];
+    int w_early_bursts[2];
+    bit log_mem_aw;
+    lc_tb_mem_aw_t mem_aw_log[$];
 
     // Calendar check
     bit cal_record;
@@ -1011,6 +1036,7 @@ package lc_tb_pkg;
       bit [41:0] keys[$];
       int owner;
       owner = t.die * 4 + t.domain;
+      if (t.overlap_ok) return 1'b1;
       busy_lines(t, keys);
       foreach (keys[i]) begin
         if (t.write) begin
@@ -1233,7 +1259,8 @@ package lc_tb_pkg;
                  ));
       t.resp = resp;
       t.beat_cycle.push_back(cycle);
-      model.commit_write(t, lost);
+      // A test that orders same-line writes itself commits them in home order
+      if (!t.defer_commit) model.commit_write(t, lost);
       finish(t, cycle);
     endfunction
 

@@ -409,7 +409,7 @@ module lc_tb_system
         t[d].w_strb = s_wstrb;
         t[d].w_last = s_wlast;
       end
-      if (s_rvalid) begin
+      if (s_rvalid && s_rready) begin
         d = int'(s_rid[7:6]);
         t[d].r = 1'b1;
         t[d].r_id = s_rid;
@@ -417,7 +417,7 @@ module lc_tb_system
         t[d].r_resp = s_rresp;
         t[d].r_last = s_rlast;
       end
-      if (s_bvalid) begin
+      if (s_bvalid && s_bready) begin
         d = int'(s_bid[7:6]);
         t[d].b = 1'b1;
         t[d].b_id = s_bid;

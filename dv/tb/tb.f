@@ -5,4 +5,5 @@ dv/tb/lc_tb_apb.sv
 dv/tb/lc_tb_axi_master.sv
 dv/tb/lc_tb_system.sv
 dv/tb/lc_tb_tests.sv
+dv/tb/lc_tb_port_tests.sv
 dv/tb/tb_top.sv

@@ -3,6 +3,7 @@
 module tb_top;
   import lc_tb_pkg::*;
   import lc_tb_tests_pkg::*;
+  import lc_tb_port_tests_pkg::*;
 
   bit clk;
   lc_tb_trace_t [1:0][3:0] trace_a;
@@ -13,6 +14,7 @@ module tb_top;
   int seed;
   longint max_cycles;
   lc_tb_tests tests;
+  lc_tb_port_tests port_tests;
 
   lc_tb_system #(
       .Sys(0)
@@ -103,12 +105,14 @@ module tb_top;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
     verbose = $test$plusargs("verbose");
     void'($urandom(seed));
-    tests = new(seed);
+    port_tests = new(seed);
+    tests = port_tests;
     tests.keep_going = $test$plusargs("keep_going");
     tests.perturb = $test$plusargs("perturb");
 
     fork
-      tests.run(test_name);
+      if (port_tests.owns(test_name)) port_tests.run_port(test_name);
+      else tests.run(test_name);
       begin
         while (cycle_now < max_cycles) @(posedge clk);
         tb_error($sformatf("watchdog: test still running after %0d cycles", max_cycles));
