@@ -59,6 +59,18 @@ domain per window (72 or 264 cycles), a burst starting only if its W beats
 end inside the window. Without this the cluster itself would pass one domain's
 traffic into another domain's timing, because AXI4 W beats carry no ID.
 
+Two departures from these rules can be switched on by a test. With response
+stalls, each die's ``RREADY`` and ``BREADY`` drop at random for 1 to 3 cycles
+or, in a set share of the stalls, for 50 to 500 cycles, and a test can also
+hold either ready low on one die until it releases it. The model then takes R
+beats and B responses only on the handshake, checks that a waiting beat or B
+stays on its channel unchanged until it is taken, and counts runs of stall
+cycles (valid high, ready low) per channel. With early write data, the next
+burst of a chosen domain is picked before its flag is set, its first W beat is
+presented at once and ``AWVALID`` follows after a random delay and only under
+the flag, so the beat waits with ``WREADY`` low. A beat taken before its AW is
+accepted is an error.
+
 The memory model holds ``ARREADY``, ``AWREADY`` and ``WREADY`` high, answers
 the first R beat and the B response 100 cycles after the address, and keeps a
 sparse store of 16-byte words whose unwritten contents are a hash of die and
@@ -67,7 +79,8 @@ request, addresses inside ``MEM_BASE`` plus the window, W beats in the four
 cycles starting with the AW, at most 256 reads with distinct IDs, at most 64
 writes and 16 per domain, and ``RREADY`` and ``BREADY`` high out of reset. An
 optional jitter mode adds 0 to 12 cycles and interleaves R beats of different
-IDs. Lines can be marked to answer SLVERR.
+IDs. Lines can be marked to answer SLVERR. It can also log every memory AW
+with its die, ID, address and cycle.
 
 The PHY model delays each direction by 16 cycles, drives ``phy_ready`` and
 answers the deskew request after 8 cycles. Link drop lowers ``phy_ready`` on
@@ -93,7 +106,10 @@ table, and gives each line its response and data. Reads are predicted when
 their first beat arrives, and writes change the model when their B arrives.
 The scoreboard requires R data in AR order and B in AW order within each
 domain. Requests that may meet on one line in flight are never issued
-together, because their order is free. After a lost session the lines of a
+together, because their order is free. The one exception is ``write_order``,
+whose pairs of writes have an order fixed by the specification. It marks
+them so that the cluster may issue them together and the model leaves them
+alone at their B responses, and then applies each pair in home order. After a lost session the lines of a
 write that answered SLVERR become unknown and are not compared again until
 fully rewritten. At the end of a test the memory models are compared with the
 model.
@@ -157,6 +173,16 @@ a test that hangs.
      - Remote reads of all domains at once, then remote full-line writes of each domain alone, from die 0
    * - ``perf_crc_dN``
      - Paired systems with identical traffic, one error in domain N's first busy slot in each direction in one system only
+   * - ``resp_stall_random``
+     - Random traffic in every domain on both dies, with errors and memory jitter, while both clusters stall ``RREADY`` and ``BREADY`` at random (short and long stalls). Every response is checked for data, code, ID and order, and a waiting beat or B must stay unchanged. ``FAULT_COUNT`` must rise by one per run of stall cycles plus one per decode error. Then 24 directed stalls on R and B of both dies, each after clearing the log, must log one ``PORT`` entry naming the held response's domain, partition and line, readable while the stall still lasts
+   * - ``w_before_aw``
+     - Paired runs, one per domain, in which that domain's bursts in the first system present their first W beat up to 60 cycles before ``AWVALID``, with every other domain compared every cycle. Then random writes in every domain of one system with the first beat presented early, also while the domain's flag is low. No beat may be taken before its AW is accepted, and data, responses and memory are checked
+   * - ``apb_timing``
+     - Every APB transfer of paired sequences on both dies (register and label reads, allowed and denied writes, label table writes, tag commands, an undefined address) is measured from ``PSEL`` to ``PREADY``, held to 16 cycles and compared between the systems: traffic in every domain against idle, link up against link down, against training, and against training held by mismatched schedules
+   * - ``apb_timing_bringup``
+     - APB transfers on both dies held to 16 cycles while die 1, reset alone with the PHY down, comes up after its sweep and takes die 0's frame, at four reset phases
+   * - ``write_order``
+     - In each domain, 32 pairs of a remote write of a line from die 1 and a local write of the same line from die 0 whose AW is accepted 1 to 80 cycles after the remote write's delivery at the home. Most pairs run behind a burst of local writes, and some also behind a stream of remote writes of the same domain, so that the remote write is still waiting at the home when the local one is accepted. Memory must end with the local write applied over the remote one, checked by reading each line back from both dies and by the final memory comparison
    * - ``perf_crc_slot6``
      - Two domain 2 writes swept over 40 arrival phases, the error placed in slot 6 whenever the first write rides there. The case with the second write in slot 10 must occur
 
@@ -175,6 +201,25 @@ The offset is printed. With the response offset known, each
 coherent response must come in exactly the first turn of its domain at least
 four cycles after the request, one per turn.
 
+Write order
+~~~~~~~~~~~
+
+The specification fixes the order of a domain's writes to one line by the
+order in which they reach the home. A local write can reach the home only
+after its AW is accepted, so we only need the cycle in which the remote write
+reaches the home. The link monitor logs the remote write's ``WR`` packet with
+the cycle of beat 4 of its slot. Beat 0 of that slot is on the home die's
+``phy_rx_data_i`` 16 cycles after it was sent, and the home receives the packet
+at receive position (s + 1, 1), six cycles after beat 0 of slot s. The
+delivery cycle is therefore the logged cycle minus 4, plus 16, plus 6. The
+local write is held back until 1 to 80 cycles after it.
+
+A pair only tests the order when the remote write could still be overtaken,
+so the test counts the pairs in which the remote write reached memory at
+least 40 cycles after its delivery and after the local write was accepted
+(memory AWs are logged), and fails when fewer than one pair in eight does.
+A run prints the count, 85 of 128 pairs with seed 29.
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -191,7 +236,10 @@ no error placed in the wanted slot):
   burst, DECERR bursts between served bursts of one domain,
 * a CRC error in each domain's slot in each direction, random errors in any
   slot, link drop shorter and longer than the timeout, retrain, reset of
-  each die.
+  each die,
+* short and long stalls of R and B on each die, at least 40 bursts whose first
+  W beat waited for its AW, a remote write still waiting at the home when a
+  local write of its line and domain was accepted.
 
 Measurements
 ------------

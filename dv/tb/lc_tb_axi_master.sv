@@ -89,6 +89,7 @@ module lc_tb_axi_master
   bit       stalls_on;
   bit       r_waiting;
   bit       b_waiting;
+  bit       stalled        [2];
   logic     [137:0] r_held;
   logic     [9:0] b_held;
 
@@ -126,6 +127,7 @@ module lc_tb_axi_master
     w_early_beat = 1'b0;
     r_waiting = 1'b0;
     b_waiting = 1'b0;
+    stalled = '{0, 0};
   end
 
   // Head request of a domain that may go now
@@ -249,14 +251,16 @@ module lc_tb_axi_master
       bready_o = 1'b1;
       stall_left = '{0, 0};
     end else begin
-      stalls_on = env().stall_percent > 0;
-      if (stalls_on) begin
+      stalls_on = env().stall_percent > 0 || env().hold_ready[Die][0] || env().hold_ready[Die][1];
+      if (env().stall_percent > 0) begin
         rready_o = stall_ready(0);
         bready_o = stall_ready(1);
       end else begin
         rready_o = 1'b1;
         bready_o = 1'b1;
       end
+      if (env().hold_ready[Die][0]) rready_o = 1'b0;
+      if (env().hold_ready[Die][1]) bready_o = 1'b0;
 
       if (ar_current == null) begin
         ar_current = choose(0, ar_can_accept_i, ar_turn);
@@ -422,6 +426,18 @@ module lc_tb_axi_master
         complain($sformatf("B id %02h withdrawn or changed while BREADY was low", b_held[9:2]));
       r_waiting = rvalid_i && !rready_o;
       b_waiting = bvalid_i && !bready_o;
+
+      // Runs of stall cycles, one fault log entry each
+      begin
+        lc_tb_env e;
+        e = env();
+        if (r_waiting && !stalled[0]) e.stall_runs[Die][0]++;
+        if (b_waiting && !stalled[1]) e.stall_runs[Die][1]++;
+        if (r_waiting) e.held_cycles[Die][0]++;
+        if (b_waiting) e.held_cycles[Die][1]++;
+      end
+      stalled[0] = r_waiting;
+      stalled[1] = b_waiting;
       r_held = {rid_i, rdata_i, rresp_i};
       b_held = {bid_i, bresp_i};
 

@@ -44,9 +44,14 @@ package lc_tb_port_tests_pkg;
     // Test: random traffic while the cluster stalls RREADY and BREADY
     task test_resp_stall_random();
       lc_tb_gen g;
+      lc_tb_rng rng;
+      bit [31:0] count_before[2][2];
+      bit [31:0] count_after[2][2];
+      rng = new(stream_seed(0, 0, 42));
       bring_up(2'b01);
       std_tables(2'b01);
       cfg_write(2'b01, 2'b11, RegFaultStatus, 32'h1);
+      read_regs(2'b01, 2'b11, RegFaultCount, count_before);
       envs[0].mem_jitter = 1'b1;
       envs[0].stall_seed = stream_seed(0, 0, 40);
       envs[0].stall_percent = 3;
@@ -66,6 +71,93 @@ package lc_tb_port_tests_pkg;
       end
       wait_idle(2'b01, 300000, "traffic under response stalls");
       envs[0].stall_percent = 0;
+
+      // One PORT entry per run of stall cycles, beside the decode errors
+      wait_cycles(8);
+      read_regs(2'b01, 2'b11, RegFaultCount, count_after);
+      for (int die = 0; die < 2; die++) begin
+        int decode_errors;
+        int expected;
+        decode_errors = 0;
+        foreach (envs[0].done_log[i]) begin
+          lc_tb_txn t;
+          t = envs[0].done_log[i];
+          if (t.die == die && !t.coh && t.lines.size() > 0 && !t.lines[0].served) decode_errors++;
+        end
+        expected = envs[0].stall_runs[die][0] + envs[0].stall_runs[die][1] + decode_errors;
+        figures.push_back($sformatf(
+                          "die%0d: FAULT_COUNT rose by %0d for %0d R and %0d B stall runs and %0d decode errors",
+                          die,
+                          count_after[0][die] - count_before[0][die],
+                          envs[0].stall_runs[die][0],
+                          envs[0].stall_runs[die][1],
+                          decode_errors
+                          ));
+        if (count_after[0][die] - count_before[0][die] != 32'(expected))
+          tb_error($sformatf("die%0d: FAULT_COUNT rose by %0d, expected %0d", die,
+                             count_after[0][die] - count_before[0][die], expected));
+      end
+
+      // Directed stalls: the entry logged after a clear names the held response
+      for (int trial = 0; trial < 24; trial++) begin
+        lc_tb_txn t;
+        int die;
+        int channel;
+        int d;
+        int held_before;
+        longint first;
+        longint deadline;
+        bit [47:0] held_addr;
+        bit [31:0] status;
+        bit [31:0] line;
+        die = trial % 2;
+        channel = (trial / 2) % 2;
+        d = int'(rng.range(0, 3));
+        t = make_txn(
+            0,
+            die,
+            1'(channel),
+            window_addr(
+                0, die, (rng.chance(50) ? PagesHome0 : PagesHome1) + 16'h30 + 16'(trial),
+                16 * int'(rng.range(0, 100))
+            ),
+            int'(rng.range(1, 12)),
+            3'd4,
+            BurstIncr,
+            4'(d + 4 * int'(rng.range(0, 2)))
+        );
+        held_addr = channel == 0 ? t.addr : beat_addr(t.addr, t.len, t.size, t.burst, t.beats() - 1);
+        cfg_write(2'b01, 2'(1 << die), RegFaultStatus, 32'h1);
+        envs[0].hold_ready[die][channel] = 1'b1;
+        held_before = envs[0].held_cycles[die][channel];
+        envs[0].push(t);
+        deadline = cycle_now + 5000;
+        while (envs[0].held_cycles[die][channel] == held_before && cycle_now < deadline) @(tick);
+        first = cycle_now;
+        wait_until(first + 4);
+        read_reg(0, die, RegFaultStatus, status);
+        read_reg(0, die, RegFaultLine, line);
+        wait_cycles(rng.range(0, 20));
+        envs[0].hold_ready[die][channel] = 1'b0;
+        wait_txns('{t}, 5000, "stalled response");
+        if (envs[0].held_cycles[die][channel] == held_before) begin
+          tb_error($sformatf("%s: response never offered while held", t.describe()));
+          continue;
+        end
+        if ((status & 32'h0000_F373) != fault_word(t.pid, t.domain, 6, 1'b0) ||
+            line[21:0] != held_addr[27:6])
+          tb_error($sformatf(
+                   "die%0d: %s stall logged FAULT_STATUS %08h FAULT_LINE %06h, expected %08h and %06h",
+                   die,
+                   channel == 0 ? "R" : "B",
+                   status,
+                   line,
+                   fault_word(
+                       t.pid, t.domain, 6, 1'b0
+                   ),
+                   held_addr[27:6]
+                   ));
+      end
 
       // Both kinds of stall on both channels of both dies
       for (int die = 0; die < 2; die++) begin
@@ -455,6 +547,8 @@ package lc_tb_port_tests_pkg;
         envs[0].init_seen[1] = 1'b1;
         apb_writers(2'b01);
         envs[0].phy_up = 1'b1;
+        figures.push_back($sformatf("round %0d: die 1 out of reset in cycle %0d, PHY up in cycle %0d",
+                                    round, envs[0].reset_release[1], cycle_now));
         steps.delete();
         for (int i = 0; i < 300; i++) begin
           apb_step_t st;

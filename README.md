@@ -148,12 +148,16 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   `doc/interface.rst`). No response is lost, and each stall of the cluster is
   logged as a `PORT` fault.
 - Mutant 13 of `dv/mutants/table.tsv` (the arrival-order count of remote
-  writes in `lc_home`) survives every top-level test, because the order of a
-  remote write against a local write of the same domain is not fixed at the
-  ports. It stays out of the CI run until a test or an equivalence proof
-  catches it.
-- No test drives W beats ahead of their AW, and no test measures APB transfer
-  length at the top level.
+  writes in `lc_home`) survives every top-level test. `write_order` now makes
+  the order of a remote write against a later local write of the same line and
+  domain visible in memory, with the remote write still waiting at the home in
+  most pairs, but with the mutant applied every port of both dies behaves
+  cycle for cycle as without it. It stays out of the CI run until a test or an
+  equivalence proof catches it.
+- `apb_timing_bringup` fails: while die 1 holds its calendar to take die 0's
+  frame at bring-up, an APB write on die 1 takes 40 to 71 cycles, against the
+  16 cycles that `doc/interface.rst` gives without exception (the unit page of
+  `lc_cfg` names the hold as an exception).
 - Timing at 533 MHz is missed by 1,008.6 ps at the slow corner after
   synthesis (`make synth`). The worst paths are the CRC-32 trees of `lc_link`,
   which `lc_crc_beat` in `lc_pkg` builds as a 128-step serial chain of about
