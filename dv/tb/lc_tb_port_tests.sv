@@ -72,6 +72,14 @@ package lc_tb_port_tests_pkg;
       wait_idle(2'b01, 300000, "traffic under response stalls");
       envs[0].stall_percent = 0;
 
+      // Responses must have waited on both channels of both dies
+      for (int die = 0; die < 2; die++) begin
+        figures.push_back($sformatf("die%0d: R beats waited %0d cycles in all, B responses %0d cycles",
+                                    die, envs[0].held_cycles[die][0], envs[0].held_cycles[die][1]));
+        if (envs[0].held_cycles[die][0] < 200 || envs[0].held_cycles[die][1] < 200)
+          tb_error($sformatf("die%0d: responses waited too little for the stalls to count", die));
+      end
+
       // One PORT entry per run of stall cycles, beside the decode errors
       wait_cycles(8);
       read_regs(2'b01, 2'b11, RegFaultCount, count_after);
