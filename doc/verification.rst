@@ -174,7 +174,7 @@ a test that hangs.
    * - ``perf_crc_dN``
      - Paired systems with identical traffic, one error in domain N's first busy slot in each direction in one system only
    * - ``resp_stall_random``
-     - Random traffic in every domain on both dies, with errors and memory jitter, while both clusters stall ``RREADY`` and ``BREADY`` at random (short and long stalls), until responses have waited at least 200 cycles on each channel of each die. Every response is checked for data, code, ID and order, and a waiting beat or B must stay unchanged. ``FAULT_COUNT`` must rise by one per run of stall cycles plus one per decode error. Then 24 directed stalls on R and B of both dies, each after clearing the log, must log one ``PORT`` entry naming the held response's domain, partition and line, readable while the stall still lasts
+     - Random traffic in every domain on both dies, with errors and memory jitter, while both clusters stall ``RREADY`` and ``BREADY`` at random (short and long stalls). Responses must wait at least 200 cycles in all on each channel of each die. Every response is checked for data, code, ID and order, and a waiting beat or B must stay unchanged. ``FAULT_COUNT`` must rise by one per run of stall cycles plus one per decode error. Then 24 directed stalls on R and B of both dies, each after clearing the log, must log one ``PORT`` entry naming the held response's domain, partition and line, readable while the stall still lasts
    * - ``w_before_aw``
      - Paired runs, one per domain, in which that domain's bursts in the first system present their first W beat up to 60 cycles before ``AWVALID``, with every other domain compared every cycle. Then random writes in every domain of one system with the first beat presented early, also while the domain's flag is low. No beat may be taken before its AW is accepted, and data, responses and memory are checked
    * - ``apb_timing``
