@@ -109,10 +109,10 @@ domain. Requests that may meet on one line in flight are never issued
 together, because their order is free. The one exception is ``write_order``,
 whose pairs of writes have an order fixed by the specification. It marks
 them so that the cluster may issue them together and the model leaves them
-alone at their B responses, and then applies each pair in home order. After a lost session the lines of a
-write that answered SLVERR become unknown and are not compared again until
-fully rewritten. At the end of a test the memory models are compared with the
-model.
+alone at their B responses, and then applies each pair in home order. After
+a lost session the lines of a write that answered SLVERR become unknown and
+are not compared again until fully rewritten. At the end of a test the memory
+models are compared with the model.
 
 Port trace
 ~~~~~~~~~~
