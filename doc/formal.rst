@@ -403,7 +403,8 @@ What the proofs leave out
   is read before it is written. ``a_rply_stored`` covers that for the replay
   buffer, and the testbench starts RAMs from random values.
 * Calendar holds. ``run`` is always 1, so the hold of die 1's alignment is not
-  covered.
+  covered. The top-level test ``realign_local`` runs local traffic of die 1
+  through such holds.
 * Tables. The tables are constant, with one schedule and one calendar.
 * Data. Copy A's lines and bodies carry tags of a few bits, and copy B's free
   domain 1 data repeats 16 free bits in the lowest and highest byte of every

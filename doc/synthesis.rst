@@ -101,19 +101,23 @@ fakeram_256x64 (30,499 um2 with halos) better than 8 fakeram7_2048x39
 The low address bits go to every tile and the high bits select a row of
 tiles. Only the selected row is enabled, the row of a read is registered,
 and it selects the read data in the next cycle. The last column is padded with
-zeros. The wrapper output is the macro output, with no flops behind it. It is
-defined only in the cycle after a read, and every user takes its data in that
-cycle, so the wrappers need no copy of the last word read. An array that stays
-in flops keeps its output register, but nothing may rely on it either, and the
-behavioral model returns ``X`` in every other cycle (or the byte pattern
-``A5`` with ``LC_RAM_POISON`` defined), so a use of stale data fails in
-simulation. Three users had to change for this. The home write path copies
-the write line into its stage 2 register in the cycle after the read. A data
-slot in ``lc_sched`` reads its queue entry again for each of the four line
-beats instead of keeping the line. The inbound and outbound buffers of
-``lc_trk`` are read again with the same address in every cycle in which
-``run`` is low between the read and the use, so the line is valid when the
-calendar moves on.
+zeros. The wrapper output is the macro output. It is defined only in the cycle
+after a read, and every user takes its data in that cycle, so the wrappers
+need no copy of the last word read. An array that stays in flops keeps its
+output register, but nothing may rely on it either. The register loads ``X``
+in a cycle without a read, so synthesis is free to drop its enable (a generic
+yosys run of a 16 x 64 array gives 64 output flops without enable). In
+simulation the output is therefore ``X`` in every cycle that does not follow a
+read (or the byte pattern ``A5`` with ``LC_RAM_POISON`` defined), and a use of
+stale data fails.
+
+Three users had to change for this. The home write path copies the write
+line into its stage 2 register in the cycle after the read. A data slot in
+``lc_sched`` reads its queue entry again for each of the four line beats
+instead of keeping the line. The inbound and outbound buffers of ``lc_trk``
+are read again at the same address in every cycle in which ``run`` is low
+between the read and the use, so the line is valid when the calendar moves
+on.
 
 .. list-table:: Macros used by the full-size design
    :header-rows: 1
