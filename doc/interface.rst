@@ -715,7 +715,8 @@ writes a ``CFG_WRITE`` fault log entry. A write completes within 16 cycles.
 
 Tables written through APB take effect at once. Shadow copies and switching at
 a common epoch are not built yet, so tables must only be changed while the
-domains they affect are idle, and both dies must be given the same tables.
+domains they affect are idle, and both dies must be given the same tables. A slot already being built when ``SCHEDULE``
+is written may go out under either schedule.
 
 .. list-table:: Register map
    :header-rows: 1

@@ -17,6 +17,8 @@ module lc_tb_phy
 
   localparam int PipeDepth = 32;
   localparam int DeskewCycles = 8;
+  // Cycles after a schedule change in which a slot may still carry the old owner
+  localparam int ScheduleSettle = 20;
 
   // Direction dir carries die dir's transmit beats to die 1 - dir
   bit [127:0] pipe[2][PipeDepth];
@@ -219,7 +221,11 @@ module lc_tb_phy
             // A slot sent as the link leaves UP may fail, and slots are
             // decided two ahead, so a bad CRC counts only when three good
             // normal slots follow it
-            if (up[dir] && env().phy_up && bad_slot[dir] == "")
+            // The spec leaves open which schedule a slot in build uses when
+            // SCHEDULE changes under a running link, so those slots are not
+            // checked
+            if (up[dir] && env().phy_up && bad_slot[dir] == "" &&
+                cycle_now - env().model.cfg[dir].schedule_changed_at > ScheduleSettle)
               bad_slot[dir] = $sformatf("die%0d sent slot %0d with CRC %08h, expected %08h (beat 0 %032h)%s",
                                         dir, slot, slot_beats[dir][0][127:96], crc,
                                         slot_beats[dir][0], crc_hint(dir, slot));

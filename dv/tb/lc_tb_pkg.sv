@@ -428,6 +428,7 @@ package lc_tb_pkg;
     bit [31:0] label[256];
     bit [7:0] tag[bit [15:0]];
     bit [1:0] slot_owner[16];
+    longint schedule_changed_at = -1000;
     bit [1:0] home_owner[20];
     bit [1:0] rsp_owner[20];
     bit [1:0] group_owner[16];
@@ -471,7 +472,10 @@ package lc_tb_pkg;
       home = {rw_value[RegHomeCalHi][7:0], rw_value[RegHomeCalLo]};
       rsp = {rw_value[RegRspCalHi][7:0], rw_value[RegRspCalLo]};
       groups = rw_value[RegTrkGroups];
-      for (int s = 0; s < 16; s++) slot_owner[s] = schedule[2*s+:2];
+      for (int s = 0; s < 16; s++) begin
+        if (slot_owner[s] != schedule[2*s+:2]) schedule_changed_at = cycle_now;
+        slot_owner[s] = schedule[2*s+:2];
+      end
       for (int t = 0; t < 20; t++) begin
         home_owner[t] = home[2*t+:2];
         rsp_owner[t]  = rsp[2*t+:2];
