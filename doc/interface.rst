@@ -70,7 +70,7 @@ All ports belong to ``clk_i``. Widths are the full-size configuration.
    * - ``irq_domain_o``
      - out
      - 4
-     - Per-domain interrupt lines for semaphore release notifications. Driven low, because semaphores are not built yet
+     - Per-domain interrupt lines for semaphore release notifications, bit d is ``SEM_PENDING[d]`` not zero and ``SEM_IRQ_ENABLE[d]`` set
 
 The AXI4 slave (prefix ``s_axi_``) is the cluster's non-coherent port. It has
 the AW, W, B, AR and R channels of AXI4 with a 48-bit address, 128-bit data,
@@ -238,10 +238,14 @@ crosses a 4 KiB page.
      - DECERR
    * - Partition entry invalid
      - SLVERR
-   * - Region class coherent or semaphore
+   * - Region class coherent or reserved (3)
      - SLVERR
    * - Domain not in the region's domain set
      - SLVERR
+   * - Region class semaphore, and the burst is not one of the three operation shapes (see `Semaphores`_)
+     - SLVERR
+   * - Region class semaphore otherwise
+     - One semaphore operation, at the semaphore's home die
    * - Otherwise
      - Served at the region's home die, subject to the label check
 
@@ -322,13 +326,13 @@ The B response of a burst is the worst response of its lines (DECERR over
 SLVERR over OKAY). A write is answered only after the memory's B response at
 its home.
 
-Coherent port and semaphores
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Coherent port
+~~~~~~~~~~~~~
 
-Coherence and semaphores are not built yet. Every coherent request is accepted
+Coherence is not built yet. Every coherent request is accepted
 under its domain's flag and answered with SLVERR, state I and no data in the
 first response turn of its domain at least four cycles later. The bridge never
-issues a snoop. An AXI access to a coherent or semaphore region gets SLVERR as
+issues a snoop. An AXI access to a coherent region gets SLVERR as
 listed above.
 
 Calendars
@@ -416,6 +420,263 @@ write only after its B response, so any access that starts after the answer sees
 it. A read and a write to the same line that are in flight at the same time, in
 the same or different domains, may be ordered either way.
 
+Semaphores
+----------
+
+The bridge holds 64 hardware semaphores. Semaphore ``n`` (0 to 63) is homed at
+die ``n[5]``, so each die holds the state of 32 of them in flops and decides
+every operation on them. Software reaches a semaphore with a single-beat AXI
+access to a region of class semaphore. The request holds a tracker like a read
+or a write, goes to the local semaphore unit when the semaphore is homed here or
+over the link to the peer when it is not, and completes through the usual R or
+B response in the domain's own response turns and in its domain's order.
+
+Each semaphore is either free or held by an owner, which is the pair (die,
+partition ID) of the request that acquired it. It also has a 32-bit label,
+written through ``SEM_LABEL``, and a set of subscribers. A subscriber is a
+(die, domain) pair and records the partition ID of its last subscribe
+operation, whose label stands for the subscriber's label.
+
+Operations
+~~~~~~~~~~
+
+The semaphore number is bits 5:0 of the line offset (address bits 11:6 of the
+window offset), so every 4 KiB page of a semaphore region holds all 64
+semaphores, and the pages of a region alias. The region's home die bit is not
+used. The operation follows from the direction and the 16-byte lane of the
+beat (window offset bits 5:4).
+
+.. list-table:: Semaphore operations
+   :header-rows: 1
+
+   * - Burst
+     - Operation
+     - Response
+   * - Read, lane 0
+     - Try-acquire. Granted when the semaphore is free, and the requester becomes its owner
+     - OKAY, R data bit 0 is 1 when granted and 0 when busy, every other bit zero
+   * - Write, lane 0
+     - Release by the owner. The semaphore becomes free and its subscribers are notified. The write data is ignored
+     - OKAY on B
+   * - Write, lane 1
+     - Subscribe when bit 0 of byte 16 of the line is 1, unsubscribe when it is 0. A byte not selected by ``WSTRB`` counts as zero
+     - OKAY on B
+
+A burst in a semaphore region must have ``AxLEN`` 0. Any ``AxSIZE`` and burst
+type is accepted, and only the lane of the address matters, so a 4-byte read
+at window offset 0x1FC4 is a try-acquire of semaphore 63. A burst with
+``AxLEN`` above 0, a read in lanes 1 to 3 and a write in lanes 2 or 3 are
+classification errors. They get SLVERR on every line, with zero read data, and
+write a ``REGION`` fault log entry like the other rows of the classification
+table. A multi-line burst is therefore never a semaphore operation.
+
+A try-acquire by the current owner returns busy, because semaphores are not
+recursive. A busy answer is not an error. Subscribing replaces the recorded
+partition ID of the requester's (die, domain), and unsubscribing removes the
+(die, domain) whatever partition subscribed it. Neither is an error when
+nothing changes.
+
+Label rules
+~~~~~~~~~~~
+
+The requester's label is the label table entry named by its partition entry in
+the partition table of the semaphore's home die. Try-acquire and release both
+read and write the semaphore, so both rules of `Label check`_ must hold against
+the semaphore's label (``Cs``, ``Is``):
+
+* read: ``Cs <= Cr`` and ``Ir <= Is``,
+* write: ``Cr <= Cs`` and ``Is <= Ir``.
+
+Together they allow the operation exactly when the two labels are equal. A
+release notification goes to a subscriber only when the semaphore's label may
+flow to the subscriber's label (``Cs <= Cn`` and ``In <= Is``, with ``Cn``,
+``In`` the label table entry of the recorded partition at the home die, taken
+when the release is decided). Subscribe and unsubscribe are not checked against
+labels, because the flow is checked at every release.
+
+The home die keeps a copy of the label of each of its 16 partition entries. A
+``PARTITION`` write reads the label table entry at the new index and updates
+the copy before the APB transfer completes, and a ``LABEL`` write updates the
+copy of every partition that names that entry, also before it completes. The
+label check of memory accesses does not use the copy.
+
+Errors and faults
+~~~~~~~~~~~~~~~~~
+
+The home decides each operation in this order, and the first failing rule
+gives the answer. A failed operation changes no state, answers SLVERR (zero R
+data for a try-acquire) and writes a fault log entry of kind ``SEMAPHORE`` (7)
+at the home die.
+
+.. list-table:: Semaphore errors
+   :header-rows: 1
+
+   * - Case
+     - Operations
+     - Reason code
+   * - Partition entry of the requester invalid at the home die
+     - All four
+     - 3
+   * - Labels not equal
+     - Try-acquire, release
+     - 1
+   * - Semaphore free, or held by another (die, partition ID)
+     - Release
+     - 2
+
+The fault log entry carries the requester's domain and partition ID in
+``FAULT_STATUS``, and in ``FAULT_LINE`` the semaphore number in bits 5:0, the
+operation in bits 9:8 (0 try-acquire, 1 release, 2 subscribe, 3 unsubscribe),
+the requester's die in bit 12 and the reason code in bits 17:16. For example a
+release of semaphore 40 by partition 6 of domain 2 on die 0, while partition 5
+holds it, logs at die 1 ``FAULT_STATUS`` = 0x00006271 and ``FAULT_LINE`` =
+0x00020128. The home can take two operations in one cycle and logs them as two
+faults of that cycle, the one from the link first.
+
+The requester of an operation that goes to the peer sees only the SLVERR. The
+entry is in the home die's log.
+
+Semaphore unit and ordering
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The semaphore unit of the home die takes every operation in the cycle it
+arrives, at most one from its own die's trackers and one from the link per
+cycle, and decides it exactly three cycles later (cycle ``a + 3`` for an arrival
+in cycle ``a``), whatever the state of the semaphore and whatever else arrives.
+No operation waits for another. Operations of different cycles take effect in
+arrival order. The unit uses neither home turns nor the label check pipeline
+of memory accesses.
+
+When two operations arrive in the same cycle, the one from the link is applied
+first and the local one sees its result. For example, two try-acquires of one
+free semaphore in the same cycle grant it to the requester on the other die and
+answer busy to the local one. A release from the link and a local subscribe of
+the same semaphore in one cycle notify the subscribers without the new one,
+and in the opposite roles the new subscriber is notified.
+
+The label of the semaphore and of the requester are read in cycle ``a + 1``,
+so an operation that arrives in or after the cycle in which a ``SEM_LABEL``,
+``PARTITION`` or ``LABEL`` write completes uses the new value. The subscriber
+labels of a release are read in cycle ``a + 3``.
+
+Notifications and interrupts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A successful release decided in cycle ``a + 3`` notifies every subscriber whose
+label check passes. For a subscriber on the home die, bit ``n`` of its domain's
+``SEM_PENDING`` is set from cycle ``a + 4``. For a subscriber on the peer, the
+home marks semaphore ``n`` as waiting to be sent to that domain and sends a
+``SEM_NOTIFY`` packet in the domain's own slots. One packet carries every
+semaphore of the home die then waiting for that domain, and the receiver sets
+the bits of its ``SEM_PENDING`` in the cycle of delivery. The waiting marks
+are bits, not a queue, so a notification is never lost while the transmit
+queue is full, and two releases of one semaphore before the packet leaves give
+one bit.
+
+``SEM_PENDING[d]`` holds one bit per semaphore (``_LO`` semaphores 0 to 31,
+``_HI`` 32 to 63), set by notifications and cleared by writing 1. A received
+``SEM_NOTIFY`` sets its bits from the cycle after delivery. A set and a clear
+of one bit in the same cycle leave it set. ``irq_domain_o[d]`` is high in
+every cycle in which a bit of ``SEM_PENDING[d]`` reads 1 and bit d of
+``SEM_IRQ_ENABLE`` is 1. ``SEM_IRQ_ENABLE`` resets to 0xF, so the line follows
+the pending bits until software masks it.
+
+Notifications are traffic of the subscriber's domain. They use its transmit
+slots and queue entries and can therefore delay its other requests to the
+peer. A domain takes this only by subscribing, and only releases whose label
+may flow to it reach it.
+
+Link traffic
+~~~~~~~~~~~~
+
+An operation homed at the peer is sent as a ``SEM_OP`` header packet on the
+domain's transmit queue, with the requester's tracker number. The home answers
+with ``SEM_RSP`` in the same domain's slots, and the tracker completes the
+request through its R or B response. ``SEM_OP``, ``SEM_RSP`` and
+``SEM_NOTIFY`` are ordinary header packets of the domain's stream. They get
+sequence numbers, are kept for replay and are delivered exactly once and in
+order (see `Sequence numbers, acknowledgements and replay`_), so an operation
+is never applied twice.
+
+The home's answers and notifications enter the transmit queue through their
+own producer. In a rotation cycle of domain d, the packets of lc_home's
+responses go first, and a waiting ``SEM_RSP`` or ``SEM_NOTIFY`` of d is pushed
+when the home has no response of d in that cycle and the queue has room.
+``SEM_RSP`` goes before ``SEM_NOTIFY``, the lowest tracker number first.
+
+Port latency
+~~~~~~~~~~~~
+
+The latency of an operation at the port depends only on the cycle its request
+arrives in and on its own domain's traffic, never on other domains or on the
+state of the semaphore. For an otherwise idle domain d (no other traffic of d
+on either die), with ``T`` the cycle the AR or AW is accepted and ``W`` the
+cycle the W beat is accepted, let ``c`` be the first cycle at or after
+``T + 3`` (a read) or ``W + 3`` (a write) whose turn cycle is d. lc_trk takes
+the line request in cycle ``c``.
+
+* Homed at the requester's die. The operation reaches the semaphore unit in
+  ``c + 4``. The R beat of a try-acquire is in the first cycle of the first
+  response turn of d that starts at or after ``c + 11``. The B of a release or
+  subscribe is in the first cycle of the first response turn of d that starts
+  at or after ``c + 15``.
+
+* Homed at the peer. ``SEM_OP`` is pushed into d's transmit queue in ``c + 4``
+  and leaves in the first slot ``s`` owned by d whose decision cycle (frame
+  cycle ``5s - 8`` modulo 80) is at or after ``c + 5``. It is delivered at the
+  home in cycle ``h``, the receive position ``(s + 1, 1)``, which is
+  ``D + 6`` cycles after beat 0 of slot ``s`` left ``phy_tx_data_o``, for a
+  PHY delay of ``D`` cycles (16 in the testbench). The home decides it in
+  ``h + 3``, and pushes ``SEM_RSP`` in the first cycle at or after ``h + 5``
+  whose turn cycle (in the home's frame) is d. It leaves in the first slot
+  ``s'`` of the home owned by d whose decision cycle is at or after the push
+  plus one, and is delivered back in cycle ``r``, ``D + 6`` cycles after beat 0
+  of ``s'`` left the home. The R beat is in the first cycle of the first
+  response turn of d that starts at or after ``r + 4``. For a write, let ``q``
+  be the first cycle at or after ``r + 2`` whose turn cycle is d, and the B is
+  in the first cycle of the first response turn of d that starts at or after
+  ``q + 3``.
+
+Turn cycles, slots and response turns are counted in the frame of the die
+they happen on. Die 1's frame lags die 0's by ``D`` cycles (see
+`Link bring-up`_).
+
+As an example take the default tables, domain 0 on die 0, and a try-acquire of
+semaphore 3 (homed at die 0) whose AR is accepted in frame cycle 9. ``c`` is
+frame cycle 12, the operation reaches the unit in cycle 16 and is decided in
+cycle 19, and the R beat leaves in the first cycle of turn 8 (frame cycle 32),
+23 cycles after the AR.
+
+Resets and sessions
+~~~~~~~~~~~~~~~~~~~
+
+A die reset clears every semaphore homed there (free, no subscribers, labels
+zero), its ``SEM_PENDING`` registers and every answer or notification it had
+not yet sent. The peer sees a new session with the peer's fresh bit set, and
+in the cycle that session starts it
+
+* releases every semaphore it homes that the reset die held,
+* removes every subscription of the reset die,
+* drops operations from the link that are still inside its semaphore unit,
+  and every ``SEM_RSP`` and ``SEM_NOTIFY`` not yet sent,
+* and notifies its own subscribers of each semaphore so released, under the
+  usual label check, within 40 cycles.
+
+A local operation that arrives in that cycle sees the semaphores already
+released. The surviving die's ownership of semaphores homed at the reset die
+is lost with them. Software learns of it from the peer-reset interrupt, and a
+release it sends afterwards gets SLVERR with reason 2.
+
+A new session after a link-down timeout (neither die reset) keeps every
+semaphore, owner and subscription. Requests outstanding at the peer complete
+with SLVERR as listed in `Sessions`_, and the operation may or may not have
+been performed at the home, so the requester should treat an SLVERR from a
+lost session as unknown. A try-acquire that was granted there leaves the
+semaphore held by the requester, who can release it. The home drops every
+``SEM_RSP`` and ``SEM_NOTIFY`` not yet sent or still in the transmit queue, so
+notifications of that moment are lost. A link that goes down and comes back
+before the timeout loses nothing.
+
 Link format
 -----------
 
@@ -496,10 +757,22 @@ Packets are 84 bits: opcode in bits 83:79, tracker number in bits 78:72 and a
      - ``WR_RSP``
      - header
      - response (2), zero
-   * - 8 to 30
-     - coherence, semaphore and control messages
+   * - 8 to 23, 27 to 30
+     - coherence and control messages
      - --
      - Allocated in ``lc_pkg`` and not sent yet
+   * - 24
+     - ``SEM_OP``
+     - header
+     - semaphore (6), partition ID (4), operation (2), zero. Operation 0 try-acquire, 1 release, 2 subscribe, 3 unsubscribe. Tracker number of the requester
+   * - 25
+     - ``SEM_RSP``
+     - header
+     - response (2), granted (1), zero. Tracker number of the ``SEM_OP``. Granted is 0 unless a try-acquire succeeded
+   * - 26
+     - ``SEM_NOTIFY``
+     - header
+     - released (32), zero. Bit i stands for semaphore 32h + i, where h is the sender's die. Tracker number zero
 
 Each domain's packets in each direction form one ordered stream. The sender
 never reorders a domain's packets, so a header packet queued behind a data
@@ -627,7 +900,7 @@ session or starts a new one, and die 1 follows.
    * - Link-down timeout expires
      - Every request already handed to the transmit queue for the peer, whether or not it reached the wire, completes with SLVERR at once, because the new session will drop the queue. Its tracker number stays out of use until a new session is established. Requests not yet handed over wait in their trackers
    * - New session (peer reset, or after a timeout)
-     - Requests to the peer still outstanding complete with SLVERR. The home finishes memory operations already issued for the peer and discards their responses. A peer-reset interrupt is raised when the peer was fresh
+     - Requests to the peer still outstanding complete with SLVERR. The home finishes memory operations already issued for the peer and discards their responses. A peer-reset interrupt is raised when the peer was fresh. Semaphores are treated as described in `Resets and sessions`_
 
 Note that a write that completes with SLVERR for a lost session may or may not
 have been performed at its home.
@@ -739,12 +1012,12 @@ domains they affect are idle, and both dies must be given the same tables.
      - ``FAULT_STATUS``
      - RW
      - 0
-     - bit 0 valid (write 1 to clear), bit 1 overflow, bits 6:4 kind, bits 9:8 domain, bits 15:12 partition ID
+     - bit 0 valid (write 1 to clear), bit 1 overflow, bits 6:4 kind (0 ``LABEL_READ``, 1 ``LABEL_WRITE``, 2 ``REGION``, 3 ``DECODE``, 4 ``CFG_WRITE``, 5 ``SCHEDULE``, 6 ``PORT``, 7 ``SEMAPHORE``), bits 9:8 domain, bits 15:12 partition ID
    * - 0x054
      - ``FAULT_LINE``
      - RO
      - 0
-     - bits 21:0 line offset of the logged fault
+     - bits 21:0 line offset of the logged fault (other layouts for ``CFG_WRITE`` and ``SEMAPHORE``)
    * - 0x058
      - ``FAULT_COUNT``
      - RO
@@ -805,9 +1078,39 @@ domains they affect are idle, and both dies must be given the same tables.
      - RW
      - 0
      - Label table entry i, confidentiality in bits 31:16, integrity in bits 15:0
+   * - 0x900 + 4i
+     - ``SEM_LABEL[i]``
+     - RW
+     - 0
+     - Label of semaphore 32 x die + i (the 32 homed here), confidentiality in bits 31:16, integrity in bits 15:0
+   * - 0x980 + 4i
+     - ``SEM_STATE[i]``
+     - RO
+     - 0
+     - Semaphore 32 x die + i: bit 31 held, bit 4 owner die, bits 3:0 owner partition ID (both zero when free), bit 8 + 4e + d set when (die e, domain d) subscribes
+   * - 0xA00 + 8d
+     - ``SEM_PENDING_LO[d]``
+     - W1C
+     - 0
+     - Bit i, notification of semaphore i pending for domain d
+   * - 0xA04 + 8d
+     - ``SEM_PENDING_HI[d]``
+     - W1C
+     - 0
+     - Bit i, notification of semaphore 32 + i pending for domain d
+   * - 0xA20
+     - ``SEM_IRQ_ENABLE``
+     - RW
+     - 0xF
+     - Bit d enables ``irq_domain_o[d]``
 
 The fault log keeps the first fault until software clears ``valid``. Later
 faults set ``overflow`` and increment ``FAULT_COUNT``.
+
+A ``PARTITION`` write also updates the home's copy of the partition's label
+(see `Label rules`_), so an allowed ``PARTITION`` write takes as long as a
+``LABEL`` write. Writes to ``SEM_PENDING`` are checked against the
+configuration label like every other write.
 
 Meeting points
 --------------
@@ -829,6 +1132,14 @@ Meeting points
      - Both accepted when both flags are set. R and B order is independent
    * - Requests of different domains in the same cycle
      - Each is accepted by its own domain's flag. Neither affects the other's timing
+   * - Two semaphore operations on one semaphore reaching its home in the same cycle
+     - The one from the link first, the local one sees its result (see `Semaphore unit and ordering`_)
+   * - Semaphore operations on one semaphore in different cycles
+     - Applied in the order they reach the home's semaphore unit, whatever the order of their AXI requests
+   * - A ``SEM_LABEL``, ``PARTITION`` or ``LABEL`` write and a semaphore operation in flight
+     - An operation that reaches the semaphore unit in or after the cycle the APB write completes uses the new value
+   * - A release and a ``SEM_PENDING`` clear of the same bit in the same cycle
+     - The bit stays set
 
 Performance targets
 -------------------
