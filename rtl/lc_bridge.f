@@ -13,6 +13,8 @@ rtl/lc_trk_pick.sv
 rtl/lc_trk_list.sv
 rtl/lc_trk_dispatch.sv
 rtl/lc_trk.sv
+rtl/lc_sem_tx.sv
+rtl/lc_sem.sv
 rtl/lc_home_fifo.sv
 rtl/lc_home_local.sv
 rtl/lc_home_remote.sv

@@ -15,7 +15,9 @@ module lc_bridge
     parameter type coh_req_t = lc_coh_req_t,
     parameter type coh_rsp_t = lc_coh_rsp_t,
     parameter type snp_t = lc_snp_t,
-    parameter type snp_rsp_t = lc_snp_rsp_t
+    parameter type snp_rsp_t = lc_snp_rsp_t,
+    parameter type sem_req_t = lc_sem_req_t,
+    parameter type sem_rsp_t = lc_sem_rsp_t
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -160,8 +162,15 @@ module lc_bridge
   home_rsp_t home_trk_rsp;
   logic [MaxDomains-1:0] home_trk_rsp_ready;
 
-  // Transmit queue producers: 0 lc_trk requests, 1 lc_home responses
-  localparam int unsigned NumProducers = 2;
+  // lc_trk and lc_sem
+  logic trk_sem_req_valid;
+  sem_req_t trk_sem_req;
+  logic sem_trk_rsp_valid;
+  sem_rsp_t sem_trk_rsp;
+
+  // Transmit queue producers: 0 lc_trk requests, 1 lc_home responses,
+  // 2 lc_sem answers and notifications
+  localparam int unsigned NumProducers = 3;
   logic [NumProducers-1:0] tx_valid;
   tx_pkt_t [NumProducers-1:0] tx_pkt;
   logic [NumProducers-1:0][MaxDomains-1:0] tx_ready;
@@ -235,10 +244,18 @@ module lc_bridge
   logic [63:0] lbl_cfg_rdata;
   logic lbl_cfg_allow;
 
-  // Fault reports: 0 lc_port, 1 lc_label
-  localparam int unsigned NumFaultSources = 2;
+  // Fault reports: 0 lc_port, 1 lc_label, 2 and 3 lc_sem (link, local)
+  localparam int unsigned NumFaultSources = 4;
   logic [NumFaultSources-1:0] fault_valid;
   lc_fault_t [NumFaultSources-1:0] fault;
+
+  // Semaphore registers and partition labels
+  logic [MaxPartitions-1:0][31:0] part_label;
+  logic [ApbAddrWidth-1:0] sem_reg_raddr;
+  logic [ApbDataWidth-1:0] sem_reg_rdata;
+  logic sem_reg_write;
+  logic [ApbAddrWidth-1:0] sem_reg_waddr;
+  logic [ApbDataWidth-1:0] sem_reg_wdata;
 
   // Cluster ingress
   lc_port #(
@@ -326,7 +343,9 @@ module lc_bridge
       .home_req_t(home_req_t),
       .home_rsp_t(home_rsp_t),
       .tx_pkt_t  (tx_pkt_t),
-      .rx_pkt_t  (rx_pkt_t)
+      .rx_pkt_t  (rx_pkt_t),
+      .sem_req_t (sem_req_t),
+      .sem_rsp_t (sem_rsp_t)
   ) u_trk (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -348,6 +367,10 @@ module lc_bridge
       .home_rsp_valid_i  (home_trk_rsp_valid),
       .home_rsp_i        (home_trk_rsp),
       .home_rsp_ready_o  (home_trk_rsp_ready),
+      .sem_req_valid_o   (trk_sem_req_valid),
+      .sem_req_o         (trk_sem_req),
+      .sem_rsp_valid_i   (sem_trk_rsp_valid),
+      .sem_rsp_i         (sem_trk_rsp),
       .tx_valid_o        (tx_valid[0]),
       .tx_pkt_o          (tx_pkt[0]),
       .tx_ready_i        (tx_ready[0]),
@@ -417,6 +440,41 @@ module lc_bridge
       .m_axi_rdata_i    (m_axi_rdata_i),
       .m_axi_rresp_i    (m_axi_rresp_i),
       .m_axi_rlast_i    (m_axi_rlast_i)
+  );
+
+  // Semaphores homed here
+  lc_sem #(
+      .Cfg      (Cfg),
+      .sem_req_t(sem_req_t),
+      .sem_rsp_t(sem_rsp_t),
+      .tx_pkt_t (tx_pkt_t),
+      .rx_pkt_t (rx_pkt_t)
+  ) u_sem (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .die_id_i       (die_id_i),
+      .time_i         (time_now),
+      .tables_i       (tables),
+      .part_label_i   (part_label),
+      .session_reset_i(session_reset),
+      .peer_fresh_i   (link_status.peer_fresh),
+      .req_valid_i    (trk_sem_req_valid),
+      .req_i          (trk_sem_req),
+      .rsp_valid_o    (sem_trk_rsp_valid),
+      .rsp_o          (sem_trk_rsp),
+      .rx_valid_i     (rx_valid),
+      .rx_pkt_i       (rx_pkt),
+      .tx_valid_o     (tx_valid[2]),
+      .tx_pkt_o       (tx_pkt[2]),
+      .tx_ready_i     (tx_ready[2]),
+      .reg_raddr_i    (sem_reg_raddr),
+      .reg_rdata_o    (sem_reg_rdata),
+      .reg_write_i    (sem_reg_write),
+      .reg_waddr_i    (sem_reg_waddr),
+      .reg_wdata_i    (sem_reg_wdata),
+      .fault_valid_o  (fault_valid[3:2]),
+      .fault_o        (fault[3:2]),
+      .irq_domain_o   (irq_domain_o)
   );
 
   // Label check pipeline
@@ -628,8 +686,13 @@ module lc_bridge
       .retrain_o        (retrain),
       .fault_valid_i    (fault_valid),
       .fault_i          (fault),
-      .irq_o            (irq_o),
-      .irq_domain_o     (irq_domain_o)
+      .part_label_o     (part_label),
+      .sem_reg_raddr_o  (sem_reg_raddr),
+      .sem_reg_rdata_i  (sem_reg_rdata),
+      .sem_reg_write_o  (sem_reg_write),
+      .sem_reg_waddr_o  (sem_reg_waddr),
+      .sem_reg_wdata_o  (sem_reg_wdata),
+      .irq_o            (irq_o)
   );
 
 endmodule

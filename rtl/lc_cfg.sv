@@ -5,7 +5,8 @@
 // write first sends a configuration check to lc_label in its configuration
 // cycle (turn cycle 3) and is performed only when allowed. Label table entries
 // and the tag store live in lc_label, so their accesses take a second trip
-// through the same port after the check.
+// through the same port after the check. A partition write takes that second
+// trip too, to read the label it names into our copy of the partition labels.
 
 module lc_cfg
   import lc_pkg::*;
@@ -63,9 +64,16 @@ module lc_cfg
     input logic      [NumFaultSources-1:0] fault_valid_i,
     input lc_fault_t [NumFaultSources-1:0] fault_i,
 
+    // Partition labels and the semaphore registers of lc_sem
+    output logic [MaxPartitions-1:0][31:0] part_label_o,
+    output logic [ ApbAddrWidth-1:0]       sem_reg_raddr_o,
+    input  logic [ ApbDataWidth-1:0]       sem_reg_rdata_i,
+    output logic                           sem_reg_write_o,
+    output logic [ ApbAddrWidth-1:0]       sem_reg_waddr_o,
+    output logic [ ApbDataWidth-1:0]       sem_reg_wdata_o,
+
     // Interrupts
-    output logic                  irq_o,
-    output logic [MaxDomains-1:0] irq_domain_o
+    output logic irq_o
 );
 
   // Register offsets
@@ -104,6 +112,7 @@ module lc_cfg
   localparam logic [ApbAddrWidth-1:0] OffsetPartition = 16'h080;
   localparam logic [ApbAddrWidth-1:0] OffsetRegion = 16'h100;
   localparam logic [ApbAddrWidth-1:0] OffsetLabel = 16'h400;
+  localparam logic [ApbAddrWidth-1:0] OffsetSemBlock = 16'h800;
 
   localparam logic [ApbDataWidth-1:0] BlockId = 32'h4C43_0100;
   localparam lc_tables_t TablesReset = lc_default_tables();
@@ -136,6 +145,7 @@ module lc_cfg
     logic is_partition;
     logic is_region;
     logic is_label;
+    logic is_sem;
     logic [3:0] entry;
     logic [1:0] region_field;
     logic [LabelIndexWidth-1:0] label_index;
@@ -152,6 +162,7 @@ module lc_cfg
         32'(addr[7:4]) < Cfg.region_entries;
     result.is_label = addr[ApbAddrWidth-1:10] == OffsetLabel[ApbAddrWidth-1:10] &&
         32'(addr[9:2]) < Cfg.label_entries;
+    result.is_sem = addr[ApbAddrWidth-1:10] == OffsetSemBlock[ApbAddrWidth-1:10];
     result.entry = result.is_partition ? addr[5:2] : addr[7:4];
     result.region_field = addr[3:2];
     result.label_index = addr[9:2];
@@ -232,6 +243,8 @@ module lc_cfg
         end
         default: read_word = '0;
       endcase
+    end else if (read_decode.is_sem) begin
+      read_word = sem_reg_rdata_i;
     end else if (paddr[ApbAddrWidth-1:4] == OffsetCrcErrors[ApbAddrWidth-1:4]) begin
       read_word = crc_errors_q[paddr[3:2]];
     end else if (paddr[ApbAddrWidth-1:4] == OffsetReplays[ApbAddrWidth-1:4]) begin
@@ -289,7 +302,8 @@ module lc_cfg
   assign write_denied = check_done && !lbl_rsp_allow_i;
   assign tag_cmd_write = addr_q == OffsetTagCmd && wdata_q == TagCmdWrite;
   assign tag_cmd_read = addr_q == OffsetTagCmd && wdata_q == TagCmdRead;
-  assign follow_up = write_allowed && (write_decode.is_label || tag_cmd_write || tag_cmd_read);
+  assign follow_up = write_allowed &&
+      (write_decode.is_label || write_decode.is_partition || tag_cmd_write || tag_cmd_read);
   assign reg_write = write_allowed && !follow_up;
   assign label_done = state_q == StLabelWait && lbl_rsp_valid_i;
 
@@ -305,6 +319,9 @@ module lc_cfg
       follow_request.op = LC_LBL_LABEL_WRITE;
       follow_request.index = TagWordIndexWidth'(write_decode.label_index);
       follow_request.wdata = {32'd0, wdata_q};
+    end else if (write_decode.is_partition) begin
+      follow_request.op = LC_LBL_LABEL_READ;
+      follow_request.index = TagWordIndexWidth'(wdata_q[LabelIndexWidth-1:0]);
     end else if (tag_cmd_write) begin
       follow_request.op = LC_LBL_TAG_WRITE;
       follow_request.wdata = tag_data_q;
@@ -402,8 +419,8 @@ module lc_cfg
 
   // A label port trip completes in the cycle of its response
   assign apb_pready_o = state_q == StDone || label_done;
-  assign apb_prdata_o = state_q == StLabelWait && lbl_req_q.op == LC_LBL_LABEL_READ ?
-      lbl_rsp_rdata_i[ApbDataWidth-1:0] : prdata_q;
+  assign apb_prdata_o = state_q == StLabelWait && lbl_req_q.op == LC_LBL_LABEL_READ &&
+      !write_decode.is_partition ? lbl_rsp_rdata_i[ApbDataWidth-1:0] : prdata_q;
   assign apb_pslverr_o = pslverr_q;
 
   // Tables and plain registers
@@ -423,14 +440,17 @@ module lc_cfg
         tag_data_q <= lbl_rsp_rdata_i;
       end
 
+      // A partition entry and its label copy change together
+      if (label_done && write_decode.is_partition) begin
+        tables_q.partition[write_decode.entry] <= '{
+            valid: wdata_q[31],
+            domain: wdata_q[9:8],
+            label_index: wdata_q[7:0]
+        };
+      end
+
       if (reg_write) begin
-        if (write_decode.is_partition) begin
-          tables_q.partition[write_decode.entry] <= '{
-              valid: wdata_q[31],
-              domain: wdata_q[9:8],
-              label_index: wdata_q[7:0]
-          };
-        end else if (write_decode.is_region) begin
+        if (write_decode.is_region) begin
           unique case (write_decode.region_field)
             2'd0: tables_q.region[write_decode.entry].base_page <= wdata_q[15:0];
             2'd1: tables_q.region[write_decode.entry].limit_page <= wdata_q[15:0];
@@ -470,6 +490,31 @@ module lc_cfg
 
   assign tables_o  = tables_q;
   assign retrain_o = retrain_q;
+
+  // Partition labels, for the semaphore checks
+  logic [MaxPartitions-1:0][31:0] part_label_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_label_q <= '0;
+    end else if (label_done && write_decode.is_partition) begin
+      part_label_q[write_decode.entry] <= lbl_rsp_rdata_i[31:0];
+    end else if (label_done && lbl_req_q.op == LC_LBL_LABEL_WRITE) begin
+      for (int p = 0; p < MaxPartitions; p++) begin
+        if (tables_q.partition[p].label_index == write_decode.label_index) begin
+          part_label_q[p] <= wdata_q;
+        end
+      end
+    end
+  end
+
+  assign part_label_o = part_label_q;
+
+  // Semaphore registers live in lc_sem
+  assign sem_reg_raddr_o = paddr;
+  assign sem_reg_write_o = reg_write && write_decode.is_sem;
+  assign sem_reg_waddr_o = addr_q;
+  assign sem_reg_wdata_o = wdata_q;
 
   // Fault sources
   lc_fault_t cfg_fault;
@@ -605,7 +650,6 @@ module lc_cfg
   end
 
   assign irq_o = |(irq_status_q & irq_enable_q);
-  assign irq_domain_o = '0;
 
 `ifndef SYNTHESIS
   // Previous-cycle copies for the stability checks

@@ -274,6 +274,7 @@ package lc_pkg;
     logic [3:0][1:0]      lane;
     line_mask_t           mask;
     line_data_t           data;
+    logic                 sem;
   } lc_line_req_t;
 
   // lc_trk to lc_port, read line or write burst completion
@@ -429,7 +430,8 @@ package lc_pkg;
     LC_FAULT_DECODE      = 3'd3,
     LC_FAULT_CFG_WRITE   = 3'd4,
     LC_FAULT_SCHEDULE    = 3'd5,
-    LC_FAULT_PORT        = 3'd6
+    LC_FAULT_PORT        = 3'd6,
+    LC_FAULT_SEMAPHORE   = 3'd7
   } lc_fault_e;
 
   typedef struct packed {
@@ -540,5 +542,63 @@ package lc_pkg;
     end
     return crc;
   endfunction
+
+  // Semaphores
+  localparam int unsigned SemWidth = 6;
+  localparam int unsigned SemHomed = 32;
+  localparam int unsigned SemIndexWidth = 5;
+  localparam int unsigned SemSubscribers = 2 * MaxDomains;
+
+  typedef logic [SemWidth-1:0] sem_t;
+
+  typedef enum logic [1:0] {
+    LC_SEM_ACQUIRE     = 2'd0,
+    LC_SEM_RELEASE     = 2'd1,
+    LC_SEM_SUBSCRIBE   = 2'd2,
+    LC_SEM_UNSUBSCRIBE = 2'd3
+  } lc_sem_op_e;
+
+  // Reason codes of a SEMAPHORE fault
+  typedef enum logic [1:0] {
+    LC_SEM_FAULT_NONE      = 2'd0,
+    LC_SEM_FAULT_LABEL     = 2'd1,
+    LC_SEM_FAULT_NOT_OWNER = 2'd2,
+    LC_SEM_FAULT_PARTITION = 2'd3
+  } lc_sem_fault_e;
+
+  typedef struct packed {
+    sem_t           sem;
+    part_id_t       pid;
+    lc_sem_op_e     op;
+    logic [59:0]    reserved;
+  } lc_sem_body_t;
+
+  typedef struct packed {
+    lc_resp_e       resp;
+    logic           granted;
+    logic [68:0]    reserved;
+  } lc_sem_rsp_body_t;
+
+  typedef struct packed {
+    logic [SemHomed-1:0] released;
+    logic [39:0]         reserved;
+  } lc_sem_notify_body_t;
+
+  // lc_trk to lc_sem, operations homed here
+  typedef struct packed {
+    domain_t              domain;
+    tracker_t             tracker;
+    lc_sem_op_e           op;
+    sem_t                 sem;
+    part_id_t             pid;
+  } lc_sem_req_t;
+
+  // lc_sem to lc_trk, answers to those operations
+  typedef struct packed {
+    domain_t              domain;
+    tracker_t             tracker;
+    lc_resp_e             resp;
+    logic                 granted;
+  } lc_sem_rsp_t;
 
 endpackage

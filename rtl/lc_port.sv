@@ -158,7 +158,8 @@ module lc_port
   );
 
   lc_port_classify #(
-      .Cfg(Cfg)
+      .Cfg    (Cfg),
+      .IsWrite(1'b1)
   ) u_aw_classify (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -265,6 +266,7 @@ module lc_port
     req_o.prot = offer.prot;
     req_o.remote = offer.remote;
     req_o.err = offer.err;
+    req_o.sem = offer.sem;
     req_o.burst_last = offer.burst_last;
     req_o.beats = offer.beats;
     req_o.lane = offer.lanes;

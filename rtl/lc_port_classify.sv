@@ -5,12 +5,15 @@
 // holds the request, the second compares its page against all region entries
 // in parallel and walks its first four beats, and the third picks the
 // lowest-numbered matching region and decides the response and the first line.
+// A burst in a semaphore region is one operation when it is a single beat in
+// an operation lane, and its home follows the semaphore number.
 
 module lc_port_classify
   import lc_pkg::*;
   import lc_port_pkg::*;
 #(
-    parameter lc_cfg_t Cfg = LcDefaultCfg
+    parameter lc_cfg_t Cfg = LcDefaultCfg,
+    parameter bit IsWrite = 1'b0
 ) (
     input logic clk_i,
     // The reset also disables the assertions, which Verilator counts as a synchronous use
@@ -63,6 +66,9 @@ module lc_port_classify
     logic [NumRegions-1:0] noncoherent;
     logic [NumRegions-1:0] allowed;
     logic [NumRegions-1:0] remote;
+    logic [NumRegions-1:0] semaphore;
+    logic                  sem_shape_ok;
+    logic                  sem_remote;
     walk_t                 walk;
     beat_plan_t            plan;
   } match_t;
@@ -113,7 +119,13 @@ module lc_port_classify
       match_d.noncoherent[r] = tables_i.region[r].cls == LC_CLASS_NONCOH;
       match_d.allowed[r] = tables_i.region[r].domain_mask[request_q.domain];
       match_d.remote[r] = tables_i.region[r].home_die != die_id_i;
+      match_d.semaphore[r] = tables_i.region[r].cls == LC_CLASS_SEM;
     end
+
+    // Reads in lane 0, writes in lanes 0 and 1, one beat only
+    match_d.sem_shape_ok = request_q.len == '0 &&
+        (IsWrite ? !request_q.addr[5] : request_q.addr[5:4] == 2'd0);
+    match_d.sem_remote = request_q.addr[11] != die_id_i;
     match_d.walk = burst_walk(request_q.len, request_q.size, request_q.burst);
     match_d.plan = plan_beats(request_q.addr[PageAddrWidth-1:0], request_q.len, match_d.walk);
   end
@@ -134,6 +146,8 @@ module lc_port_classify
   logic select_noncoherent;
   logic select_allowed;
   logic select_remote;
+  logic select_semaphore;
+  logic select_served;
   lc_resp_e err;
 
   always_comb begin
@@ -149,10 +163,12 @@ module lc_port_classify
   assign select_noncoherent = |(select & match_q.noncoherent);
   assign select_allowed = |(select & match_q.allowed);
   assign select_remote = |(select & match_q.remote);
+  assign select_semaphore = |(select & match_q.semaphore);
+  assign select_served = select_noncoherent || (select_semaphore && match_q.sem_shape_ok);
 
   always_comb begin
     if (!match_q.in_window || !any_hit) err = LC_RESP_DECERR;
-    else if (!match_q.partition_ok || !select_noncoherent || !select_allowed) err = LC_RESP_SLVERR;
+    else if (!match_q.partition_ok || !select_served || !select_allowed) err = LC_RESP_SLVERR;
     else err = LC_RESP_OKAY;
   end
 
@@ -164,8 +180,10 @@ module lc_port_classify
     burst_o.page = match_q.page;
     burst_o.pid = match_q.pid;
     burst_o.prot = match_q.prot;
-    burst_o.remote = (err == LC_RESP_OKAY) && select_remote;
+    burst_o.remote = (err == LC_RESP_OKAY) &&
+        (select_semaphore ? match_q.sem_remote : select_remote);
     burst_o.err = err;
+    burst_o.sem = (err == LC_RESP_OKAY) && select_semaphore;
     burst_o.walk = match_q.walk;
     burst_o.first = plan_line(match_q.plan);
   end

@@ -51,6 +51,7 @@ package lc_port_pkg;
     logic [2:0]            prot;
     logic                  remote;
     lc_resp_e              err;
+    logic                  sem;
     walk_t                 walk;
     line_plan_t            first;
   } burst_t;
@@ -63,6 +64,7 @@ package lc_port_pkg;
     logic [2:0]            prot;
     logic                  remote;
     lc_resp_e              err;
+    logic                  sem;
   } write_context_t;
 
   // Line request without its data, as offered by a read queue or a staging area
@@ -73,6 +75,7 @@ package lc_port_pkg;
     logic [2:0]            prot;
     logic                  remote;
     lc_resp_e              err;
+    logic                  sem;
     logic                  burst_last;
     logic                  first;
     logic [BeatsWidth-1:0] beats;

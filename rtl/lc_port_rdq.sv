@@ -121,6 +121,7 @@ module lc_port_rdq
     cand_o.prot = head.prot;
     cand_o.remote = head.remote;
     cand_o.err = head.err;
+    cand_o.sem = head.sem;
     cand_o.burst_last = plan.last;
     cand_o.first = !started_q;
     cand_o.beats = plan.beats;

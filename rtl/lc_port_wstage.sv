@@ -303,6 +303,7 @@ module lc_port_wstage
           context_q.prot   <= ctx_i.prot;
           context_q.remote <= ctx_i.remote;
           context_q.err    <= ctx_i.err;
+          context_q.sem    <= ctx_i.sem;
         end
       end
 
@@ -316,6 +317,7 @@ module lc_port_wstage
         cand_o[d].prot = context_q.prot;
         cand_o[d].remote = context_q.remote;
         cand_o[d].err = context_q.err;
+        cand_o[d].sem = context_q.sem;
         cand_o[d].burst_last = head_entry.last;
         cand_o[d].first = send_q == '0;
         cand_o[d].beats = head_entry.beats;

@@ -81,6 +81,8 @@ module lc_sched
   localparam int unsigned TrainWidth = $bits(lc_train_t);
   localparam int unsigned PacketField = DataWidth - SlotCtrlWidth;
   localparam int unsigned SlotSpan = SlotIndexWidth + 1;
+  // Producers past the second share the queue's last push lane, behind it
+  localparam int unsigned QueueLanes = (NumProducers > 2) ? 2 : NumProducers;
 
   typedef logic [DomainIndexWidth-1:0] domain_index_t;
   typedef logic [BeatIndexWidth-1:0] beat_t;
@@ -141,26 +143,52 @@ module lc_sched
   logic [NumDomains-1:0] read_next;
   logic [NumDomains-1:0] take;
   logic [NumDomains-1:0] release_entries;
-  logic [NumDomains-1:0][NumProducers-1:0] queue_ready;
+  logic [NumDomains-1:0][QueueLanes-1:0] queue_ready;
+  logic [NumDomains-1:0][NumProducers-1:0] producer_ready;
   count_t s1_count_q;
 
   for (genvar d = 0; d < NumDomains; d++) begin : g_queue
-    logic [NumProducers-1:0] push_valid;
+    logic [NumProducers-1:0] producer_valid;
+    logic [QueueLanes-1:0] push_valid;
+    tx_pkt_t [QueueLanes-1:0] push_pkt;
 
     for (genvar p = 0; p < NumProducers; p++) begin : g_push
-      assign push_valid[p] = prod_valid_i[p] && prod_pkt_i[p].domain == domain_t'(d);
+      assign producer_valid[p] = prod_valid_i[p] && prod_pkt_i[p].domain == domain_t'(d);
+    end
+
+    // On the shared lane the lower producer number goes first, which is
+    // arbitration inside the domain only
+    always_comb begin
+      logic lane_taken;
+      push_valid = '0;
+      push_pkt = '0;
+      lane_taken = 1'b0;
+      for (int p = 0; p < NumProducers; p++) begin
+        if (p < QueueLanes - 1) begin
+          push_valid[p] = producer_valid[p];
+          push_pkt[p] = prod_pkt_i[p];
+          producer_ready[d][p] = queue_ready[d][p];
+        end else begin
+          producer_ready[d][p] = queue_ready[d][QueueLanes-1] && !lane_taken;
+          if (producer_valid[p] && !lane_taken) begin
+            push_valid[QueueLanes-1] = 1'b1;
+            push_pkt[QueueLanes-1] = prod_pkt_i[p];
+          end
+          lane_taken = lane_taken || producer_valid[p];
+        end
+      end
     end
 
     lc_sched_queue #(
         .Cfg         (Cfg),
-        .NumProducers(NumProducers),
+        .NumProducers(QueueLanes),
         .tx_pkt_t    (tx_pkt_t)
     ) u_queue (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .flush_i        (session_reset_i),
         .push_valid_i   (push_valid),
-        .push_pkt_i     (prod_pkt_i),
+        .push_pkt_i     (push_pkt),
         .push_ready_o   (queue_ready[d]),
         .queued_o       (queued[d]),
         .head_data_o    (head_data[d]),
@@ -179,7 +207,7 @@ module lc_sched
   always_comb begin
     prod_ready_o = '0;
     for (int p = 0; p < NumProducers; p++) begin
-      for (int d = 0; d < NumDomains; d++) prod_ready_o[p][d] = queue_ready[d][p];
+      for (int d = 0; d < NumDomains; d++) prod_ready_o[p][d] = producer_ready[d][p];
     end
   end
 

@@ -17,7 +17,9 @@ module lc_trk
     parameter type home_req_t = lc_home_req_t,
     parameter type home_rsp_t = lc_home_rsp_t,
     parameter type tx_pkt_t = lc_tx_pkt_t,
-    parameter type rx_pkt_t = lc_rx_pkt_t
+    parameter type rx_pkt_t = lc_rx_pkt_t,
+    parameter type sem_req_t = lc_sem_req_t,
+    parameter type sem_rsp_t = lc_sem_rsp_t
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -49,6 +51,12 @@ module lc_trk
     input  logic                       home_rsp_valid_i,
     input  home_rsp_t                  home_rsp_i,
     output logic      [MaxDomains-1:0] home_rsp_ready_o,
+
+    // Semaphore operations homed here, lc_sem answers each exactly once
+    output logic     sem_req_valid_o,
+    output sem_req_t sem_req_o,
+    input  logic     sem_rsp_valid_i,
+    input  sem_rsp_t sem_rsp_i,
 
     // Requests to the peer, lc_sched producer 0
     output logic                     tx_valid_o,
@@ -139,6 +147,8 @@ module lc_trk
   logic [NumTrackers-1:0] quarantine_d;
   logic [NumTrackers-1:0] write_q;
   logic [NumTrackers-1:0] last_q;
+  logic [NumTrackers-1:0] sem_q;
+  logic [NumTrackers-1:0] granted_q;
   logic [AxiIdWidth-1:0] axi_id_q[NumTrackers];
   logic [2:0] beats_q[NumTrackers];
   logic [3:0][1:0] lane_q[NumTrackers];
@@ -193,6 +203,16 @@ module lc_trk
   assign alloc_index = pick_index_q[domain_list_t'(alloc_domain)];
   assign alloc_ok = (req_i.err == LC_RESP_OKAY);
 
+  // Semaphore operation from the direction and the lane of the single beat
+  lc_sem_op_e alloc_sem_op;
+
+  always_comb begin
+    if (!req_i.write) alloc_sem_op = LC_SEM_ACQUIRE;
+    else if (req_i.lane[0] == 2'd0) alloc_sem_op = LC_SEM_RELEASE;
+    else if (req_i.data[DataWidth]) alloc_sem_op = LC_SEM_SUBSCRIBE;
+    else alloc_sem_op = LC_SEM_UNSUBSCRIBE;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pick_valid_q <= '0;
@@ -211,9 +231,11 @@ module lc_trk
     if (!rst_ni) begin
       write_q <= '0;
       last_q  <= '0;
+      sem_q   <= '0;
     end else if (alloc) begin
       write_q[alloc_index] <= req_i.write;
       last_q[alloc_index]  <= req_i.burst_last;
+      sem_q[alloc_index]   <= req_i.sem;
     end
   end
 
@@ -259,6 +281,8 @@ module lc_trk
       .alloc_write_i   (req_i.write),
       .alloc_mask_i    (req_i.mask),
       .alloc_data_i    (req_i.data),
+      .alloc_sem_i     (req_i.sem),
+      .alloc_sem_op_i  (alloc_sem_op),
       .write_i         (write_q),
       .peer_wait_i     (peer_wait),
       .list_nonempty_i (dispatch_nonempty),
@@ -272,6 +296,8 @@ module lc_trk
       .home_req_valid_o(home_req_valid_o),
       .home_req_o      (home_req_o),
       .home_req_ready_i(home_req_ready_i),
+      .sem_req_valid_o (sem_req_valid_o),
+      .sem_req_o       (sem_req_o),
       .tx_valid_o      (tx_valid_o),
       .tx_pkt_o        (tx_pkt_o),
       .tx_ready_i      (tx_ready_i)
@@ -308,28 +334,52 @@ module lc_trk
   assign local_index = index_t'(home_rsp_i.tracker);
   assign local_hit = local_take && (int'(home_rsp_i.tracker) < int'(NumTrackers)) &&
       (state_q[local_index] == TRK_HOME) && (tracker_domain[local_index] == home_rsp_i.domain) &&
-      (write_q[local_index] == home_rsp_i.write);
+      (write_q[local_index] == home_rsp_i.write) && !sem_q[local_index];
   assign local_data = local_hit && !home_rsp_i.write;
+
+  // Semaphore answers from lc_sem, which has no ready
+  index_t sem_index;
+  logic sem_hit;
+
+  assign sem_index = index_t'(sem_rsp_i.tracker);
+  assign sem_hit = sem_rsp_valid_i && (int'(sem_rsp_i.tracker) < int'(NumTrackers)) &&
+      (state_q[sem_index] == TRK_HOME) && sem_q[sem_index] &&
+      (tracker_domain[sem_index] == sem_rsp_i.domain);
 
   logic rx_response;
   logic rx_is_write;
+  logic rx_is_sem;
   index_t rx_index;
   logic rx_hit;
   logic rx_data;
   // Only the response code of the body is defined
   /* verilator lint_off UNUSEDSIGNAL */
   lc_rsp_body_t rx_body;
+  lc_sem_rsp_body_t rx_sem_body;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign rx_response = rx_valid_i &&
-      ((rx_pkt_i.pkt.opcode == LC_OP_RD_RSP) || (rx_pkt_i.pkt.opcode == LC_OP_WR_RSP));
+      ((rx_pkt_i.pkt.opcode == LC_OP_RD_RSP) || (rx_pkt_i.pkt.opcode == LC_OP_WR_RSP) ||
+       (rx_pkt_i.pkt.opcode == LC_OP_SEM_RSP));
   assign rx_is_write = (rx_pkt_i.pkt.opcode == LC_OP_WR_RSP);
+  assign rx_is_sem = (rx_pkt_i.pkt.opcode == LC_OP_SEM_RSP);
   assign rx_index = index_t'(rx_pkt_i.pkt.tracker);
   assign rx_body = lc_rsp_body_t'(rx_pkt_i.pkt.body);
+  assign rx_sem_body = lc_sem_rsp_body_t'(rx_pkt_i.pkt.body);
   assign rx_hit = rx_response && !session_event &&
       (int'(rx_pkt_i.pkt.tracker) < int'(NumTrackers)) && (state_q[rx_index] == TRK_PEER) &&
-      (tracker_domain[rx_index] == rx_pkt_i.domain) && (write_q[rx_index] == rx_is_write);
-  assign rx_data = rx_hit && !rx_is_write;
+      (tracker_domain[rx_index] == rx_pkt_i.domain) &&
+      (rx_is_sem ? sem_q[rx_index] : (!sem_q[rx_index] && (write_q[rx_index] == rx_is_write)));
+  assign rx_data = rx_hit && !rx_is_write && !rx_is_sem;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      granted_q <= '0;
+    end else begin
+      if (sem_hit) granted_q[sem_index] <= sem_rsp_i.granted;
+      if (rx_hit && rx_is_sem) granted_q[rx_index] <= rx_sem_body.granted;
+    end
+  end
 
   // Inbound buffer write port: received lines first, then the held local
   // line, then a new local line
@@ -445,6 +495,8 @@ module lc_trk
   logic rd_last_q;
   logic [2:0] rd_beats_q;
   logic [3:0][1:0] rd_lane_q;
+  logic rd_sem_q;
+  logic rd_granted_q;
   logic wr_sel_q;
   domain_t wr_domain_q;
   lc_resp_e wr_resp_q;
@@ -482,6 +534,8 @@ module lc_trk
       rd_last_q   <= last_q[read_head];
       rd_beats_q  <= beats_q[read_head];
       rd_lane_q   <= lane_q[read_head];
+      rd_sem_q    <= sem_q[read_head];
+      rd_granted_q <= granted_q[read_head];
     end
     if (burst_pick) wr_axi_id_q <= axi_id_q[burst_pick_head];
   end
@@ -498,7 +552,9 @@ module lc_trk
     rd_rsp_o.burst_last = rd_last_q;
     rd_rsp_o.beats = rd_beats_q;
     rd_rsp_o.lane = rd_lane_q;
-    if (rd_resp_q == LC_RESP_OKAY) rd_rsp_o.data = inbound_rdata;
+    if (rd_resp_q == LC_RESP_OKAY) begin
+      rd_rsp_o.data = rd_sem_q ? LineWidth'(rd_granted_q) : inbound_rdata;
+    end
 
     wr_rsp_o = '0;
     wr_rsp_o.domain = wr_domain_q;
@@ -538,6 +594,9 @@ module lc_trk
           if (local_hit && (local_index == index_t'(t))) begin
             state_d[t] = TRK_LANDING;
             resp_d[t]  = home_rsp_i.resp;
+          end else if (sem_hit && (sem_index == index_t'(t))) begin
+            state_d[t] = TRK_LANDING;
+            resp_d[t]  = sem_rsp_i.resp;
           end
         end
         TRK_PEER: begin
@@ -679,6 +738,15 @@ module lc_trk
   a_home_rsp_waiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni) local_take |-> local_hit)
   else $error("lc_trk: local response for a tracker that is not waiting on the home");
+
+  a_sem_rsp_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sem_rsp_valid_i |-> sem_hit)
+  else $error("lc_trk: semaphore answer for a tracker that is not waiting on lc_sem");
+
+  a_sem_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sem_req_valid_o |-> state_q[home_tracker] == TRK_QUEUED && sem_q[home_tracker])
+  else $error("lc_trk: semaphore operation from a tracker that is not a queued semaphore line");
 
   a_rx_rsp_waiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rx_response && !session_event |-> rx_hit)

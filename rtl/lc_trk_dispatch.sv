@@ -5,6 +5,8 @@
 // data of at most one of them from the outbound buffer and offer the local
 // request and the packet in the rotation cycle. A partial write to the peer
 // goes out as WMASK and then WR in the next transfer of the domain's channel.
+// A semaphore operation goes to lc_sem, which always takes it, or to the peer
+// as one SEM_OP header packet.
 
 module lc_trk_dispatch
   import lc_pkg::*;
@@ -12,6 +14,7 @@ module lc_trk_dispatch
     parameter lc_cfg_t Cfg = LcDefaultCfg,
     parameter type home_req_t = lc_home_req_t,
     parameter type tx_pkt_t = lc_tx_pkt_t,
+    parameter type sem_req_t = lc_sem_req_t,
     localparam int unsigned NumTrackers = Cfg.num_trackers,
     localparam int unsigned IndexWidth = (NumTrackers > 1) ? $clog2(NumTrackers) : 1,
     localparam int unsigned PairLists = 2 * Cfg.num_domains
@@ -34,6 +37,8 @@ module lc_trk_dispatch
     input logic                          alloc_write_i,
     input line_mask_t                    alloc_mask_i,
     input line_data_t                    alloc_data_i,
+    input logic                          alloc_sem_i,
+    input lc_sem_op_e                    alloc_sem_op_i,
 
     // Tracker state seen by the decision
     input logic [NumTrackers-1:0] write_i,
@@ -56,6 +61,10 @@ module lc_trk_dispatch
     output home_req_t                  home_req_o,
     input  logic      [MaxDomains-1:0] home_req_ready_i,
 
+    // Semaphore operations homed here, lc_sem
+    output logic     sem_req_valid_o,
+    output sem_req_t sem_req_o,
+
     // Requests to the peer, lc_sched producer 0
     output logic                     tx_valid_o,
     output tx_pkt_t                  tx_pkt_o,
@@ -75,7 +84,8 @@ module lc_trk_dispatch
   typedef enum logic [1:0] {
     TX_RD,
     TX_WMASK,
-    TX_WR
+    TX_WR,
+    TX_SEM
   } tx_kind_e;
 
   function automatic pair_list_t pair_list(domain_t domain, logic remote);
@@ -91,6 +101,8 @@ module lc_trk_dispatch
 
   // Request fields
   logic [NumTrackers-1:0] partial_q;
+  logic [NumTrackers-1:0] sem_q;
+  lc_sem_op_e sem_op_q[NumTrackers];
   line_offset_t line_q[NumTrackers];
   part_id_t pid_q[NumTrackers];
   logic [2:0] prot_q[NumTrackers];
@@ -98,8 +110,10 @@ module lc_trk_dispatch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       partial_q <= '0;
+      sem_q <= '0;
     end else if (alloc_i) begin
       partial_q[alloc_index_i] <= alloc_write_i && !(&alloc_mask_i);
+      sem_q[alloc_index_i] <= alloc_sem_i;
     end
   end
 
@@ -108,6 +122,7 @@ module lc_trk_dispatch
       line_q[alloc_index_i] <= alloc_line_i;
       pid_q[alloc_index_i]  <= alloc_pid_i;
       prot_q[alloc_index_i] <= alloc_prot_i;
+      sem_op_q[alloc_index_i] <= alloc_sem_op_i;
     end
   end
 
@@ -146,19 +161,20 @@ module lc_trk_dispatch
       tx_kind = TX_WR;
     end else begin
       tx_tracker = remote_head;
-      if (!write_i[remote_head]) tx_kind = TX_RD;
+      if (sem_q[remote_head]) tx_kind = TX_SEM;
+      else if (!write_i[remote_head]) tx_kind = TX_RD;
       else if (partial_q[remote_head]) tx_kind = TX_WMASK;
       else tx_kind = TX_WR;
     end
 
-    home_wants_ram = home_have && write_i[home_head];
-    tx_wants_ram = tx_have && (tx_kind != TX_RD);
+    home_wants_ram = home_have && write_i[home_head] && !sem_q[home_head];
+    tx_wants_ram = tx_have && (tx_kind inside {TX_WMASK, TX_WR});
     tx_gets_ram = tx_wants_ram && (pair_have || !home_wants_ram || tx_first_q[domain_list_t'(domain)]);
     home_gets_ram = home_wants_ram && !tx_gets_ram;
     ram_contention = home_wants_ram && tx_wants_ram && !pair_have;
 
-    home_offer = decide && home_have && (!write_i[home_head] || home_gets_ram);
-    tx_offer = decide && tx_have && ((tx_kind == TX_RD) || tx_gets_ram);
+    home_offer = decide && home_have && (!home_wants_ram || home_gets_ram);
+    tx_offer = decide && tx_have && (!tx_wants_ram || tx_gets_ram);
   end
 
   // Write masks and data, by tracker
@@ -191,6 +207,8 @@ module lc_trk_dispatch
   domain_t home_domain_q;
   index_t home_tracker_q;
   logic home_write_q;
+  logic home_sem_q;
+  lc_sem_op_e home_sem_op_q;
   line_offset_t home_line_q;
   part_id_t home_pid_q;
   logic [2:0] home_prot_q;
@@ -199,6 +217,7 @@ module lc_trk_dispatch
   index_t tx_tracker_q;
   tx_kind_e tx_kind_q;
   logic tx_pair_q;
+  lc_sem_op_e tx_sem_op_q;
   line_offset_t tx_line_q;
   part_id_t tx_pid_q;
   logic [2:0] tx_prot_q;
@@ -209,6 +228,7 @@ module lc_trk_dispatch
       home_domain_q <= '0;
       home_tracker_q <= '0;
       home_write_q <= 1'b0;
+      home_sem_q <= 1'b0;
       tx_offer_q <= 1'b0;
       tx_domain_q <= '0;
       tx_tracker_q <= '0;
@@ -221,6 +241,7 @@ module lc_trk_dispatch
         home_domain_q  <= domain;
         home_tracker_q <= home_head;
         home_write_q   <= write_i[home_head];
+        home_sem_q     <= sem_q[home_head];
       end else if (time_i.run && (time_i.turn_cycle == home_domain_q)) begin
         home_offer_q <= 1'b0;
       end
@@ -252,15 +273,20 @@ module lc_trk_dispatch
       home_line_q <= line_q[home_head];
       home_pid_q  <= pid_q[home_head];
       home_prot_q <= prot_q[home_head];
+      home_sem_op_q <= sem_op_q[home_head];
       tx_line_q   <= line_q[tx_tracker];
+      tx_sem_op_q <= sem_op_q[tx_tracker];
       tx_pid_q    <= pid_q[tx_tracker];
       tx_prot_q   <= prot_q[tx_tracker];
     end
   end
 
   // Local requests
-  assign home_req_valid_o = home_offer_q && time_i.run && (time_i.turn_cycle == home_domain_q);
-  assign home_xfer_o = home_req_valid_o && home_req_ready_i[home_domain_q];
+  assign home_req_valid_o = home_offer_q && time_i.run && (time_i.turn_cycle == home_domain_q) &&
+      !home_sem_q;
+  assign sem_req_valid_o = home_offer_q && time_i.run && (time_i.turn_cycle == home_domain_q) &&
+      home_sem_q;
+  assign home_xfer_o = (home_req_valid_o && home_req_ready_i[home_domain_q]) || sem_req_valid_o;
   assign home_domain_o = home_domain_q;
   assign home_tracker_o = home_tracker_q;
 
@@ -276,6 +302,13 @@ module lc_trk_dispatch
       home_req_o.mask = outbound_mask;
       home_req_o.data = outbound_data;
     end
+
+    sem_req_o = '0;
+    sem_req_o.domain = home_domain_q;
+    sem_req_o.tracker = tracker_t'(home_tracker_q);
+    sem_req_o.op = home_sem_op_q;
+    sem_req_o.sem = home_line_q[SemWidth-1:0];
+    sem_req_o.pid = home_pid_q;
   end
 
   // Packets to the peer. No packet enters a transmit queue in the cycle in
@@ -283,6 +316,7 @@ module lc_trk_dispatch
   logic tx_xfer;
   lc_req_body_t tx_req_body;
   lc_mask_body_t tx_mask_body;
+  lc_sem_body_t tx_sem_body;
 
   assign tx_valid_o = tx_offer_q && time_i.run && (time_i.turn_cycle == tx_domain_q) &&
       !session_event_i;
@@ -298,6 +332,10 @@ module lc_trk_dispatch
     tx_req_body.prot = tx_prot_q;
     tx_mask_body = '0;
     tx_mask_body.mask = outbound_mask;
+    tx_sem_body = '0;
+    tx_sem_body.sem = tx_line_q[SemWidth-1:0];
+    tx_sem_body.pid = tx_pid_q;
+    tx_sem_body.op = tx_sem_op_q;
 
     tx_pkt_o = '0;
     tx_pkt_o.domain = tx_domain_q;
@@ -312,6 +350,10 @@ module lc_trk_dispatch
         tx_pkt_o.pkt.body = tx_req_body;
         tx_pkt_o.has_data = 1'b1;
         tx_pkt_o.data = outbound_data;
+      end
+      TX_SEM: begin
+        tx_pkt_o.pkt.opcode = LC_OP_SEM_OP;
+        tx_pkt_o.pkt.body   = tx_sem_body;
       end
       default: begin
         tx_pkt_o.pkt.opcode = LC_OP_RD;
@@ -346,6 +388,11 @@ module lc_trk_dispatch
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       home_req_valid_o |-> time_i.run && time_i.turn_cycle == home_req_o.domain)
   else $error("lc_trk_dispatch: local request outside its domain's rotation cycle");
+
+  a_sem_req_rotation :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sem_req_valid_o |-> time_i.run && time_i.turn_cycle == sem_req_o.domain)
+  else $error("lc_trk_dispatch: semaphore operation outside its domain's rotation cycle");
 
   a_tx_rotation :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1576,6 +1576,10 @@ package lc_tb_pkg;
         t.len   = 8'(rng.range(0, 7));
         if ((int'(t.len) + 1) * 16 > 4096 - int'(t.addr[11:0]))
           t.len = 8'((4096 - int'(t.addr[11:0])) / 16 - 1);
+        // A single beat in lane 0 or 1 of a semaphore page is an operation,
+        // and lane 2 keeps it an error
+        if (t.len == 0 && t.addr[27:12] >= PageSem && t.addr[27:12] <= PageSem + 16'hFF)
+          t.addr[5:4] = 2'd2;
       end
       if (t.write) fill_data(t, !single_line);
       return t;
