@@ -495,10 +495,11 @@ when the release is decided). Subscribe and unsubscribe are not checked against
 labels, because the flow is checked at every release.
 
 The home die keeps a copy of the label of each of its 16 partition entries. A
-``PARTITION`` write reads the label table entry at the new index and updates
-the copy before the APB transfer completes, and a ``LABEL`` write updates the
-copy of every partition that names that entry, also before it completes. The
-label check of memory accesses does not use the copy.
+``PARTITION`` write reads the label table entry at the new index and writes
+the partition entry and its copy together in the cycle the APB transfer
+completes, and a ``LABEL`` write updates the copy of every partition that
+names that entry in the cycle it completes. The label check of memory
+accesses does not use the copy.
 
 Errors and faults
 ~~~~~~~~~~~~~~~~~

@@ -71,12 +71,24 @@ rotation cycle.
      - ``lc_home`` to ``lc_trk``
      - ``lc_home_rsp_t``
      - Rotation
-   * - Transmit packets, producer 0 (requests) and 1 (responses)
-     - ``lc_trk`` and ``lc_home`` to ``lc_sched``
+   * - Transmit packets, producer 0 (requests), 1 (responses) and 2 (semaphore answers and notifications)
+     - ``lc_trk``, ``lc_home`` and ``lc_sem`` to ``lc_sched``
      - ``lc_tx_pkt_t``
      - Rotation, one channel per producer
+   * - Semaphore operations homed here
+     - ``lc_trk`` to ``lc_sem``
+     - ``lc_sem_req_t``
+     - Rotation, no ready, always taken
+   * - Semaphore answers
+     - ``lc_sem`` to ``lc_trk``
+     - ``lc_sem_rsp_t``
+     - Exactly three cycles after the operation, no ready
+   * - Partition labels and semaphore registers
+     - ``lc_cfg`` to ``lc_sem``
+     - Label per partition entry, register read address and data, write pulse
+     - Continuous
    * - Received packets
-     - ``lc_link`` to ``lc_trk`` and ``lc_home``
+     - ``lc_link`` to ``lc_trk``, ``lc_home`` and ``lc_sem``
      - ``lc_rx_pkt_t``
      - Receive frame, no ready. Each consumer takes the opcodes addressed to it
    * - Label checks
@@ -88,11 +100,19 @@ rotation cycle.
      - ``lc_lbl_cfg_req_t``
      - Accepted only in turn cycle 3
 
-``lc_trk`` sends requests only (``RD``, ``WMASK`` then ``WR``) and takes
-``RD_RSP`` and ``WR_RSP``. ``lc_home`` sends responses only and takes ``RD``,
-``WMASK`` and ``WR``. Both take a received packet in the cycle it is delivered.
-They have room by construction, because the home keeps one remote entry per
-tracker number and a tracker has at most one request outstanding.
+``lc_trk`` sends requests only (``RD``, ``WMASK`` then ``WR``, and
+``SEM_OP``) and takes ``RD_RSP``, ``WR_RSP`` and ``SEM_RSP``. ``lc_home``
+sends responses only and takes ``RD``, ``WMASK`` and ``WR``. ``lc_sem`` takes
+``SEM_OP`` and ``SEM_NOTIFY`` and sends ``SEM_RSP`` and ``SEM_NOTIFY``. Each
+takes a received packet in the cycle it is delivered. They have room by
+construction, because the home keeps one remote entry per tracker number,
+``lc_sem`` one answer bit per tracker number, and a tracker has at most one
+request outstanding.
+
+A line request of a semaphore region carries ``sem`` and is one operation. Its
+``remote`` bit follows semaphore number bit 5, and ``lc_trk`` derives the
+operation at allocation from the direction, the first lane and, for a write
+in lane 1, line bit 128.
 
 A line request carries its read beat plan: ``beats`` (1 to 4) and, for each
 beat, the 16-byte lane of the line it returns (``lane``). ``lc_trk`` echoes the
@@ -111,8 +131,10 @@ Transmit path
 
 ``lc_sched`` keeps one ordered transmit queue per domain of
 ``Cfg.tx_queue_depth`` packets, line data included. Its producers of one domain
-meet in the same rotation cycle, and it takes them round-robin, which is
-arbitration inside one domain. A ``WMASK`` and its ``WR`` are pushed by the
+meet in the same rotation cycle, and it takes producers 0 and 1 round-robin,
+which is arbitration inside one domain. Producer 2 shares producer 1's push
+lane and is taken only when producer 1 does not push into the same domain in
+that cycle. A ``WMASK`` and its ``WR`` are pushed by the
 same producer in consecutive rotation cycles of the domain, and no other packet
 of that domain's producer 0 comes between them.
 
@@ -188,6 +210,20 @@ Read data is assembled in the home line buffer, one entry per read ID, written
 beat by beat, so interleaved R data needs no ordering. A read is issued only
 when its response can be stored, which keeps ``m_axi_rready_o`` high.
 
+Semaphores
+----------
+
+``lc_sem`` holds the 32 semaphores of its die in flops and takes every
+operation in the cycle it arrives, one from ``lc_trk`` and one from
+``lc_link`` per cycle, deciding both three cycles later with the link's first.
+It uses no home turn and no label check port: the requester's label comes from
+the copy of the partition labels that ``lc_cfg`` keeps, and the semaphore's
+label from ``SEM_LABEL`` flops in ``lc_sem``. A local tracker waits in
+``HOME`` for the answer, a remote one in ``PEER`` for ``SEM_RSP``, and the
+granted bit is kept per tracker and placed in bit 0 of the R data at
+presentation, so semaphore answers never use the inbound buffer.
+``doc/units/lc_sem.rst`` gives the pipeline.
+
 Sessions and resets
 -------------------
 
@@ -200,6 +236,9 @@ holds. ``session_timeout_o`` pulses when the link-down timeout expires.
 ``lc_trk`` then completes every request sent to the peer with SLVERR at once and
 keeps its tracker number out of use until the next ``session_reset_o``.
 ``link_up_o`` gates the dispatch of new requests to the transmit queues.
+``lc_sem`` drops the peer's operations in its pipeline and its unsent answers
+and notifications on ``session_reset_o``, and when ``status_o.peer_fresh`` is
+set in that cycle it also frees the semaphores the peer held.
 
 RAMs
 ----

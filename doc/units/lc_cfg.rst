@@ -31,8 +31,9 @@ once. When the answer denies the write, the transfer completes with
 reported to the fault log. When it allows the write, an ordinary register is
 written at the end of the answer cycle and the transfer completes in the next
 cycle, so ``tables_o`` already shows the new value in the completion cycle.
-A ``LABEL[i]`` write and a ``TAG_CMD`` of 1 or 2 need a second trip
-(``LABEL_WRITE``, ``TAG_WRITE`` or ``TAG_READ``). Its request is offered in
+A ``LABEL[i]`` write, a ``PARTITION[p]`` write and a ``TAG_CMD`` of 1 or 2
+need a second trip (``LABEL_WRITE``, ``LABEL_READ`` of the new label index,
+``TAG_WRITE`` or ``TAG_READ``). Its request is offered in
 the same cycle as the allowing answer and held until ``lc_label`` takes it,
 and the transfer completes in the cycle of its answer. A ``TAG_READ`` answer
 is written into ``TAG_DATA_LO`` and ``TAG_DATA_HI``.
@@ -64,7 +65,7 @@ cycle from the setup cycle to the completion cycle, both included.
    * - Write that needs one trip, or any denied write
      - 5 to 8
      - 6 to 9
-   * - Allowed write of ``LABEL[i]`` or ``TAG_CMD`` 1 or 2
+   * - Allowed write of ``LABEL[i]``, ``PARTITION[p]`` or ``TAG_CMD`` 1 or 2
      - 12 to 15
      - 13 to 16
 
@@ -88,11 +89,26 @@ registers fill the fields of ``tables_o.partition[p]`` and
 ``Cfg.partition_entries`` and ``Cfg.region_entries``, and label entries at or
 above ``Cfg.label_entries``, read zero and ignore writes.
 
+Partition labels and semaphore registers
+----------------------------------------
+
+We keep a copy of the label of every partition entry for ``lc_sem`` on
+``part_label_o``. An allowed ``PARTITION[p]`` write reads the label table
+entry at its new index and, in the cycle that answer arrives, writes the
+partition entry and its copy together. An allowed ``LABEL[i]`` write updates,
+in the cycle of its answer, the copy of every partition whose index is i.
+Both happen before the transfer completes.
+
+The block 0x800 to 0xBFF belongs to ``lc_sem``. A read there returns
+``sem_reg_rdata_i`` for ``sem_reg_raddr_o`` (the setup address), and an
+allowed write pulses ``sem_reg_write_o`` with ``sem_reg_waddr_o`` and
+``sem_reg_wdata_o`` in the cycle a plain register would be written.
+
 Fault log and counters
 ----------------------
 
 The fault sources are the ``NumFaultSources`` inputs (0 ``lc_port``,
-1 ``lc_label``) followed by our own ``CFG_WRITE`` source. The reports of one
+1 ``lc_label``, 2 and 3 ``lc_sem``) followed by our own ``CFG_WRITE`` source. The reports of one
 cycle are registered once before they reach the log, because the saturating
 add of ``FAULT_COUNT`` would otherwise sit behind the label answer in the same
 cycle. A fault reported in cycle c is therefore visible in ``FAULT_STATUS``,
@@ -124,8 +140,8 @@ Interrupts
 The events below are taken from the inputs of one cycle and set their
 ``IRQ_STATUS`` bit in the next cycle. A bit stays set until software writes 1
 to it, and an event in the same cycle as the clear leaves the bit set.
-``irq_o`` is ``|(IRQ_STATUS & IRQ_ENABLE)`` from flops, and ``irq_domain_o``
-is tied low because semaphores are not built.
+``irq_o`` is ``|(IRQ_STATUS & IRQ_ENABLE)`` from flops. The per-domain lines
+``irq_domain_o`` are driven by ``lc_sem``.
 
 .. list-table::
    :header-rows: 1

@@ -78,7 +78,15 @@ the window is 256 MiB aligned, and the page is bits 27:12. The first matching
 rule of the classification table in the interface specification gives
 ``err``. ``remote`` is set when the region's home die differs from
 ``die_id_i`` and is always 0 on a failed burst. A region of the reserved class
-(3) is treated like a coherent or semaphore region and gives SLVERR.
+(3) is treated like a coherent region and gives SLVERR.
+
+A burst in a semaphore region is served only when ``AxLEN`` is 0 and its lane
+(address bits 5:4) is 0 for a read or 0 or 1 for a write, which the AW
+pipeline knows from its ``IsWrite`` parameter. Such a burst is one line
+request with ``sem`` set, and its ``remote`` bit compares address bit 11
+(semaphore number bit 5) with ``die_id_i`` instead of the region's home die.
+Every other burst there gets SLVERR and a ``REGION`` fault like any other
+classification error.
 
 Splitting bursts
 ----------------
@@ -210,6 +218,7 @@ These points are not fixed by the interface specification.
 * The read queue holds 4 bursts per domain and the coherent queue 4 requests per domain.
 * A fault is reported when the failed burst's first line leaves for lc_trk.
 * Region class 3 gives SLVERR.
+* A semaphore burst of any other shape is a classification error, so a fault is logged once per burst like the other region errors.
 * ``AxSIZE`` above 16 bytes is treated as 16 bytes and burst type 3 as INCR. Beat addresses wrap inside the first address's 4 KiB page, which only an illegal burst notices.
 * In a build with fewer than four domains, a request whose domain is not built is never accepted.
 * Bytes outside the mask of a write line request are zero, and read line requests carry zero mask and data.

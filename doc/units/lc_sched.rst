@@ -23,7 +23,11 @@ full size), with consecutive entries in different banks.
 
 Producers push in their domain's rotation cycle. Because consecutive entries
 sit in different banks, both producers of a domain can push in the same cycle
-and neither has to wait four cycles for its next turn. Same-cycle pushes are
+and neither has to wait four cycles for its next turn. The queue has one push
+lane per bank. A third producer (``lc_sem``) shares the last lane with
+producer 1 and is taken only when producer 1 does not push into the same
+domain in that cycle, so its ready looks at producer 1's valid of that
+domain. Producers 0 and 1 see exactly the queue they saw before. Same-cycle pushes are
 ordered round-robin: the first place goes to the producer after the one that
 was served first last time. ``prod_ready_o[p][d]`` never looks at another
 producer's valid. It is high when the queue has room for producer p and for
@@ -161,8 +165,11 @@ These choices are not fixed by the interface specification or the
 microarchitecture and are stated here so that they can be carried into them.
 
 * Both producers of a domain are taken in the same rotation cycle when there
-  is room, in round-robin order, and ``prod_ready_o`` does not depend on any
-  valid.
+  is room, in round-robin order, and ``prod_ready_o`` of producers 0 and 1
+  does not depend on any valid.
+* Producers past the second share the last push lane in fixed order behind
+  it, because ``NumProducers`` must stay a power of two for the banks and the
+  round-robin ranks of producers 0 and 1 must not change.
 * The slot decision is taken in beat 2 of slot s-2 and counts only packets
   pushed before that cycle, so a packet needs at least 9 cycles from its push
   to its first beat on the wire.

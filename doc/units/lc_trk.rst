@@ -46,11 +46,11 @@ have two requests outstanding.
      - Waiting in its domain's local or remote dispatch list
      - Transfer to ``lc_home`` (``HOME``) or first packet to ``lc_sched`` (``PEER``)
    * - ``HOME``
-     - Waiting for the local home
-     - Local response (``LANDING``)
+     - Waiting for the local home, or for ``lc_sem``
+     - Local response or semaphore answer (``LANDING``)
    * - ``PEER``
      - Waiting for the peer
-     - ``RD_RSP`` or ``WR_RSP`` (``LANDING``), session event (``DONE`` with SLVERR)
+     - ``RD_RSP``, ``WR_RSP`` or ``SEM_RSP`` (``LANDING``), session event (``DONE`` with SLVERR)
    * - ``LANDING``
      - Response taken, read data being written
      - Always the next cycle (``DONE``)
@@ -124,9 +124,18 @@ is offered only while ``link_up_i`` is high. The packets are:
      - ``WR`` (data), body ``lc_req_body_t``, line in ``data``
    * - Partial write
      - ``WMASK`` (header), body ``lc_mask_body_t``, then ``WR``
+   * - Semaphore operation
+     - ``SEM_OP`` (header), body ``lc_sem_body_t``
 
 Unused body bits, and ``data`` of a header packet, are zero. The mask and
 data of ``home_req_o`` are zero for a read.
+
+A semaphore operation homed here takes the local list like a home request,
+but its offer goes out on ``sem_req_valid_o`` instead of ``home_req_valid_o``
+and counts as taken at once, because ``lc_sem`` has no ready. It never reads
+the outbound buffer. The operation is decided at allocation: a read is a
+try-acquire, a write in lane 0 a release, and a write in lane 1 a subscribe
+when line bit 128 is set and an unsubscribe otherwise.
 
 The outbound buffer has one read port, and it is read in turn cycle d - 1 for
 domain d only. When both of d's heads need it (a local write and a remote
@@ -144,11 +153,17 @@ at the earliest in cycle c + 4.
 Responses
 ---------
 
-Local responses come from ``lc_home`` on its rotation channel and remote ones
-from ``lc_link`` (``RD_RSP`` and ``WR_RSP`` only). A response is taken only
-for a tracker that waits on that source, belongs to the response's domain and
-has the right direction. Anything else is dropped, which never happens in
-normal operation and is asserted.
+Local responses come from ``lc_home`` on its rotation channel, semaphore
+answers from ``lc_sem`` three cycles after the operation, and remote ones
+from ``lc_link`` (``RD_RSP``, ``WR_RSP`` and ``SEM_RSP`` only). A response is
+taken only for a tracker that waits on that source, belongs to the response's
+domain and has the right kind (semaphore or not, and direction). Anything else
+is dropped, which never happens in normal operation and is asserted.
+
+A semaphore answer writes nothing into the inbound buffer. Its granted bit
+is kept in a flop per tracker, and at presentation the R data of an OKAY
+try-acquire is that bit in bit 0 and zero elsewhere. The tracker otherwise
+moves through ``LANDING`` and ``DONE`` in the same cycles as any response.
 
 Both sources write read data into the inbound buffer, which has one write
 port. A received line always writes at once. A local line writes at once when

@@ -78,11 +78,13 @@ module lc_tb_phy
         continue;
       end
       if (seen_none) complain($sformatf("die%0d slot %0d: header packets not packed from beat 0", dir, slot));
-      if (kind == 2'd1 && !(opcode inside {OpRd, OpWmask, OpWrRsp}))
+      if (kind == 2'd1 &&
+          !(opcode inside {OpRd, OpWmask, OpWrRsp, OpSemOp, OpSemRsp, OpSemNotify}))
         complain($sformatf("die%0d slot %0d: opcode %0d in a header slot", dir, slot, opcode));
       if (kind == 2'd2 && !(opcode inside {OpWr, OpRdRsp}))
         complain($sformatf("die%0d slot %0d: opcode %0d in a data slot", dir, slot, opcode));
-      if (cfg.group_owner[tracker[6:3]] != cfg.slot_owner[slot])
+      // A notification carries no tracker number
+      if (opcode != OpSemNotify && cfg.group_owner[tracker[6:3]] != cfg.slot_owner[slot])
         complain($sformatf("die%0d slot %0d of domain %0d carries tracker %0d of domain %0d", dir,
                            slot, cfg.slot_owner[slot], tracker, cfg.group_owner[tracker[6:3]]));
       if (env().log_wire && (opcode == OpRd || opcode == OpWr)) begin

@@ -27,6 +27,9 @@ package lc_tb_pkg;
   localparam bit [4:0] OpWmask = 5'd3;
   localparam bit [4:0] OpRdRsp = 5'd4;
   localparam bit [4:0] OpWrRsp = 5'd5;
+  localparam bit [4:0] OpSemOp = 5'd24;
+  localparam bit [4:0] OpSemRsp = 5'd25;
+  localparam bit [4:0] OpSemNotify = 5'd26;
 
   localparam bit [31:0] TrainSync = 32'h4C43_5452;
   localparam bit [31:0] CrcPolynomial = 32'h04C1_1DB7;

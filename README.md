@@ -46,6 +46,10 @@ die against per-page information-flow labels.
 - Link bring-up with PHY deskew, training, frame alignment of die 1 to die 0,
   sessions that survive a short link loss and restart after a peer reset or a
   timeout.
+- 64 hardware semaphores, 32 homed on each die, reached by single-beat AXI
+  accesses to a semaphore region: try-acquire answered at a fixed latency,
+  release by the owner, label checks at the home and release notifications
+  to subscribed domains on either die as pending bits and `irq_domain_o`.
 - APB4 registers for every table, a configuration label, fault log, counters
   and interrupts. The register header is `sw/lc_bridge_regs.h`.
 
@@ -126,9 +130,9 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
 
 ## Known issues
 
-- Coherence, semaphores and live reconfiguration at epochs are not built.
-  Coherent requests are answered with SLVERR, AXI accesses to coherent or
-  semaphore regions get SLVERR, and `irq_domain_o` is held low. The coherence
+- Coherence and live reconfiguration at epochs are not built.
+  Coherent requests are answered with SLVERR and AXI accesses to coherent
+  regions get SLVERR. The coherence
   protocol is specified and model-checked (`doc/coherence.rst`). These named
   top-level tests come from its counterexamples and wait for the coherence RTL:
   `coh_snoop_overtakes_response`, `coh_snoop_meets_peer_wb`,
