@@ -197,6 +197,12 @@ module lc_port_classify
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_o && any_hit |-> (select & match_q.hit) == (match_q.hit & ~(match_q.hit - 1'b1)))
   else $error("lc_port_classify: region pick is not the lowest match");
+
+  a_semaphore_single_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_o && burst_o.sem |-> burst_o.first.last && burst_o.first.beats == 3'd1 &&
+          burst_o.err == LC_RESP_OKAY)
+  else $error("lc_port_classify: semaphore operation longer than one beat");
 `endif
 
 endmodule
