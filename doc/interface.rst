@@ -464,7 +464,9 @@ beat (window offset bits 5:4).
 
 A burst in a semaphore region must have ``AxLEN`` 0. Any ``AxSIZE`` and burst
 type is accepted, and only the lane of the address matters, so a 4-byte read
-at window offset 0x1FC4 is a try-acquire of semaphore 63. A burst with
+at window offset 0x1FC0 of the region is a try-acquire of semaphore 63. The
+result is in byte 0 of the line (``RDATA`` bit 0), so a narrow read should
+include that byte, and a subscribe should write byte 16. A burst with
 ``AxLEN`` above 0, a read in lanes 1 to 3 and a write in lanes 2 or 3 are
 classification errors. They get SLVERR on every line, with zero read data, and
 write a ``REGION`` fault log entry like the other rows of the classification

@@ -566,6 +566,11 @@ module lc_sem
   );
 
 `ifndef SYNTHESIS
+  initial begin
+    assert (Cfg.num_sems == 2 * SemHomed)
+    else $error("lc_sem: num_sems must be %0d", 2 * SemHomed);
+  end
+
   // Only operations on semaphores homed here arrive
   a_local_homed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -156,6 +156,10 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   catches it.
 - No test drives W beats ahead of their AW, and no test measures APB transfer
   length at the top level.
+- The top-level suite has no semaphore test yet. The semaphore RTL has been
+  run only against directed checks outside the suite (operations, faults,
+  notifications, a peer reset, and the port latency formulas of the
+  interface specification at 96 arrival phases).
 - Timing at 533 MHz is missed by 1,008.6 ps at the slow corner after
   synthesis (`make synth`). The worst paths are the CRC-32 trees of `lc_link`,
   which `lc_crc_beat` in `lc_pkg` builds as a 128-step serial chain of about
