@@ -665,8 +665,8 @@ in the cycle that session starts it
 * and notifies its own subscribers of each semaphore so released, under the
   usual label check, within 40 cycles.
 
-A local operation that arrives in that cycle sees the semaphores already
-released. The surviving die's ownership of semaphores homed at the reset die
+A local operation that reaches the semaphore unit two cycles before that
+cycle or later sees the semaphores already released. The surviving die's ownership of semaphores homed at the reset die
 is lost with them. Software learns of it from the peer-reset interrupt, and a
 release it sends afterwards gets SLVERR with reason 2.
 
