@@ -161,7 +161,7 @@ module lc_sched
     always_comb begin
       logic lane_taken;
       push_valid = '0;
-      push_pkt = '0;
+      push_pkt   = '0;
       lane_taken = 1'b0;
       for (int p = 0; p < NumProducers; p++) begin
         if (p < QueueLanes - 1) begin
@@ -172,7 +172,7 @@ module lc_sched
           producer_ready[d][p] = queue_ready[d][QueueLanes-1] && !lane_taken;
           if (producer_valid[p] && !lane_taken) begin
             push_valid[QueueLanes-1] = 1'b1;
-            push_pkt[QueueLanes-1] = prod_pkt_i[p];
+            push_pkt[QueueLanes-1]   = prod_pkt_i[p];
           end
           lane_taken = lane_taken || producer_valid[p];
         end

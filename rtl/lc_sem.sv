@@ -81,10 +81,10 @@ module lc_sem
   typedef logic [31:0] label_t;
 
   typedef struct packed {
-    logic                                      held;
-    logic                                      owner_die;
-    part_id_t                                  owner_pid;
-    logic [SemSubscribers-1:0]                 subscribed;
+    logic                                       held;
+    logic                                       owner_die;
+    part_id_t                                   owner_pid;
+    logic [SemSubscribers-1:0]                  subscribed;
     logic [SemSubscribers-1:0][PartIdWidth-1:0] subscriber_pid;
   } sem_state_t;
 
@@ -99,9 +99,9 @@ module lc_sem
   } op_t;
 
   typedef struct packed {
-    logic                                      valid;
-    index_t                                    index;
-    logic [SemSubscribers-1:0]                 subscribed;
+    logic                                       valid;
+    index_t                                     index;
+    logic [SemSubscribers-1:0]                  subscribed;
     logic [SemSubscribers-1:0][PartIdWidth-1:0] subscriber_pid;
   } notify_t;
 
@@ -229,8 +229,8 @@ module lc_sem
   // Stage 1: labels
   // ---------------------------------------------------------------------------
 
-  op_t [NumLanes-1:0] check_q;
-  op_t [NumLanes-1:0] apply_q;
+  op_t  [NumLanes-1:0] check_q;
+  op_t  [NumLanes-1:0] apply_q;
   logic [NumLanes-1:0] apply_partition_ok_q;
   logic [NumLanes-1:0] apply_label_ok_q;
   logic [NumLanes-1:0] check_partition_ok;
@@ -311,13 +311,15 @@ module lc_sem
   outcome_t local_outcome;
 
   assign link_in = base_state[apply_q[LaneLink].index];
-  assign link_outcome = apply_op(link_in, apply_q[LaneLink], apply_partition_ok_q[LaneLink],
-                                 apply_label_ok_q[LaneLink]);
+  assign link_outcome = apply_op(
+      link_in, apply_q[LaneLink], apply_partition_ok_q[LaneLink], apply_label_ok_q[LaneLink]
+  );
   assign local_in = (apply_q[LaneLink].valid &&
       apply_q[LaneLink].index == apply_q[LaneLocal].index) ?
       link_outcome.state : base_state[apply_q[LaneLocal].index];
-  assign local_outcome = apply_op(local_in, apply_q[LaneLocal], apply_partition_ok_q[LaneLocal],
-                                  apply_label_ok_q[LaneLocal]);
+  assign local_outcome = apply_op(
+      local_in, apply_q[LaneLocal], apply_partition_ok_q[LaneLocal], apply_label_ok_q[LaneLocal]
+  );
   assign outcome[LaneLink] = link_outcome;
   assign outcome[LaneLocal] = local_outcome;
   assign lane_in[LaneLink] = link_in;
@@ -454,8 +456,8 @@ module lc_sem
         part_id_t pid;
         logic allowed;
         pid = notify_q[l].subscriber_pid[k];
-        allowed = notify_q[l].valid && notify_q[l].subscribed[k] &&
-            partition_ok[pid] && may_read(label_q[notify_q[l].index], part_label_i[pid]);
+        allowed = notify_q[l].valid && notify_q[l].subscribed[k] && partition_ok[pid] &&
+            may_read(label_q[notify_q[l].index], part_label_i[pid]);
         if (allowed) begin
           if (1'(k / MaxDomains) == die_id_i) begin
             local_set[k%MaxDomains][notify_q[l].index] = 1'b1;
@@ -475,7 +477,7 @@ module lc_sem
   lc_sem_notify_body_t notify_body;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign notify_body = lc_sem_notify_body_t'(rx_pkt_i.pkt.body);
+  assign notify_body   = lc_sem_notify_body_t'(rx_pkt_i.pkt.body);
   assign notify_arrive = rx_valid_i && rx_pkt_i.pkt.opcode == LC_OP_SEM_NOTIFY;
 
   logic [MaxDomains-1:0][2*SemHomed-1:0] pending_set;
@@ -593,8 +595,7 @@ module lc_sem
   else $error("lc_sem: local operation not answered three cycles later");
 
   a_local_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rsp_valid_o |-> $past(req_valid_i, 3))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_o |-> $past(req_valid_i, 3))
   else $error("lc_sem: local answer without an operation three cycles earlier");
 
   a_link_latency :
@@ -604,8 +605,9 @@ module lc_sem
   else $error("lc_sem: operation from the link not decided three cycles later");
 
   a_link_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      decide_q[LaneLink] |-> $past(arrive[LaneLink].valid, 3))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) decide_q[LaneLink] |-> $past(
+      arrive[LaneLink].valid, 3
+  ))
   else $error("lc_sem: decision without an operation from the link");
 
   // A failed or busy operation changes nothing

@@ -140,7 +140,7 @@ module lc_sem_tx
       tx_pkt_o.pkt.body = rsp_body;
     end else begin
       tx_pkt_o.pkt.opcode = LC_OP_SEM_NOTIFY;
-      tx_pkt_o.pkt.body = notify_body;
+      tx_pkt_o.pkt.body   = notify_body;
     end
   end
 

@@ -339,7 +339,7 @@ module lc_trk
 
   // Semaphore answers from lc_sem, which has no ready
   index_t sem_index;
-  logic sem_hit;
+  logic   sem_hit;
 
   assign sem_index = index_t'(sem_rsp_i.tracker);
   assign sem_hit = sem_rsp_valid_i && (int'(sem_rsp_i.tracker) < int'(NumTrackers)) &&

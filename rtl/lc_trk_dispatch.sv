@@ -120,7 +120,7 @@ module lc_trk_dispatch
   always_ff @(posedge clk_i) begin
     if (alloc_i) begin
       line_q[alloc_index_i] <= alloc_line_i;
-      pid_q[alloc_index_i]  <= alloc_pid_i;
+      pid_q[alloc_index_i] <= alloc_pid_i;
       prot_q[alloc_index_i] <= alloc_prot_i;
       sem_op_q[alloc_index_i] <= alloc_sem_op_i;
     end
