@@ -489,7 +489,10 @@ the semaphore's label (``Cs``, ``Is``):
 * read: ``Cs <= Cr`` and ``Ir <= Is``,
 * write: ``Cr <= Cs`` and ``Is <= Ir``.
 
-Together they allow the operation exactly when the two labels are equal. A
+Together they allow the operation exactly when the two labels are equal. After
+reset every semaphore label and every label table entry is zero, so every
+operation passes these rules and every subscriber may be notified until
+software programs them. A
 release notification goes to a subscriber only when the semaphore's label may
 flow to the subscriber's label (``Cs <= Cn`` and ``In <= Is``, with ``Cn``,
 ``In`` the label table entry of the recorded partition at the home die, taken
@@ -527,8 +530,8 @@ at the home die.
      - Release
      - 2
 
-The fault log entry carries the requester's domain and partition ID in
-``FAULT_STATUS``, and in ``FAULT_LINE`` the semaphore number in bits 5:0, the
+The fault log entry carries the requester's domain (the domain of its request
+on its own die) and partition ID in ``FAULT_STATUS``, and in ``FAULT_LINE`` the semaphore number in bits 5:0, the
 operation in bits 9:8 (0 try-acquire, 1 release, 2 subscribe, 3 unsubscribe),
 the requester's die in bit 12 and the reason code in bits 17:16. For example a
 release of semaphore 40 by partition 6 of domain 2 on die 0, while partition 5
