@@ -305,16 +305,21 @@ module lc_sem
   logic [NumLanes-1:0] lane_released;
 
   outcome_t [NumLanes-1:0] outcome;
+  logic [NumLanes-1:0] live;
   sem_state_t link_in;
   sem_state_t local_in;
   outcome_t link_outcome;
   outcome_t local_outcome;
 
+  // A link operation caught by a new session has no effect at all
+  assign live[LaneLink] = apply_q[LaneLink].valid && !session_reset_i;
+  assign live[LaneLocal] = apply_q[LaneLocal].valid;
+
   assign link_in = base_state[apply_q[LaneLink].index];
   assign link_outcome = apply_op(
       link_in, apply_q[LaneLink], apply_partition_ok_q[LaneLink], apply_label_ok_q[LaneLink]
   );
-  assign local_in = (apply_q[LaneLink].valid &&
+  assign local_in = (live[LaneLink] &&
       apply_q[LaneLink].index == apply_q[LaneLocal].index) ?
       link_outcome.state : base_state[apply_q[LaneLocal].index];
   assign local_outcome = apply_op(
@@ -338,9 +343,9 @@ module lc_sem
       state_q <= '0;
     end else begin
       for (int i = 0; i < SemHomed; i++) begin
-        if (apply_q[LaneLocal].valid && apply_q[LaneLocal].index == index_t'(i)) begin
+        if (live[LaneLocal] && apply_q[LaneLocal].index == index_t'(i)) begin
           state_q[i] <= lane_out[LaneLocal];
-        end else if (apply_q[LaneLink].valid && apply_q[LaneLink].index == index_t'(i)) begin
+        end else if (live[LaneLink] && apply_q[LaneLink].index == index_t'(i)) begin
           state_q[i] <= lane_out[LaneLink];
         end else begin
           state_q[i] <= base_state[i];
@@ -366,11 +371,11 @@ module lc_sem
       fault_o <= '0;
     end else begin
       for (int l = 0; l < NumLanes; l++) begin
-        decide_q[l] <= apply_q[l].valid;
+        decide_q[l] <= live[l];
         decided_q[l] <= apply_q[l];
         decided_resp_q[l] <= lane_resp[l];
         decided_granted_q[l] <= lane_granted[l];
-        fault_valid_o[l] <= apply_q[l].valid && lane_fault[l] != LC_SEM_FAULT_NONE;
+        fault_valid_o[l] <= live[l] && lane_fault[l] != LC_SEM_FAULT_NONE;
         fault_o[l].kind <= LC_FAULT_SEMAPHORE;
         fault_o[l].domain <= apply_q[l].domain;
         fault_o[l].pid <= apply_q[l].pid;
@@ -386,7 +391,6 @@ module lc_sem
           apply_q[l].index
         };
       end
-      if (session_reset_i) decide_q[LaneLink] <= 1'b0;
     end
   end
 
@@ -431,12 +435,11 @@ module lc_sem
       notify_q <= '0;
     end else begin
       for (int l = 0; l < NumLanes; l++) begin
-        notify_q[l].valid <= apply_q[l].valid && lane_released[l];
+        notify_q[l].valid <= live[l] && lane_released[l];
         notify_q[l].index <= apply_q[l].index;
         notify_q[l].subscribed <= lane_out[l].subscribed;
         notify_q[l].subscriber_pid <= lane_out[l].subscriber_pid;
       end
-      if (session_reset_i) notify_q[LaneLink].valid <= 1'b0;
       notify_q[LaneSweep].valid <= sweep_active_q && sweep_q[sweep_index_q];
       notify_q[LaneSweep].index <= sweep_index_q;
       notify_q[LaneSweep].subscribed <= state_q[sweep_index_q].subscribed;
@@ -609,6 +612,12 @@ module lc_sem
       arrive[LaneLink].valid, 3
   ))
   else $error("lc_sem: decision without an operation from the link");
+
+  a_session_drop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      session_reset_i |=> !decide_q[LaneLink] && !notify_q[LaneLink].valid &&
+          !fault_valid_o[LaneLink])
+  else $error("lc_sem: operation from the link survived a new session");
 
   // A failed or busy operation changes nothing
   for (genvar l = 0; l < NumLanes; l++) begin : g_lane_check
