@@ -577,7 +577,10 @@ semaphore of the home die then waiting for that domain, and the receiver sets
 the bits of its ``SEM_PENDING`` in the cycle of delivery. The waiting marks
 are bits, not a queue, so a notification is never lost while the transmit
 queue is full, and two releases of one semaphore before the packet leaves give
-one bit.
+one bit. For an otherwise idle subscriber domain e the packet is pushed
+into e's transmit queue at the home in the first cycle at or after ``a + 5``
+whose turn cycle is e, and from there it travels like a ``SEM_RSP`` (see
+`Port latency`_).
 
 ``SEM_PENDING[d]`` holds one bit per semaphore (``_LO`` semaphores 0 to 31,
 ``_HI`` 32 to 63), set by notifications and cleared by writing 1. A received
