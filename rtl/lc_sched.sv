@@ -76,7 +76,9 @@ module lc_sched
   localparam int unsigned CountWidth = $clog2(Beats + 1);
   localparam int unsigned QueueIndexWidth = $clog2(Cfg.tx_queue_depth);
   localparam int unsigned QueuePtrWidth = QueueIndexWidth + 1;
-  localparam int unsigned BankDepth = Cfg.tx_queue_depth / NumProducers;
+  // Producers past the second share the queue's last push lane, behind it
+  localparam int unsigned QueueLanes = (NumProducers > 2) ? 2 : NumProducers;
+  localparam int unsigned BankDepth = Cfg.tx_queue_depth / QueueLanes;
   localparam int unsigned BankAddrWidth = (BankDepth > 1) ? $clog2(BankDepth) : 1;
   localparam int unsigned BankRamDepth = NumDomains * BankDepth;
   localparam int unsigned BankRamAddrWidth = (BankRamDepth > 1) ? $clog2(BankRamDepth) : 1;
@@ -145,34 +147,60 @@ module lc_sched
   logic [NumDomains-1:0] read_head;
   logic [NumDomains-1:0] read_next;
   logic [NumDomains-1:0] read_again;
-  logic [NumDomains-1:0][NumProducers-1:0] bank_we;
-  logic [NumDomains-1:0][NumProducers-1:0][BankAddrWidth-1:0] bank_waddr;
-  logic [NumDomains-1:0][NumProducers-1:0][EntryWidth-1:0] bank_wdata;
-  logic [NumDomains-1:0][NumProducers-1:0] bank_re;
+  logic [NumDomains-1:0][QueueLanes-1:0] bank_we;
+  logic [NumDomains-1:0][QueueLanes-1:0][BankAddrWidth-1:0] bank_waddr;
+  logic [NumDomains-1:0][QueueLanes-1:0][EntryWidth-1:0] bank_wdata;
+  logic [NumDomains-1:0][QueueLanes-1:0] bank_re;
   logic [NumDomains-1:0][BankAddrWidth-1:0] bank_raddr;
-  logic [NumProducers-1:0][EntryWidth-1:0] bank_rdata;
+  logic [QueueLanes-1:0][EntryWidth-1:0] bank_rdata;
   logic [NumDomains-1:0] take;
   logic [NumDomains-1:0] release_entries;
-  logic [NumDomains-1:0][NumProducers-1:0] queue_ready;
+  logic [NumDomains-1:0][QueueLanes-1:0] queue_ready;
+  logic [NumDomains-1:0][NumProducers-1:0] producer_ready;
   count_t s1_count_q;
 
   for (genvar d = 0; d < NumDomains; d++) begin : g_queue
-    logic [NumProducers-1:0] push_valid;
+    logic [NumProducers-1:0] producer_valid;
+    logic [QueueLanes-1:0] push_valid;
+    tx_pkt_t [QueueLanes-1:0] push_pkt;
 
     for (genvar p = 0; p < NumProducers; p++) begin : g_push
-      assign push_valid[p] = prod_valid_i[p] && prod_pkt_i[p].domain == domain_t'(d);
+      assign producer_valid[p] = prod_valid_i[p] && prod_pkt_i[p].domain == domain_t'(d);
+    end
+
+    // On the shared lane the lower producer number goes first, which is
+    // arbitration inside the domain only
+    always_comb begin
+      logic lane_taken;
+      push_valid = '0;
+      push_pkt   = '0;
+      lane_taken = 1'b0;
+      for (int p = 0; p < NumProducers; p++) begin
+        if (p < QueueLanes - 1) begin
+          push_valid[p] = producer_valid[p];
+          push_pkt[p] = prod_pkt_i[p];
+          producer_ready[d][p] = queue_ready[d][p];
+        end else begin
+          producer_ready[d][p] = queue_ready[d][QueueLanes-1] && !lane_taken;
+          if (producer_valid[p] && !lane_taken) begin
+            push_valid[QueueLanes-1] = 1'b1;
+            push_pkt[QueueLanes-1]   = prod_pkt_i[p];
+          end
+          lane_taken = lane_taken || producer_valid[p];
+        end
+      end
     end
 
     lc_sched_queue #(
         .Cfg         (Cfg),
-        .NumProducers(NumProducers),
+        .NumProducers(QueueLanes),
         .tx_pkt_t    (tx_pkt_t)
     ) u_queue (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .flush_i        (session_reset_i),
         .push_valid_i   (push_valid),
-        .push_pkt_i     (prod_pkt_i),
+        .push_pkt_i     (push_pkt),
         .push_ready_o   (queue_ready[d]),
         .queued_o       (queued[d]),
         .head_data_o    (head_data[d]),
@@ -198,7 +226,7 @@ module lc_sched
   always_comb begin
     prod_ready_o = '0;
     for (int p = 0; p < NumProducers; p++) begin
-      for (int d = 0; d < NumDomains; d++) prod_ready_o[p][d] = queue_ready[d][p];
+      for (int d = 0; d < NumDomains; d++) prod_ready_o[p][d] = producer_ready[d][p];
     end
   end
 
@@ -208,7 +236,7 @@ module lc_sched
   // decision or in its build cycles, so at most one domain uses each port in
   // a cycle and the ports follow the calendar alone. One bank of one domain
   // would fill only a quarter of the 32-word macro it maps to.
-  for (genvar b = 0; b < NumProducers; b++) begin : g_bank
+  for (genvar b = 0; b < QueueLanes; b++) begin : g_bank
     logic we;
     logic [BankRamAddrWidth-1:0] waddr;
     logic [EntryWidth-1:0] wdata;
@@ -550,7 +578,7 @@ module lc_sched
       rply_resent_valid_o |-> rply_pending_i[rply_resent_domain_o])
   else $error("lc_sched: resent slot without a pending replay");
 
-  for (genvar b = 0; b < NumProducers; b++) begin : g_bank_check
+  for (genvar b = 0; b < QueueLanes; b++) begin : g_bank_check
     logic [NumDomains-1:0] bank_writers;
     logic [NumDomains-1:0] bank_readers;
 

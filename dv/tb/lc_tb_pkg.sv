@@ -27,6 +27,9 @@ package lc_tb_pkg;
   localparam bit [4:0] OpWmask = 5'd3;
   localparam bit [4:0] OpRdRsp = 5'd4;
   localparam bit [4:0] OpWrRsp = 5'd5;
+  localparam bit [4:0] OpSemOp = 5'd24;
+  localparam bit [4:0] OpSemRsp = 5'd25;
+  localparam bit [4:0] OpSemNotify = 5'd26;
 
   localparam bit [31:0] TrainSync = 32'h4C43_5452;
   localparam bit [31:0] CrcPolynomial = 32'h04C1_1DB7;
@@ -1610,6 +1613,10 @@ package lc_tb_pkg;
         t.len   = 8'(rng.range(0, 7));
         if ((int'(t.len) + 1) * 16 > 4096 - int'(t.addr[11:0]))
           t.len = 8'((4096 - int'(t.addr[11:0])) / 16 - 1);
+        // A single beat in lane 0 or 1 of a semaphore page is an operation,
+        // and lane 2 keeps it an error
+        if (t.len == 0 && t.addr[27:12] >= PageSem && t.addr[27:12] <= PageSem + 16'hFF)
+          t.addr[5:4] = 2'd2;
       end
       if (t.write) fill_data(t, !single_line);
       return t;
