@@ -1,0 +1,525 @@
+lc_sf
+=====
+
+``lc_sf`` holds the coherence state of the lines this die homes: the snoop
+filter, the home transaction table of every domain and the write-backs and
+evicts held at the home. It runs the home pipeline that starts coherent
+operations. The coherent home (``lc_home``) offers one operation in each cycle
+of a home turn, and ``lc_sf`` looks the line up, reads the filter set, decides
+the snoops, grant and new filter value, and hands the actions back three
+cycles later, when the label check of the operation has returned. Everything
+that happens to an open transaction afterwards (snoop answers, responses,
+memory writes) is reported to ``lc_sf`` as a table event, and the entry closes
+by itself once nothing is left outstanding.
+
+The protocol is the one of the Coherence document. This page gives the unit
+contract, and the sections are in the order in which an operation passes
+through the unit.
+
+Parameters and types
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 28 50
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``Cfg``
+     - ``LcDefaultCfg``
+     - ``sf_sets`` (1,024), ``sf_ways`` (16), ``num_domains``
+   * - ``Entries``
+     - ``SfEntries`` (64)
+     - Home transaction table entries per domain
+   * - ``HoldSlots``
+     - ``SfHoldSlots`` (160)
+     - Held write-back and evict slots
+   * - ``Queries``
+     - 2
+     - Line lookup ports
+   * - ``req_t``, ``start_t``, ``cancel_t``, ``label_t``, ``act_t``, ``event_t``, ``hold_t``, ``query_t``, ``entry_t``
+     - ``lc_sf_req_t`` and so on, in ``lc_sf_pkg``
+     - Structs of the ports below
+
+``lc_sf_pkg`` must be compiled after ``lc_pkg`` and before ``lc_sf``. The home
+transaction number (HTN) is the entry index within the domain's table, 6 bits
+(``htn_t``). It fits the 7-bit tracker field of a snoop packet.
+
+Ports
+-----
+
+Stage n of an operation started in cycle s is cycle s+n. Every output marked
+"registered" comes from flops. The others are combinational from the inputs
+of the same cycle and the unit's flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 18 52
+
+   * - Port
+     - Dir
+     - Type
+     - Timing and meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - 1
+     - Clock, active-low asynchronous reset
+   * - ``time_i``
+     - in
+     - ``lc_time_t``
+     - Turn, turn cycle and ``run``
+   * - ``tables_i``
+     - in
+     - ``lc_tables_t``
+     - ``home_owner`` (who may start) and ``group_owner`` (who owns each way)
+   * - ``recovery_i``
+     - in
+     - ``[MaxDomains]``
+     - Recovery mode of each domain, sampled in stage 0
+   * - ``init_done_o``
+     - out
+     - 1
+     - Registered. High once the initialization sweep has cleared the filter
+   * - ``sweep_start_i``
+     - in
+     - ``[MaxDomains]``
+     - One-cycle pulse per domain after a peer die reset
+   * - ``sweep_busy_o``
+     - out
+     - ``[MaxDomains]``
+     - Registered. High from the cycle after ``sweep_start_i`` until the domain's sweep has written its last set
+   * - ``req_valid_i``, ``req_i``
+     - in
+     - ``req_t``
+     - Stage 0. One operation, only in a home turn cycle of ``req_i.domain`` that allows its kind
+   * - ``start_o``
+     - out
+     - ``start_t``
+     - Stage 0, same cycle. Started, or refused as busy or full, and the HTN given
+   * - ``cancel_valid_o``, ``cancel_o``
+     - out
+     - ``cancel_t``
+     - Stage 1. The started operation was withdrawn because its victim is busy
+   * - ``label_i``
+     - in
+     - ``label_t``
+     - Stage 3. Label result of the operation started three cycles earlier
+   * - ``act_valid_o``, ``act_o``
+     - out
+     - ``act_t``
+     - Stage 3, registered except ``denied`` and the fields it selects. The decision, issued now
+   * - ``event_valid_i``, ``event_i``
+     - in
+     - ``[SfEventPorts]`` of ``event_t``
+     - Any cycle. Snoop answers, responses delivered, memory writes done
+   * - ``hold_valid_i``, ``hold_i``
+     - in
+     - ``[2]`` of ``hold_t``
+     - Any cycle. A write-back or evict is held at the home from now on
+   * - ``release_valid_i``, ``release_slot_i``
+     - in
+     - ``[2]`` of ``hold_slot_t``
+     - Any cycle. The held write-back or evict has been written or merged
+   * - ``query_domain_i``, ``query_line_i``, ``query_o``
+     - in, out
+     - ``[Queries]``, ``query_t``
+     - Same cycle. Table entry and hold of a line, for the home's candidate choice and for a snoop miss
+   * - ``entry_o``
+     - out
+     - ``[MaxDomains][Entries]`` of ``entry_t``
+     - Registered. Every table entry, for the home's response and write choice
+
+Starting an operation
+---------------------
+
+``req_t`` carries the operation, its source and its line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Meaning
+   * - ``domain``
+     - Owner of the home turn
+   * - ``op``
+     - Read-shared, read-unique, clean-unique, write-back, evict, recall, or the
+       dirty write of an open transaction
+   * - ``source``
+     - Local, peer or orphan (orphaned write-back)
+   * - ``line``
+     - Line offset. The set is bits 9:0, the tag bits 21:10
+   * - ``htn``
+     - Entry of the open transaction, dirty write only
+   * - ``id``
+     - Free for the home (tracker number, queue index). Echoed in the cancel
+       and the action
+
+The turn cycle decides which operations may be offered. A request offered in
+any other cycle, or by a domain that does not own the turn, is refused and
+flagged by an assertion.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Turn cycle
+     - Operations
+   * - 0
+     - Read-shared, read-unique, clean-unique (local or peer)
+   * - 1
+     - Write-back (local, peer, orphan), dirty write
+   * - 2
+     - Peer evict, recall
+   * - 3
+     - None from the home. The unit runs its sweeps here
+
+In stage 0 the line is compared with every valid entry of the domain's table
+and every hold of the domain. A read, evict or recall whose line has an entry
+or a hold is refused with ``busy``. A write-back is refused with ``busy`` only
+for a table entry, because its own hold is what brings it here. A dirty write
+is never refused. The unit also refuses every operation before
+``init_done_o``, and, while the domain's sweep runs, every peer operation.
+
+An operation that needs a new entry starts only if enough entries are free,
+otherwise it is refused with ``full``. It needs one entry for itself, one more
+if it is a peer read (its possible victim), and one more if a peer read of the
+same domain is in stage 1 now (that victim is allocated in this cycle). This
+reservation means a victim always finds an entry, so a victim is cancelled
+only when it is busy. A refused request stays in the home's queue and is
+offered again in a later turn. Nothing is lost and nothing is changed.
+
+A started operation takes the lowest free entry (``start_o.htn``), marked
+``in_pipe``. In the same cycle the set is read from every way the domain owns,
+and the home sends the label check for reads and write-backs to ``lc_label``.
+
+For example, with the default tables domain 0 owns ways 0 to 2. A peer
+read-unique of line ``0x12345`` offered in turn cycle 0 of turn 3 (frame cycle
+12) is compared against domain 0's entries and holds, takes entry 0 if the
+table is empty, and reads set ``0x345`` of banks 0 to 2. Its action leaves in
+frame cycle 15.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Action
+   * - 0
+     - Table and hold lookup, entry allocation, filter set read, label check
+       sent by the home
+   * - 1
+     - Filter data with forwarding, hit and free way, decision, victim check
+       and victim entry allocation, or cancel. The decision is registered
+   * - 2
+     - Waits for the label result
+   * - 3
+     - Label result. Filter write unless denied, action out (snoops, memory
+       write, grant), table flags set, ``in_pipe`` cleared
+
+Every operation takes exactly these stages, and the only stall is the cancel.
+A dirty write allocates nothing. It marks its entry ``write_busy`` in stage 0
+and gives ``mem_write`` in stage 3.
+
+The label result comes ``LabelLatency`` (3) cycles after the check starts, and
+a check can only start in a cycle of the domain's own turn, which is the start
+cycle. The filter write and the snoops must wait for it, so they sit in stage
+3 and not in stage 2 as in the Coherence document. This is the one departure
+from its three-stage pipeline. The memory write of a write-back leaves in
+stage 3 as well, which is the AW cycle the memory port already uses. The AR of
+a read leaves in stage 0 as before.
+
+Forwarding
+~~~~~~~~~~
+
+Stage 1 overlays two writes on the data read in stage 0, newest first: the
+write of the operation in stage 3 in this cycle and the write completed in the
+previous cycle. A filter write is one set with a way mask and one value (one
+way for an operation, every owned way with ``I`` for a sweep), so the overlay
+is a per-way match of set and mask. The write in stage 3 is taken only if its
+label result allows it.
+
+The operation in stage 2 is not forwarded, because its label result is still
+unknown. It never matters, because of the order of the turn cycles. One cycle
+apart we only find a read followed by a write-back, a write-back followed by
+an evict or recall, or the turn cycle 3 sweep before a read. A write-back,
+evict or recall uses only the way that holds its own line, and that line has
+no entry and is not a victim candidate (it is held), so the earlier operation
+cannot write that way. An assertion checks that the stage 1 operation never
+uses a way that the stage 2 operation writes, and another that the forwarded
+set equals a shadow copy of the filter in every other way.
+
+Victim and cancel
+~~~~~~~~~~~~~~~~~
+
+A peer read that misses takes the lowest free way the domain owns. If none is
+free, the victim is the first owned way at or after the domain's victim
+pointer, and the pointer moves past it. The victim line (its tag and the set)
+is compared with the domain's entries, its holds and the line allocated in
+stage 0 in the same cycle. If it matches, the read is cancelled: its entry is
+freed, ``cancel_o`` tells the home, and the home offers it again in a later
+turn. Otherwise the highest free entry becomes the victim's back-invalidation
+entry (kind ``back-invalidation``, ``in_pipe``) and the read goes on. Its
+filter write in stage 3 moves the way to the new line.
+
+Label result
+~~~~~~~~~~~~
+
+A denied operation goes through the same stages and cycles. In stage 3 its
+filter write is dropped, every snoop becomes a probe, and the victim entry
+sends a probe instead of a snoop-invalidate and keeps the way. The grant field
+stays as the allowed request would get it, so the home can size its error.
+Evicts, recalls and dirty writes have no label check and ignore ``label_i``.
+
+Note that a denied peer read's victim probe goes out under the victim's own
+entry, not under the read's entry as the Coherence document says. The victim
+entry is allocated in stage 1, before the result is known, and keeping it with
+a probe blocks the victim line for the same time as an allowed read would.
+
+Decision
+--------
+
+``x`` is the state of the way whose tag matches the line among the domain's
+ways, or ``I`` when none matches. Each row of the home actions table of the
+Coherence document is decided as below. Every read has ``mem_data`` set unless
+stated, because its AR went out in stage 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Operation
+     - Decision
+   * - local read-shared
+     - Peer snoop-invalidate if ``x`` is ``U`` or in recovery, and then the
+       hit way is written ``I``. Grant ``S`` if ``x`` is ``S`` and the peer is
+       not snooped, otherwise ``E`` with write permission (``write_allow``)
+       and ``S`` without
+   * - local read-unique, clean-unique
+     - Peer snoop-invalidate if ``x`` is ``S`` or ``U`` or in recovery, hit
+       way written ``I``. Grant ``E``
+   * - peer read-shared
+     - Local snoop-shared. Grant ``S``. Filter ``S`` in the hit way, a free
+       way or the victim's way
+   * - peer read-unique
+     - Local snoop-invalidate. Grant ``E``. Filter ``U``
+   * - peer clean-unique
+     - Local snoop-invalidate. Grant unique without data and no ``mem_data``
+       if ``x`` is ``S`` or ``U``, otherwise ``E``. Filter ``U``
+   * - peer write-back
+     - ``mem_write``. Hit way written ``I``
+   * - peer evict
+     - Hit way written ``I``. No memory access
+   * - local or orphaned write-back
+     - ``mem_write``. No filter access
+   * - recall
+     - Local snoop-invalidate, peer snoop-invalidate if ``x`` is ``S`` or
+       ``U`` or in recovery, hit way written ``I``
+   * - dirty write
+     - ``mem_write``
+
+``untracked`` is set when ``x`` is not what the protocol expects: a peer read
+that hits, a peer write-back with ``x`` other than ``U``, a peer evict with
+``x`` equal to ``I``. The unit still acts as listed, and the home treats it as
+an error outside recovery. Dirty data (``M`` to the local requester) is not
+decided here, because it depends on the snoop answer.
+
+The decision is one function with a case per row, so a new row (a local
+read-shared that snoops a ``U`` peer with snoop-shared and leaves the filter
+``S``) is one more branch.
+
+Actions
+-------
+
+``act_t`` gives, in stage 3, everything the home must issue in that cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Meaning
+   * - ``domain``, ``op``, ``source``, ``line``, ``htn``, ``id``
+     - The operation
+   * - ``denied``, ``recovery``
+     - Label result (``!allow``), recovery mode at start
+   * - ``untracked``
+     - See above
+   * - ``filter_old``, ``filter_write``, ``filter_new``
+     - ``x``, whether the filter was written, and the value written
+   * - ``snoop_local``
+     - None, snoop-shared, snoop-invalidate or probe to the local cluster
+   * - ``snoop_peer``
+     - None, snoop-invalidate or probe to the peer, under ``htn``
+   * - ``mem_data``
+     - The grant or response carries the memory data of the stage 0 AR
+   * - ``mem_write``
+     - The memory write (AW) is issued in this cycle
+   * - ``grant``
+     - ``S``, ``E`` or unique without data
+   * - ``victim``, ``victim_line``, ``victim_htn``, ``victim_snoop``
+     - Back-invalidation of the victim under its own entry, snoop-invalidate
+       or probe
+
+Home transaction table
+----------------------
+
+Each domain has its own table of 64 entries in flops, so no domain can take
+another's entries. An entry holds the line, its kind, the operation and
+source, and the flags below. ``entry_o`` shows them all.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Flag
+     - Set and cleared
+   * - ``recovery``
+     - Recovery mode at start
+   * - ``denied``, ``writable``
+     - Label result, set in stage 3
+   * - ``in_pipe``
+     - Set in stage 0 (stage 1 for a victim), cleared in stage 3
+   * - ``local_snoop``
+     - A local snoop or probe is out. Set in stage 3, cleared by a local answer
+   * - ``peer_snoop``
+     - A peer snoop or probe is out. Set in stage 3, cleared by a peer answer
+   * - ``write_needed``
+     - Dirty data waits for its memory write. Set by a dirty answer, cleared
+       when the dirty write starts
+   * - ``write_busy``
+     - A memory write is out. Set in stage 3 of a write-back and in stage 0 of
+       a dirty write, cleared by the write's B
+   * - ``rsp_pending``
+     - A read's response or grant has not been delivered. Set in stage 3,
+       cleared by the done event
+
+An entry closes in the cycle after all of ``in_pipe``, ``local_snoop``,
+``peer_snoop``, ``write_needed``, ``write_busy`` and ``rsp_pending`` are low.
+An evict therefore closes right after its stage 3. Events arrive on four
+ports, each naming a domain and an HTN, and take effect in the next cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Event
+     - Effect
+   * - peer answer
+     - Clears ``peer_snoop``. If ``dirty``, sets ``write_needed`` unless the
+       entry is a local read with ``writable``, which takes the data as ``M``
+   * - local answer
+     - Clears ``local_snoop``. If ``dirty``, sets ``write_needed``
+   * - done
+     - Clears ``rsp_pending``
+   * - write done
+     - Clears ``write_busy``
+
+The home takes a snoop miss on a held line as the held write-back's data by
+finding the hold with a query, releasing it and sending the answer as dirty.
+
+Table depth
+~~~~~~~~~~~
+
+A domain holding all 16 slots must carry 0.95 x 16/80 = 0.19 lines per cycle.
+A peer read holds its entry from start to its grant, about 100 cycles of
+memory latency plus four beats and the wait for its rotation cycle, call it
+110. A peer write-back holds it from start to its B, about 105. At the full
+link rate that is 0.19 x 110, about 21 entries. Once the domain's ways fill,
+most peer reads also back-invalidate a victim, whose entry lives for a link
+round trip of about 100 cycles and for a memory write if the victim was dirty.
+That brings the need to about 40 entries, and local reads come on top. We
+chose 64 entries, a power of two, which keeps the HTN at 6 bits. With the
+default tables domain 1 (8 slots) needs about half of that.
+
+A full table refuses starts (``start_o.full``) and the request waits in its
+queue. It never holds back another domain.
+
+Holds
+-----
+
+``hold_i`` records a write-back or evict held at the home: a local write-back
+from the cycle the port stages it, a peer write-back or evict from its arrival,
+and an orphaned write-back. Slots 0 to 127 are the peer tracker numbers, 128
+to 143 the four local write lines of each domain and 144 to 159 four orphan
+buffers per domain. Each slot belongs to one domain at a time, so holds do not
+interfere either. A hold placed in cycle n is seen by starts from cycle n+1,
+and a release in cycle n frees the line from cycle n+1. A write-back staged in
+the same cycle as a start therefore counts as staged after it, and the
+transaction's snoop miss must take it.
+
+Filter RAM
+----------
+
+An entry is a 12-bit tag and a 2-bit state (``I`` is 0), 14 bits. A way is
+owned by the domain that owns the tracker group with the same number
+(``tables_i.group_owner[w]``), and the wrapper has no write mask, so each way
+is its own bank. A domain reads and writes only the banks it owns, so domains
+never share a RAM port.
+
+Stage 3 of one operation falls in the same cycle as stage 0 of another, so a
+bank must read and write in one cycle, and the banks are ``lc_ram_1r1w``. A
+read and a write of one address in one cycle return the old word, and stage 1
+forwarding covers it. Read data is used only in the cycle after the read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Value
+   * - Banks
+     - 16, one per way, ``lc_ram_1r1w`` of 1,024 x 14 bits
+   * - Macro picked by ``pick_macro``
+     - ``fakeregfile_128x64``, 8 rows x 1 column per bank
+   * - Candidates per bank (0.01 um2)
+     - 32x46: 32 tiles, 670,912. 64x64: 16 tiles, 632,832. 128x64: 8 tiles,
+       371,792
+   * - Total
+     - 128 macros, 59,487 um2 with halos
+
+Only 14 of 64 bits are used. Four sets per word (256 x 56 bits) would fit two
+macros per bank, a quarter of the area, but a write would then carry three
+neighbouring entries and need forwarding at the write stage as well. We left
+that for later.
+
+Sweeps
+------
+
+After reset the unit clears every word of every bank, one set per turn cycle 3
+with ``time_i.run`` high, through the pipeline like any write. That takes 4,096
+cycles, less than the 8,192-cycle tag sweep of ``lc_label``, and no operation
+starts before ``init_done_o``. The table and the holds are flops and are
+cleared by the reset itself.
+
+``sweep_start_i[d]`` starts the clearing sweep of domain d after a peer die
+reset. In that cycle every filter write of domain d still in stages 1 to 3 is
+dropped. From then on, in each turn cycle 3 of d's home turns, one set of d's
+ways is written ``I``, from set 0 upward. With the default tables this takes
+1,024 turns of the domain, from 8,192 cycles for domain 1 to 40,960 for domain
+3. While it runs, peer operations of d are refused, and local operations see
+every set that the sweep has not yet written as all ``I``, so a local read
+does not snoop a peer that has lost its copies. ``sweep_busy_o[d]`` falls
+after the last set is written.
+
+Assertions
+----------
+
+The unit asserts at most one entry per line in each domain's table, at most
+one way per line in a set, forwarded data equal to the shadow filter in every
+way the stage 1 decision may use, writes only to banks of the operation's
+domain, no filter write in a denied operation, a cancel only with a busy
+victim (or a domain without ways), a started operation only in its turn cycle, and events only for valid
+entries.
+
+Not covered
+-----------
+
+A change of ``group_owner`` moves ways between domains, and their entries
+would have to be back-invalidated first. That handover is not built, and a
+domain that owns no way cannot take peer reads (they are cancelled until it
+owns one).

@@ -1,0 +1,178 @@
+// Snoop filter and home transaction table types
+
+package lc_sf_pkg;
+
+  import lc_pkg::*;
+
+  // Home transaction table entries per domain
+  localparam int unsigned SfEntries = 64;
+  localparam int unsigned HtnWidth = $clog2(SfEntries);
+
+  // Holders of a write-back or evict: one per tracker number, then four local
+  // write lines and four orphan buffers per domain
+  localparam int unsigned SfLocalHolds = 4;
+  localparam int unsigned SfOrphanHolds = 4;
+  localparam int unsigned SfHoldSlots = 128 + MaxDomains * (SfLocalHolds + SfOrphanHolds);
+  localparam int unsigned HoldSlotWidth = $clog2(SfHoldSlots);
+
+  // Table events per cycle
+  localparam int unsigned SfEventPorts = 4;
+
+  typedef logic [HtnWidth-1:0] htn_t;
+  typedef logic [HoldSlotWidth-1:0] hold_slot_t;
+
+  // Filter entry state, I is 0 so a cleared word is empty
+  typedef enum logic [1:0] {
+    LC_SF_I = 2'd0,
+    LC_SF_S = 2'd1,
+    LC_SF_U = 2'd2
+  } lc_sf_state_e;
+
+  // Operations started in the home pipeline
+  typedef enum logic [2:0] {
+    LC_SF_OP_READ_SHARED  = 3'd0,
+    LC_SF_OP_READ_UNIQUE  = 3'd1,
+    LC_SF_OP_CLEAN_UNIQUE = 3'd2,
+    LC_SF_OP_WRITE_BACK   = 3'd3,
+    LC_SF_OP_EVICT        = 3'd4,
+    LC_SF_OP_RECALL       = 3'd5,
+    LC_SF_OP_DIRTY_WRITE  = 3'd6
+  } lc_sf_op_e;
+
+  typedef enum logic [1:0] {
+    LC_SF_SRC_LOCAL  = 2'd0,
+    LC_SF_SRC_PEER   = 2'd1,
+    LC_SF_SRC_ORPHAN = 2'd2
+  } lc_sf_src_e;
+
+  // Home transaction table entry kinds
+  typedef enum logic [2:0] {
+    LC_SF_KIND_LOCAL_READ = 3'd0,
+    LC_SF_KIND_PEER_READ  = 3'd1,
+    LC_SF_KIND_BACK_INV   = 3'd2,
+    LC_SF_KIND_RECALL     = 3'd3,
+    LC_SF_KIND_WRITE_BACK = 3'd4,
+    LC_SF_KIND_EVICT      = 3'd5
+  } lc_sf_kind_e;
+
+  typedef enum logic [1:0] {
+    LC_SF_SNP_NONE   = 2'd0,
+    LC_SF_SNP_SHARED = 2'd1,
+    LC_SF_SNP_INV    = 2'd2,
+    LC_SF_SNP_PROBE  = 2'd3
+  } lc_sf_snoop_e;
+
+  typedef enum logic [1:0] {
+    LC_SF_GRANT_NONE        = 2'd0,
+    LC_SF_GRANT_S           = 2'd1,
+    LC_SF_GRANT_E           = 2'd2,
+    LC_SF_GRANT_UNIQUE_ONLY = 2'd3
+  } lc_sf_grant_e;
+
+  typedef enum logic [1:0] {
+    LC_SF_EV_PEER_ANSWER  = 2'd0,
+    LC_SF_EV_LOCAL_ANSWER = 2'd1,
+    LC_SF_EV_DONE         = 2'd2,
+    LC_SF_EV_WRITE_DONE   = 2'd3
+  } lc_sf_event_e;
+
+  // Start request, stage 0
+  typedef struct packed {
+    domain_t                domain;
+    lc_sf_op_e              op;
+    lc_sf_src_e             source;
+    line_offset_t           line;
+    htn_t                   htn;
+    logic [AxiIdWidth-1:0]  id;
+  } lc_sf_req_t;
+
+  // Start result, stage 0, same cycle
+  typedef struct packed {
+    logic started;
+    logic busy;
+    logic full;
+    htn_t htn;
+  } lc_sf_start_t;
+
+  // Label result, stage 3
+  typedef struct packed {
+    logic allow;
+    logic write_allow;
+  } lc_sf_label_t;
+
+  // Cancel, stage 1
+  typedef struct packed {
+    domain_t               domain;
+    lc_sf_op_e             op;
+    lc_sf_src_e            source;
+    line_offset_t          line;
+    logic [AxiIdWidth-1:0] id;
+  } lc_sf_cancel_t;
+
+  // Actions, stage 3
+  typedef struct packed {
+    domain_t               domain;
+    lc_sf_op_e             op;
+    lc_sf_src_e            source;
+    line_offset_t          line;
+    htn_t                  htn;
+    logic [AxiIdWidth-1:0] id;
+    logic                  denied;
+    logic                  recovery;
+    logic                  untracked;
+    lc_sf_state_e          filter_old;
+    logic                  filter_write;
+    lc_sf_state_e          filter_new;
+    lc_sf_snoop_e          snoop_local;
+    lc_sf_snoop_e          snoop_peer;
+    logic                  mem_data;
+    logic                  mem_write;
+    lc_sf_grant_e          grant;
+    logic                  victim;
+    line_offset_t          victim_line;
+    htn_t                  victim_htn;
+    lc_sf_snoop_e          victim_snoop;
+  } lc_sf_act_t;
+
+  // Table events
+  typedef struct packed {
+    domain_t      domain;
+    htn_t         htn;
+    lc_sf_event_e kind;
+    logic         dirty;
+  } lc_sf_event_t;
+
+  // Holds
+  typedef struct packed {
+    hold_slot_t   slot;
+    domain_t      domain;
+    line_offset_t line;
+  } lc_sf_hold_t;
+
+  // Line lookup
+  typedef struct packed {
+    logic       entry_hit;
+    htn_t       htn;
+    logic       hold_hit;
+    hold_slot_t hold_slot;
+  } lc_sf_query_t;
+
+  // Home transaction table entry
+  typedef struct packed {
+    logic         valid;
+    line_offset_t line;
+    lc_sf_kind_e  kind;
+    lc_sf_op_e    op;
+    lc_sf_src_e   source;
+    logic         recovery;
+    logic         denied;
+    logic         writable;
+    logic         in_pipe;
+    logic         local_snoop;
+    logic         peer_snoop;
+    logic         write_needed;
+    logic         write_busy;
+    logic         rsp_pending;
+  } lc_sf_entry_t;
+
+endpackage
