@@ -24,6 +24,8 @@ all: lint test elab
 lint:
 	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module lc_bridge
 	slang -q --top lc_bridge -f $(RTL_F)
+	$(VERILATOR) --lint-only -Wall rtl/lint_unit.vlt -f $(RTL_F) --top-module lc_sf
+	slang -q --top lc_sf -f $(RTL_F)
 
 # Self-checking tests
 $(BUILD)/top/obj/Vtb_top: $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+]')
@@ -47,6 +49,7 @@ test: test-link test-top
 elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	yosys -q -l $(BUILD)/elab/yosys_sf.log -s syn/elab_sf.ys
 
 # Planted faults, each applied to a copy of the RTL
 mutants:

@@ -3,6 +3,10 @@ rtl/lc_port_pkg.sv
 rtl/lc_home_pkg.sv
 rtl/ram/lc_ram_1rw.sv
 rtl/ram/lc_ram_1r1w.sv
+rtl/lc_sf_pkg.sv
+rtl/lc_sf_decide.sv
+rtl/lc_sf_table.sv
+rtl/lc_sf.sv
 rtl/lc_port_classify.sv
 rtl/lc_port_coh.sv
 rtl/lc_port_rdq.sv

@@ -175,4 +175,34 @@ package lc_sf_pkg;
     logic         rsp_pending;
   } lc_sf_entry_t;
 
+  // Decision of stage 1, before the label result
+  typedef struct packed {
+    logic         filter_read;
+    logic         filter_write;
+    lc_sf_state_e filter_new;
+    logic         new_way;
+    logic         checked;
+    logic         untracked;
+    lc_sf_snoop_e snoop_local;
+    lc_sf_snoop_e snoop_peer;
+    logic         mem_data;
+    logic         mem_write;
+    lc_sf_grant_e grant_writable;
+    lc_sf_grant_e grant_read_only;
+  } lc_sf_decision_t;
+
+  // Table update of stage 3
+  typedef struct packed {
+    domain_t domain;
+    htn_t    htn;
+    logic    denied;
+    logic    writable;
+    logic    local_snoop;
+    logic    peer_snoop;
+    logic    write_busy;
+    logic    rsp_pending;
+    logic    victim;
+    htn_t    victim_htn;
+  } lc_sf_finish_t;
+
 endpackage

@@ -1,0 +1,777 @@
+// Snoop filter, home transaction tables and the home pipeline that starts
+// coherent operations
+//
+// The home offers one operation per home turn cycle. Stage 0 looks its line
+// up and reads the filter set, stage 1 forwards the recent writes into the
+// set and decides, stage 2 waits for the label check, and stage 3 writes the
+// filter and hands the actions back. Each filter way is its own RAM bank, so
+// a domain reads and writes only the banks of the tracker groups it owns.
+
+module lc_sf
+  import lc_pkg::*;
+  import lc_sf_pkg::*;
+#(
+    parameter lc_cfg_t Cfg = LcDefaultCfg,
+    parameter int unsigned Entries = SfEntries,
+    parameter int unsigned HoldSlots = SfHoldSlots,
+    parameter int unsigned Queries = 2,
+    parameter type req_t = lc_sf_req_t,
+    parameter type start_t = lc_sf_start_t,
+    parameter type cancel_t = lc_sf_cancel_t,
+    parameter type label_t = lc_sf_label_t,
+    parameter type act_t = lc_sf_act_t,
+    parameter type event_t = lc_sf_event_t,
+    parameter type hold_t = lc_sf_hold_t,
+    parameter type query_t = lc_sf_query_t,
+    parameter type entry_t = lc_sf_entry_t,
+    localparam int unsigned HoldPorts = 2
+) (
+    input logic clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // The assertions read the reset in their disable condition
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    input lc_time_t                time_i,
+    input lc_tables_t              tables_i,
+    input logic   [MaxDomains-1:0] recovery_i,
+
+    // Sweeps
+    output logic                  init_done_o,
+    input  logic [MaxDomains-1:0] sweep_start_i,
+    output logic [MaxDomains-1:0] sweep_busy_o,
+
+    // Stage 0
+    input  logic   req_valid_i,
+    input  req_t   req_i,
+    output start_t start_o,
+
+    // Stage 1
+    output logic    cancel_valid_o,
+    output cancel_t cancel_o,
+
+    // Stage 3
+    input  label_t label_i,
+    output logic   act_valid_o,
+    output act_t   act_o,
+
+    // Table events
+    input logic   [SfEventPorts-1:0] event_valid_i,
+    input event_t [SfEventPorts-1:0] event_i,
+
+    // Held write-backs and evicts
+    input logic       [HoldPorts-1:0] hold_valid_i,
+    input hold_t      [HoldPorts-1:0] hold_i,
+    input logic       [HoldPorts-1:0] release_valid_i,
+    input hold_slot_t [HoldPorts-1:0] release_slot_i,
+
+    // Line lookups
+    input  domain_t      [Queries-1:0] query_domain_i,
+    input  line_offset_t [Queries-1:0] query_line_i,
+    output query_t       [Queries-1:0] query_o,
+
+    output entry_t [MaxDomains-1:0][Entries-1:0] entry_o
+);
+
+  localparam int unsigned Domains = Cfg.num_domains;
+  localparam int unsigned Sets = Cfg.sf_sets;
+  localparam int unsigned Ways = Cfg.sf_ways;
+  localparam int unsigned SetWidth = $clog2(Sets);
+  localparam int unsigned FilterTagWidth = LineOffsetWidth - SetWidth;
+  localparam int unsigned WayWidth = $clog2(Ways);
+  localparam int unsigned CountWidth = $clog2(Entries + 1);
+
+  localparam int unsigned ReadCycle = 0;
+  localparam int unsigned WriteCycle = 1;
+  localparam int unsigned NoMemoryCycle = 2;
+  localparam int unsigned ConfigCycle = 3;
+
+  typedef logic [SetWidth-1:0] set_t;
+  typedef logic [FilterTagWidth-1:0] tag_t;
+  typedef logic [WayWidth-1:0] way_t;
+  typedef logic [Ways-1:0] way_mask_t;
+
+  typedef struct packed {
+    lc_sf_state_e state;
+    tag_t         tag;
+  } filter_entry_t;
+
+  localparam int unsigned FilterEntryWidth = $bits(filter_entry_t);
+
+  // Operation in stage 1
+  typedef struct packed {
+    logic                  valid;
+    logic                  sweep;
+    logic                  init;
+    logic                  kill;
+    domain_t               domain;
+    lc_sf_op_e             op;
+    lc_sf_src_e            source;
+    line_offset_t          line;
+    htn_t                  htn;
+    logic [AxiIdWidth-1:0] id;
+    logic                  recovery;
+    way_mask_t             own;
+    way_mask_t             sweep_mask;
+  } stage1_t;
+
+  // Operation in stages 2 and 3
+  typedef struct packed {
+    logic                  valid;
+    logic                  sweep;
+    logic                  init;
+    logic                  kill;
+    domain_t               domain;
+    lc_sf_op_e             op;
+    lc_sf_src_e            source;
+    line_offset_t          line;
+    htn_t                  htn;
+    logic [AxiIdWidth-1:0] id;
+    logic                  recovery;
+    lc_sf_decision_t       decision;
+    lc_sf_state_e          state;
+    set_t                  set;
+    way_mask_t             mask;
+    filter_entry_t         value;
+    logic                  victim;
+    line_offset_t          victim_line;
+    htn_t                  victim_htn;
+  } stage_t;
+
+  typedef struct packed {
+    logic          valid;
+    set_t          set;
+    way_mask_t     mask;
+    filter_entry_t value;
+  } filter_write_t;
+
+  function automatic logic is_read(input lc_sf_op_e op);
+    return op inside {LC_SF_OP_READ_SHARED, LC_SF_OP_READ_UNIQUE, LC_SF_OP_CLEAN_UNIQUE};
+  endfunction
+
+  function automatic logic reads_filter(input lc_sf_op_e op, input lc_sf_src_e source);
+    return is_read(op) || op inside {LC_SF_OP_EVICT, LC_SF_OP_RECALL} ||
+        (op == LC_SF_OP_WRITE_BACK && source == LC_SF_SRC_PEER);
+  endfunction
+
+  function automatic lc_sf_kind_e kind_of(input lc_sf_op_e op, input lc_sf_src_e source);
+    if (is_read(op)) begin
+      return (source == LC_SF_SRC_PEER) ? LC_SF_KIND_PEER_READ : LC_SF_KIND_LOCAL_READ;
+    end
+    unique case (op)
+      LC_SF_OP_EVICT: return LC_SF_KIND_EVICT;
+      LC_SF_OP_RECALL: return LC_SF_KIND_RECALL;
+      default: return LC_SF_KIND_WRITE_BACK;
+    endcase
+  endfunction
+
+  function automatic logic [TurnCycleWidth-1:0] turn_cycle_of(input lc_sf_op_e op);
+    if (is_read(op)) return TurnCycleWidth'(ReadCycle);
+    if (op inside {LC_SF_OP_EVICT, LC_SF_OP_RECALL}) return TurnCycleWidth'(NoMemoryCycle);
+    return TurnCycleWidth'(WriteCycle);
+  endfunction
+
+  function automatic way_t lowest_way(input way_mask_t bits);
+    way_t way;
+    way = '0;
+    for (int w = Ways - 1; w >= 0; w--) begin
+      if (bits[w]) way = way_t'(w);
+    end
+    return way;
+  endfunction
+
+  // First owned way at or after start, a fixed tree over the offsets
+  function automatic way_t first_owned(input way_mask_t own, input way_t start);
+    way_t way;
+    way = start;
+    for (int i = Ways - 1; i >= 0; i--) begin
+      logic [WayWidth:0] candidate;
+      candidate = {1'b0, start} + (WayWidth + 1)'(i);
+      if (candidate >= (WayWidth + 1)'(Ways)) candidate = candidate - (WayWidth + 1)'(Ways);
+      if (own[candidate[WayWidth-1:0]]) way = candidate[WayWidth-1:0];
+    end
+    return way;
+  endfunction
+
+  function automatic way_t next_way(input way_t way);
+    return (way == way_t'(Ways - 1)) ? '0 : way + 1'b1;
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the turn, the turn cycle and two tables are read
+  logic unused_inputs;
+  assign unused_inputs = ^{time_i, tables_i};
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Ways of each domain
+  way_mask_t [Domains-1:0] own;
+
+  always_comb begin
+    for (int d = 0; d < Domains; d++) begin
+      for (int w = 0; w < Ways; w++) begin
+        own[d][w] = tables_i.group_owner[w] == domain_t'(d);
+      end
+    end
+  end
+
+  // Sweep state
+  logic init_done_q;
+  logic init_issued_q;
+  set_t init_set_q;
+  logic [Domains-1:0] sweep_kill;
+  logic [Domains-1:0] sweep_busy_q;
+  logic [Domains-1:0] sweep_issued_q;
+  set_t [Domains-1:0] sweep_issue_set_q;
+  set_t [Domains-1:0] sweep_written_set_q;
+
+  always_comb begin
+    for (int d = 0; d < Domains; d++) sweep_kill[d] = sweep_start_i[d] && init_done_q;
+  end
+
+  stage1_t s1_q;
+  stage_t s2_q;
+  stage_t s3_q;
+  filter_write_t last_write_q;
+  filter_write_t write_now;
+
+  // Stage 0: legality, lookup, allocation
+  logic req_turn_ok;
+  logic req_legal;
+  logic req_dirty;
+  logic req_write_back;
+  logic req_peer;
+  logic req_line_busy;
+  logic req_sweep_refused;
+  logic [CountWidth-1:0] req_needed;
+  logic [CountWidth-1:0] free_count;
+  logic lookup_entry_hit;
+  logic lookup_hold_hit;
+  logic alloc;
+  htn_t alloc_htn;
+  entry_t alloc_entry;
+  logic s1_peer_read;
+  logic req_started;
+  logic req_read;
+
+  assign req_turn_ok = time_i.run && (tables_i.home_owner[time_i.turn] == req_i.domain) &&
+      (time_i.turn_cycle == turn_cycle_of(req_i.op));
+  assign req_legal = req_valid_i && req_turn_ok && init_done_q;
+  assign req_dirty = req_i.op == LC_SF_OP_DIRTY_WRITE;
+  assign req_write_back = req_i.op == LC_SF_OP_WRITE_BACK;
+  assign req_peer = req_i.source == LC_SF_SRC_PEER;
+
+  // A write-back is held on its own line, so only a table entry stops it
+  assign req_line_busy = lookup_entry_hit || (lookup_hold_hit && !req_write_back);
+  assign req_sweep_refused = req_peer && (sweep_busy_q[req_i.domain] || sweep_kill[req_i.domain]);
+
+  // One entry, one more for a peer read's victim, one more for the victim
+  // that a peer read in stage 1 may take in this cycle
+  assign s1_peer_read = s1_q.valid && !s1_q.sweep && is_read(s1_q.op) &&
+      (s1_q.source == LC_SF_SRC_PEER) && (s1_q.domain == req_i.domain);
+  assign req_needed = CountWidth'(1) + CountWidth'(is_read(req_i.op) && req_peer) +
+      CountWidth'(s1_peer_read);
+
+  assign alloc = req_legal && !req_dirty && !req_line_busy && !req_sweep_refused &&
+      (free_count >= req_needed);
+  assign req_started = alloc || (req_legal && req_dirty);
+  assign req_read = alloc && reads_filter(req_i.op, req_i.source);
+
+  always_comb begin
+    alloc_entry = '0;
+    alloc_entry.valid = 1'b1;
+    alloc_entry.line = req_i.line;
+    alloc_entry.kind = kind_of(req_i.op, req_i.source);
+    alloc_entry.op = req_i.op;
+    alloc_entry.source = req_i.source;
+    alloc_entry.recovery = recovery_i[req_i.domain];
+    alloc_entry.in_pipe = 1'b1;
+  end
+
+  always_comb begin
+    start_o = '0;
+    start_o.started = req_started;
+    start_o.busy = req_valid_i && !req_started && (!init_done_q ||
+        (req_legal && !req_dirty && (req_line_busy || req_sweep_refused)));
+    start_o.full = req_legal && !req_dirty && !req_line_busy && !req_sweep_refused &&
+        (free_count < req_needed);
+    start_o.htn = req_dirty ? req_i.htn : alloc_htn;
+  end
+
+  // Sweep operations in turn cycle 3
+  logic config_cycle;
+  domain_t turn_owner;
+  logic init_op;
+  logic sweep_op;
+
+  assign config_cycle = time_i.run && (time_i.turn_cycle == TurnCycleWidth'(ConfigCycle));
+  assign turn_owner = tables_i.home_owner[time_i.turn];
+  assign init_op = config_cycle && !init_done_q && !init_issued_q;
+  assign sweep_op = config_cycle && init_done_q && sweep_busy_q[turn_owner] &&
+      !sweep_issued_q[turn_owner] && !sweep_kill[turn_owner];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_q <= '0;
+    end else begin
+      s1_q <= '0;
+      if (alloc || (req_legal && req_dirty)) begin
+        s1_q.valid <= 1'b1;
+        s1_q.kill <= sweep_kill[req_i.domain];
+        s1_q.domain <= req_i.domain;
+        s1_q.op <= req_i.op;
+        s1_q.source <= req_i.source;
+        s1_q.line <= req_i.line;
+        s1_q.htn <= req_dirty ? req_i.htn : alloc_htn;
+        s1_q.id <= req_i.id;
+        s1_q.recovery <= recovery_i[req_i.domain];
+        s1_q.own <= own[req_i.domain];
+      end else if (init_op) begin
+        s1_q.valid <= 1'b1;
+        s1_q.sweep <= 1'b1;
+        s1_q.init <= 1'b1;
+        s1_q.line <= line_offset_t'(init_set_q);
+        s1_q.sweep_mask <= '1;
+      end else if (sweep_op) begin
+        s1_q.valid <= 1'b1;
+        s1_q.sweep <= 1'b1;
+        s1_q.domain <= turn_owner;
+        s1_q.line <= line_offset_t'(sweep_issue_set_q[turn_owner]);
+        s1_q.own <= own[turn_owner];
+        s1_q.sweep_mask <= own[turn_owner];
+      end
+    end
+  end
+
+  // Filter banks, one per way
+  filter_entry_t [Ways-1:0] bank_rdata;
+  way_mask_t bank_we;
+
+  for (genvar w = 0; w < Ways; w++) begin : g_bank
+    logic [FilterEntryWidth-1:0] rdata;
+
+    lc_ram_1r1w #(
+        .Depth(Sets),
+        .Width(FilterEntryWidth)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .we_i   (bank_we[w]),
+        .waddr_i(write_now.set),
+        .wdata_i(write_now.value),
+        .re_i   (req_read && own[req_i.domain][w]),
+        .raddr_i(req_i.line[SetWidth-1:0]),
+        .rdata_o(rdata)
+    );
+
+    assign bank_rdata[w] = rdata;
+  end
+
+  // Stage 1: forwarding, newest first
+  set_t s1_set;
+  tag_t s1_tag;
+  logic s1_masked;
+  filter_entry_t [Ways-1:0] view;
+
+  assign s1_set = s1_q.line[SetWidth-1:0];
+  assign s1_tag = s1_q.line[LineOffsetWidth-1:SetWidth];
+
+  // Sets the domain's sweep has not reached yet read as empty
+  assign s1_masked = sweep_busy_q[s1_q.domain] && (s1_set >= sweep_written_set_q[s1_q.domain]);
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      view[w] = bank_rdata[w];
+      if (last_write_q.valid && (last_write_q.set == s1_set) && last_write_q.mask[w]) begin
+        view[w] = last_write_q.value;
+      end
+      if (write_now.valid && (write_now.set == s1_set) && write_now.mask[w]) begin
+        view[w] = write_now.value;
+      end
+      if (s1_masked) view[w] = '0;
+    end
+  end
+
+  // Hit, free way and victim
+  way_mask_t hit;
+  way_mask_t free_ways;
+  lc_sf_state_e s1_state;
+  way_t hit_way;
+  way_t free_way;
+  way_t victim_way;
+  way_t [Domains-1:0] victim_ptr_q;
+  lc_sf_decision_t decision;
+
+  always_comb begin
+    s1_state = LC_SF_I;
+    for (int w = 0; w < Ways; w++) begin
+      hit[w] = s1_q.own[w] && (view[w].state != LC_SF_I) && (view[w].tag == s1_tag);
+      free_ways[w] = s1_q.own[w] && (view[w].state == LC_SF_I);
+      if (hit[w]) s1_state = view[w].state;
+    end
+  end
+
+  assign hit_way = lowest_way(hit);
+  assign free_way = lowest_way(free_ways);
+  assign victim_way = first_owned(s1_q.own, victim_ptr_q[s1_q.domain]);
+
+  lc_sf_decide u_decide (
+      .op_i      (s1_q.op),
+      .source_i  (s1_q.source),
+      .state_i   (s1_state),
+      .recovery_i(s1_q.recovery),
+      .decision_o(decision)
+  );
+
+  logic s1_op;
+  logic use_victim;
+  logic victim_busy;
+  logic cancel;
+  logic victim_alloc;
+  htn_t victim_htn;
+  line_offset_t victim_line;
+  entry_t victim_entry;
+  way_t target_way;
+
+  assign s1_op = s1_q.valid && !s1_q.sweep;
+  assign use_victim = s1_op && decision.new_way && !(|free_ways);
+  assign victim_line = {view[victim_way].tag, s1_set};
+  assign cancel = use_victim && (victim_busy || !(|s1_q.own));
+  assign victim_alloc = use_victim && !cancel;
+
+  always_comb begin
+    if (|hit) target_way = hit_way;
+    else if (|free_ways) target_way = free_way;
+    else target_way = victim_way;
+  end
+
+  always_comb begin
+    victim_entry = '0;
+    victim_entry.valid = 1'b1;
+    victim_entry.line = victim_line;
+    victim_entry.kind = LC_SF_KIND_BACK_INV;
+    victim_entry.op = s1_q.op;
+    victim_entry.source = LC_SF_SRC_PEER;
+    victim_entry.recovery = s1_q.recovery;
+    victim_entry.in_pipe = 1'b1;
+  end
+
+  always_comb begin
+    cancel_o = '0;
+    cancel_o.domain = s1_q.domain;
+    cancel_o.op = s1_q.op;
+    cancel_o.source = s1_q.source;
+    cancel_o.line = s1_q.line;
+    cancel_o.id = s1_q.id;
+  end
+
+  assign cancel_valid_o = cancel;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_ptr_q <= '0;
+    end else if (use_victim) begin
+      victim_ptr_q[s1_q.domain] <= next_way(victim_way);
+    end
+  end
+
+  // Stage 1 result, registered
+  stage_t s2_d;
+
+  always_comb begin
+    s2_d = '0;
+    s2_d.valid = s1_q.valid && !cancel;
+    s2_d.sweep = s1_q.sweep;
+    s2_d.init = s1_q.init;
+    s2_d.kill = s1_q.kill || (!s1_q.init && sweep_kill[s1_q.domain]);
+    s2_d.domain = s1_q.domain;
+    s2_d.op = s1_q.op;
+    s2_d.source = s1_q.source;
+    s2_d.line = s1_q.line;
+    s2_d.htn = s1_q.htn;
+    s2_d.id = s1_q.id;
+    s2_d.recovery = s1_q.recovery;
+    s2_d.set = s1_set;
+    if (s1_q.sweep) begin
+      s2_d.mask = s1_q.sweep_mask;
+    end else begin
+      s2_d.decision = decision;
+      s2_d.state = s1_state;
+      if (decision.filter_write) s2_d.mask = way_mask_t'(1) << target_way;
+      if (decision.filter_new != LC_SF_I) begin
+        s2_d.value.state = decision.filter_new;
+        s2_d.value.tag = s1_tag;
+      end
+      s2_d.victim = victim_alloc;
+      s2_d.victim_line = victim_line;
+      s2_d.victim_htn = victim_htn;
+    end
+  end
+
+  // Stage 2 waits for the label result
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_q <= '0;
+      s3_q <= '0;
+    end else begin
+      s2_q <= s2_d;
+      s3_q <= s2_q;
+      s3_q.kill <= s2_q.kill || (!s2_q.init && sweep_kill[s2_q.domain]);
+    end
+  end
+
+  // Stage 3: label result, filter write, actions
+  logic s3_op;
+  logic denied;
+
+  assign s3_op = s3_q.valid && !s3_q.sweep;
+  assign denied = s3_op && s3_q.decision.checked && !label_i.allow;
+
+  always_comb begin
+    write_now.valid = s3_q.valid && (|s3_q.mask) && !denied && !s3_q.kill &&
+        !(!s3_q.init && sweep_kill[s3_q.domain]);
+    write_now.set = s3_q.set;
+    write_now.mask = s3_q.mask;
+    write_now.value = s3_q.value;
+    bank_we = write_now.valid ? s3_q.mask : '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_write_q <= '0;
+    end else begin
+      last_write_q <= write_now;
+    end
+  end
+
+  function automatic lc_sf_snoop_e probe_if(input lc_sf_snoop_e snoop, input logic probe);
+    return (probe && snoop != LC_SF_SNP_NONE) ? LC_SF_SNP_PROBE : snoop;
+  endfunction
+
+  always_comb begin
+    act_o = '0;
+    act_o.domain = s3_q.domain;
+    act_o.op = s3_q.op;
+    act_o.source = s3_q.source;
+    act_o.line = s3_q.line;
+    act_o.htn = s3_q.htn;
+    act_o.id = s3_q.id;
+    act_o.denied = denied;
+    act_o.recovery = s3_q.recovery;
+    act_o.untracked = s3_q.decision.untracked;
+    act_o.filter_old = s3_q.state;
+    act_o.filter_write = write_now.valid;
+    act_o.filter_new = s3_q.decision.filter_new;
+    act_o.snoop_local = probe_if(s3_q.decision.snoop_local, denied);
+    act_o.snoop_peer = probe_if(s3_q.decision.snoop_peer, denied);
+    act_o.mem_data = s3_q.decision.mem_data;
+    act_o.mem_write = s3_q.decision.mem_write;
+    act_o.grant = label_i.write_allow ? s3_q.decision.grant_writable :
+        s3_q.decision.grant_read_only;
+    act_o.victim = s3_q.victim;
+    act_o.victim_line = s3_q.victim_line;
+    act_o.victim_htn = s3_q.victim_htn;
+    act_o.victim_snoop = s3_q.victim ? (denied ? LC_SF_SNP_PROBE : LC_SF_SNP_INV) :
+        LC_SF_SNP_NONE;
+  end
+
+  assign act_valid_o = s3_op;
+
+  // Table flags of what stage 3 sent
+  logic finish;
+  lc_sf_finish_t finish_info;
+
+  assign finish = s3_op && (s3_q.op != LC_SF_OP_DIRTY_WRITE);
+
+  always_comb begin
+    finish_info = '0;
+    finish_info.domain = s3_q.domain;
+    finish_info.htn = s3_q.htn;
+    finish_info.denied = denied;
+    finish_info.writable = s3_q.decision.checked && label_i.write_allow;
+    finish_info.local_snoop = act_o.snoop_local != LC_SF_SNP_NONE;
+    finish_info.peer_snoop = act_o.snoop_peer != LC_SF_SNP_NONE;
+    finish_info.write_busy = s3_q.decision.mem_write;
+    finish_info.rsp_pending = is_read(s3_q.op);
+    finish_info.victim = s3_q.victim;
+    finish_info.victim_htn = s3_q.victim_htn;
+  end
+
+  // Sweep progress
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+      init_issued_q <= 1'b0;
+      init_set_q <= '0;
+      sweep_busy_q <= '0;
+      sweep_issued_q <= '0;
+      sweep_issue_set_q <= '0;
+      sweep_written_set_q <= '0;
+    end else begin
+      if (init_op) begin
+        init_set_q <= init_set_q + 1'b1;
+        if (init_set_q == set_t'(Sets - 1)) init_issued_q <= 1'b1;
+      end
+      if (write_now.valid && s3_q.init && (s3_q.set == set_t'(Sets - 1))) init_done_q <= 1'b1;
+
+      if (sweep_op) begin
+        sweep_issue_set_q[turn_owner] <= sweep_issue_set_q[turn_owner] + 1'b1;
+        if (sweep_issue_set_q[turn_owner] == set_t'(Sets - 1)) sweep_issued_q[turn_owner] <= 1'b1;
+      end
+      if (write_now.valid && s3_q.sweep && !s3_q.init) begin
+        sweep_written_set_q[s3_q.domain] <= sweep_written_set_q[s3_q.domain] + 1'b1;
+        if (s3_q.set == set_t'(Sets - 1)) sweep_busy_q[s3_q.domain] <= 1'b0;
+      end
+
+      for (int d = 0; d < Domains; d++) begin
+        if (sweep_kill[d]) begin
+          sweep_busy_q[d] <= 1'b1;
+          sweep_issued_q[d] <= 1'b0;
+          sweep_issue_set_q[d] <= '0;
+          sweep_written_set_q[d] <= '0;
+        end
+      end
+    end
+  end
+
+  assign init_done_o = init_done_q;
+
+  always_comb begin
+    sweep_busy_o = '0;
+    sweep_busy_o[Domains-1:0] = sweep_busy_q;
+  end
+
+  // Tables and holds
+  lc_sf_table #(
+      .Cfg      (Cfg),
+      .Entries  (Entries),
+      .HoldSlots(HoldSlots),
+      .Queries  (Queries),
+      .HoldPorts(HoldPorts),
+      .event_t  (event_t),
+      .hold_t   (hold_t),
+      .query_t  (query_t),
+      .entry_t  (entry_t)
+  ) u_table (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .lookup_domain_i   (req_i.domain),
+      .lookup_line_i     (req_i.line),
+      .lookup_entry_hit_o(lookup_entry_hit),
+      .lookup_hold_hit_o (lookup_hold_hit),
+      .free_count_o      (free_count),
+      .alloc_i           (alloc),
+      .alloc_entry_i     (alloc_entry),
+      .alloc_htn_o       (alloc_htn),
+      .dirty_start_i     (req_legal && req_dirty),
+      .dirty_domain_i    (req_i.domain),
+      .dirty_htn_i       (req_i.htn),
+      .victim_domain_i   (s1_q.domain),
+      .victim_line_i     (victim_line),
+      .victim_busy_o     (victim_busy),
+      .victim_alloc_i    (victim_alloc),
+      .victim_entry_i    (victim_entry),
+      .victim_htn_o      (victim_htn),
+      .cancel_i          (cancel),
+      .cancel_domain_i   (s1_q.domain),
+      .cancel_htn_i      (s1_q.htn),
+      .finish_i          (finish),
+      .finish_info_i     (finish_info),
+      .event_valid_i     (event_valid_i),
+      .event_i           (event_i),
+      .hold_valid_i      (hold_valid_i),
+      .hold_i            (hold_i),
+      .release_valid_i   (release_valid_i),
+      .release_slot_i    (release_slot_i),
+      .query_domain_i    (query_domain_i),
+      .query_line_i      (query_line_i),
+      .query_o           (query_o),
+      .entry_o           (entry_o)
+  );
+
+`ifndef SYNTHESIS
+  // Shadow of the filter, written with the banks
+  filter_entry_t shadow[Sets][Ways];
+
+  always_ff @(posedge clk_i) begin
+    if (write_now.valid) begin
+      for (int w = 0; w < Ways; w++) begin
+        if (write_now.mask[w]) shadow[write_now.set][w] <= write_now.value;
+      end
+    end
+  end
+
+  // Ways the stage 1 decision depends on, and the ways that the label-pending
+  // operation in stage 2 will write in the same set
+  way_mask_t used_ways;
+  way_mask_t pending_ways;
+  logic forward_mismatch;
+
+  assign used_ways = (decision.new_way && !(|hit)) ? s1_q.own : hit;
+  assign pending_ways = (s2_q.valid && !s2_q.sweep && (s2_q.set == s1_set)) ? s2_q.mask : '0;
+
+  always_comb begin
+    forward_mismatch = 1'b0;
+    for (int w = 0; w < Ways; w++) begin
+      filter_entry_t expected;
+      expected = shadow[s1_set][w];
+      if (write_now.valid && (write_now.set == s1_set) && write_now.mask[w]) begin
+        expected = write_now.value;
+      end
+      if (s1_q.own[w] && !pending_ways[w] && (view[w] != expected)) forward_mismatch = 1'b1;
+    end
+  end
+
+  a_forwarded_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s1_op && decision.filter_read && !s1_masked |-> !forward_mismatch)
+  else $error("lc_sf: forwarded filter set differs from the filter after earlier writes");
+
+  a_pending_unused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s1_op && decision.filter_read |-> (pending_ways & used_ways) == '0)
+  else $error("lc_sf: decision uses a way that a label-pending operation writes");
+
+  a_one_way_per_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_op |-> $onehot0(hit))
+  else $error("lc_sf: line held in two ways of a set");
+
+  a_own_ways_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (|bank_we) && !s3_q.init |-> (bank_we & ~own[s3_q.domain]) == '0)
+  else $error("lc_sf: filter write to a way of another domain");
+
+  a_no_denied_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) denied |-> bank_we == '0)
+  else $error("lc_sf: filter written by a denied operation");
+
+  a_cancel_busy_victim :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cancel_valid_o |-> use_victim && (victim_busy || s1_q.own == '0))
+  else $error("lc_sf: cancel without a busy victim");
+
+  a_start_in_turn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_valid_i && init_done_q |-> req_turn_ok)
+  else $error("lc_sf: operation offered outside its turn cycle");
+
+  a_start_excl :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $onehot0({start_o.started, start_o.busy, start_o.full}))
+  else $error("lc_sf: start result not exclusive");
+
+  a_no_sweep_with_op :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_started |-> !init_op && !sweep_op)
+  else $error("lc_sf: operation started in a sweep cycle");
+
+  a_victim_free_way :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      victim_alloc |-> view[victim_way].state != LC_SF_I && s1_q.own[victim_way])
+  else $error("lc_sf: victim way empty or not owned");
+
+  a_ways_fit_groups :
+  assert property (@(posedge clk_i) Ways <= MaxGroups && Entries <= (1 << HtnWidth) &&
+      HoldSlots <= (1 << HoldSlotWidth))
+  else $error("lc_sf: configuration does not fit the fixed widths");
+`endif
+
+endmodule

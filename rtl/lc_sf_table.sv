@@ -1,0 +1,376 @@
+// Home transaction tables of every domain and the held write-backs and evicts
+//
+// Each domain has its own table in flops. Stage 0 looks a line up and takes
+// the lowest free entry, stage 1 looks the victim line up and takes the
+// highest free entry, and stage 3 sets the flags of what the operation sent.
+// Events clear flags, and an entry whose flags are all low is freed in the
+// next cycle.
+
+module lc_sf_table
+  import lc_pkg::*;
+  import lc_sf_pkg::*;
+#(
+    parameter lc_cfg_t Cfg = LcDefaultCfg,
+    parameter int unsigned Entries = SfEntries,
+    parameter int unsigned HoldSlots = SfHoldSlots,
+    parameter int unsigned Queries = 2,
+    parameter int unsigned HoldPorts = 2,
+    parameter type event_t = lc_sf_event_t,
+    parameter type hold_t = lc_sf_hold_t,
+    parameter type query_t = lc_sf_query_t,
+    parameter type entry_t = lc_sf_entry_t,
+    parameter type finish_t = lc_sf_finish_t,
+    localparam int unsigned Domains = Cfg.num_domains,
+    localparam int unsigned CountWidth = $clog2(Entries + 1)
+) (
+    input logic clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // The assertions read the reset in their disable condition
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    // Stage 0 lookup and allocation
+    input  domain_t                 lookup_domain_i,
+    input  line_offset_t            lookup_line_i,
+    output logic                    lookup_entry_hit_o,
+    output logic                    lookup_hold_hit_o,
+    output logic [CountWidth-1:0]   free_count_o,
+    input  logic                    alloc_i,
+    input  entry_t                  alloc_entry_i,
+    output htn_t                    alloc_htn_o,
+
+    // Dirty write start, stage 0
+    input logic    dirty_start_i,
+    input domain_t dirty_domain_i,
+    input htn_t    dirty_htn_i,
+
+    // Stage 1 victim and cancel
+    input  domain_t      victim_domain_i,
+    input  line_offset_t victim_line_i,
+    output logic         victim_busy_o,
+    input  logic         victim_alloc_i,
+    input  entry_t       victim_entry_i,
+    output htn_t         victim_htn_o,
+    input  logic         cancel_i,
+    input  domain_t      cancel_domain_i,
+    input  htn_t         cancel_htn_i,
+
+    // Stage 3
+    input logic    finish_i,
+    input finish_t finish_info_i,
+
+    // Events
+    input logic   [SfEventPorts-1:0] event_valid_i,
+    input event_t [SfEventPorts-1:0] event_i,
+
+    // Holds
+    input logic       [HoldPorts-1:0] hold_valid_i,
+    input hold_t      [HoldPorts-1:0] hold_i,
+    input logic       [HoldPorts-1:0] release_valid_i,
+    input hold_slot_t [HoldPorts-1:0] release_slot_i,
+
+    // Queries
+    input  domain_t      [Queries-1:0] query_domain_i,
+    input  line_offset_t [Queries-1:0] query_line_i,
+    output query_t       [Queries-1:0] query_o,
+
+    output entry_t [MaxDomains-1:0][Entries-1:0] entry_o
+);
+
+  typedef struct packed {
+    logic         valid;
+    domain_t      domain;
+    line_offset_t line;
+  } hold_entry_t;
+
+  entry_t [Domains-1:0][Entries-1:0] table_q;
+  hold_entry_t [HoldSlots-1:0] holds_q;
+
+  // Line search in one domain
+  function automatic logic [Entries-1:0] entry_matches(input entry_t [Entries-1:0] entries,
+                                                        input line_offset_t line);
+    logic [Entries-1:0] found;
+    for (int e = 0; e < Entries; e++) begin
+      found[e] = entries[e].valid && (entries[e].line == line);
+    end
+    return found;
+  endfunction
+
+  function automatic logic [HoldSlots-1:0] hold_matches(input hold_entry_t [HoldSlots-1:0] holds,
+                                                         input domain_t domain,
+                                                         input line_offset_t line);
+    logic [HoldSlots-1:0] found;
+    for (int h = 0; h < HoldSlots; h++) begin
+      found[h] = holds[h].valid && (holds[h].domain == domain) && (holds[h].line == line);
+    end
+    return found;
+  endfunction
+
+  function automatic htn_t lowest_index(input logic [Entries-1:0] bits);
+    htn_t position;
+    position = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (bits[e]) position = htn_t'(e);
+    end
+    return position;
+  endfunction
+
+  function automatic htn_t highest_index(input logic [Entries-1:0] bits);
+    htn_t position;
+    position = '0;
+    for (int e = 0; e < Entries; e++) begin
+      if (bits[e]) position = htn_t'(e);
+    end
+    return position;
+  endfunction
+
+  function automatic hold_slot_t lowest_hold(input logic [HoldSlots-1:0] bits);
+    hold_slot_t position;
+    position = '0;
+    for (int h = HoldSlots - 1; h >= 0; h--) begin
+      if (bits[h]) position = hold_slot_t'(h);
+    end
+    return position;
+  endfunction
+
+  // Free entries
+  logic [Domains-1:0][Entries-1:0] free;
+
+  always_comb begin
+    for (int d = 0; d < Domains; d++) begin
+      for (int e = 0; e < Entries; e++) begin
+        free[d][e] = !table_q[d][e].valid;
+      end
+    end
+  end
+
+  // Stage 0 lookup
+  logic [Entries-1:0] lookup_entries;
+  logic [Entries-1:0] lookup_free;
+
+  assign lookup_entries = entry_matches(table_q[lookup_domain_i], lookup_line_i);
+  assign lookup_free = free[lookup_domain_i];
+  assign lookup_entry_hit_o = |lookup_entries;
+  assign lookup_hold_hit_o = |hold_matches(holds_q, lookup_domain_i, lookup_line_i);
+  assign free_count_o = CountWidth'($countones(lookup_free));
+  assign alloc_htn_o = lowest_index(lookup_free);
+
+  // Stage 1 victim, which also sees this cycle's stage 0 allocation
+  logic victim_alloc_bypass;
+
+  assign victim_alloc_bypass = alloc_i && (lookup_domain_i == victim_domain_i) &&
+      (alloc_entry_i.line == victim_line_i);
+  assign victim_busy_o = (|entry_matches(table_q[victim_domain_i], victim_line_i)) ||
+      (|hold_matches(holds_q, victim_domain_i, victim_line_i)) || victim_alloc_bypass;
+  assign victim_htn_o = highest_index(free[victim_domain_i]);
+
+  // Queries
+  for (genvar q = 0; q < Queries; q++) begin : g_query
+    logic [Entries-1:0] entries;
+    logic [HoldSlots-1:0] holds;
+
+    assign entries = entry_matches(table_q[query_domain_i[q]], query_line_i[q]);
+    assign holds = hold_matches(holds_q, query_domain_i[q], query_line_i[q]);
+
+    always_comb begin
+      query_o[q] = '0;
+      query_o[q].entry_hit = |entries;
+      query_o[q].htn = lowest_index(entries);
+      query_o[q].hold_hit = |holds;
+      query_o[q].hold_slot = lowest_hold(holds);
+    end
+  end
+
+  // Entry updates
+  //
+  // Closes and events clear, then stage 0, 1 and 3 set. They never meet on one
+  // flag of one entry: a closing entry has nothing outstanding, and an event
+  // answers something that stage 3 sent earlier.
+  entry_t [Domains-1:0][Entries-1:0] table_d;
+
+  always_comb begin
+    table_d = table_q;
+
+    for (int d = 0; d < Domains; d++) begin
+      for (int e = 0; e < Entries; e++) begin
+        if (table_q[d][e].valid && !table_q[d][e].in_pipe && !table_q[d][e].local_snoop &&
+            !table_q[d][e].peer_snoop && !table_q[d][e].write_needed &&
+            !table_q[d][e].write_busy && !table_q[d][e].rsp_pending) begin
+          table_d[d][e] = '0;
+        end
+      end
+    end
+
+    // Events
+    for (int p = 0; p < SfEventPorts; p++) begin
+      if (event_valid_i[p]) begin
+        unique case (event_i[p].kind)
+          LC_SF_EV_PEER_ANSWER: begin
+            table_d[event_i[p].domain][event_i[p].htn].peer_snoop = 1'b0;
+            // A local read with write permission takes dirty data as M
+            if (event_i[p].dirty && !(table_q[event_i[p].domain][event_i[p].htn].kind ==
+                                      LC_SF_KIND_LOCAL_READ &&
+                                      table_q[event_i[p].domain][event_i[p].htn].writable)) begin
+              table_d[event_i[p].domain][event_i[p].htn].write_needed = 1'b1;
+            end
+          end
+          LC_SF_EV_LOCAL_ANSWER: begin
+            table_d[event_i[p].domain][event_i[p].htn].local_snoop = 1'b0;
+            if (event_i[p].dirty) table_d[event_i[p].domain][event_i[p].htn].write_needed = 1'b1;
+          end
+          LC_SF_EV_DONE: begin
+            table_d[event_i[p].domain][event_i[p].htn].rsp_pending = 1'b0;
+          end
+          default: begin
+            table_d[event_i[p].domain][event_i[p].htn].write_busy = 1'b0;
+          end
+        endcase
+      end
+    end
+
+    // Stage 3
+    if (finish_i) begin
+      table_d[finish_info_i.domain][finish_info_i.htn].in_pipe = 1'b0;
+      table_d[finish_info_i.domain][finish_info_i.htn].denied = finish_info_i.denied;
+      table_d[finish_info_i.domain][finish_info_i.htn].writable = finish_info_i.writable;
+      table_d[finish_info_i.domain][finish_info_i.htn].local_snoop = finish_info_i.local_snoop;
+      table_d[finish_info_i.domain][finish_info_i.htn].peer_snoop = finish_info_i.peer_snoop;
+      table_d[finish_info_i.domain][finish_info_i.htn].write_busy = finish_info_i.write_busy;
+      table_d[finish_info_i.domain][finish_info_i.htn].rsp_pending = finish_info_i.rsp_pending;
+      if (finish_info_i.victim) begin
+        table_d[finish_info_i.domain][finish_info_i.victim_htn].in_pipe = 1'b0;
+        table_d[finish_info_i.domain][finish_info_i.victim_htn].peer_snoop = 1'b1;
+      end
+    end
+
+    // Dirty write start
+    if (dirty_start_i) begin
+      table_d[dirty_domain_i][dirty_htn_i].write_needed = 1'b0;
+      table_d[dirty_domain_i][dirty_htn_i].write_busy = 1'b1;
+    end
+
+    // Stage 1
+    if (cancel_i) table_d[cancel_domain_i][cancel_htn_i] = '0;
+    if (victim_alloc_i) table_d[victim_domain_i][victim_htn_o] = victim_entry_i;
+
+    // Stage 0
+    if (alloc_i) table_d[lookup_domain_i][alloc_htn_o] = alloc_entry_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int d = 0; d < Domains; d++) begin
+        for (int e = 0; e < Entries; e++) table_q[d][e] <= '0;
+      end
+    end else begin
+      table_q <= table_d;
+    end
+  end
+
+  // Holds, release before hold
+  hold_entry_t [HoldSlots-1:0] holds_d;
+
+  always_comb begin
+    holds_d = holds_q;
+    for (int p = 0; p < HoldPorts; p++) begin
+      if (release_valid_i[p]) holds_d[release_slot_i[p]].valid = 1'b0;
+    end
+    for (int p = 0; p < HoldPorts; p++) begin
+      if (hold_valid_i[p]) begin
+        holds_d[hold_i[p].slot].valid = 1'b1;
+        holds_d[hold_i[p].slot].domain = hold_i[p].domain;
+        holds_d[hold_i[p].slot].line = hold_i[p].line;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      holds_q <= '0;
+    end else begin
+      holds_q <= holds_d;
+    end
+  end
+
+  always_comb begin
+    for (int d = 0; d < MaxDomains; d++) begin
+      for (int e = 0; e < Entries; e++) begin
+        entry_o[d][e] = (d < Domains) ? table_q[d % Domains][e] : '0;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // One entry per line in every table
+  logic duplicate_line;
+
+  always_comb begin
+    duplicate_line = 1'b0;
+    for (int d = 0; d < Domains; d++) begin
+      for (int e = 0; e < Entries; e++) begin
+        for (int f = e + 1; f < Entries; f++) begin
+          if (table_q[d][e].valid && table_q[d][f].valid &&
+              table_q[d][e].line == table_q[d][f].line) begin
+            duplicate_line = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_one_entry_per_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !duplicate_line)
+  else $error("lc_sf_table: two entries for one line");
+
+  a_alloc_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_i |-> !table_q[lookup_domain_i][alloc_htn_o].valid && !lookup_entry_hit_o)
+  else $error("lc_sf_table: allocation of a busy entry or line");
+
+  a_victim_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      victim_alloc_i |-> !table_q[victim_domain_i][victim_htn_o].valid &&
+      !(alloc_i && lookup_domain_i == victim_domain_i && alloc_htn_o == victim_htn_o))
+  else $error("lc_sf_table: victim entry not free");
+
+  for (genvar p = 0; p < SfEventPorts; p++) begin : g_event_checks
+    a_event_entry :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        event_valid_i[p] |-> table_q[event_i[p].domain][event_i[p].htn].valid)
+    else $error("lc_sf_table: event for a free entry");
+
+    a_event_outstanding :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        event_valid_i[p] |->
+        (event_i[p].kind == LC_SF_EV_PEER_ANSWER &&
+         table_q[event_i[p].domain][event_i[p].htn].peer_snoop) ||
+        (event_i[p].kind == LC_SF_EV_LOCAL_ANSWER &&
+         table_q[event_i[p].domain][event_i[p].htn].local_snoop) ||
+        (event_i[p].kind == LC_SF_EV_DONE &&
+         table_q[event_i[p].domain][event_i[p].htn].rsp_pending) ||
+        (event_i[p].kind == LC_SF_EV_WRITE_DONE &&
+         table_q[event_i[p].domain][event_i[p].htn].write_busy))
+    else $error("lc_sf_table: event for nothing outstanding");
+  end
+
+  a_dirty_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dirty_start_i |-> table_q[dirty_domain_i][dirty_htn_i].write_needed)
+  else $error("lc_sf_table: dirty write without dirty data");
+
+  for (genvar p = 0; p < HoldPorts; p++) begin : g_hold_checks
+    a_hold_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        hold_valid_i[p] |-> !holds_q[hold_i[p].slot].valid ||
+        (release_valid_i[0] && release_slot_i[0] == hold_i[p].slot) ||
+        (release_valid_i[HoldPorts-1] && release_slot_i[HoldPorts-1] == hold_i[p].slot))
+    else $error("lc_sf_table: hold on an occupied slot");
+
+    a_release_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        release_valid_i[p] |-> holds_q[release_slot_i[p]].valid)
+    else $error("lc_sf_table: release of a free slot");
+  end
+`endif
+
+endmodule
