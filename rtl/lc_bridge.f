@@ -6,6 +6,8 @@ rtl/ram/lc_ram_1r1w.sv
 rtl/lc_sf_pkg.sv
 rtl/lc_sf_decide.sv
 rtl/lc_sf_table.sv
+rtl/lc_sf_filter.sv
+rtl/lc_sf_sweep.sv
 rtl/lc_sf.sv
 rtl/lc_port_classify.sv
 rtl/lc_port_coh.sv

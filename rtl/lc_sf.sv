@@ -15,6 +15,7 @@ module lc_sf
     parameter int unsigned Entries = SfEntries,
     parameter int unsigned HoldSlots = SfHoldSlots,
     parameter int unsigned Queries = 2,
+    parameter int unsigned EventPorts = 4,
     parameter type req_t = lc_sf_req_t,
     parameter type start_t = lc_sf_start_t,
     parameter type cancel_t = lc_sf_cancel_t,
@@ -32,9 +33,9 @@ module lc_sf
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
 
-    input lc_time_t                time_i,
-    input lc_tables_t              tables_i,
-    input logic   [MaxDomains-1:0] recovery_i,
+    input lc_time_t                    time_i,
+    input lc_tables_t                  tables_i,
+    input logic       [MaxDomains-1:0] recovery_i,
 
     // Sweeps
     output logic                  init_done_o,
@@ -56,8 +57,8 @@ module lc_sf
     output act_t   act_o,
 
     // Table events
-    input logic   [SfEventPorts-1:0] event_valid_i,
-    input event_t [SfEventPorts-1:0] event_i,
+    input logic   [EventPorts-1:0] event_valid_i,
+    input event_t [EventPorts-1:0] event_i,
 
     // Held write-backs and evicts
     input logic       [HoldPorts-1:0] hold_valid_i,
@@ -95,8 +96,6 @@ module lc_sf
     lc_sf_state_e state;
     tag_t         tag;
   } filter_entry_t;
-
-  localparam int unsigned FilterEntryWidth = $bits(filter_entry_t);
 
   // Operation in stage 1
   typedef struct packed {
@@ -171,32 +170,6 @@ module lc_sf
     return TurnCycleWidth'(WriteCycle);
   endfunction
 
-  function automatic way_t lowest_way(input way_mask_t bits);
-    way_t way;
-    way = '0;
-    for (int w = Ways - 1; w >= 0; w--) begin
-      if (bits[w]) way = way_t'(w);
-    end
-    return way;
-  endfunction
-
-  // First owned way at or after start, a fixed tree over the offsets
-  function automatic way_t first_owned(input way_mask_t own, input way_t start);
-    way_t way;
-    way = start;
-    for (int i = Ways - 1; i >= 0; i--) begin
-      logic [WayWidth:0] candidate;
-      candidate = {1'b0, start} + (WayWidth + 1)'(i);
-      if (candidate >= (WayWidth + 1)'(Ways)) candidate = candidate - (WayWidth + 1)'(Ways);
-      if (own[candidate[WayWidth-1:0]]) way = candidate[WayWidth-1:0];
-    end
-    return way;
-  endfunction
-
-  function automatic way_t next_way(input way_t way);
-    return (way == way_t'(Ways - 1)) ? '0 : way + 1'b1;
-  endfunction
-
   // verilator lint_off UNUSEDSIGNAL
   // Only the turn, the turn cycle and two tables are read
   logic unused_inputs;
@@ -214,24 +187,23 @@ module lc_sf
     end
   end
 
-  // Sweep state
-  logic init_done_q;
-  logic init_issued_q;
-  set_t init_set_q;
+  // Sweeps
+  logic init_done;
+  logic init_op;
+  logic sweep_op;
+  logic s1_masked;
   logic [Domains-1:0] sweep_kill;
-  logic [Domains-1:0] sweep_busy_q;
-  logic [Domains-1:0] sweep_issued_q;
-  set_t [Domains-1:0] sweep_issue_set_q;
-  set_t [Domains-1:0] sweep_written_set_q;
-
-  always_comb begin
-    for (int d = 0; d < Domains; d++) sweep_kill[d] = sweep_start_i[d] && init_done_q;
-  end
+  logic [Domains-1:0] sweep_busy;
+  set_t sweep_set;
 
   stage1_t s1_q;
+  set_t s1_set;
+  tag_t s1_tag;
+
+  assign s1_set = s1_q.line[SetWidth-1:0];
+  assign s1_tag = s1_q.line[LineOffsetWidth-1:SetWidth];
   stage_t s2_q;
   stage_t s3_q;
-  filter_write_t last_write_q;
   filter_write_t write_now;
 
   // Stage 0: legality, lookup, allocation
@@ -254,22 +226,26 @@ module lc_sf
   logic req_read;
 
   assign req_turn_ok = time_i.run && (tables_i.home_owner[time_i.turn] == req_i.domain) &&
-      (time_i.turn_cycle == turn_cycle_of(req_i.op));
-  assign req_legal = req_valid_i && req_turn_ok && init_done_q;
+      (time_i.turn_cycle == turn_cycle_of(
+      req_i.op
+  ));
+  assign req_legal = req_valid_i && req_turn_ok && init_done;
   assign req_dirty = req_i.op == LC_SF_OP_DIRTY_WRITE;
   assign req_write_back = req_i.op == LC_SF_OP_WRITE_BACK;
   assign req_peer = req_i.source == LC_SF_SRC_PEER;
 
   // A write-back is held on its own line, so only a table entry stops it
   assign req_line_busy = lookup_entry_hit || (lookup_hold_hit && !req_write_back);
-  assign req_sweep_refused = req_peer && (sweep_busy_q[req_i.domain] || sweep_kill[req_i.domain]);
+  assign req_sweep_refused = req_peer && (sweep_busy[req_i.domain] || sweep_kill[req_i.domain]);
 
   // One entry, one more for a peer read's victim, one more for the victim
   // that a peer read in stage 1 may take in this cycle
-  assign s1_peer_read = s1_q.valid && !s1_q.sweep && is_read(s1_q.op) &&
-      (s1_q.source == LC_SF_SRC_PEER) && (s1_q.domain == req_i.domain);
-  assign req_needed = CountWidth'(1) + CountWidth'(is_read(req_i.op) && req_peer) +
-      CountWidth'(s1_peer_read);
+  assign s1_peer_read = s1_q.valid && !s1_q.sweep && is_read(
+      s1_q.op
+  ) && (s1_q.source == LC_SF_SRC_PEER) && (s1_q.domain == req_i.domain);
+  assign req_needed = CountWidth'(1) + CountWidth'(is_read(
+      req_i.op
+  ) && req_peer) + CountWidth'(s1_peer_read);
 
   assign alloc = req_legal && !req_dirty && !req_line_busy && !req_sweep_refused &&
       (free_count >= req_needed);
@@ -290,7 +266,7 @@ module lc_sf
   always_comb begin
     start_o = '0;
     start_o.started = req_started;
-    start_o.busy = req_valid_i && !req_started && (!init_done_q ||
+    start_o.busy = req_valid_i && !req_started && (!init_done ||
         (req_legal && !req_dirty && (req_line_busy || req_sweep_refused)));
     start_o.full = req_legal && !req_dirty && !req_line_busy && !req_sweep_refused &&
         (free_count < req_needed);
@@ -298,16 +274,32 @@ module lc_sf
   end
 
   // Sweep operations in turn cycle 3
-  logic config_cycle;
   domain_t turn_owner;
-  logic init_op;
-  logic sweep_op;
 
-  assign config_cycle = time_i.run && (time_i.turn_cycle == TurnCycleWidth'(ConfigCycle));
   assign turn_owner = tables_i.home_owner[time_i.turn];
-  assign init_op = config_cycle && !init_done_q && !init_issued_q;
-  assign sweep_op = config_cycle && init_done_q && sweep_busy_q[turn_owner] &&
-      !sweep_issued_q[turn_owner] && !sweep_kill[turn_owner];
+
+  lc_sf_sweep #(
+      .Cfg(Cfg)
+  ) u_sweep (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .config_cycle_i  (time_i.run && (time_i.turn_cycle == TurnCycleWidth'(ConfigCycle))),
+      .turn_owner_i    (turn_owner),
+      .start_i         (sweep_start_i[Domains-1:0]),
+      .init_op_o       (init_op),
+      .sweep_op_o      (sweep_op),
+      .op_set_o        (sweep_set),
+      .written_i       (write_now.valid && s3_q.sweep),
+      .written_init_i  (s3_q.init),
+      .written_domain_i(s3_q.domain),
+      .written_set_i   (s3_q.set),
+      .view_domain_i   (s1_q.domain),
+      .view_set_i      (s1_set),
+      .view_masked_o   (s1_masked),
+      .init_done_o     (init_done),
+      .kill_o          (sweep_kill),
+      .busy_o          (sweep_busy)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -329,89 +321,66 @@ module lc_sf
         s1_q.valid <= 1'b1;
         s1_q.sweep <= 1'b1;
         s1_q.init <= 1'b1;
-        s1_q.line <= line_offset_t'(init_set_q);
+        s1_q.line <= line_offset_t'(sweep_set);
         s1_q.sweep_mask <= '1;
       end else if (sweep_op) begin
         s1_q.valid <= 1'b1;
         s1_q.sweep <= 1'b1;
         s1_q.domain <= turn_owner;
-        s1_q.line <= line_offset_t'(sweep_issue_set_q[turn_owner]);
+        s1_q.line <= line_offset_t'(sweep_set);
         s1_q.own <= own[turn_owner];
         s1_q.sweep_mask <= own[turn_owner];
       end
     end
   end
 
-  // Filter banks, one per way
-  filter_entry_t [Ways-1:0] bank_rdata;
-  way_mask_t bank_we;
-
-  for (genvar w = 0; w < Ways; w++) begin : g_bank
-    logic [FilterEntryWidth-1:0] rdata;
-
-    lc_ram_1r1w #(
-        .Depth(Sets),
-        .Width(FilterEntryWidth)
-    ) u_ram (
-        .clk_i  (clk_i),
-        .we_i   (bank_we[w]),
-        .waddr_i(write_now.set),
-        .wdata_i(write_now.value),
-        .re_i   (req_read && own[req_i.domain][w]),
-        .raddr_i(req_i.line[SetWidth-1:0]),
-        .rdata_o(rdata)
-    );
-
-    assign bank_rdata[w] = rdata;
-  end
-
-  // Stage 1: forwarding, newest first
-  set_t s1_set;
-  tag_t s1_tag;
-  logic s1_masked;
-  filter_entry_t [Ways-1:0] view;
-
-  assign s1_set = s1_q.line[SetWidth-1:0];
-  assign s1_tag = s1_q.line[LineOffsetWidth-1:SetWidth];
-
-  // Sets the domain's sweep has not reached yet read as empty
-  assign s1_masked = sweep_busy_q[s1_q.domain] && (s1_set >= sweep_written_set_q[s1_q.domain]);
-
-  always_comb begin
-    for (int w = 0; w < Ways; w++) begin
-      view[w] = bank_rdata[w];
-      if (last_write_q.valid && (last_write_q.set == s1_set) && last_write_q.mask[w]) begin
-        view[w] = last_write_q.value;
-      end
-      if (write_now.valid && (write_now.set == s1_set) && write_now.mask[w]) begin
-        view[w] = write_now.value;
-      end
-      if (s1_masked) view[w] = '0;
-    end
-  end
-
-  // Hit, free way and victim
-  way_mask_t hit;
-  way_mask_t free_ways;
+  // Filter banks, forwarding, hit, free way and victim
+  logic s1_op;
+  logic s1_hit;
+  logic s1_free;
   lc_sf_state_e s1_state;
   way_t hit_way;
   way_t free_way;
   way_t victim_way;
-  way_t [Domains-1:0] victim_ptr_q;
+  tag_t victim_tag;
+  logic use_victim;
+  way_mask_t pending_ways;
   lc_sf_decision_t decision;
 
-  always_comb begin
-    s1_state = LC_SF_I;
-    for (int w = 0; w < Ways; w++) begin
-      hit[w] = s1_q.own[w] && (view[w].state != LC_SF_I) && (view[w].tag == s1_tag);
-      free_ways[w] = s1_q.own[w] && (view[w].state == LC_SF_I);
-      if (hit[w]) s1_state = view[w].state;
-    end
-  end
+  assign s1_op = s1_q.valid && !s1_q.sweep;
 
-  assign hit_way = lowest_way(hit);
-  assign free_way = lowest_way(free_ways);
-  assign victim_way = first_owned(s1_q.own, victim_ptr_q[s1_q.domain]);
+  // Ways that the label-pending operation in stage 2 will write in this set
+  assign pending_ways = (s2_q.valid && !s2_q.sweep && (s2_q.set == s1_set)) ? s2_q.mask : '0;
+
+  lc_sf_filter #(
+      .Cfg(Cfg)
+  ) u_filter (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .read_i        (req_read),
+      .read_set_i    (req_i.line[SetWidth-1:0]),
+      .read_ways_i   (own[req_i.domain]),
+      .write_i       (write_now.valid),
+      .write_set_i   (write_now.set),
+      .write_mask_i  (write_now.mask),
+      .write_value_i (write_now.value),
+      .domain_i      (s1_q.domain),
+      .set_i         (s1_set),
+      .tag_i         (s1_tag),
+      .own_i         (s1_q.own),
+      .masked_i      (s1_masked),
+      .use_victim_i  (use_victim),
+      .hit_o         (s1_hit),
+      .state_o       (s1_state),
+      .hit_way_o     (hit_way),
+      .free_o        (s1_free),
+      .free_way_o    (free_way),
+      .victim_way_o  (victim_way),
+      .victim_tag_o  (victim_tag),
+      .check_i       (s1_op && decision.filter_read),
+      .new_way_i     (decision.new_way),
+      .pending_ways_i(pending_ways)
+  );
 
   lc_sf_decide u_decide (
       .op_i      (s1_q.op),
@@ -421,8 +390,6 @@ module lc_sf
       .decision_o(decision)
   );
 
-  logic s1_op;
-  logic use_victim;
   logic victim_busy;
   logic cancel;
   logic victim_alloc;
@@ -431,15 +398,14 @@ module lc_sf
   entry_t victim_entry;
   way_t target_way;
 
-  assign s1_op = s1_q.valid && !s1_q.sweep;
-  assign use_victim = s1_op && decision.new_way && !(|free_ways);
-  assign victim_line = {view[victim_way].tag, s1_set};
+  assign use_victim = s1_op && decision.new_way && !s1_free;
+  assign victim_line = {victim_tag, s1_set};
   assign cancel = use_victim && (victim_busy || !(|s1_q.own));
   assign victim_alloc = use_victim && !cancel;
 
   always_comb begin
-    if (|hit) target_way = hit_way;
-    else if (|free_ways) target_way = free_way;
+    if (s1_hit) target_way = hit_way;
+    else if (s1_free) target_way = free_way;
     else target_way = victim_way;
   end
 
@@ -464,14 +430,6 @@ module lc_sf
   end
 
   assign cancel_valid_o = cancel;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      victim_ptr_q <= '0;
-    end else if (use_victim) begin
-      victim_ptr_q[s1_q.domain] <= next_way(victim_way);
-    end
-  end
 
   // Stage 1 result, registered
   stage_t s2_d;
@@ -498,7 +456,7 @@ module lc_sf
       if (decision.filter_write) s2_d.mask = way_mask_t'(1) << target_way;
       if (decision.filter_new != LC_SF_I) begin
         s2_d.value.state = decision.filter_new;
-        s2_d.value.tag = s1_tag;
+        s2_d.value.tag   = s1_tag;
       end
       s2_d.victim = victim_alloc;
       s2_d.victim_line = victim_line;
@@ -522,7 +480,7 @@ module lc_sf
   logic s3_op;
   logic denied;
 
-  assign s3_op = s3_q.valid && !s3_q.sweep;
+  assign s3_op  = s3_q.valid && !s3_q.sweep;
   assign denied = s3_op && s3_q.decision.checked && !label_i.allow;
 
   always_comb begin
@@ -531,15 +489,6 @@ module lc_sf
     write_now.set = s3_q.set;
     write_now.mask = s3_q.mask;
     write_now.value = s3_q.value;
-    bank_we = write_now.valid ? s3_q.mask : '0;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_write_q <= '0;
-    end else begin
-      last_write_q <= write_now;
-    end
   end
 
   function automatic lc_sf_snoop_e probe_if(input lc_sf_snoop_e snoop, input logic probe);
@@ -569,8 +518,7 @@ module lc_sf
     act_o.victim = s3_q.victim;
     act_o.victim_line = s3_q.victim_line;
     act_o.victim_htn = s3_q.victim_htn;
-    act_o.victim_snoop = s3_q.victim ? (denied ? LC_SF_SNP_PROBE : LC_SF_SNP_INV) :
-        LC_SF_SNP_NONE;
+    act_o.victim_snoop = s3_q.victim ? (denied ? LC_SF_SNP_PROBE : LC_SF_SNP_INV) : LC_SF_SNP_NONE;
   end
 
   assign act_valid_o = s3_op;
@@ -595,61 +543,25 @@ module lc_sf
     finish_info.victim_htn = s3_q.victim_htn;
   end
 
-  // Sweep progress
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_done_q <= 1'b0;
-      init_issued_q <= 1'b0;
-      init_set_q <= '0;
-      sweep_busy_q <= '0;
-      sweep_issued_q <= '0;
-      sweep_issue_set_q <= '0;
-      sweep_written_set_q <= '0;
-    end else begin
-      if (init_op) begin
-        init_set_q <= init_set_q + 1'b1;
-        if (init_set_q == set_t'(Sets - 1)) init_issued_q <= 1'b1;
-      end
-      if (write_now.valid && s3_q.init && (s3_q.set == set_t'(Sets - 1))) init_done_q <= 1'b1;
-
-      if (sweep_op) begin
-        sweep_issue_set_q[turn_owner] <= sweep_issue_set_q[turn_owner] + 1'b1;
-        if (sweep_issue_set_q[turn_owner] == set_t'(Sets - 1)) sweep_issued_q[turn_owner] <= 1'b1;
-      end
-      if (write_now.valid && s3_q.sweep && !s3_q.init) begin
-        sweep_written_set_q[s3_q.domain] <= sweep_written_set_q[s3_q.domain] + 1'b1;
-        if (s3_q.set == set_t'(Sets - 1)) sweep_busy_q[s3_q.domain] <= 1'b0;
-      end
-
-      for (int d = 0; d < Domains; d++) begin
-        if (sweep_kill[d]) begin
-          sweep_busy_q[d] <= 1'b1;
-          sweep_issued_q[d] <= 1'b0;
-          sweep_issue_set_q[d] <= '0;
-          sweep_written_set_q[d] <= '0;
-        end
-      end
-    end
-  end
-
-  assign init_done_o = init_done_q;
+  assign init_done_o = init_done;
 
   always_comb begin
     sweep_busy_o = '0;
-    sweep_busy_o[Domains-1:0] = sweep_busy_q;
+    sweep_busy_o[Domains-1:0] = sweep_busy;
   end
 
   // Tables and holds
   lc_sf_table #(
-      .Cfg      (Cfg),
-      .Entries  (Entries),
-      .HoldSlots(HoldSlots),
-      .Queries  (Queries),
-      .HoldPorts(HoldPorts),
-      .event_t  (event_t),
-      .hold_t   (hold_t),
-      .query_t  (query_t),
-      .entry_t  (entry_t)
+      .Cfg       (Cfg),
+      .Entries   (Entries),
+      .HoldSlots (HoldSlots),
+      .Queries   (Queries),
+      .EventPorts(EventPorts),
+      .HoldPorts (HoldPorts),
+      .event_t   (event_t),
+      .hold_t    (hold_t),
+      .query_t   (query_t),
+      .entry_t   (entry_t)
   ) u_table (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -688,59 +600,13 @@ module lc_sf
   );
 
 `ifndef SYNTHESIS
-  // Shadow of the filter, written with the banks
-  filter_entry_t shadow[Sets][Ways];
-
-  always_ff @(posedge clk_i) begin
-    if (write_now.valid) begin
-      for (int w = 0; w < Ways; w++) begin
-        if (write_now.mask[w]) shadow[write_now.set][w] <= write_now.value;
-      end
-    end
-  end
-
-  // Ways the stage 1 decision depends on, and the ways that the label-pending
-  // operation in stage 2 will write in the same set
-  way_mask_t used_ways;
-  way_mask_t pending_ways;
-  logic forward_mismatch;
-
-  assign used_ways = (decision.new_way && !(|hit)) ? s1_q.own : hit;
-  assign pending_ways = (s2_q.valid && !s2_q.sweep && (s2_q.set == s1_set)) ? s2_q.mask : '0;
-
-  always_comb begin
-    forward_mismatch = 1'b0;
-    for (int w = 0; w < Ways; w++) begin
-      filter_entry_t expected;
-      expected = shadow[s1_set][w];
-      if (write_now.valid && (write_now.set == s1_set) && write_now.mask[w]) begin
-        expected = write_now.value;
-      end
-      if (s1_q.own[w] && !pending_ways[w] && (view[w] != expected)) forward_mismatch = 1'b1;
-    end
-  end
-
-  a_forwarded_set :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s1_op && decision.filter_read && !s1_masked |-> !forward_mismatch)
-  else $error("lc_sf: forwarded filter set differs from the filter after earlier writes");
-
-  a_pending_unused :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s1_op && decision.filter_read |-> (pending_ways & used_ways) == '0)
-  else $error("lc_sf: decision uses a way that a label-pending operation writes");
-
-  a_one_way_per_line :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_op |-> $onehot0(hit))
-  else $error("lc_sf: line held in two ways of a set");
-
   a_own_ways_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (|bank_we) && !s3_q.init |-> (bank_we & ~own[s3_q.domain]) == '0)
+      write_now.valid && !s3_q.init |-> (write_now.mask & ~own[s3_q.domain]) == '0)
   else $error("lc_sf: filter write to a way of another domain");
 
   a_no_denied_write :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) denied |-> bank_we == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) denied |-> !write_now.valid)
   else $error("lc_sf: filter written by a denied operation");
 
   a_cancel_busy_victim :
@@ -749,24 +615,22 @@ module lc_sf
   else $error("lc_sf: cancel without a busy victim");
 
   a_start_in_turn :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_valid_i && init_done_q |-> req_turn_ok)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_i && init_done |-> req_turn_ok)
   else $error("lc_sf: operation offered outside its turn cycle");
 
   a_start_excl :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $onehot0({start_o.started, start_o.busy, start_o.full}))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {start_o.started, start_o.busy, start_o.full}
+  ))
   else $error("lc_sf: start result not exclusive");
 
   a_no_sweep_with_op :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_started |-> !init_op && !sweep_op)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_started |-> !init_op && !sweep_op)
   else $error("lc_sf: operation started in a sweep cycle");
 
-  a_victim_free_way :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      victim_alloc |-> view[victim_way].state != LC_SF_I && s1_q.own[victim_way])
-  else $error("lc_sf: victim way empty or not owned");
+  a_victim_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) victim_alloc |-> s1_q.own[victim_way])
+  else $error("lc_sf: victim way not owned");
 
   a_ways_fit_groups :
   assert property (@(posedge clk_i) Ways <= MaxGroups && Entries <= (1 << HtnWidth) &&

@@ -51,10 +51,10 @@ module lc_sf_decide
           decision_o.grant_writable = LC_SF_GRANT_E;
           decision_o.grant_read_only = LC_SF_GRANT_S;
         end else if (state_i == LC_SF_S) begin
-          decision_o.grant_writable = LC_SF_GRANT_S;
+          decision_o.grant_writable  = LC_SF_GRANT_S;
           decision_o.grant_read_only = LC_SF_GRANT_S;
         end else begin
-          decision_o.grant_writable = LC_SF_GRANT_E;
+          decision_o.grant_writable  = LC_SF_GRANT_E;
           decision_o.grant_read_only = LC_SF_GRANT_S;
         end
       end
@@ -78,14 +78,14 @@ module lc_sf_decide
           end
           decision_o.untracked = op_i == LC_SF_OP_READ_UNIQUE && peer_holds;
         end else if (peer_holds || recovery_i) begin
-          decision_o.snoop_peer = LC_SF_SNP_INV;
+          decision_o.snoop_peer   = LC_SF_SNP_INV;
           decision_o.filter_write = peer_holds;
         end
       end
 
       // Releases
       LC_SF_OP_WRITE_BACK: begin
-        decision_o.checked = 1'b1;
+        decision_o.checked   = 1'b1;
         decision_o.mem_write = 1'b1;
         if (peer) begin
           decision_o.filter_read = 1'b1;
@@ -105,7 +105,7 @@ module lc_sf_decide
         decision_o.filter_read = 1'b1;
         decision_o.snoop_local = LC_SF_SNP_INV;
         if (peer_holds || recovery_i) begin
-          decision_o.snoop_peer = LC_SF_SNP_INV;
+          decision_o.snoop_peer   = LC_SF_SNP_INV;
           decision_o.filter_write = peer_holds;
         end
       end

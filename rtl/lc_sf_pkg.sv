@@ -15,9 +15,6 @@ package lc_sf_pkg;
   localparam int unsigned SfHoldSlots = 128 + MaxDomains * (SfLocalHolds + SfOrphanHolds);
   localparam int unsigned HoldSlotWidth = $clog2(SfHoldSlots);
 
-  // Table events per cycle
-  localparam int unsigned SfEventPorts = 4;
-
   typedef logic [HtnWidth-1:0] htn_t;
   typedef logic [HoldSlotWidth-1:0] hold_slot_t;
 
@@ -78,12 +75,12 @@ package lc_sf_pkg;
 
   // Start request, stage 0
   typedef struct packed {
-    domain_t                domain;
-    lc_sf_op_e              op;
-    lc_sf_src_e             source;
-    line_offset_t           line;
-    htn_t                   htn;
-    logic [AxiIdWidth-1:0]  id;
+    domain_t               domain;
+    lc_sf_op_e             op;
+    lc_sf_src_e            source;
+    line_offset_t          line;
+    htn_t                  htn;
+    logic [AxiIdWidth-1:0] id;
   } lc_sf_req_t;
 
   // Start result, stage 0, same cycle

@@ -14,6 +14,7 @@ module lc_sf_table
     parameter int unsigned Entries = SfEntries,
     parameter int unsigned HoldSlots = SfHoldSlots,
     parameter int unsigned Queries = 2,
+    parameter int unsigned EventPorts = 4,
     parameter int unsigned HoldPorts = 2,
     parameter type event_t = lc_sf_event_t,
     parameter type hold_t = lc_sf_hold_t,
@@ -30,14 +31,14 @@ module lc_sf_table
     // verilator lint_on SYNCASYNCNET
 
     // Stage 0 lookup and allocation
-    input  domain_t                 lookup_domain_i,
-    input  line_offset_t            lookup_line_i,
-    output logic                    lookup_entry_hit_o,
-    output logic                    lookup_hold_hit_o,
-    output logic [CountWidth-1:0]   free_count_o,
-    input  logic                    alloc_i,
-    input  entry_t                  alloc_entry_i,
-    output htn_t                    alloc_htn_o,
+    input  domain_t                       lookup_domain_i,
+    input  line_offset_t                  lookup_line_i,
+    output logic                          lookup_entry_hit_o,
+    output logic                          lookup_hold_hit_o,
+    output logic         [CountWidth-1:0] free_count_o,
+    input  logic                          alloc_i,
+    input  entry_t                        alloc_entry_i,
+    output htn_t                          alloc_htn_o,
 
     // Dirty write start, stage 0
     input logic    dirty_start_i,
@@ -60,8 +61,8 @@ module lc_sf_table
     input finish_t finish_info_i,
 
     // Events
-    input logic   [SfEventPorts-1:0] event_valid_i,
-    input event_t [SfEventPorts-1:0] event_i,
+    input logic   [EventPorts-1:0] event_valid_i,
+    input event_t [EventPorts-1:0] event_i,
 
     // Holds
     input logic       [HoldPorts-1:0] hold_valid_i,
@@ -88,7 +89,7 @@ module lc_sf_table
 
   // Line search in one domain
   function automatic logic [Entries-1:0] entry_matches(input entry_t [Entries-1:0] entries,
-                                                        input line_offset_t line);
+                                                       input line_offset_t line);
     logic [Entries-1:0] found;
     for (int e = 0; e < Entries; e++) begin
       found[e] = entries[e].valid && (entries[e].line == line);
@@ -96,9 +97,8 @@ module lc_sf_table
     return found;
   endfunction
 
-  function automatic logic [HoldSlots-1:0] hold_matches(input hold_entry_t [HoldSlots-1:0] holds,
-                                                         input domain_t domain,
-                                                         input line_offset_t line);
+  function automatic logic [HoldSlots-1:0] hold_matches(
+      input hold_entry_t [HoldSlots-1:0] holds, input domain_t domain, input line_offset_t line);
     logic [HoldSlots-1:0] found;
     for (int h = 0; h < HoldSlots; h++) begin
       found[h] = holds[h].valid && (holds[h].domain == domain) && (holds[h].line == line);
@@ -160,17 +160,20 @@ module lc_sf_table
 
   assign victim_alloc_bypass = alloc_i && (lookup_domain_i == victim_domain_i) &&
       (alloc_entry_i.line == victim_line_i);
-  assign victim_busy_o = (|entry_matches(table_q[victim_domain_i], victim_line_i)) ||
-      (|hold_matches(holds_q, victim_domain_i, victim_line_i)) || victim_alloc_bypass;
+  assign victim_busy_o = (|entry_matches(
+      table_q[victim_domain_i], victim_line_i
+  )) || (|hold_matches(
+      holds_q, victim_domain_i, victim_line_i
+  )) || victim_alloc_bypass;
   assign victim_htn_o = highest_index(free[victim_domain_i]);
 
   // Queries
   for (genvar q = 0; q < Queries; q++) begin : g_query
-    logic [Entries-1:0] entries;
+    logic [  Entries-1:0] entries;
     logic [HoldSlots-1:0] holds;
 
     assign entries = entry_matches(table_q[query_domain_i[q]], query_line_i[q]);
-    assign holds = hold_matches(holds_q, query_domain_i[q], query_line_i[q]);
+    assign holds   = hold_matches(holds_q, query_domain_i[q], query_line_i[q]);
 
     always_comb begin
       query_o[q] = '0;
@@ -202,7 +205,7 @@ module lc_sf_table
     end
 
     // Events
-    for (int p = 0; p < SfEventPorts; p++) begin
+    for (int p = 0; p < EventPorts; p++) begin
       if (event_valid_i[p]) begin
         unique case (event_i[p].kind)
           LC_SF_EV_PEER_ANSWER: begin
@@ -246,7 +249,7 @@ module lc_sf_table
     // Dirty write start
     if (dirty_start_i) begin
       table_d[dirty_domain_i][dirty_htn_i].write_needed = 1'b0;
-      table_d[dirty_domain_i][dirty_htn_i].write_busy = 1'b1;
+      table_d[dirty_domain_i][dirty_htn_i].write_busy   = 1'b1;
     end
 
     // Stage 1
@@ -277,9 +280,9 @@ module lc_sf_table
     end
     for (int p = 0; p < HoldPorts; p++) begin
       if (hold_valid_i[p]) begin
-        holds_d[hold_i[p].slot].valid = 1'b1;
+        holds_d[hold_i[p].slot].valid  = 1'b1;
         holds_d[hold_i[p].slot].domain = hold_i[p].domain;
-        holds_d[hold_i[p].slot].line = hold_i[p].line;
+        holds_d[hold_i[p].slot].line   = hold_i[p].line;
       end
     end
   end
@@ -295,7 +298,7 @@ module lc_sf_table
   always_comb begin
     for (int d = 0; d < MaxDomains; d++) begin
       for (int e = 0; e < Entries; e++) begin
-        entry_o[d][e] = (d < Domains) ? table_q[d % Domains][e] : '0;
+        entry_o[d][e] = (d < Domains) ? table_q[d%Domains][e] : '0;
       end
     end
   end
@@ -333,7 +336,7 @@ module lc_sf_table
       !(alloc_i && lookup_domain_i == victim_domain_i && alloc_htn_o == victim_htn_o))
   else $error("lc_sf_table: victim entry not free");
 
-  for (genvar p = 0; p < SfEventPorts; p++) begin : g_event_checks
+  for (genvar p = 0; p < EventPorts; p++) begin : g_event_checks
     a_event_entry :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         event_valid_i[p] |-> table_q[event_i[p].domain][event_i[p].htn].valid)
@@ -355,7 +358,8 @@ module lc_sf_table
 
   a_dirty_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dirty_start_i |-> table_q[dirty_domain_i][dirty_htn_i].write_needed)
+      dirty_start_i |-> table_q[dirty_domain_i][dirty_htn_i].write_needed &&
+      !table_q[dirty_domain_i][dirty_htn_i].write_busy)
   else $error("lc_sf_table: dirty write without dirty data");
 
   for (genvar p = 0; p < HoldPorts; p++) begin : g_hold_checks

@@ -38,6 +38,9 @@ Parameters and types
    * - ``Queries``
      - 2
      - Line lookup ports
+   * - ``EventPorts``
+     - 4
+     - Table event ports
    * - ``req_t``, ``start_t``, ``cancel_t``, ``label_t``, ``act_t``, ``event_t``, ``hold_t``, ``query_t``, ``entry_t``
      - ``lc_sf_req_t`` and so on, in ``lc_sf_pkg``
      - Structs of the ports below
@@ -51,7 +54,10 @@ Ports
 
 Stage n of an operation started in cycle s is cycle s+n. Every output marked
 "registered" comes from flops. The others are combinational from the inputs
-of the same cycle and the unit's flops.
+of the same cycle and the unit's flops. ``start_o`` and ``query_o`` are a
+line search over the domain's table and the holds, so ``req_i`` and
+``query_line_i`` should come from flops, as the start registers of
+``lc_home`` already do.
 
 .. list-table::
    :header-rows: 1
@@ -108,10 +114,10 @@ of the same cycle and the unit's flops.
    * - ``act_valid_o``, ``act_o``
      - out
      - ``act_t``
-     - Stage 3, registered except ``denied`` and the fields it selects. The decision, issued now
+     - Stage 3. The decision, issued now. From flops except ``denied``, ``filter_write``, the snoop fields and ``grant``, which also depend on ``label_i``
    * - ``event_valid_i``, ``event_i``
      - in
-     - ``[SfEventPorts]`` of ``event_t``
+     - ``[EventPorts]`` of ``event_t``
      - Any cycle. Snoop answers, responses delivered, memory writes done
    * - ``hold_valid_i``, ``hold_i``
      - in
@@ -398,10 +404,14 @@ source, and the flags below. ``entry_o`` shows them all.
      - A read's response or grant has not been delivered. Set in stage 3,
        cleared by the done event
 
-An entry closes in the cycle after all of ``in_pipe``, ``local_snoop``,
-``peer_snoop``, ``write_needed``, ``write_busy`` and ``rsp_pending`` are low.
-An evict therefore closes right after its stage 3. Events arrive on four
-ports, each naming a domain and an HTN, and take effect in the next cycle.
+An entry whose flags ``in_pipe``, ``local_snoop``, ``peer_snoop``,
+``write_needed``, ``write_busy`` and ``rsp_pending`` are all low in cycle n is
+free again from cycle n+1. An evict started in cycle s is therefore free from
+cycle s+5, and a read whose done event comes in cycle n is free from n+2 if
+nothing else is outstanding. Events arrive on ``EventPorts`` ports, each
+naming a domain and an HTN, and take effect in the next cycle. An entry has
+at most one memory write at a time, because only one of its snoops can
+return dirty data.
 
 .. list-table::
    :header-rows: 1
@@ -497,7 +507,9 @@ starts before ``init_done_o``. The table and the holds are flops and are
 cleared by the reset itself.
 
 ``sweep_start_i[d]`` starts the clearing sweep of domain d after a peer die
-reset. In that cycle every filter write of domain d still in stages 1 to 3 is
+reset. A start before ``init_done_o`` is ignored, because the initialization
+sweep clears everything anyway, and a start during a sweep restarts it from
+set 0. In that cycle every filter write of domain d still in stages 1 to 3 is
 dropped. From then on, in each turn cycle 3 of d's home turns, one set of d's
 ways is written ``I``, from set 0 upward. With the default tables this takes
 1,024 turns of the domain, from 8,192 cycles for domain 1 to 40,960 for domain
@@ -506,6 +518,38 @@ every set that the sweep has not yet written as all ``I``, so a local read
 does not snoop a peer that has lost its copies. ``sweep_busy_o[d]`` falls
 after the last set is written.
 
+Modules and timing
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Contents
+   * - ``lc_sf``
+     - Start checks, stage registers, victim and cancel, actions
+   * - ``lc_sf_table``
+     - Home transaction tables, holds, line searches, events
+   * - ``lc_sf_filter``
+     - Filter banks, forwarding, hit, free and victim way
+   * - ``lc_sf_decide``
+     - Decision per operation, combinational
+   * - ``lc_sf_sweep``
+     - Initialization and clearing sweeps
+
+``lc_sf_pkg`` holds the port structs and must be compiled before the modules.
+
+The RAM address in stage 0 comes straight from ``req_i``, and only the read
+enable waits for the line search. Stage 1 holds the longest paths: RAM output,
+two forwarding muxes, the 16 tag compares and the decision, and in parallel
+the victim way's tag into the victim search over the domain's 64 entries and
+the 160 holds, ending in the cancel and the entry writes. The decision is
+registered at the end of stage 1, so stage 3 only combines the registered
+decision with ``label_i``. The label result also reaches the stage 1
+forwarding through the write enable of stage 3, so it should come from a flop.
+The unit has not been through synthesis timing yet.
+
 Assertions
 ----------
 
@@ -513,8 +557,9 @@ The unit asserts at most one entry per line in each domain's table, at most
 one way per line in a set, forwarded data equal to the shadow filter in every
 way the stage 1 decision may use, writes only to banks of the operation's
 domain, no filter write in a denied operation, a cancel only with a busy
-victim (or a domain without ways), a started operation only in its turn cycle, and events only for valid
-entries.
+victim (or a domain without ways), a started operation only in its turn
+cycle, sweep writes in set order, and events only for valid entries with
+something outstanding.
 
 Not covered
 -----------

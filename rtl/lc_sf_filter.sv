@@ -1,0 +1,238 @@
+// Snoop filter banks with the stage 1 view of one set
+//
+// Every way is its own lc_ram_1r1w bank of one entry per set. Stage 0 reads
+// the set from the ways of the operation's domain, and stage 1 overlays the
+// write of this cycle and the write of the previous cycle, which the read
+// missed, then finds the hit way, the lowest free way and the victim way.
+
+module lc_sf_filter
+  import lc_pkg::*;
+  import lc_sf_pkg::*;
+#(
+    parameter lc_cfg_t Cfg = LcDefaultCfg,
+    localparam int unsigned Domains = Cfg.num_domains,
+    localparam int unsigned Sets = Cfg.sf_sets,
+    localparam int unsigned Ways = Cfg.sf_ways,
+    localparam int unsigned SetWidth = $clog2(Sets),
+    localparam int unsigned FilterTagWidth = LineOffsetWidth - SetWidth,
+    localparam int unsigned WayWidth = $clog2(Ways),
+    localparam int unsigned FilterEntryWidth = $bits(lc_sf_state_e) + FilterTagWidth
+) (
+    input logic clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // The assertions read the reset in their disable condition
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    // Stage 0 read
+    input logic                read_i,
+    input logic [SetWidth-1:0] read_set_i,
+    input logic [    Ways-1:0] read_ways_i,
+
+    // Stage 3 write
+    input logic                        write_i,
+    input logic [        SetWidth-1:0] write_set_i,
+    input logic [            Ways-1:0] write_mask_i,
+    input logic [FilterEntryWidth-1:0] write_value_i,
+
+    // Stage 1 set
+    input  domain_t                           domain_i,
+    input  logic         [      SetWidth-1:0] set_i,
+    input  logic         [FilterTagWidth-1:0] tag_i,
+    input  logic         [          Ways-1:0] own_i,
+    input  logic                              masked_i,
+    input  logic                              use_victim_i,
+    output logic                              hit_o,
+    output lc_sf_state_e                      state_o,
+    output logic         [      WayWidth-1:0] hit_way_o,
+    output logic                              free_o,
+    output logic         [      WayWidth-1:0] free_way_o,
+    output logic         [      WayWidth-1:0] victim_way_o,
+    output logic         [FilterTagWidth-1:0] victim_tag_o,
+
+    // Checks of the stage 1 view
+    input logic            check_i,
+    input logic            new_way_i,
+    input logic [Ways-1:0] pending_ways_i
+);
+
+  typedef logic [SetWidth-1:0] set_t;
+  typedef logic [WayWidth-1:0] way_t;
+  typedef logic [Ways-1:0] way_mask_t;
+
+  typedef struct packed {
+    lc_sf_state_e              state;
+    logic [FilterTagWidth-1:0] tag;
+  } filter_entry_t;
+
+  typedef struct packed {
+    logic          valid;
+    set_t          set;
+    way_mask_t     mask;
+    filter_entry_t value;
+  } filter_write_t;
+
+  function automatic way_t lowest_way(input way_mask_t bits);
+    way_t way;
+    way = '0;
+    for (int w = Ways - 1; w >= 0; w--) begin
+      if (bits[w]) way = way_t'(w);
+    end
+    return way;
+  endfunction
+
+  // First owned way at or after start, a fixed tree over the offsets
+  function automatic way_t first_owned(input way_mask_t own, input way_t start);
+    way_t way;
+    way = start;
+    for (int i = Ways - 1; i >= 0; i--) begin
+      logic [WayWidth:0] candidate;
+      candidate = {1'b0, start} + (WayWidth + 1)'(i);
+      if (candidate >= (WayWidth + 1)'(Ways)) candidate = candidate - (WayWidth + 1)'(Ways);
+      if (own[candidate[WayWidth-1:0]]) way = candidate[WayWidth-1:0];
+    end
+    return way;
+  endfunction
+
+  function automatic way_t next_way(input way_t way);
+    return (way == way_t'(Ways - 1)) ? '0 : way + 1'b1;
+  endfunction
+
+  // Banks
+  filter_write_t write_now;
+  filter_write_t last_write_q;
+  filter_entry_t [Ways-1:0] bank_rdata;
+
+  always_comb begin
+    write_now.valid = write_i;
+    write_now.set   = write_set_i;
+    write_now.mask  = write_mask_i;
+    write_now.value = write_value_i;
+  end
+
+  for (genvar w = 0; w < Ways; w++) begin : g_bank
+    logic [FilterEntryWidth-1:0] rdata;
+
+    lc_ram_1r1w #(
+        .Depth(Sets),
+        .Width(FilterEntryWidth)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .we_i   (write_i && write_mask_i[w]),
+        .waddr_i(write_set_i),
+        .wdata_i(write_value_i),
+        .re_i   (read_i && read_ways_i[w]),
+        .raddr_i(read_set_i),
+        .rdata_o(rdata)
+    );
+
+    assign bank_rdata[w] = rdata;
+  end
+
+  // The read of a set written in the same cycle returned the old entry
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_write_q <= '0;
+    end else begin
+      last_write_q <= write_now;
+    end
+  end
+
+  // Forwarding, newest first
+  filter_entry_t [Ways-1:0] view;
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      view[w] = bank_rdata[w];
+      if (last_write_q.valid && (last_write_q.set == set_i) && last_write_q.mask[w]) begin
+        view[w] = last_write_q.value;
+      end
+      if (write_now.valid && (write_now.set == set_i) && write_now.mask[w]) begin
+        view[w] = write_now.value;
+      end
+      if (masked_i) view[w] = '0;
+    end
+  end
+
+  // Hit and free ways
+  way_mask_t hit;
+  way_mask_t free_ways;
+
+  always_comb begin
+    state_o = LC_SF_I;
+    for (int w = 0; w < Ways; w++) begin
+      hit[w] = own_i[w] && (view[w].state != LC_SF_I) && (view[w].tag == tag_i);
+      free_ways[w] = own_i[w] && (view[w].state == LC_SF_I);
+      if (hit[w]) state_o = view[w].state;
+    end
+  end
+
+  assign hit_o = |hit;
+  assign hit_way_o = lowest_way(hit);
+  assign free_o = |free_ways;
+  assign free_way_o = lowest_way(free_ways);
+
+  // Victim, round robin over the domain's ways
+  way_t [Domains-1:0] victim_ptr_q;
+
+  assign victim_way_o = first_owned(own_i, victim_ptr_q[domain_i]);
+  assign victim_tag_o = view[victim_way_o].tag;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_ptr_q <= '0;
+    end else if (use_victim_i) begin
+      victim_ptr_q[domain_i] <= next_way(victim_way_o);
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Shadow of the banks
+  filter_entry_t shadow[Sets][Ways];
+
+  always_ff @(posedge clk_i) begin
+    if (write_now.valid) begin
+      for (int w = 0; w < Ways; w++) begin
+        if (write_now.mask[w]) shadow[write_now.set][w] <= write_now.value;
+      end
+    end
+  end
+
+  // Ways the decision depends on
+  way_mask_t used_ways;
+  logic forward_mismatch;
+
+  assign used_ways = (new_way_i && !hit_o) ? own_i : hit;
+
+  always_comb begin
+    forward_mismatch = 1'b0;
+    for (int w = 0; w < Ways; w++) begin
+      filter_entry_t expected;
+      expected = shadow[set_i][w];
+      if (write_now.valid && (write_now.set == set_i) && write_now.mask[w]) begin
+        expected = write_now.value;
+      end
+      if (own_i[w] && !pending_ways_i[w] && (view[w] != expected)) forward_mismatch = 1'b1;
+    end
+  end
+
+  a_forwarded_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check_i && !masked_i |-> !forward_mismatch)
+  else $error("lc_sf_filter: forwarded set differs from the filter after earlier writes");
+
+  a_pending_unused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      check_i |-> (pending_ways_i & used_ways) == '0)
+  else $error("lc_sf_filter: decision uses a way that a label-pending operation writes");
+
+  a_one_way_per_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check_i |-> $onehot0(hit))
+  else $error("lc_sf_filter: line held in two ways of a set");
+
+  a_victim_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      use_victim_i && (|own_i) |-> view[victim_way_o].state != LC_SF_I)
+  else $error("lc_sf_filter: victim way is empty");
+`endif
+
+endmodule
