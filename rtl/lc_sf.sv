@@ -199,12 +199,12 @@ module lc_sf
   stage1_t s1_q;
   set_t s1_set;
   tag_t s1_tag;
-
-  assign s1_set = s1_q.line[SetWidth-1:0];
-  assign s1_tag = s1_q.line[LineOffsetWidth-1:SetWidth];
   stage_t s2_q;
   stage_t s3_q;
   filter_write_t write_now;
+
+  assign s1_set = s1_q.line[SetWidth-1:0];
+  assign s1_tag = s1_q.line[LineOffsetWidth-1:SetWidth];
 
   // Stage 0: legality, lookup, allocation
   logic req_turn_ok;
@@ -224,11 +224,11 @@ module lc_sf
   logic s1_peer_read;
   logic req_started;
   logic req_read;
+  logic req_cycle_ok;
 
-  assign req_turn_ok = time_i.run && (tables_i.home_owner[time_i.turn] == req_i.domain) &&
-      (time_i.turn_cycle == turn_cycle_of(
-      req_i.op
-  ));
+  assign req_cycle_ok = time_i.turn_cycle == turn_cycle_of(req_i.op);
+  assign req_turn_ok = time_i.run && req_cycle_ok &&
+      (tables_i.home_owner[time_i.turn] == req_i.domain);
   assign req_legal = req_valid_i && req_turn_ok && init_done;
   assign req_dirty = req_i.op == LC_SF_OP_DIRTY_WRITE;
   assign req_write_back = req_i.op == LC_SF_OP_WRITE_BACK;
@@ -240,12 +240,13 @@ module lc_sf
 
   // One entry, one more for a peer read's victim, one more for the victim
   // that a peer read in stage 1 may take in this cycle
-  assign s1_peer_read = s1_q.valid && !s1_q.sweep && is_read(
-      s1_q.op
-  ) && (s1_q.source == LC_SF_SRC_PEER) && (s1_q.domain == req_i.domain);
-  assign req_needed = CountWidth'(1) + CountWidth'(is_read(
-      req_i.op
-  ) && req_peer) + CountWidth'(s1_peer_read);
+  logic req_peer_read;
+  logic s1_same_domain;
+
+  assign req_peer_read = is_read(req_i.op) && req_peer;
+  assign s1_same_domain = s1_q.valid && !s1_q.sweep && (s1_q.domain == req_i.domain);
+  assign s1_peer_read = s1_same_domain && is_read(s1_q.op) && (s1_q.source == LC_SF_SRC_PEER);
+  assign req_needed = CountWidth'(1) + CountWidth'(req_peer_read) + CountWidth'(s1_peer_read);
 
   assign alloc = req_legal && !req_dirty && !req_line_busy && !req_sweep_refused &&
       (free_count >= req_needed);

@@ -157,14 +157,14 @@ module lc_sf_table
 
   // Stage 1 victim, which also sees this cycle's stage 0 allocation
   logic victim_alloc_bypass;
+  logic victim_entry_hit;
+  logic victim_hold_hit;
 
   assign victim_alloc_bypass = alloc_i && (lookup_domain_i == victim_domain_i) &&
       (alloc_entry_i.line == victim_line_i);
-  assign victim_busy_o = (|entry_matches(
-      table_q[victim_domain_i], victim_line_i
-  )) || (|hold_matches(
-      holds_q, victim_domain_i, victim_line_i
-  )) || victim_alloc_bypass;
+  assign victim_entry_hit = |entry_matches(table_q[victim_domain_i], victim_line_i);
+  assign victim_hold_hit = |hold_matches(holds_q, victim_domain_i, victim_line_i);
+  assign victim_busy_o = victim_entry_hit || victim_hold_hit || victim_alloc_bypass;
   assign victim_htn_o = highest_index(free[victim_domain_i]);
 
   // Queries
@@ -181,6 +181,17 @@ module lc_sf_table
       query_o[q].htn = lowest_index(entries);
       query_o[q].hold_hit = |holds;
       query_o[q].hold_slot = lowest_hold(holds);
+    end
+  end
+
+  // A local read with write permission takes dirty peer data as M
+  logic [EventPorts-1:0] dirty_as_modified;
+
+  always_comb begin
+    for (int p = 0; p < EventPorts; p++) begin
+      dirty_as_modified[p] =
+          table_q[event_i[p].domain][event_i[p].htn].kind == LC_SF_KIND_LOCAL_READ &&
+          table_q[event_i[p].domain][event_i[p].htn].writable;
     end
   end
 
@@ -210,10 +221,7 @@ module lc_sf_table
         unique case (event_i[p].kind)
           LC_SF_EV_PEER_ANSWER: begin
             table_d[event_i[p].domain][event_i[p].htn].peer_snoop = 1'b0;
-            // A local read with write permission takes dirty data as M
-            if (event_i[p].dirty && !(table_q[event_i[p].domain][event_i[p].htn].kind ==
-                                      LC_SF_KIND_LOCAL_READ &&
-                                      table_q[event_i[p].domain][event_i[p].htn].writable)) begin
+            if (event_i[p].dirty && !dirty_as_modified[p]) begin
               table_d[event_i[p].domain][event_i[p].htn].write_needed = 1'b1;
             end
           end

@@ -60,9 +60,9 @@ command is `make ci`, which `.ci/run` calls.
 | Command | What it does |
 |---|---|
 | `make ci` | `lint`, `test`, `elab` and `mutants`, as run by CI |
-| `make lint` | Verilator `-Wall` and slang on the full-size design |
+| `make lint` | Verilator `-Wall` and slang on the full-size design, and on `lc_sf` as its own top |
 | `make test` | The link-layer testbench (`dv/link`) and the top-level two-die testbench (`dv/tb`), every listed test |
-| `make elab` | Yosys elaboration of the full design with checks for latches, loops, undriven and multiply driven nets |
+| `make elab` | Yosys elaboration of the full design and of `lc_sf` as its own top, with checks for latches, loops, undriven and multiply driven nets |
 | `make mutants` | The planted faults that have joined, each applied to a copy of the RTL and run against its test |
 | `make formal` | SymbiYosys noninterference and safety proofs on two copies of `lc_sched`, `lc_rply` and `lc_trk` at 2 domains, 4 slots and 4 trackers, and the same properties as SVA in Verilator, outside CI |
 | `make model` | The Murphi models of the coherence protocol (`dv/murphi`, needs the `rumur` package), outside CI |
