@@ -210,7 +210,7 @@ module lc_sf
   logic req_turn_ok;
   logic req_legal;
   logic req_dirty;
-  logic req_write_back;
+  logic req_release;
   logic req_peer;
   logic req_line_busy;
   logic req_sweep_refused;
@@ -231,11 +231,11 @@ module lc_sf
       (tables_i.home_owner[time_i.turn] == req_i.domain);
   assign req_legal = req_valid_i && req_turn_ok && init_done;
   assign req_dirty = req_i.op == LC_SF_OP_DIRTY_WRITE;
-  assign req_write_back = req_i.op == LC_SF_OP_WRITE_BACK;
+  assign req_release = req_i.op inside {LC_SF_OP_WRITE_BACK, LC_SF_OP_EVICT};
   assign req_peer = req_i.source == LC_SF_SRC_PEER;
 
-  // A write-back is held on its own line, so only a table entry stops it
-  assign req_line_busy = lookup_entry_hit || (lookup_hold_hit && !req_write_back);
+  // A write-back or evict is held on its own line, so only a table entry stops it
+  assign req_line_busy = lookup_entry_hit || (lookup_hold_hit && !req_release);
   assign req_sweep_refused = req_peer && (sweep_busy[req_i.domain] || sweep_kill[req_i.domain]);
 
   // One entry, one more for a peer read's victim, one more for the victim

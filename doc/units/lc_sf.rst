@@ -163,8 +163,8 @@ Starting an operation
        and the action
 
 The turn cycle decides which operations may be offered. A request offered in
-any other cycle, or by a domain that does not own the turn, is refused and
-flagged by an assertion.
+any other cycle, or by a domain that does not own the turn, does not start,
+sets no flag of ``start_o`` and fires an assertion.
 
 .. list-table::
    :header-rows: 1
@@ -182,10 +182,10 @@ flagged by an assertion.
      - None from the home. The unit runs its sweeps here
 
 In stage 0 the line is compared with every valid entry of the domain's table
-and every hold of the domain. A read, evict or recall whose line has an entry
-or a hold is refused with ``busy``. A write-back is refused with ``busy`` only
-for a table entry, because its own hold is what brings it here. A dirty write
-is never refused. The unit also refuses every operation before
+and every hold of the domain. A read or recall whose line has an entry or a
+hold is refused with ``busy``. A write-back or evict is refused with ``busy``
+only for a table entry, because its own hold is what brings it here. A dirty
+write is never refused. The unit also refuses every operation before
 ``init_done_o``, and, while the domain's sweep runs, every peer operation.
 
 An operation that needs a new entry starts only if enough entries are free,
