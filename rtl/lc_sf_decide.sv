@@ -119,4 +119,26 @@ module lc_sf_decide
     endcase
   end
 
+`ifndef SYNTHESIS
+  // Probes are made in stage 3, and the link never carries a snoop-shared
+  always_comb begin
+    a_no_probe_decided :
+    assert final (decision_o.snoop_local != LC_SF_SNP_PROBE &&
+                  decision_o.snoop_peer != LC_SF_SNP_PROBE)
+    else $error("lc_sf_decide: probe decided before the label result");
+
+    a_no_peer_snoop_shared :
+    assert final (decision_o.snoop_peer != LC_SF_SNP_SHARED)
+    else $error("lc_sf_decide: snoop-shared to the peer");
+
+    a_new_way_peer_only :
+    assert final (!decision_o.new_way || (peer && decision_o.filter_write))
+    else $error("lc_sf_decide: new way for an operation that does not take one");
+
+    a_write_reads :
+    assert final (!decision_o.filter_write || decision_o.filter_read)
+    else $error("lc_sf_decide: filter write without a filter read");
+  end
+`endif
+
 endmodule

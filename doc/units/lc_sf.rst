@@ -404,6 +404,12 @@ source, and the flags below. ``entry_o`` shows them all.
      - A read's response or grant has not been delivered. Set in stage 3,
        cleared by the done event
 
+The phases of the Coherence document's entry table are combinations of these
+flags. A local read, for example, is in its peer snoop phase while
+``peer_snoop`` is set and waits for the port while only ``rsp_pending`` is
+set. A back-invalidation whose answer was dirty waits with ``write_needed``
+and then ``write_busy``.
+
 An entry whose flags ``in_pipe``, ``local_snoop``, ``peer_snoop``,
 ``write_needed``, ``write_busy`` and ``rsp_pending`` are all low in cycle n is
 free again from cycle n+1. An evict started in cycle s is therefore free from
