@@ -252,10 +252,11 @@ label result allows it.
 The operation in stage 2 is not forwarded, because its label result is still
 unknown. It never matters, because of the order of the turn cycles. One cycle
 apart we only find a read followed by a write-back, a write-back followed by
-an evict or recall, or the turn cycle 3 sweep before a read. A write-back,
+an evict or recall, and the turn cycle 3 sweep before a read. A write-back,
 evict or recall uses only the way that holds its own line, and that line has
 no entry and is not a victim candidate (it is held), so the earlier operation
-cannot write that way. An assertion checks that the stage 1 operation never
+cannot write that way. A sweep has no label check, and the set it is about to
+write already reads as empty (see `Sweeps`_). An assertion checks that the stage 1 operation never
 uses a way that the stage 2 operation writes, and another that the forwarded
 set equals a shadow copy of the filter in every other way.
 
@@ -334,9 +335,10 @@ that hits, a peer write-back with ``x`` other than ``U``, a peer evict with
 an error outside recovery. Dirty data (``M`` to the local requester) is not
 decided here, because it depends on the snoop answer.
 
-The decision is one function with a case per row, so a new row (a local
-read-shared that snoops a ``U`` peer with snoop-shared and leaves the filter
-``S``) is one more branch.
+The decision is the combinational module ``lc_sf_decide`` with one case per
+operation and one branch per row, so a new row (a local read-shared that
+snoops a ``U`` peer with snoop-shared and leaves the filter ``S``) is one more
+branch there.
 
 Actions
 -------
@@ -509,7 +511,9 @@ Sweeps
 After reset the unit clears every word of every bank, one set per turn cycle 3
 with ``time_i.run`` high, through the pipeline like any write. That takes 4,096
 cycles, less than the 8,192-cycle tag sweep of ``lc_label``, and no operation
-starts before ``init_done_o``. The table and the holds are flops and are
+starts before ``init_done_o``. The ports already hold their ready signals low
+for the longer tag sweep, which covers this one, but the integration should
+still include ``init_done_o`` in that condition. The table and the holds are flops and are
 cleared by the reset itself.
 
 ``sweep_start_i[d]`` starts the clearing sweep of domain d after a peer die
