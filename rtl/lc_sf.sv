@@ -16,6 +16,7 @@ module lc_sf
     parameter int unsigned HoldSlots = SfHoldSlots,
     parameter int unsigned Queries = 2,
     parameter int unsigned EventPorts = 4,
+    parameter int unsigned AnswerBuffers = 2,
     parameter type req_t = lc_sf_req_t,
     parameter type start_t = lc_sf_start_t,
     parameter type cancel_t = lc_sf_cancel_t,
@@ -135,6 +136,7 @@ module lc_sf
     logic                  victim;
     line_offset_t          victim_line;
     htn_t                  victim_htn;
+    logic                  buffer;
   } stage_t;
 
   typedef struct packed {
@@ -346,6 +348,7 @@ module lc_sf
   tag_t victim_tag;
   logic use_victim;
   way_mask_t pending_ways;
+  logic buffer_free;
   lc_sf_decision_t decision;
 
   assign s1_op = s1_q.valid && !s1_q.sweep;
@@ -384,13 +387,15 @@ module lc_sf
   );
 
   lc_sf_decide u_decide (
-      .op_i      (s1_q.op),
-      .source_i  (s1_q.source),
-      .state_i   (s1_state),
-      .recovery_i(s1_q.recovery),
-      .decision_o(decision)
+      .op_i                (s1_q.op),
+      .source_i            (s1_q.source),
+      .state_i             (s1_state),
+      .recovery_i          (s1_q.recovery),
+      .answer_buffer_free_i(buffer_free),
+      .decision_o          (decision)
   );
 
+  logic buffer_take;
   logic victim_busy;
   logic cancel;
   logic victim_alloc;
@@ -403,6 +408,10 @@ module lc_sf
   assign victim_line = {victim_tag, s1_set};
   assign cancel = use_victim && (victim_busy || !(|s1_q.own));
   assign victim_alloc = use_victim && !cancel;
+
+  // A snoop-shared takes one of the peer port's answer buffers when decided
+  assign buffer_take = s1_op && (decision.snoop_peer == LC_SF_SNP_SHARED) &&
+      !sweep_kill[s1_q.domain];
 
   always_comb begin
     if (s1_hit) target_way = hit_way;
@@ -462,6 +471,7 @@ module lc_sf
       s2_d.victim = victim_alloc;
       s2_d.victim_line = victim_line;
       s2_d.victim_htn = victim_htn;
+      s2_d.buffer = buffer_take;
     end
   end
 
@@ -474,6 +484,7 @@ module lc_sf
       s2_q <= s2_d;
       s3_q <= s2_q;
       s3_q.kill <= s2_q.kill || (!s2_q.init && sweep_kill[s2_q.domain]);
+      s3_q.buffer <= s2_q.buffer && !sweep_kill[s2_q.domain];
     end
   end
 
@@ -524,9 +535,16 @@ module lc_sf
 
   assign act_valid_o = s3_op;
 
-  // Table flags of what stage 3 sent
+  // Table flags of what stage 3 sent. A denied snoop-shared goes out as a
+  // probe and gives its answer buffer back, and so does one dropped by a
+  // peer reset, because the count restarted with the new peer.
   logic finish;
+  logic buffer_held;
+  logic buffer_keep;
   lc_sf_finish_t finish_info;
+
+  assign buffer_held = s3_q.buffer && !sweep_kill[s3_q.domain];
+  assign buffer_keep = buffer_held && !denied && !s3_q.kill;
 
   assign finish = s3_op && (s3_q.op != LC_SF_OP_DIRTY_WRITE);
 
@@ -538,6 +556,8 @@ module lc_sf
     finish_info.writable = s3_q.decision.checked && label_i.write_allow;
     finish_info.local_snoop = act_o.snoop_local != LC_SF_SNP_NONE;
     finish_info.peer_snoop = act_o.snoop_peer != LC_SF_SNP_NONE;
+    finish_info.snoop_shared = act_o.snoop_peer == LC_SF_SNP_SHARED;
+    finish_info.answer_buffer = buffer_keep;
     finish_info.write_busy = s3_q.decision.mem_write;
     finish_info.rsp_pending = is_read(s3_q.op);
     finish_info.victim = s3_q.victim;
@@ -553,51 +573,57 @@ module lc_sf
 
   // Tables and holds
   lc_sf_table #(
-      .Cfg       (Cfg),
-      .Entries   (Entries),
-      .HoldSlots (HoldSlots),
-      .Queries   (Queries),
-      .EventPorts(EventPorts),
-      .HoldPorts (HoldPorts),
-      .event_t   (event_t),
-      .hold_t    (hold_t),
-      .query_t   (query_t),
-      .entry_t   (entry_t)
+      .Cfg          (Cfg),
+      .Entries      (Entries),
+      .HoldSlots    (HoldSlots),
+      .Queries      (Queries),
+      .EventPorts   (EventPorts),
+      .HoldPorts    (HoldPorts),
+      .AnswerBuffers(AnswerBuffers),
+      .event_t      (event_t),
+      .hold_t       (hold_t),
+      .query_t      (query_t),
+      .entry_t      (entry_t)
   ) u_table (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .lookup_domain_i   (req_i.domain),
-      .lookup_line_i     (req_i.line),
-      .lookup_entry_hit_o(lookup_entry_hit),
-      .lookup_hold_hit_o (lookup_hold_hit),
-      .free_count_o      (free_count),
-      .alloc_i           (alloc),
-      .alloc_entry_i     (alloc_entry),
-      .alloc_htn_o       (alloc_htn),
-      .dirty_start_i     (req_legal && req_dirty),
-      .dirty_domain_i    (req_i.domain),
-      .dirty_htn_i       (req_i.htn),
-      .victim_domain_i   (s1_q.domain),
-      .victim_line_i     (victim_line),
-      .victim_busy_o     (victim_busy),
-      .victim_alloc_i    (victim_alloc),
-      .victim_entry_i    (victim_entry),
-      .victim_htn_o      (victim_htn),
-      .cancel_i          (cancel),
-      .cancel_domain_i   (s1_q.domain),
-      .cancel_htn_i      (s1_q.htn),
-      .finish_i          (finish),
-      .finish_info_i     (finish_info),
-      .event_valid_i     (event_valid_i),
-      .event_i           (event_i),
-      .hold_valid_i      (hold_valid_i),
-      .hold_i            (hold_i),
-      .release_valid_i   (release_valid_i),
-      .release_slot_i    (release_slot_i),
-      .query_domain_i    (query_domain_i),
-      .query_line_i      (query_line_i),
-      .query_o           (query_o),
-      .entry_o           (entry_o)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .lookup_domain_i     (req_i.domain),
+      .lookup_line_i       (req_i.line),
+      .lookup_entry_hit_o  (lookup_entry_hit),
+      .lookup_hold_hit_o   (lookup_hold_hit),
+      .free_count_o        (free_count),
+      .alloc_i             (alloc),
+      .alloc_entry_i       (alloc_entry),
+      .alloc_htn_o         (alloc_htn),
+      .dirty_start_i       (req_legal && req_dirty),
+      .dirty_domain_i      (req_i.domain),
+      .dirty_htn_i         (req_i.htn),
+      .victim_domain_i     (s1_q.domain),
+      .victim_line_i       (victim_line),
+      .victim_busy_o       (victim_busy),
+      .victim_alloc_i      (victim_alloc),
+      .victim_entry_i      (victim_entry),
+      .victim_htn_o        (victim_htn),
+      .cancel_i            (cancel),
+      .cancel_domain_i     (s1_q.domain),
+      .cancel_htn_i        (s1_q.htn),
+      .finish_i            (finish),
+      .finish_info_i       (finish_info),
+      .buffer_free_o       (buffer_free),
+      .buffer_take_i       (buffer_take),
+      .buffer_give_i       (buffer_held && !buffer_keep),
+      .buffer_give_domain_i(s3_q.domain),
+      .buffer_reset_i      (sweep_kill),
+      .event_valid_i       (event_valid_i),
+      .event_i             (event_i),
+      .hold_valid_i        (hold_valid_i),
+      .hold_i              (hold_i),
+      .release_valid_i     (release_valid_i),
+      .release_slot_i      (release_slot_i),
+      .query_domain_i      (query_domain_i),
+      .query_line_i        (query_line_i),
+      .query_o             (query_o),
+      .entry_o             (entry_o)
   );
 
 `ifndef SYNTHESIS

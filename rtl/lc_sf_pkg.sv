@@ -137,6 +137,7 @@ package lc_sf_pkg;
     htn_t         htn;
     lc_sf_event_e kind;
     logic         dirty;
+    logic         miss;
   } lc_sf_event_t;
 
   // Holds
@@ -164,6 +165,8 @@ package lc_sf_pkg;
     logic         recovery;
     logic         denied;
     logic         writable;
+    logic         snoop_shared;
+    logic         answer_buffer;
     logic         in_pipe;
     logic         local_snoop;
     logic         peer_snoop;
@@ -196,6 +199,8 @@ package lc_sf_pkg;
     logic    writable;
     logic    local_snoop;
     logic    peer_snoop;
+    logic    snoop_shared;
+    logic    answer_buffer;
     logic    write_busy;
     logic    rsp_pending;
     logic    victim;

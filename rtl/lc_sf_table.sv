@@ -16,13 +16,15 @@ module lc_sf_table
     parameter int unsigned Queries = 2,
     parameter int unsigned EventPorts = 4,
     parameter int unsigned HoldPorts = 2,
+    parameter int unsigned AnswerBuffers = 2,
     parameter type event_t = lc_sf_event_t,
     parameter type hold_t = lc_sf_hold_t,
     parameter type query_t = lc_sf_query_t,
     parameter type entry_t = lc_sf_entry_t,
     parameter type finish_t = lc_sf_finish_t,
     localparam int unsigned Domains = Cfg.num_domains,
-    localparam int unsigned CountWidth = $clog2(Entries + 1)
+    localparam int unsigned CountWidth = $clog2(Entries + 1),
+    localparam int unsigned BufferCountWidth = $clog2(AnswerBuffers + 1)
 ) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -59,6 +61,15 @@ module lc_sf_table
     // Stage 3
     input logic    finish_i,
     input finish_t finish_info_i,
+
+    // Answer buffers of the peer port, taken in stage 1 by the domain of
+    // the victim search and given back in stage 3 by a denied or dropped
+    // snoop-shared
+    output logic                  buffer_free_o,
+    input  logic                  buffer_take_i,
+    input  logic                  buffer_give_i,
+    input  domain_t               buffer_give_domain_i,
+    input  logic    [Domains-1:0] buffer_reset_i,
 
     // Events
     input logic   [EventPorts-1:0] event_valid_i,
@@ -184,14 +195,29 @@ module lc_sf_table
     end
   end
 
-  // A local read with write permission takes dirty peer data as M
+  // A local read with write permission takes dirty peer data as M, unless the
+  // peer was only downgraded
   logic [EventPorts-1:0] dirty_as_modified;
 
   always_comb begin
     for (int p = 0; p < EventPorts; p++) begin
       dirty_as_modified[p] =
           table_q[event_i[p].domain][event_i[p].htn].kind == LC_SF_KIND_LOCAL_READ &&
-          table_q[event_i[p].domain][event_i[p].htn].writable;
+          table_q[event_i[p].domain][event_i[p].htn].writable &&
+          !table_q[event_i[p].domain][event_i[p].htn].snoop_shared;
+    end
+  end
+
+  // An answer buffer comes back with a clean or missed answer, or with the
+  // memory write of a kept dirty answer, when the home sends answer written
+  logic [EventPorts-1:0] buffer_return;
+
+  always_comb begin
+    for (int p = 0; p < EventPorts; p++) begin
+      buffer_return[p] = event_valid_i[p] &&
+          table_q[event_i[p].domain][event_i[p].htn].answer_buffer &&
+          ((event_i[p].kind == LC_SF_EV_PEER_ANSWER && (!event_i[p].dirty || event_i[p].miss)) ||
+           event_i[p].kind == LC_SF_EV_WRITE_DONE);
     end
   end
 
@@ -221,6 +247,7 @@ module lc_sf_table
         unique case (event_i[p].kind)
           LC_SF_EV_PEER_ANSWER: begin
             table_d[event_i[p].domain][event_i[p].htn].peer_snoop = 1'b0;
+            if (buffer_return[p]) table_d[event_i[p].domain][event_i[p].htn].answer_buffer = 1'b0;
             if (event_i[p].dirty && !dirty_as_modified[p]) begin
               table_d[event_i[p].domain][event_i[p].htn].write_needed = 1'b1;
             end
@@ -234,6 +261,7 @@ module lc_sf_table
           end
           default: begin
             table_d[event_i[p].domain][event_i[p].htn].write_busy = 1'b0;
+            if (buffer_return[p]) table_d[event_i[p].domain][event_i[p].htn].answer_buffer = 1'b0;
           end
         endcase
       end
@@ -246,11 +274,20 @@ module lc_sf_table
       table_d[finish_info_i.domain][finish_info_i.htn].writable = finish_info_i.writable;
       table_d[finish_info_i.domain][finish_info_i.htn].local_snoop = finish_info_i.local_snoop;
       table_d[finish_info_i.domain][finish_info_i.htn].peer_snoop = finish_info_i.peer_snoop;
+      table_d[finish_info_i.domain][finish_info_i.htn].snoop_shared = finish_info_i.snoop_shared;
+      table_d[finish_info_i.domain][finish_info_i.htn].answer_buffer = finish_info_i.answer_buffer;
       table_d[finish_info_i.domain][finish_info_i.htn].write_busy = finish_info_i.write_busy;
       table_d[finish_info_i.domain][finish_info_i.htn].rsp_pending = finish_info_i.rsp_pending;
       if (finish_info_i.victim) begin
         table_d[finish_info_i.domain][finish_info_i.victim_htn].in_pipe = 1'b0;
         table_d[finish_info_i.domain][finish_info_i.victim_htn].peer_snoop = 1'b1;
+      end
+    end
+
+    // The buffers are gone with a reset peer
+    for (int d = 0; d < Domains; d++) begin
+      if (buffer_reset_i[d]) begin
+        for (int e = 0; e < Entries; e++) table_d[d][e].answer_buffer = 1'b0;
       end
     end
 
@@ -275,6 +312,38 @@ module lc_sf_table
       end
     end else begin
       table_q <= table_d;
+    end
+  end
+
+  // Answer buffer count per domain
+  logic [Domains-1:0][BufferCountWidth-1:0] buffers_used_q;
+  logic [Domains-1:0][BufferCountWidth-1:0] buffers_used_d;
+
+  assign buffer_free_o = buffers_used_q[victim_domain_i] < BufferCountWidth'(AnswerBuffers);
+
+  always_comb begin
+    for (int d = 0; d < Domains; d++) begin
+      buffers_used_d[d] = buffers_used_q[d];
+      if (buffer_take_i && victim_domain_i == domain_t'(d)) begin
+        buffers_used_d[d] = buffers_used_d[d] + 1'b1;
+      end
+      if (buffer_give_i && buffer_give_domain_i == domain_t'(d)) begin
+        buffers_used_d[d] = buffers_used_d[d] - 1'b1;
+      end
+      for (int p = 0; p < EventPorts; p++) begin
+        if (buffer_return[p] && event_i[p].domain == domain_t'(d)) begin
+          buffers_used_d[d] = buffers_used_d[d] - 1'b1;
+        end
+      end
+      if (buffer_reset_i[d]) buffers_used_d[d] = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buffers_used_q <= '0;
+    end else begin
+      buffers_used_q <= buffers_used_d;
     end
   end
 
@@ -363,6 +432,29 @@ module lc_sf_table
          table_q[event_i[p].domain][event_i[p].htn].write_busy))
     else $error("lc_sf_table: event for nothing outstanding");
   end
+
+  for (genvar d = 0; d < Domains; d++) begin : g_buffer_checks
+    logic [Entries-1:0] holders;
+
+    always_comb begin
+      for (int e = 0; e < Entries; e++) holders[e] = table_q[d][e].answer_buffer;
+    end
+
+    a_buffers_in_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        buffers_used_q[d] <= BufferCountWidth'(AnswerBuffers))
+    else $error("lc_sf_table: more answer buffers in use than the peer has");
+
+    a_buffers_counted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
+        holders
+    ) <= int'(buffers_used_q[d]))
+    else $error("lc_sf_table: entry holds an answer buffer that is not counted");
+  end
+
+  a_buffer_take_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) buffer_take_i |-> buffer_free_o)
+  else $error("lc_sf_table: answer buffer taken with none free");
 
   a_dirty_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
