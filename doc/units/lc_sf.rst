@@ -41,6 +41,10 @@ Parameters and types
    * - ``EventPorts``
      - 4
      - Table event ports
+   * - ``AnswerBuffers``
+     - 2
+     - Answer buffers of the peer port per domain, which the peer's
+       ``lc_port`` must use too
    * - ``req_t``, ``start_t``, ``cancel_t``, ``label_t``, ``act_t``, ``event_t``, ``hold_t``, ``query_t``, ``entry_t``
      - ``lc_sf_req_t`` and so on, in ``lc_sf_pkg``
      - Structs of the ports below
@@ -256,9 +260,10 @@ an evict or recall, and the turn cycle 3 sweep before a read. A write-back,
 evict or recall uses only the way that holds its own line, and that line has
 no entry and is not a victim candidate (it is held), so the earlier operation
 cannot write that way. A sweep has no label check, and the set it is about to
-write already reads as empty (see `Sweeps`_). An assertion checks that the stage 1 operation never
-uses a way that the stage 2 operation writes, and another that the forwarded
-set equals a shadow copy of the filter in every other way.
+write already reads as empty (see `Sweeps`_). An assertion checks that the
+stage 1 operation never uses a way that the stage 2 operation writes, and
+another that the forwarded set equals a shadow copy of the filter in every
+other way.
 
 Victim and cancel
 ~~~~~~~~~~~~~~~~~
@@ -278,9 +283,10 @@ Label result
 
 A denied operation goes through the same stages and cycles. In stage 3 its
 filter write is dropped, every snoop becomes a probe, and the victim entry
-sends a probe instead of a snoop-invalidate and keeps the way. The grant field
-stays as the allowed request would get it, so the home can size its error.
-Evicts, recalls and dirty writes have no label check and ignore ``label_i``.
+sends a probe instead of a snoop-invalidate and keeps the way. A denied
+snoop-shared gives its answer buffer back. The grant field stays as the
+allowed request would get it, so the home can size its error. Evicts,
+recalls and dirty writes have no label check and ignore ``label_i``.
 
 Note that a denied peer read's victim probe goes out under the victim's own
 entry, not under the read's entry as the Coherence document says. The victim
@@ -302,16 +308,19 @@ stated, because its AR went out in stage 0.
    * - Operation
      - Decision
    * - local read-shared
-     - Peer snoop-invalidate if ``x`` is ``U`` or in recovery, and then the
-       hit way is written ``I``. Grant ``S`` if ``x`` is ``S`` and the peer is
-       not snooped, otherwise ``E`` with write permission (``write_allow``)
-       and ``S`` without
+     - Peer snoop-shared if ``x`` is ``U``, outside recovery and with an
+       answer buffer free, the hit way written ``S`` and grant ``S``.
+       Otherwise peer snoop-invalidate if ``x`` is ``U`` or in recovery, and
+       the hit way is written ``I``. Without a snoop-shared, grant ``S`` if
+       ``x`` is ``S`` and the peer is not snooped, otherwise ``E`` with write
+       permission (``write_allow``) and ``S`` without
    * - local read-unique, clean-unique
      - Peer snoop-invalidate if ``x`` is ``S`` or ``U`` or in recovery, hit
        way written ``I``. Grant ``E``
    * - peer read-shared
      - Local snoop-shared. Grant ``S``. Filter ``S`` in the hit way, a free
-       way or the victim's way
+       way or the victim's way. A hit on a stale ``S`` is served like a miss
+       that already has its way
    * - peer read-unique
      - Local snoop-invalidate. Grant ``E``. Filter ``U``
    * - peer clean-unique
@@ -329,16 +338,16 @@ stated, because its AR went out in stage 0.
    * - dirty write
      - ``mem_write``
 
-``untracked`` is set when ``x`` is not what the protocol expects: a peer read
-that hits, a peer write-back with ``x`` other than ``U``, a peer evict with
-``x`` equal to ``I``. The unit still acts as listed, and the home treats it as
-an error outside recovery. Dirty data (``M`` to the local requester) is not
-decided here, because it depends on the snoop answer.
+``untracked`` is set when ``x`` is not what the protocol expects: a peer
+read-shared or read-unique that finds ``U``, a peer write-back with ``x``
+other than ``U``, a peer evict with ``x`` equal to ``I``. The unit still acts
+as listed, and the home treats it as an error outside recovery. Dirty data
+(``M`` to the local requester) is not decided here, because it depends on the
+snoop answer.
 
 The decision is the combinational module ``lc_sf_decide`` with one case per
-operation and one branch per row, so a new row (a local read-shared that
-snoops a ``U`` peer with snoop-shared and leaves the filter ``S``) is one more
-branch there.
+operation and one branch per row, so a new row is one more branch there.
+The snoop-shared row was added that way.
 
 Actions
 -------
@@ -362,7 +371,8 @@ Actions
    * - ``snoop_local``
      - None, snoop-shared, snoop-invalidate or probe to the local cluster
    * - ``snoop_peer``
-     - None, snoop-invalidate or probe to the peer, under ``htn``
+     - None, snoop-shared, snoop-invalidate or probe to the peer, under
+       ``htn``
    * - ``mem_data``
      - The grant or response carries the memory data of the stage 0 AR
    * - ``mem_write``
@@ -390,6 +400,11 @@ source, and the flags below. ``entry_o`` shows them all.
      - Recovery mode at start
    * - ``denied``, ``writable``
      - Label result, set in stage 3
+   * - ``snoop_shared``
+     - The peer was sent snoop-shared, set in stage 3
+   * - ``answer_buffer``
+     - The entry holds one of the peer port's answer buffers. Set in stage 3
+       with a snoop-shared, cleared when the buffer comes back
    * - ``in_pipe``
      - Set in stage 0 (stage 1 for a victim), cleared in stage 3
    * - ``local_snoop``
@@ -429,7 +444,9 @@ return dirty data.
      - Effect
    * - peer answer
      - Clears ``peer_snoop``. If ``dirty``, sets ``write_needed`` unless the
-       entry is a local read with ``writable``, which takes the data as ``M``
+       entry is a local read with ``writable`` and no ``snoop_shared``, which
+       takes the data as ``M``. ``miss`` marks a miss that the home answered
+       with a held write-back's data
    * - local answer
      - Clears ``local_snoop``. If ``dirty``, sets ``write_needed``
    * - done
@@ -456,6 +473,21 @@ default tables domain 1 (8 slots) needs about half of that.
 
 A full table refuses starts (``start_o.full``) and the request waits in its
 queue. It never holds back another domain.
+
+Answer buffers
+--------------
+
+The home counts the answer buffers of the peer port for each domain. A local
+read-shared that decides on snoop-shared in stage 1 takes a buffer at once,
+so the next decision already sees it, and stage 3 gives it back if the
+operation is denied or was dropped by a peer reset. Otherwise the entry holds
+it (``answer_buffer``) until a peer answer that is clean or a miss (a miss
+taken from a held write-back has ``miss`` set), or until the write done
+event of the kept dirty answer. The home sends answer written in that cycle,
+for an entry that still shows ``answer_buffer``. A peer die reset
+(``sweep_start_i``) sets the domain's count to zero and clears every
+``answer_buffer`` flag of the domain, so no answer written goes to the new
+peer for an old snoop.
 
 Holds
 -----
@@ -509,12 +541,12 @@ Sweeps
 ------
 
 After reset the unit clears every word of every bank, one set per turn cycle 3
-with ``time_i.run`` high, through the pipeline like any write. That takes 4,096
-cycles, less than the 8,192-cycle tag sweep of ``lc_label``, and no operation
-starts before ``init_done_o``. The ports already hold their ready signals low
-for the longer tag sweep, which covers this one, but the integration should
-still include ``init_done_o`` in that condition. The table and the holds are flops and are
-cleared by the reset itself.
+with ``time_i.run`` high, through the pipeline like any write. That takes
+4,096 cycles, less than the 8,192-cycle tag sweep of ``lc_label``, and no
+operation starts before ``init_done_o``. The ports already hold their ready
+signals low for the longer tag sweep, which covers this one, but the
+integration should still include ``init_done_o`` in that condition. The table
+and the holds are flops and are cleared by the reset itself.
 
 ``sweep_start_i[d]`` starts the clearing sweep of domain d after a peer die
 reset. A start before ``init_done_o`` is ignored, because the initialization
