@@ -286,7 +286,9 @@ filter write is dropped, every snoop becomes a probe, and the victim entry
 sends a probe instead of a snoop-invalidate and keeps the way. A denied
 snoop-shared gives its answer buffer back. The grant field stays as the
 allowed request would get it, so the home can size its error. Evicts,
-recalls and dirty writes have no label check and ignore ``label_i``.
+recalls and dirty writes have no label check and ignore ``label_i``. They
+move no data from the requester (a dirty write carries data the home already
+took), and an evict only ends the tracking of a copy the peer has dropped.
 
 Note that a denied peer read's victim probe goes out under the victim's own
 entry, not under the read's entry as the Coherence document says. The victim
@@ -600,8 +602,25 @@ one way per line in a set, forwarded data equal to the shadow filter in every
 way the stage 1 decision may use, writes only to banks of the operation's
 domain, no filter write in a denied operation, a cancel only with a busy
 victim (or a domain without ways), a started operation only in its turn
-cycle, sweep writes in set order, and events only for valid entries with
-something outstanding.
+cycle, sweep writes in set order, events only for valid entries with
+something outstanding, and answer buffers within the count.
+
+Departures from the Coherence document
+--------------------------------------
+
+The points below differ from the Coherence document or settle what it
+leaves open. Each is explained in its section above.
+
+* The filter write, the snoops and the write-back's memory write are in
+  stage 3, one stage later, because they wait for the label result.
+* Stage 1 does not forward the write of the operation in stage 2, whose
+  label result is still unknown.
+* A denied peer read's victim probe goes out under the victim's entry.
+* Peer evicts and recalls have no label check.
+* While a domain's clearing sweep runs, its peer operations are refused and
+  its local operations see the sets not yet cleared as empty.
+* A victim is cancelled only when busy, because a peer read starts only
+  with a spare entry for its victim.
 
 Not covered
 -----------
