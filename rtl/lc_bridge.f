@@ -4,6 +4,7 @@ rtl/lc_home_pkg.sv
 rtl/ram/lc_ram_1rw.sv
 rtl/ram/lc_ram_1r1w.sv
 rtl/lc_sf_pkg.sv
+rtl/lc_sf_first.sv
 rtl/lc_sf_decide.sv
 rtl/lc_sf_table.sv
 rtl/lc_sf_filter.sv

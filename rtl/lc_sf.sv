@@ -81,7 +81,6 @@ module lc_sf
   localparam int unsigned SetWidth = $clog2(Sets);
   localparam int unsigned FilterTagWidth = LineOffsetWidth - SetWidth;
   localparam int unsigned WayWidth = $clog2(Ways);
-  localparam int unsigned CountWidth = $clog2(Entries + 1);
 
   localparam int unsigned ReadCycle = 0;
   localparam int unsigned WriteCycle = 1;
@@ -216,8 +215,8 @@ module lc_sf
   logic req_peer;
   logic req_line_busy;
   logic req_sweep_refused;
-  logic [CountWidth-1:0] req_needed;
-  logic [CountWidth-1:0] free_count;
+  logic [1:0] req_needed;
+  logic [1:0] free_count;
   logic lookup_entry_hit;
   logic lookup_hold_hit;
   logic alloc;
@@ -248,7 +247,7 @@ module lc_sf
   assign req_peer_read = is_read(req_i.op) && req_peer;
   assign s1_same_domain = s1_q.valid && !s1_q.sweep && (s1_q.domain == req_i.domain);
   assign s1_peer_read = s1_same_domain && is_read(s1_q.op) && (s1_q.source == LC_SF_SRC_PEER);
-  assign req_needed = CountWidth'(1) + CountWidth'(req_peer_read) + CountWidth'(s1_peer_read);
+  assign req_needed = 2'd1 + 2'(req_peer_read) + 2'(s1_peer_read);
 
   assign alloc = req_legal && !req_dirty && !req_line_busy && !req_sweep_refused &&
       (free_count >= req_needed);

@@ -72,32 +72,6 @@ module lc_sf_filter
     filter_entry_t value;
   } filter_write_t;
 
-  function automatic way_t lowest_way(input way_mask_t bits);
-    way_t way;
-    way = '0;
-    for (int w = Ways - 1; w >= 0; w--) begin
-      if (bits[w]) way = way_t'(w);
-    end
-    return way;
-  endfunction
-
-  // First owned way at or after start, a fixed tree over the offsets
-  function automatic way_t first_owned(input way_mask_t own, input way_t start);
-    way_t way;
-    way = start;
-    for (int i = Ways - 1; i >= 0; i--) begin
-      logic [WayWidth:0] candidate;
-      candidate = {1'b0, start} + (WayWidth + 1)'(i);
-      if (candidate >= (WayWidth + 1)'(Ways)) candidate = candidate - (WayWidth + 1)'(Ways);
-      if (own[candidate[WayWidth-1:0]]) way = candidate[WayWidth-1:0];
-    end
-    return way;
-  endfunction
-
-  function automatic way_t next_way(input way_t way);
-    return (way == way_t'(Ways - 1)) ? '0 : way + 1'b1;
-  endfunction
-
   // Banks
   filter_write_t write_now;
   filter_write_t last_write_q;
@@ -158,31 +132,77 @@ module lc_sf_filter
   way_mask_t hit;
   way_mask_t free_ways;
 
+  // One way at most hits, so its state is an OR over the ways
+  logic [$bits(lc_sf_state_e)-1:0] hit_state;
+
   always_comb begin
-    state_o = LC_SF_I;
+    hit_state = '0;
     for (int w = 0; w < Ways; w++) begin
       hit[w] = own_i[w] && (view[w].state != LC_SF_I) && (view[w].tag == tag_i);
       free_ways[w] = own_i[w] && (view[w].state == LC_SF_I);
-      if (hit[w]) state_o = view[w].state;
+      hit_state = hit_state | (hit[w] ? view[w].state : '0);
     end
   end
 
-  assign hit_o = |hit;
-  assign hit_way_o = lowest_way(hit);
-  assign free_o = |free_ways;
-  assign free_way_o = lowest_way(free_ways);
+  assign state_o = lc_sf_state_e'(hit_state);
 
-  // Victim, round robin over the domain's ways
+  lc_sf_first #(
+      .Width(Ways)
+  ) u_hit_pick (
+      .bits_i (hit),
+      .found_o(hit_o),
+      .index_o(hit_way_o)
+  );
+
+  lc_sf_first #(
+      .Width(Ways)
+  ) u_free_pick (
+      .bits_i (free_ways),
+      .found_o(free_o),
+      .index_o(free_way_o)
+  );
+
+  // Victim, the first owned way at or after the domain's pointer. The owned
+  // ways are rotated to start at the pointer, then searched as a tree.
   way_t [Domains-1:0] victim_ptr_q;
+  way_t victim_ptr;
+  way_mask_t own_rotated;
+  logic owned_found;
+  way_t owned_offset;
+  logic [WayWidth:0] victim_sum;
 
-  assign victim_way_o = first_owned(own_i, victim_ptr_q[domain_i]);
+  assign victim_ptr = victim_ptr_q[domain_i];
+
+  always_comb begin
+    for (int i = 0; i < Ways; i++) begin
+      logic [WayWidth:0] candidate;
+      candidate = {1'b0, victim_ptr} + (WayWidth + 1)'(i);
+      if (candidate >= (WayWidth + 1)'(Ways)) candidate = candidate - (WayWidth + 1)'(Ways);
+      own_rotated[i] = own_i[candidate[WayWidth-1:0]];
+    end
+  end
+
+  lc_sf_first #(
+      .Width(Ways)
+  ) u_victim_pick (
+      .bits_i (own_rotated),
+      .found_o(owned_found),
+      .index_o(owned_offset)
+  );
+
+  always_comb begin
+    victim_sum = {1'b0, victim_ptr} + {1'b0, owned_offset};
+    if (victim_sum >= (WayWidth + 1)'(Ways)) victim_sum = victim_sum - (WayWidth + 1)'(Ways);
+  end
+
+  assign victim_way_o = victim_sum[WayWidth-1:0];
   assign victim_tag_o = view[victim_way_o].tag;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       victim_ptr_q <= '0;
     end else if (use_victim_i) begin
-      victim_ptr_q[domain_i] <= next_way(victim_way_o);
+      victim_ptr_q[domain_i] <= (victim_way_o == way_t'(Ways - 1)) ? '0 : victim_way_o + 1'b1;
     end
   end
 
@@ -228,6 +248,11 @@ module lc_sf_filter
   a_one_way_per_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni) check_i |-> $onehot0(hit))
   else $error("lc_sf_filter: line held in two ways of a set");
+
+  a_victim_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      use_victim_i && (|own_i) |-> owned_found && own_i[victim_way_o])
+  else $error("lc_sf_filter: victim way not owned");
 
   a_victim_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

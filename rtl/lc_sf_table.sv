@@ -23,7 +23,6 @@ module lc_sf_table
     parameter type entry_t = lc_sf_entry_t,
     parameter type finish_t = lc_sf_finish_t,
     localparam int unsigned Domains = Cfg.num_domains,
-    localparam int unsigned CountWidth = $clog2(Entries + 1),
     localparam int unsigned BufferCountWidth = $clog2(AnswerBuffers + 1)
 ) (
     input logic clk_i,
@@ -33,14 +32,14 @@ module lc_sf_table
     // verilator lint_on SYNCASYNCNET
 
     // Stage 0 lookup and allocation
-    input  domain_t                       lookup_domain_i,
-    input  line_offset_t                  lookup_line_i,
-    output logic                          lookup_entry_hit_o,
-    output logic                          lookup_hold_hit_o,
-    output logic         [CountWidth-1:0] free_count_o,
-    input  logic                          alloc_i,
-    input  entry_t                        alloc_entry_i,
-    output htn_t                          alloc_htn_o,
+    input  domain_t            lookup_domain_i,
+    input  line_offset_t       lookup_line_i,
+    output logic               lookup_entry_hit_o,
+    output logic               lookup_hold_hit_o,
+    output logic         [1:0] free_count_o,
+    input  logic               alloc_i,
+    input  entry_t             alloc_entry_i,
+    output htn_t               alloc_htn_o,
 
     // Dirty write start, stage 0
     input logic    dirty_start_i,
@@ -117,33 +116,6 @@ module lc_sf_table
     return found;
   endfunction
 
-  function automatic htn_t lowest_index(input logic [Entries-1:0] bits);
-    htn_t position;
-    position = '0;
-    for (int e = Entries - 1; e >= 0; e--) begin
-      if (bits[e]) position = htn_t'(e);
-    end
-    return position;
-  endfunction
-
-  function automatic htn_t highest_index(input logic [Entries-1:0] bits);
-    htn_t position;
-    position = '0;
-    for (int e = 0; e < Entries; e++) begin
-      if (bits[e]) position = htn_t'(e);
-    end
-    return position;
-  endfunction
-
-  function automatic hold_slot_t lowest_hold(input logic [HoldSlots-1:0] bits);
-    hold_slot_t position;
-    position = '0;
-    for (int h = HoldSlots - 1; h >= 0; h--) begin
-      if (bits[h]) position = hold_slot_t'(h);
-    end
-    return position;
-  endfunction
-
   // Free entries
   logic [Domains-1:0][Entries-1:0] free;
 
@@ -163,8 +135,45 @@ module lc_sf_table
   assign lookup_free = free[lookup_domain_i];
   assign lookup_entry_hit_o = |lookup_entries;
   assign lookup_hold_hit_o = |hold_matches(holds_q, lookup_domain_i, lookup_line_i);
-  assign free_count_o = CountWidth'($countones(lookup_free));
-  assign alloc_htn_o = lowest_index(lookup_free);
+  // Free entries of the domain, counted up to three in a tree
+  localparam int unsigned CountLevels = $clog2(Entries);
+  localparam int unsigned CountLeaves = 1 << CountLevels;
+
+  for (genvar l = 0; l <= CountLevels; l++) begin : g_free_count
+    localparam int unsigned Nodes = CountLeaves >> l;
+
+    logic [Nodes-1:0][1:0] count;
+
+    if (l == 0) begin : g_leaves
+      for (genvar n = 0; n < Nodes; n++) begin : g_leaf
+        if (n < Entries) begin : g_entry
+          assign count[n] = {1'b0, lookup_free[n]};
+        end else begin : g_pad
+          assign count[n] = '0;
+        end
+      end
+    end else begin : g_nodes
+      for (genvar n = 0; n < Nodes; n++) begin : g_node
+        logic [2:0] sum;
+
+        assign sum = g_free_count[l-1].count[2*n] + g_free_count[l-1].count[2*n+1];
+        assign count[n] = sum[2] ? 2'd3 : sum[1:0];
+      end
+    end
+  end
+
+  assign free_count_o = g_free_count[CountLevels].count[0];
+
+  // Lowest free entry for stage 0
+  logic alloc_found;
+
+  lc_sf_first #(
+      .Width(Entries)
+  ) u_alloc_pick (
+      .bits_i (lookup_free),
+      .found_o(alloc_found),
+      .index_o(alloc_htn_o)
+  );
 
   // Stage 1 victim, which also sees this cycle's stage 0 allocation
   logic victim_alloc_bypass;
@@ -176,22 +185,52 @@ module lc_sf_table
   assign victim_entry_hit = |entry_matches(table_q[victim_domain_i], victim_line_i);
   assign victim_hold_hit = |hold_matches(holds_q, victim_domain_i, victim_line_i);
   assign victim_busy_o = victim_entry_hit || victim_hold_hit || victim_alloc_bypass;
-  assign victim_htn_o = highest_index(free[victim_domain_i]);
+  // Highest free entry for the victim
+  logic victim_found;
+
+  lc_sf_first #(
+      .Width  (Entries),
+      .Highest(1'b1)
+  ) u_victim_pick (
+      .bits_i (free[victim_domain_i]),
+      .found_o(victim_found),
+      .index_o(victim_htn_o)
+  );
 
   // Queries
   for (genvar q = 0; q < Queries; q++) begin : g_query
-    logic [  Entries-1:0] entries;
-    logic [HoldSlots-1:0] holds;
+    logic       [  Entries-1:0] entries;
+    logic       [HoldSlots-1:0] holds;
+    logic                       entry_hit;
+    logic                       hold_hit;
+    htn_t                       htn;
+    hold_slot_t                 hold_slot;
 
     assign entries = entry_matches(table_q[query_domain_i[q]], query_line_i[q]);
     assign holds   = hold_matches(holds_q, query_domain_i[q], query_line_i[q]);
 
+    lc_sf_first #(
+        .Width(Entries)
+    ) u_entry_pick (
+        .bits_i (entries),
+        .found_o(entry_hit),
+        .index_o(htn)
+    );
+
+    lc_sf_first #(
+        .Width(HoldSlots)
+    ) u_hold_pick (
+        .bits_i (holds),
+        .found_o(hold_hit),
+        .index_o(hold_slot)
+    );
+
     always_comb begin
       query_o[q] = '0;
-      query_o[q].entry_hit = |entries;
-      query_o[q].htn = lowest_index(entries);
-      query_o[q].hold_hit = |holds;
-      query_o[q].hold_slot = lowest_hold(holds);
+      query_o[q].entry_hit = entry_hit;
+      query_o[q].htn = htn;
+      query_o[q].hold_hit = hold_hit;
+      query_o[q].hold_slot = hold_slot;
     end
   end
 
@@ -406,6 +445,14 @@ module lc_sf_table
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc_i |-> !table_q[lookup_domain_i][alloc_htn_o].valid && !lookup_entry_hit_o)
   else $error("lc_sf_table: allocation of a busy entry or line");
+
+  a_alloc_found :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> alloc_found)
+  else $error("lc_sf_table: allocation with no free entry");
+
+  a_victim_found :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) victim_alloc_i |-> victim_found)
+  else $error("lc_sf_table: victim allocation with no free entry");
 
   a_victim_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
