@@ -581,6 +581,8 @@ Modules and timing
      - Decision per operation, combinational
    * - ``lc_sf_sweep``
      - Initialization and clearing sweeps
+   * - ``lc_sf_first``
+     - First set bit of a vector, as a tree
 
 ``lc_sf_pkg`` holds the port structs and must be compiled before the modules.
 
@@ -592,7 +594,11 @@ the 160 holds, ending in the cancel and the entry writes. The decision is
 registered at the end of stage 1, so stage 3 only combines the registered
 decision with ``label_i``. The label result also reaches the stage 1
 forwarding through the write enable of stage 3, so it should come from a flop.
-The unit has not been through synthesis timing yet.
+The unit has not been through synthesis timing yet. A depth check with Yosys
+and ABC, mapped to two-input gates with the RAM macros as black boxes, gives
+33 gates from ``req_i`` to the RAM inputs in stage 0 and 38 gates from the
+RAM outputs to the table's next state in stage 1. The line and entry
+searches are written as trees (``lc_sf_first``) for this reason.
 
 Assertions
 ----------
