@@ -594,11 +594,15 @@ the 160 holds, ending in the cancel and the entry writes. The decision is
 registered at the end of stage 1, so stage 3 only combines the registered
 decision with ``label_i``. The label result also reaches the stage 1
 forwarding through the write enable of stage 3, so it should come from a flop.
-The unit has not been through synthesis timing yet. A depth check with Yosys
-and ABC, mapped to two-input gates with the RAM macros as black boxes, gives
-33 gates from ``req_i`` to the RAM inputs in stage 0 and 38 gates from the
-RAM outputs to the table's next state in stage 1. The line and entry
-searches are written as trees (``lc_sf_first``) for this reason.
+The unit has not been through synthesis timing yet. We ran a depth check
+with Yosys and ABC, mapped to two-input gates with the RAM macros as black
+boxes. Its longest path, 71 gates, passes through a macro, which the check
+treats as a wire. That path is 33 gates from ``req_i`` to the RAM inputs in
+stage 0 and 38 gates from the RAM outputs to the table's next state in stage
+1. Paths that pass no macro are at most 71 gates long, and we did not break
+them down further. The first run found a chain of 166 gates in the hold
+search, so every line, entry and way search is now a tree
+(``lc_sf_first``).
 
 Assertions
 ----------
