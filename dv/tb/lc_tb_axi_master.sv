@@ -273,7 +273,10 @@ module lc_tb_axi_master
       if (env().init_seen[Die] && wready_i != (wbeats.size() > 0))
         complain($sformatf("WREADY %0d with %0d beats owed by accepted bursts", wready_i,
                            wbeats.size()));
-      if (wvalid_o && wready_i && wbeats.size() > 0) void'(wbeats.pop_front());
+      if (wvalid_o && wready_i && wbeats.size() > 0) begin
+        wbeats[0].txn.w_cycle = c;
+        void'(wbeats.pop_front());
+      end
 
       if (awvalid_o && aw_current != null) begin
         if (awready_i != aw_can_accept_i[aw_current.domain])

@@ -78,14 +78,20 @@ module lc_tb_phy
         continue;
       end
       if (seen_none) complain($sformatf("die%0d slot %0d: header packets not packed from beat 0", dir, slot));
-      if (kind == 2'd1 && !(opcode inside {OpRd, OpWmask, OpWrRsp}))
+      if (kind == 2'd1 && !(opcode inside {OpRd, OpWmask, OpWrRsp, OpSemOp, OpSemRsp, OpSemNotify}))
         complain($sformatf("die%0d slot %0d: opcode %0d in a header slot", dir, slot, opcode));
       if (kind == 2'd2 && !(opcode inside {OpWr, OpRdRsp}))
         complain($sformatf("die%0d slot %0d: opcode %0d in a data slot", dir, slot, opcode));
-      if (cfg.group_owner[tracker[6:3]] != cfg.slot_owner[slot])
+      if (opcode == OpSemNotify) begin
+        if (tracker != '0)
+          complain($sformatf("die%0d slot %0d: SEM_NOTIFY with tracker %0d", dir, slot, tracker));
+        if (packet[39:0] != '0)
+          complain($sformatf("die%0d slot %0d: SEM_NOTIFY with body bits 39:0 set", dir, slot));
+      end else if (cfg.group_owner[tracker[6:3]] != cfg.slot_owner[slot]) begin
         complain($sformatf("die%0d slot %0d of domain %0d carries tracker %0d of domain %0d", dir,
                            slot, cfg.slot_owner[slot], tracker, cfg.group_owner[tracker[6:3]]));
-      if (env().log_wire && (opcode == OpRd || opcode == OpWr)) begin
+      end
+      if (env().log_wire && (opcode inside {OpRd, OpWr, OpSemOp, OpSemRsp, OpSemNotify})) begin
         record.cycle = cycle_now;
         record.dir = dir;
         record.slot = slot;
@@ -94,6 +100,7 @@ module lc_tb_phy
         record.tracker = tracker;
         record.line = packet[71:50];
         record.pid = packet[49:46];
+        record.body = packet[71:0];
         env().wire_log.push_back(record);
       end
     end
@@ -146,6 +153,7 @@ module lc_tb_phy
         packet = beat[83:0];
         if (cmd.match_line && !(packet[83:79] inside {OpRd, OpWr} && packet[71:50] == cmd.line))
           continue;
+        if (cmd.match_opcode >= 0 && packet[83:79] != 5'(cmd.match_opcode)) continue;
         armed_cmd[dir] = cmd;
         armed_beat[dir] = cmd.beat;
         cmd.done = 1'b1;
@@ -235,6 +243,7 @@ module lc_tb_phy
                 bad_slot[dir] = "";
               end
             end
+            if (!up[dir]) env().tx_up_cycle[dir] = cycle_now;
             up[dir] = 1'b1;
             check_slot(dir, slot, slot_beats[dir]);
           end
@@ -245,6 +254,7 @@ module lc_tb_phy
 
       env().tx_locked[dir] = locked[dir];
       env().tx_pos[dir] = position[dir];
+      env().tx_base[dir] = cycle_now - longint'(position[dir]);
       env().tx_up[dir] = up[dir];
 
       if (!env().phy_up) beat = '0;

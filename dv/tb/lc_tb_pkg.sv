@@ -1,6 +1,7 @@
 // Testbench classes: transactions, reference model, scoreboard and traffic
 
 package lc_tb_pkg;
+  import lc_tb_sem_pkg::*;
 
   // Figures of the specification and of the testbench
   localparam int Domains = 4;
@@ -21,12 +22,16 @@ package lc_tb_pkg;
 
   localparam bit [1:0] ClassCoherent = 2'd1;
   localparam bit [1:0] ClassSem = 2'd2;
+  localparam bit [1:0] ClassReserved = 2'd3;
 
   localparam bit [4:0] OpRd = 5'd1;
   localparam bit [4:0] OpWr = 5'd2;
   localparam bit [4:0] OpWmask = 5'd3;
   localparam bit [4:0] OpRdRsp = 5'd4;
   localparam bit [4:0] OpWrRsp = 5'd5;
+  localparam bit [4:0] OpSemOp = 5'd24;
+  localparam bit [4:0] OpSemRsp = 5'd25;
+  localparam bit [4:0] OpSemNotify = 5'd26;
 
   localparam bit [31:0] TrainSync = 32'h4C43_5452;
   localparam bit [31:0] CrcPolynomial = 32'h04C1_1DB7;
@@ -65,6 +70,11 @@ package lc_tb_pkg;
   localparam bit [15:0] RegTagDataHi = 16'h208;
   localparam bit [15:0] RegTagCmd = 16'h20C;
   localparam bit [15:0] RegLabel = 16'h400;
+  localparam bit [15:0] RegSemLabel = 16'h900;
+  localparam bit [15:0] RegSemState = 16'h980;
+  localparam bit [15:0] RegSemPendingLo = 16'hA00;
+  localparam bit [15:0] RegSemPendingHi = 16'hA04;
+  localparam bit [15:0] RegSemIrqEnable = 16'hA20;
 
   localparam bit [31:0] IdValue = 32'h4C43_0100;
 
@@ -123,6 +133,7 @@ package lc_tb_pkg;
     logic [127:0] m_r_data;
     logic         m_b;
     logic [7:0]   m_b_id;
+    logic         irq_domain;
   } lc_tb_trace_t;
 
   // Shared state of the whole testbench
@@ -296,6 +307,7 @@ package lc_tb_pkg;
     int        home;
     int        domain;
     bit [27:0] offset;
+    bit        sem;
   } lc_tb_decode_t;
 
   typedef struct {
@@ -338,6 +350,7 @@ package lc_tb_pkg;
     longint              not_before;
     longint              present_cycle;
     longint              accept_cycle;
+    longint              w_cycle;
     longint              done_cycle;
     longint              beat_cycle     [$];
     bit          [  1:0] resp;
@@ -352,11 +365,13 @@ package lc_tb_pkg;
     lc_tb_line_t         lines          [$];
     bit          [127:0] rdata          [$];
     bit          [  1:0] rresp          [$];
+    lc_tb_sem_rec        sem;
 
     function new();
       serial = next_serial++;
       present_cycle = -1;
       accept_cycle = -1;
+      w_cycle = -1;
       done_cycle = -1;
       not_before = 0;
       size = 3'd4;
@@ -391,6 +406,15 @@ package lc_tb_pkg;
       t.index = index;
       t.not_before = not_before;
       t.force_present = force_present;
+      if (sem != null) begin
+        t.sem = new();
+        t.sem.op = sem.op;
+        t.sem.sem = sem.sem;
+        t.sem.die = sem.die;
+        t.sem.domain = sem.domain;
+        t.sem.pid = sem.pid;
+        t.sem.what = sem.what;
+      end
       return t;
     endfunction
 
@@ -431,6 +455,7 @@ package lc_tb_pkg;
     bit [31:0] rw_value[bit [15:0]];
     bit [12:0] tag_index;
     bit [63:0] tag_data;
+    bit [31:0] sem_label[32];
 
     function new();
       reset();
@@ -455,6 +480,8 @@ package lc_tb_pkg;
       rw_value[RegRspCalLo] = 32'h6178_5617;
       rw_value[RegRspCalHi] = 32'h0000_0085;
       rw_value[RegTrkGroups] = 32'hFEA9_5540;
+      rw_value[RegSemIrqEnable] = 32'hF;
+      foreach (sem_label[i]) sem_label[i] = '0;
       decode_calendars();
     endfunction
 
@@ -531,6 +558,9 @@ package lc_tb_pkg;
       end else if (addr >= RegLabel && addr < RegLabel + 16'h400) begin
         label[(addr-RegLabel)>>2] = data;
         rw_value[addr] = data;
+      end else if (addr >= RegSemLabel && addr < RegSemState) begin
+        sem_label[(addr-RegSemLabel)>>2] = data;
+        rw_value[addr] = data;
       end else begin
         case (addr)
           RegCfgLabel: begin
@@ -564,6 +594,7 @@ package lc_tb_pkg;
             decode_calendars();
           end
           RegIrqEnable: rw_value[addr] = data & 32'h3F;
+          RegSemIrqEnable: rw_value[addr] = data & 32'hF;
           RegTagIndex: begin
             tag_index = data[12:0];
             rw_value[addr] = data & 32'h1FFF;
@@ -620,6 +651,7 @@ package lc_tb_pkg;
         endcase
       end
       if (addr >= RegLabel && addr < RegLabel + 16'h400) return '1;
+      if (addr >= RegSemLabel && addr < RegSemState) return '1;
       case (addr)
         RegCfgLabel: return 32'hFF;
         RegReplayTimeout: return 32'hFFFF;
@@ -629,6 +661,7 @@ package lc_tb_pkg;
         RegSchedule, RegHomeCalLo, RegRspCalLo, RegTrkGroups: return '1;
         RegHomeCalHi, RegRspCalHi: return 32'hFF;
         RegIrqEnable: return 32'h3F;
+        RegSemIrqEnable: return 32'hF;
         RegTagIndex: return 32'h1FFF;
         default: return 32'h0;
       endcase
@@ -640,6 +673,7 @@ package lc_tb_pkg;
       if (addr >= RegRegionBase && addr < RegRegionBase + 16'h100) return addr[3:0] != 4'hC;
       if (addr >= RegTagIndex && addr <= RegTagCmd) return 1'b1;
       if (addr >= RegLabel && addr < RegLabel + 16'h400) return 1'b1;
+      if (addr >= RegSemLabel && addr <= RegSemIrqEnable) return 1'b1;
       return 1'b0;
     endfunction
   endclass
@@ -699,7 +733,10 @@ package lc_tb_pkg;
     endfunction
 
     // Decode of a burst at the requesting die, by its first address
-    function lc_tb_decode_t decode(int die, bit [47:0] addr, bit [3:0] pid);
+    // A caller without a burst shape gets the multi-beat shape, which is never
+    // a semaphore operation
+    function lc_tb_decode_t decode(int die, bit [47:0] addr, bit [3:0] pid, bit write = 1'b0,
+                                   bit [7:0] len = 8'd1);
       lc_tb_decode_t result;
       lc_tb_die_cfg c;
       longint delta;
@@ -711,6 +748,7 @@ package lc_tb_pkg;
       result.home = -1;
       result.domain = request_domain(die, pid);
       result.offset = '0;
+      result.sem = 1'b0;
       if (addr < c.window_base || longint'(addr - c.window_base) >= WindowBytes) begin
         result.resp  = RespDecerr;
         result.fault = FaultDecode;
@@ -730,10 +768,21 @@ package lc_tb_pkg;
         return result;
       end
       if (!c.partition[pid].valid || c.region[hit].cls == ClassCoherent ||
-          c.region[hit].cls == ClassSem ||
+          c.region[hit].cls == ClassReserved ||
           !c.region[hit].domains[c.partition[pid].domain]) begin
         result.resp  = RespSlverr;
         result.fault = FaultRegion;
+        return result;
+      end
+      if (c.region[hit].cls == ClassSem) begin
+        if (len != 0 || (!write && result.offset[5:4] != 2'd0) ||
+            (write && result.offset[5:4] > 2'd1)) begin
+          result.resp  = RespSlverr;
+          result.fault = FaultRegion;
+          return result;
+        end
+        result.sem  = 1'b1;
+        result.home = sem_home(int'(result.offset[11:6]));
         return result;
       end
       result.home = int'(c.region[hit].home);
@@ -787,10 +836,10 @@ package lc_tb_pkg;
       bit [47:0] a;
       int lane_base;
       split(t);
-      d = decode(t.die, t.addr, t.pid);
+      d = decode(t.die, t.addr, t.pid, t.write, t.len);
       foreach (t.lines[i]) begin
         t.lines[i].resp = d.resp;
-        if (d.resp != RespOkay) continue;
+        if (d.resp != RespOkay || d.sem) continue;
         t.lines[i].served = 1'b1;
         t.lines[i].home = d.home;
         t.lines[i].remote = d.home != t.die;
@@ -854,6 +903,28 @@ package lc_tb_pkg;
     endfunction
   endclass
 
+  // The register model's tables as the semaphore model reads them
+  class lc_tb_sem_cfg_tables extends lc_tb_sem_tables;
+    lc_tb_model model;
+
+    function new(lc_tb_model m);
+      model = m;
+    endfunction
+
+    virtual function bit partition_valid(int die, bit [3:0] pid);
+      return model.cfg[die].partition[pid].valid;
+    endfunction
+
+    // The home keeps a label copy per partition entry, valid or not
+    virtual function bit [31:0] partition_label(int die, bit [3:0] pid);
+      return model.cfg[die].label[model.cfg[die].partition[pid].label];
+    endfunction
+
+    virtual function bit [31:0] sem_label(int n);
+      return model.cfg[sem_home(n)].sem_label[n%32];
+    endfunction
+  endclass
+
   // Command to the APB master
   class lc_tb_apb_cmd;
     int            sys;
@@ -879,6 +950,7 @@ package lc_tb_pkg;
     bit            nonnull;
     bit            match_line;
     bit     [21:0] line;
+    int            match_opcode = -1;
     longint        at_cycle;
     longint        not_before;
     bit            done;
@@ -896,6 +968,7 @@ package lc_tb_pkg;
     bit [6:0]  tracker;
     bit [21:0] line;
     bit [3:0]  pid;
+    bit [71:0] body;
   } lc_tb_wire_t;
 
   // Response event for the calendar check
@@ -953,6 +1026,17 @@ package lc_tb_pkg;
     bit [3:0] aw_flags[2];
     bit [3:0] coh_flags[2];
     bit irq[2];
+    bit [3:0] irq_domain[2];
+    longint irq_rise[2][4][$];
+    longint irq_fall[2][4][$];
+    longint tx_up_cycle[2];
+
+    // Semaphores and the transmit frame seen by the link monitor
+    lc_tb_sem_model sem_model;
+    lc_tb_sem_cfg_tables sem_tables;
+    lc_tb_sem_probe sem_probe;
+    longint tx_base[2];
+    longint sem_irq_touched[2];
 
     // Calendar check
     bit cal_record;
@@ -962,6 +1046,11 @@ package lc_tb_pkg;
     function new(int sys_index);
       sys = sys_index;
       model = new();
+      sem_tables = new(model);
+      sem_model = new();
+      sem_model.tables = sem_tables;
+      sem_probe = new();
+      sem_irq_touched = '{-100, -100};
       window_len = 72;
       phy_up = 1'b0;
       mem_range_check[0] = 1'b1;
@@ -999,8 +1088,8 @@ package lc_tb_pkg;
       bit [47:0] a;
       keys.delete();
       if (t.coh) return;
-      d = model.decode(t.die, t.addr, t.pid);
-      if (d.resp != RespOkay) return;
+      d = model.decode(t.die, t.addr, t.pid, t.write, t.len);
+      if (d.resp != RespOkay || d.sem) return;
       for (int i = 0; i < t.beats(); i++) begin
         a = beat_addr(t.addr, t.len, t.size, t.burst, i);
         if (keys.size() == 0 || keys[$] != a[47:6]) keys.push_back(a[47:6]);
@@ -1057,6 +1146,7 @@ package lc_tb_pkg;
     // Scoreboard: requests accepted at the cluster port
     function void on_accept(lc_tb_txn t, longint cycle);
       t.accept_cycle = cycle;
+      if (!t.coh) sem_accept(t, cycle);
       if (t.coh) coh_out[t.die][t.domain].push_back(t);
       else if (t.write) wr_out[t.die][t.domain].push_back(t);
       else rd_out[t.die][t.domain].push_back(t);
@@ -1129,6 +1219,13 @@ package lc_tb_pkg;
                  t.id,
                  t.describe()
                  ));
+      end
+      if (t.sem != null) begin
+        void'(rd_out[die][d].pop_front());
+        record_rsp(die, d, cycle, 0, 0);
+        if (!last) tb_error($sformatf("%s die%0d: %s R beat without rlast", tag(), die, t.describe()));
+        sem_done(t, resp, data, cycle);
+        return;
       end
       if (t.beats_seen == 0) model.predict(t);
       beat = t.beats_seen;
@@ -1211,6 +1308,10 @@ package lc_tb_pkg;
                  t.id,
                  t.describe()
                  ));
+      if (t.sem != null) begin
+        sem_done(t, resp, '0, cycle);
+        return;
+      end
       model.predict(t);
       expect_resp = model.worst_resp(t);
       lost = 1'b0;
@@ -1275,8 +1376,79 @@ package lc_tb_pkg;
       finish(t, cycle);
     endfunction
 
+    // Semaphore operations: the classification at the requesting die decides
+    // whether a burst is one, and the semaphore model checks its answer
+    function void sem_accept(lc_tb_txn t, longint cycle);
+      lc_tb_decode_t d;
+      lc_tb_sem_rec r;
+      d = model.decode(t.die, t.addr, t.pid, t.write, t.len);
+      if (!d.sem) begin
+        t.sem = null;
+        return;
+      end
+      if (t.sem == null) t.sem = new();
+      r = t.sem;
+      r.sem = int'(d.offset[11:6]);
+      r.die = t.die;
+      r.domain = d.domain;
+      r.pid = t.pid;
+      if (!t.write) r.op = SemAcquire;
+      else if (d.offset[5:4] == 2'd0) r.op = SemRelease;
+      else r.op = t.wstrb[0][0] && t.wdata[0][0] ? SemSubscribe : SemUnsubscribe;
+      r.accept_cycle = cycle;
+      r.phase = tx_locked[t.die] ? int'(((cycle - tx_base[t.die]) % 80 + 80) % 80) : -1;
+      sem_model.open(r);
+    endfunction
+
+    function void sem_done(lc_tb_txn t, bit [1:0] resp, bit [127:0] data, longint cycle);
+      lc_tb_sem_rec r;
+      string why;
+      r = t.sem;
+      r.done_cycle = cycle;
+      r.w_cycle = t.w_cycle;
+      t.resp = resp;
+      t.beats_seen = 1;
+      t.beat_cycle.push_back(cycle);
+      if (!t.write) begin
+        t.rdata.push_back(data);
+        t.rresp.push_back(resp);
+      end
+      if (t.session_risk && resp == RespSlverr && sem_home(r.sem) != t.die) begin
+        sem_model.drop(r);
+        finish(t, cycle);
+        return;
+      end
+      if (resp == RespOkay && !t.write) r.seen = data[0] ? SeenGranted : SeenBusy;
+      else if (resp == RespOkay) r.seen = SeenOkay;
+      else r.seen = SeenError;
+      if (resp != RespOkay && resp != RespSlverr)
+        tb_error($sformatf("%s die%0d: %s answered %s", tag(), t.die, r.describe(), resp_name(resp)));
+      if (!t.write && data[127:1] != '0)
+        tb_error($sformatf("%s die%0d: %s R data %032h, only bit 0 may be set", tag(), t.die,
+                           r.describe(), data));
+      if (!t.write && resp != RespOkay && data[0])
+        tb_error($sformatf("%s die%0d: %s answered SLVERR with R data bit 0 set", tag(), t.die,
+                           r.describe()));
+      if (!sem_model.close(r, why)) tb_error($sformatf("%s %s", tag(), why));
+      sem_probe.add(r);
+      finish(t, cycle);
+    endfunction
+
+    // irq_domain_o may be high only while a notification is possible
+    function bit sem_irq_allowed(int die, int d);
+      bit [31:0] enable;
+      enable = model.cfg[die].rw_value[RegSemIrqEnable];
+      if (cycle_now - sem_irq_touched[die] < 4) return 1'b1;
+      if (!enable[d]) return 1'b0;
+      if (sem_model.pending[die][d] != '0 || sem_model.releases_open > 0) return 1'b1;
+      for (int n = 0; n < NumSems; n++) if (sem_model.waiting[n].size() > 0) return 1'b1;
+      return 1'b0;
+    endfunction
+
     // A die reset drops what its cluster had in flight
     function void die_reset(int die);
+      sem_model.die_reset(die, cycle_now);
+      sem_irq_touched[die] = cycle_now;
       for (int d = 0; d < 4; d++) begin
         foreach (rd_out[die][d][i]) abandon(rd_out[die][d][i]);
         foreach (wr_out[die][d][i]) abandon(wr_out[die][d][i]);
@@ -1576,6 +1748,10 @@ package lc_tb_pkg;
         t.len   = 8'(rng.range(0, 7));
         if ((int'(t.len) + 1) * 16 > 4096 - int'(t.addr[11:0]))
           t.len = 8'((4096 - int'(t.addr[11:0])) / 16 - 1);
+        // A single beat in the semaphore region is an operation, not an error
+        if (t.len == 0 && t.addr - env.model.cfg[die].window_base >= {20'd0, PageSem, 12'd0} &&
+            t.addr - env.model.cfg[die].window_base < {20'd0, PageSem + 16'h100, 12'd0})
+          t.len = 8'd1;
       end
       if (t.write) fill_data(t, !single_line);
       return t;

@@ -381,6 +381,7 @@ module lc_tb_system
       for (int k = 0; k < 4; k++) begin
         t[k] = '0;
         t[k].flags = {ar_can_accept[k], aw_can_accept[k], coh_req_can_accept[k]};
+        t[k].irq_domain = irq_domain[k];
       end
       if (s_arvalid && s_arready) begin
         d = int'(ar_domain);
@@ -465,6 +466,11 @@ module lc_tb_system
       env().aw_flags[die] = aw_can_accept;
       env().coh_flags[die] = coh_req_can_accept;
       env().irq[die] = irq;
+      for (int k = 0; k < 4; k++) begin
+        if (irq_domain[k] && !env().irq_domain[die][k]) env().irq_rise[die][k].push_back(cycle_now);
+        if (!irq_domain[k] && env().irq_domain[die][k]) env().irq_fall[die][k].push_back(cycle_now);
+      end
+      env().irq_domain[die] = irq_domain;
     end
 
     // Outputs in reset and during the tag store sweep
@@ -491,9 +497,13 @@ module lc_tb_system
                                Sys, die, since_reset));
           reported++;
         end
-        if (irq_domain != 0) begin
-          if (reported < 3) tb_error($sformatf("sys%0d die%0d: irq_domain_o not zero", Sys, die));
-          reported++;
+        for (int d = 0; d < 4; d++) begin
+          if (irq_domain[d] && !env().sem_irq_allowed(die, d)) begin
+            if (reported < 3)
+              tb_error($sformatf("sys%0d die%0d: irq_domain_o[%0d] high with no notification pending or possible",
+                                 Sys, die, d));
+            reported++;
+          end
         end
       end
     end

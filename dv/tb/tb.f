@@ -1,3 +1,4 @@
+dv/tb/lc_tb_sem_pkg.sv
 dv/tb/lc_tb_pkg.sv
 dv/tb/lc_tb_mem.sv
 dv/tb/lc_tb_phy.sv
@@ -5,4 +6,5 @@ dv/tb/lc_tb_apb.sv
 dv/tb/lc_tb_axi_master.sv
 dv/tb/lc_tb_system.sv
 dv/tb/lc_tb_tests.sv
+dv/tb/lc_tb_sem_tests.sv
 dv/tb/tb_top.sv

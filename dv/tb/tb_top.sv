@@ -3,6 +3,7 @@
 module tb_top;
   import lc_tb_pkg::*;
   import lc_tb_tests_pkg::*;
+  import lc_tb_sem_tests_pkg::*;
 
   bit clk;
   lc_tb_trace_t [1:0][3:0] trace_a;
@@ -12,7 +13,7 @@ module tb_top;
   string report_name;
   int seed;
   longint max_cycles;
-  lc_tb_tests tests;
+  lc_tb_sem_tests tests;
 
   lc_tb_system #(
       .Sys(0)
@@ -64,6 +65,7 @@ module tb_top;
     if (a.m_w != b.m_w || a.m_w_data != b.m_w_data || a.m_w_strb != b.m_w_strb) s = {s, " m_w"};
     if (a.m_r != b.m_r || a.m_r_id != b.m_r_id || a.m_r_data != b.m_r_data) s = {s, " m_r"};
     if (a.m_b != b.m_b || a.m_b_id != b.m_b_id) s = {s, " m_b"};
+    if (a.irq_domain != b.irq_domain) s = {s, $sformatf(" irq_domain %0d/%0d", a.irq_domain, b.irq_domain)};
     return s;
   endfunction
 
