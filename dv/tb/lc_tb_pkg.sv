@@ -1748,10 +1748,10 @@ package lc_tb_pkg;
         t.len   = 8'(rng.range(0, 7));
         if ((int'(t.len) + 1) * 16 > 4096 - int'(t.addr[11:0]))
           t.len = 8'((4096 - int'(t.addr[11:0])) / 16 - 1);
-        // A single beat in the semaphore region is an operation, not an error
-        if (t.len == 0 && t.addr - env.model.cfg[die].window_base >= {20'd0, PageSem, 12'd0} &&
-            t.addr - env.model.cfg[die].window_base < {20'd0, PageSem + 16'h100, 12'd0})
-          t.len = 8'd1;
+        // A single beat in lane 0 or 1 of a semaphore page is an operation,
+        // and lane 2 keeps it an error
+        if (t.len == 0 && t.addr[27:12] >= PageSem && t.addr[27:12] <= PageSem + 16'hFF)
+          t.addr[5:4] = 2'd2;
       end
       if (t.write) fill_data(t, !single_line);
       return t;
