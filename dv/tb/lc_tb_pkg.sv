@@ -1429,6 +1429,9 @@ package lc_tb_pkg;
       if (!t.write && resp != RespOkay && data[0])
         tb_error($sformatf("%s die%0d: %s answered SLVERR with R data bit 0 set", tag(), t.die,
                            r.describe()));
+      if (verbose)
+        tb_info($sformatf("%s %s answered %s in cycle %0d%s", tag(), r.describe(), sem_seen_name(r.seen),
+                          cycle, r.overlapped ? ", overlapped" : ""));
       if (!sem_model.close(r, why)) tb_error($sformatf("%s %s", tag(), why));
       sem_probe.add(r);
       finish(t, cycle);
@@ -1440,7 +1443,9 @@ package lc_tb_pkg;
       enable = model.cfg[die].rw_value[RegSemIrqEnable];
       if (cycle_now - sem_irq_touched[die] < 4) return 1'b1;
       if (!enable[d]) return 1'b0;
-      if (sem_model.pending[die][d] != '0 || sem_model.releases_open > 0) return 1'b1;
+      if (sem_model.pending[die][d] != '0 || sem_model.unsure[die][d] != '0 ||
+          sem_model.releases_open > 0)
+        return 1'b1;
       for (int n = 0; n < NumSems; n++) if (sem_model.waiting[n].size() > 0) return 1'b1;
       return 1'b0;
     endfunction

@@ -175,6 +175,12 @@ package lc_tb_sem_pkg;
     lc_tb_sem_state_t state[NumSems];
     bit [NumSems-1:0] pending[2][4];
     int notified[2][4][NumSems];
+
+    // Subscriptions and pending bits whose outcome depends on an order of
+    // overlapping operations that the ports do not show
+    bit [NumSems-1:0] unsure[2][4];
+    bit [3:0] unsure_sub[NumSems][2];
+    int unsure_marks;
     lc_tb_sem_fault_t faults[$];
     lc_tb_sem_rec history[$];
     lc_tb_sem_rec open_ops[NumSems][$];
@@ -187,6 +193,7 @@ package lc_tb_sem_pkg;
       for (int die = 0; die < 2; die++)
       for (int d = 0; d < 4; d++) begin
         pending[die][d] = '0;
+        unsure[die][d] = '0;
         last_release[die][d] = -1;
         for (int n = 0; n < NumSems; n++) notified[die][d][n] = 0;
       end
@@ -198,6 +205,8 @@ package lc_tb_sem_pkg;
       state[n].owner_pid = '0;
       state[n].subscribed[0] = '0;
       state[n].subscribed[1] = '0;
+      unsure_sub[n][0] = '0;
+      unsure_sub[n][1] = '0;
       for (int die = 0; die < 2; die++)
       for (int d = 0; d < 4; d++) state[n].subscriber_pid[die][d] = '0;
     endfunction
@@ -253,8 +262,13 @@ package lc_tb_sem_pkg;
     function void notify(int n, longint when);
       for (int die = 0; die < 2; die++) begin
         for (int d = 0; d < 4; d++) begin
+          if (unsure_sub[n][die][d]) begin
+            unsure[die][d][n] = 1'b1;
+            continue;
+          end
           if (!reaches(n, die, d)) continue;
           pending[die][d][n] = 1'b1;
+          unsure[die][d][n] = 1'b0;
           notified[die][d][n]++;
           last_release[die][d] = when;
         end
@@ -310,6 +324,8 @@ package lc_tb_sem_pkg;
         s = state[r.sem];
         expect_result = step(s, r);
         commit(r);
+        if (r.op inside {SemSubscribe, SemUnsubscribe} && r.result == SemSubscribeDone)
+          unsure_sub[r.sem][r.die][r.domain] = 1'b0;
         if (sem_visible(expect_result) != r.seen) begin
           why = $sformatf("%s answered %s, the model expects %s", r.describe(), sem_seen_name(r.seen
                           ), sem_result_name(expect_result));
@@ -336,6 +352,7 @@ package lc_tb_sem_pkg;
       int order[$];
       bit used[$];
       int budget;
+      bit [NumSems-1:0] earlier[2][4];
       why = "";
       ops = waiting[n];
       waiting[n].delete();
@@ -353,8 +370,41 @@ package lc_tb_sem_pkg;
         foreach (ops[i]) commit(ops[i]);
         return 1'b0;
       end
+      earlier = pending;
       foreach (order[i]) commit(ops[order[i]]);
+      mark_unsure(ops, earlier);
       return 1'b1;
+    endfunction
+
+    // A subscription change that overlaps a release of its semaphore leaves
+    // the notification open, and one that overlaps another change of the
+    // same subscriber leaves the subscription open
+    function void mark_unsure(lc_tb_sem_rec ops[$], bit [NumSems-1:0] earlier[2][4]);
+      foreach (ops[i]) begin
+        if (!(ops[i].op inside {SemSubscribe, SemUnsubscribe}) || ops[i].result != SemSubscribeDone)
+          continue;
+        foreach (ops[j]) begin
+          if (i == j || ops[j].done_cycle < ops[i].accept_cycle ||
+              ops[i].done_cycle < ops[j].accept_cycle)
+            continue;
+          if (ops[j].result == SemReleased && !earlier[ops[i].die][ops[i].domain][ops[i].sem]) begin
+            unsure[ops[i].die][ops[i].domain][ops[i].sem] = 1'b1;
+            unsure_marks++;
+          end
+          if (ops[j].op inside {SemSubscribe, SemUnsubscribe} && ops[j].result == SemSubscribeDone &&
+              ops[j].die == ops[i].die && ops[j].domain == ops[i].domain &&
+              (ops[j].op != ops[i].op || ops[j].pid != ops[i].pid)) begin
+            unsure_sub[ops[i].sem][ops[i].die][ops[i].domain] = 1'b1;
+            unsure_marks++;
+          end
+        end
+      end
+    endfunction
+
+    // Write 1 to clear
+    function void clear_pending(int die, int d, bit [NumSems-1:0] bits);
+      pending[die][d] &= ~bits;
+      unsure[die][d] &= ~bits;
     endfunction
 
     function bit search(lc_tb_sem_rec ops[$], ref bit used[$], ref int order[$],
@@ -405,6 +455,7 @@ package lc_tb_sem_pkg;
           continue;
         end
         state[n].subscribed[die] = '0;
+        unsure_sub[n][die] = '0;
         if (state[n].held && state[n].owner_die == die) begin
           state[n].held = 1'b0;
           state[n].owner_die = 0;
@@ -412,7 +463,10 @@ package lc_tb_sem_pkg;
           notify(n, when);
         end
       end
-      for (int d = 0; d < 4; d++) pending[die][d] = '0;
+      for (int d = 0; d < 4; d++) begin
+        pending[die][d] = '0;
+        unsure[die][d] = '0;
+      end
     endfunction
 
     // SEM_STATE register of semaphore n at its home
@@ -424,6 +478,13 @@ package lc_tb_sem_pkg;
       w[3:0] = state[n].owner_pid;
       for (int e = 0; e < 2; e++) for (int d = 0; d < 4; d++) w[8+4*e+d] = state[n].subscribed[e][d];
       return w;
+    endfunction
+
+    function bit [31:0] state_mask(int n);
+      bit [31:0] m;
+      m = '1;
+      for (int e = 0; e < 2; e++) for (int d = 0; d < 4; d++) m[8+4*e+d] = !unsure_sub[n][e][d];
+      return m;
     endfunction
   endclass
 

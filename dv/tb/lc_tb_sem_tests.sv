@@ -51,7 +51,7 @@ package lc_tb_sem_tests_pkg;
       else if (roll < acquire_percent + release_percent) op = SemRelease;
       else if (roll < acquire_percent + release_percent + subscribe_percent) op = SemSubscribe;
       else op = SemUnsubscribe;
-      t = sem_txn(env, die, op, n, pid, int'(rng.range(0, 3)));
+      t = sem_txn(env, die, op, n, pid, int'(rng.range(0, 3)), rng.next64());
       t.not_before = when;
       return t;
     endfunction
@@ -68,9 +68,10 @@ package lc_tb_sem_tests_pkg;
 
   // One single-beat semaphore access: try-acquire is a read of lane 0,
   // release a write of lane 0, subscribe and unsubscribe a write of lane 1
-  // with bit 0 of byte 16 of the line
+  // with bit 0 of byte 16 of the line. Paired runs pass their own random
+  // value for the ID and data, because serial numbers differ between systems.
   function automatic lc_tb_txn sem_txn(lc_tb_env env, int die, lc_tb_sem_op_e op, int n,
-                                       bit [3:0] pid, int page = 0);
+                                       bit [3:0] pid, int page = 0, bit [63:0] noise = 0);
     lc_tb_txn t;
     bit write;
     t = new();
@@ -84,9 +85,10 @@ package lc_tb_sem_tests_pkg;
     t.burst = BurstIncr;
     t.pid = pid;
     t.domain = env.model.request_domain(die, pid);
-    t.id = {2'(t.domain), 6'(t.serial)};
+    if (noise == 0) noise = mix64(64'(t.serial));
+    t.id = {2'(t.domain), noise[5:0]};
     if (write) begin
-      t.wdata.push_back({64'(t.serial) * 64'h9E37_79B9, 63'(t.serial), op == SemSubscribe});
+      t.wdata.push_back({mix64(noise), noise[63:1], op == SemSubscribe});
       t.wstrb.push_back(16'hFFFF);
     end
     t.sem = new();
@@ -135,7 +137,7 @@ package lc_tb_sem_tests_pkg;
       bit [31:0] expect_value;
       read_reg(sys, sem_home(n), RegSemState + 16'(4 * (n % 32)), value);
       expect_value = envs[sys].sem_model.state_word(n);
-      if (value != expect_value)
+      if ((value & envs[sys].sem_model.state_mask(n)) != (expect_value & envs[sys].sem_model.state_mask(n)))
         tb_error($sformatf("sys%0d die%0d: SEM_STATE of sem %0d reads %08h, model %08h (%s)", sys,
                            sem_home(n), n, value, expect_value, what));
     endtask
@@ -174,11 +176,14 @@ package lc_tb_sem_tests_pkg;
         read_regs(2'(1 << sys), 2'b11, RegSemPendingLo + 16'(8 * d), lo);
         read_regs(2'(1 << sys), 2'b11, RegSemPendingHi + 16'(8 * d), hi);
         for (int die = 0; die < 2; die++) begin
+          bit [63:0] open_bits;
           expect_bits = envs[sys].sem_model.pending[die][d];
-          if ({hi[sys][die], lo[sys][die]} != expect_bits)
-            tb_error($sformatf("sys%0d die%0d: SEM_PENDING[%0d] reads %016h, model %016h (%s)", sys,
-                               die, d, {hi[sys][die], lo[sys][die]}, expect_bits, what));
+          open_bits = envs[sys].sem_model.unsure[die][d];
+          if (({hi[sys][die], lo[sys][die]} & ~open_bits) != (expect_bits & ~open_bits))
+            tb_error($sformatf("sys%0d die%0d: SEM_PENDING[%0d] reads %016h, model %016h, open %016h (%s)",
+                               sys, die, d, {hi[sys][die], lo[sys][die]}, expect_bits, open_bits, what));
           enable = envs[sys].model.cfg[die].rw_value[RegSemIrqEnable];
+          if ((expect_bits & ~open_bits) == 0 && open_bits != 0) continue;
           if (envs[sys].irq_domain[die][d] != (expect_bits != 0 && enable[d]))
             tb_error($sformatf("sys%0d die%0d: irq_domain_o[%0d] is %0d with pending %016h and enable %0d (%s)",
                                sys, die, d, envs[sys].irq_domain[die][d], expect_bits, enable[d],
@@ -188,17 +193,21 @@ package lc_tb_sem_tests_pkg;
     endtask
 
     // Write 1 to clear pending bits of one domain
+    // The register changes before PREADY, so the interrupt check is relaxed
+    // from the start of the transfer
     task sem_clear_pending(bit [1:0] systems, int die, int d, bit [63:0] bits);
+      for (int s = 0; s < 2; s++) if (systems[s]) envs[s].sem_irq_touched[die] = longint'(1) << 62;
       cfg_write(systems, 2'(1 << die), RegSemPendingLo + 16'(8 * d), bits[31:0]);
       cfg_write(systems, 2'(1 << die), RegSemPendingHi + 16'(8 * d), bits[63:32]);
       for (int s = 0; s < 2; s++) begin
         if (!systems[s]) continue;
-        envs[s].sem_model.pending[die][d] &= ~bits;
+        envs[s].sem_model.clear_pending(die, d, bits);
         envs[s].sem_irq_touched[die] = cycle_now;
       end
     endtask
 
     task sem_irq_enable(bit [1:0] systems, int die, bit [3:0] enable);
+      for (int s = 0; s < 2; s++) if (systems[s]) envs[s].sem_irq_touched[die] = longint'(1) << 62;
       cfg_write(systems, 2'(1 << die), RegSemIrqEnable, {28'd0, enable});
       for (int s = 0; s < 2; s++) if (systems[s]) envs[s].sem_irq_touched[die] = cycle_now;
     endtask
@@ -493,6 +502,9 @@ package lc_tb_sem_tests_pkg;
             int high;
             int phases;
             int differ;
+            string where;
+            where = "local";
+            if (remote) where = "remote";
             low = 1 << 30;
             high = 0;
             phases = 0;
@@ -506,16 +518,16 @@ package lc_tb_sem_tests_pkg;
                 differ++;
                 if (differ == 1)
                   tb_error($sformatf("domain %0d die%0d %s try-acquire at phase %0d: %0d cycles alone, %0d with contention",
-                                     d, die, remote ? "remote" : "local", phase,
+                                     d, die, where, phase,
                                      latency[0][d][die][remote][phase],
                                      latency[1][d][die][remote][phase]));
               end
             end
             if (phases != 80)
               tb_error($sformatf("domain %0d die%0d %s: only %0d of 80 phases measured in both runs", d,
-                                 die, remote ? "remote" : "local", phases));
+                                 die, where, phases));
             figures.push_back($sformatf("semaphore try-acquire, domain %0d, die%0d, %s: %0d to %0d cycles over %0d phases, %0d phases differ under contention",
-                                        d, die, remote ? "remote" : "local", low, high, phases,
+                                        d, die, where, low, high, phases,
                                         differ));
           end
         end
@@ -527,6 +539,7 @@ package lc_tb_sem_tests_pkg;
     // Test: paired systems that differ only in other domains' semaphore and
     // memory traffic, each domain observed in turn
     task test_sem_isolation();
+      int sem_pick[4] = '{0, 1, 8, 9};
       bring_up(2'b11);
       std_tables(2'b11);
       for (int s = 0; s < 2; s++) begin
@@ -546,12 +559,18 @@ package lc_tb_sem_tests_pkg;
               if (d == observed) salt = stream_seed(die, d, 50 + observed + (perturb && s == 1 ? 99 : 0));
               else salt = stream_seed(die, d, 60 + 10 * observed + s);
               sg = new(envs[s], die, d, salt);
-              for (int k = 0; k < 16; k++) sg.sems.push_back(sems_of(d, k));
-              sg.count = d == observed ? 50 : (s == 0 ? 60 : 15 * ((d + die) % 3));
+              // Few semaphores per domain, so that grants, owner releases and
+              // notifications all happen
+              foreach (sem_pick[k]) sg.sems.push_back(sems_of(d, sem_pick[k]));
+              sg.subscribe_percent = 20;
+              sg.count = d == observed ? 60 : (s == 0 ? 60 : 15 * ((d + die) % 3));
               sg.gap_max = d == observed ? 60 : (s == 0 ? 20 : 90);
               sg.start = cycle_now;
               sg.run();
               g = make_gen(s, die, d, salt ^ 64'h55);
+              // Each round writes its own lines, so that lines written by a
+              // domain's differing traffic are never read when it is observed
+              g.stream = die * 4 + d + 8 * observed;
               g.count = d == observed ? 20 : (s == 0 ? 30 : 10 * ((d + die) % 2));
               g.max_beats = 16;
               g.error_percent = 5;
@@ -583,6 +602,10 @@ package lc_tb_sem_tests_pkg;
           if (granted == 0 || notes == 0)
             tb_error($sformatf("domain %0d saw no grant or no notification", observed));
         end
+
+        figures.push_back($sformatf("domain %0d observed: %0d/%0d subscription outcomes left open by overlapping operations",
+                                    observed, envs[0].sem_model.unsure_marks,
+                                    envs[1].sem_model.unsure_marks));
 
         // Back to the same semaphore state in both systems before the next domain
         compare_mask = '0;
@@ -1028,7 +1051,7 @@ package lc_tb_sem_tests_pkg;
       wait_cycles(40);
       envs[0].model.die_reset(1, cycle_now);
       envs[0].rst_n[1] = 1'b1;
-      wait_cycles(2);
+      wait_cycles(SweepCycles + 100);
       wait_link_up(2'b01, "peer reset");
       session_start = envs[0].tx_up_cycle[0] - 14;
       std_tables(2'b01, 2'b10);
