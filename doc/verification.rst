@@ -32,6 +32,10 @@ Testbench structure
      - PHY model with link monitor and bit error injection
    * - ``lc_tb_apb.sv``
      - APB4 master with the partition ID sideband
+   * - ``lc_tb_sem_pkg.sv``
+     - Semaphore reference model, the port latency formula and the latency probe
+   * - ``lc_tb_sem_tests.sv``
+     - Semaphore traffic generator and the semaphore tests
    * - ``tb_top.sv``
      - Clock, the two systems, the paired comparison and the tests
 
@@ -98,12 +102,41 @@ write that answered SLVERR become unknown and are not compared again until
 fully rewritten. At the end of a test the memory models are compared with the
 model.
 
+Semaphores
+~~~~~~~~~~
+
+The classification at the requesting die decides whether an accepted burst is a
+semaphore operation (a single beat in lane 0 or 1 of a semaphore region). The
+semaphore model keeps, for each of the 64 semaphores, its owner (die,
+partition ID) and its subscribers with their recorded partition, and for each
+die and domain the pending bits. It applies the partition and label checks of
+the home die and the errors table, and predicts the R data bit, the response,
+the ``SEM_STATE`` word and every ``SEMAPHORE`` fault log entry.
+
+An operation that meets no other operation on its semaphore between AXI
+acceptance and response is checked against the model at once. Operations that
+overlap are held until their semaphore is quiet, and the model then searches
+for an order that respects real time (an operation answered before another was
+accepted comes first) and gives every answer seen. The ports do not show the
+order of a subscription change against a release that overlaps it, so such a
+pending bit or subscription is left open until a later operation or clear
+decides it, and the tests that need the exact outcome place both operations at
+known cycles.
+
+For a domain that is otherwise idle, the testbench computes from the
+specification the cycle in which each operation reaches the home's semaphore
+unit and the cycle of its R beat or B. It takes the frame from the link
+monitor, with beat b of slot s on ``phy_tx_data_o`` in frame cycle 5s + b.
+``irq_domain_o`` may be high only while a pending bit is set or a release is in
+flight, and every test reads ``SEM_PENDING`` of both dies at quiet points and
+compares it and ``irq_domain_o`` with the model.
+
 Port trace
 ~~~~~~~~~~
 
 A domain's port trace in one cycle holds its three can-accept flags, its AR,
 AW, W, coherent request handshakes with their payloads, its R beats and B
-responses, its coherent responses, and on the memory port its AR, AW, W, R and
+responses, its coherent responses, its ``irq_domain_o`` line, and on the memory port its AR, AW, W, R and
 B (memory reads are attributed through the tracker group of ``arid``, writes
 through ``awid``). Paired runs compare the traces of the selected domains of
 both systems on both dies every cycle, and the first mismatch names the
@@ -159,6 +192,20 @@ a test that hangs.
      - Paired systems with identical traffic, one error in domain N's first busy slot in each direction in one system only
    * - ``perf_crc_slot6``
      - Two domain 2 writes swept over 40 arrival phases, the error placed in slot 6 whenever the first write rides there. The case with the second write in slot 10 must occur
+   * - ``sem_basic``
+     - Try-acquire, busy (also for the owner), release and re-acquire of semaphores homed at each die from each die, releases by another partition, from the other die and of a free semaphore refused with no state change and a fault at the home, narrow and FIXED single beats, shape errors at the requesting die, and operations reaching the home in the same cycle from the link and locally (two try-acquires, a release and a subscribe in both roles)
+   * - ``sem_latency``
+     - A try-acquire of each domain from each die, local and remote, at each of the 80 arrival phases, alone and with the other domains of both dies hammering the same and other semaphores. Every R beat, and the B of each release that follows a grant, in the cycle of the latency formula, and the same latency for a phase with and without contention
+   * - ``sem_isolation``
+     - Paired systems where each domain in turn has the same semaphore and memory traffic and the others differ, the observed domain's trace (with ``irq_domain_o``) compared on both dies every cycle, the state made equal again between rounds
+   * - ``sem_label``
+     - Try-acquire and release denied by each side of each label rule, local and remote, by a ``LABEL``, ``SEM_LABEL`` or ``PARTITION`` write, before the ownership rule, and a partition invalid at the home for all four operations, each with no state change and a fault entry, then notifications delivered or withheld by the subscriber's label on both dies, with labels changed after subscribing
+   * - ``sem_notify``
+     - Subscribe, release, the local pending bit and ``irq_domain_o`` in the cycle of the specification, a remote subscriber through ``SEM_NOTIFY``, write 1 to clear, ``SEM_IRQ_ENABLE``, resubscribing with another partition, unsubscribing by another partition and by a lane 1 write without byte 16
+   * - ``sem_replay_release``
+     - A CRC error in the slot carrying a grant, with a release of the same requester sent while the grant is replayed, swept over 20 delays from each die. The release must reach the wire between the failed and the replayed grant in at least one trial, and every trial ends with the grant, the release, a free semaphore, one notification and one CRC error and one replay counted
+   * - ``sem_peer_reset``
+     - Die 1 reset while it holds semaphores homed at die 0. The survivor frees them within 40 cycles of the new session and notifies its own subscribers that the label allows, drops die 1's subscriptions, and answers a later release of a semaphore it held at die 1 with SLVERR and a not-owner fault there
 
 Calendar conformance
 ~~~~~~~~~~~~~~~~~~~~
@@ -191,7 +238,11 @@ no error placed in the wanted slot):
   burst, DECERR bursts between served bursts of one domain,
 * a CRC error in each domain's slot in each direction, random errors in any
   slot, link drop shorter and longer than the timeout, retrain, reset of
-  each die.
+  each die,
+* each semaphore operation local and remote, each error reason, each side of
+  each label rule, a notification withheld and delivered on each die, two
+  operations reaching a home in the same cycle, a release on the wire while
+  its grant is replayed, and a peer reset with semaphores held.
 
 Measurements
 ------------

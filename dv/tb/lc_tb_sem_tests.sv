@@ -261,6 +261,60 @@ package lc_tb_sem_tests_pkg;
       return fits == "" ? "no frame offset fits" : {"the formula fits with the frame moved by", fits};
     endfunction
 
+    // Cycle in which an operation of an otherwise idle domain reaches the
+    // home's semaphore unit, from the formula
+    function longint sem_arrival(int sys, int die, int d, int n, bit write, longint accept,
+                                 longint w_accept);
+      lc_tb_sem_timing tm;
+      longint decide;
+      tm = sem_timing(sys);
+      void'(tm.predict(die, sem_home(n), d, write, accept, w_accept, decide));
+      return decide - 3;
+    endfunction
+
+    // Accept cycle that brings an operation to the unit in cycle arrive, with
+    // the W beat in the cycle after the AW
+    function longint accept_for_arrival(int sys, int die, int d, int n, bit write, longint arrive,
+                                        longint earliest);
+      for (longint t = earliest; t < arrive; t++)
+        if (sem_arrival(sys, die, d, n, write, t, t + 1) == arrive) return t;
+      return -1;
+    endfunction
+
+    // Two operations on one semaphore that reach its home in the same cycle,
+    // one over the link (domain 0) and one from the home's own die (domain 2)
+    task sem_same_cycle(int home, lc_tb_sem_op_e remote_op, bit [3:0] remote_pid,
+                        lc_tb_sem_op_e local_op, bit [3:0] local_pid, int n,
+                        output lc_tb_txn remote_txn, output lc_tb_txn local_txn);
+      longint arrive;
+      longint local_accept;
+      remote_txn = sem_op(0, 1 - home, remote_op, n, remote_pid, "arrives with a local operation");
+      local_txn = sem_op(0, home, local_op, n, local_pid, "arrives with an operation from the link");
+      remote_txn.not_before = cycle_now + 100;
+      arrive = sem_arrival(0, 1 - home, remote_txn.domain, n, remote_txn.write, remote_txn.not_before,
+                           remote_txn.not_before + 1);
+      local_accept = accept_for_arrival(0, home, local_txn.domain, n, local_txn.write, arrive,
+                                        cycle_now + 20);
+      if (local_accept < 0) begin
+        tb_error($sformatf("no accept cycle brings the local %s to sem %0d in cycle %0d",
+                           sem_op_name(local_op), n, arrive));
+        return;
+      end
+      local_txn.not_before = local_accept;
+      remote_txn.force_present = 1'b1;
+      local_txn.force_present = 1'b1;
+      envs[0].push(remote_txn);
+      envs[0].push(local_txn);
+      wait_txns('{remote_txn, local_txn}, 6000, "operations arriving in the same cycle");
+      if (remote_txn.done_cycle < 0 || local_txn.done_cycle < 0) return;
+      if (sem_arrival(0, 1 - home, remote_txn.domain, n, remote_txn.write, remote_txn.accept_cycle,
+                      remote_txn.w_cycle) != arrive ||
+          sem_arrival(0, home, local_txn.domain, n, local_txn.write, local_txn.accept_cycle,
+                      local_txn.w_cycle) != arrive)
+        tb_error($sformatf("the two operations on sem %0d did not reach the home in cycle %0d", n,
+                           arrive));
+    endtask
+
     function int sems_of(int d, int k);
       return (k < 8) ? 8 * d + k : 32 + 8 * d + (k - 8);
     endfunction
@@ -397,6 +451,50 @@ package lc_tb_sem_tests_pkg;
           expect_no_fault(0, 1 - die, "a classification error at the peer");
           sem_expect_state(0, 3, "after a shape error");
         end
+      end
+
+      // Meeting points at the home: the operation from the link is applied
+      // first and the local one sees its result
+      for (int home = 0; home < 2; home++) begin
+        lc_tb_txn from_link;
+        lc_tb_txn from_home;
+        bit [31:0] lo;
+        bit [31:0] hi;
+        bit [63:0] bits;
+        int n;
+        n = 32 * home + 30;
+        sem_same_cycle(home, SemAcquire, 4'd0, SemAcquire, 4'd2, n, from_link, from_home);
+        if (from_link.sem.seen != SeenGranted || from_home.sem.seen != SeenBusy)
+          tb_error($sformatf("same-cycle try-acquires of sem %0d: link %s, local %s, expected granted and busy",
+                             n, sem_seen_name(from_link.sem.seen), sem_seen_name(from_home.sem.seen)));
+        sem_step(0, 1 - home, SemRelease, n, 4'd0, SeenOkay, "release after the same-cycle grant");
+
+        // A release from the link does not notify a local subscriber of that cycle
+        sem_step(0, 1 - home, SemAcquire, n, 4'd0, SeenGranted, "remote owner");
+        sem_same_cycle(home, SemRelease, 4'd0, SemSubscribe, 4'd2, n, from_link, from_home);
+        wait_cycles(300);
+        read_reg(0, home, RegSemPendingLo + 16'(8 * 2), lo);
+        read_reg(0, home, RegSemPendingHi + 16'(8 * 2), hi);
+        bits = {hi, lo};
+        if (bits[n])
+          tb_error($sformatf("sem %0d: a subscriber arriving with a release from the link was notified", n));
+        envs[0].sem_model.unsure[home][2][n] = 1'b0;
+        envs[0].sem_model.pending[home][2][n] = 1'b0;
+        sem_step(0, home, SemUnsubscribe, n, 4'd2, SeenOkay, "cleanup");
+
+        // A local release notifies a subscriber arriving from the link in that cycle
+        sem_step(0, home, SemAcquire, n, 4'd2, SeenGranted, "local owner");
+        sem_same_cycle(home, SemSubscribe, 4'd0, SemRelease, 4'd2, n, from_link, from_home);
+        wait_cycles(400);
+        read_reg(0, 1 - home, RegSemPendingLo, lo);
+        read_reg(0, 1 - home, RegSemPendingHi, hi);
+        bits = {hi, lo};
+        if (!bits[n])
+          tb_error($sformatf("sem %0d: a subscriber arriving from the link with a local release was not notified",
+                             n));
+        sem_clear_pending(2'b01, 1 - home, 0, '1);
+        sem_step(0, 1 - home, SemUnsubscribe, n, 4'd0, SeenOkay, "cleanup");
+        sem_expect_pending(0, "after the same-cycle cases");
       end
       sem_wait_quiet(2'b01, 20000, "basic operations");
     endtask
