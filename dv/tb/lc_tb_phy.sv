@@ -91,6 +91,9 @@ module lc_tb_phy
         complain($sformatf("die%0d slot %0d of domain %0d carries tracker %0d of domain %0d", dir,
                            slot, cfg.slot_owner[slot], tracker, cfg.group_owner[tracker[6:3]]));
       end
+      if (verbose && opcode inside {OpSemOp, OpSemRsp, OpSemNotify})
+        tb_info($sformatf("sys%0d die%0d slot %0d seq %0d: opcode %0d tracker %0d body %018h", Sys, dir,
+                          slot, beats[0][93:90], opcode, tracker, packet[71:0]));
       if (env().log_wire && (opcode inside {OpRd, OpWr, OpSemOp, OpSemRsp, OpSemNotify})) begin
         record.cycle = cycle_now;
         record.dir = dir;

@@ -319,29 +319,12 @@ package lc_tb_sem_tests_pkg;
       return (k < 8) ? 8 * d + k : 32 + 8 * d + (k - 8);
     endfunction
 
-    // Release everything the model says is held and drop every subscription
-    task sem_cleanup(int sys);
-      lc_tb_txn list[$];
-      for (int n = 0; n < NumSems; n++) begin
-        if (envs[sys].sem_model.state[n].held)
-          list.push_back(sem_op(sys, envs[sys].sem_model.state[n].owner_die, SemRelease, n,
-                                envs[sys].sem_model.state[n].owner_pid, "cleanup"));
-        for (int die = 0; die < 2; die++)
-          for (int d = 0; d < 4; d++)
-            if (envs[sys].sem_model.state[n].subscribed[die][d])
-              list.push_back(sem_op(sys, die, SemUnsubscribe, n, 4'(d), "cleanup"));
-      end
-      foreach (list[i]) envs[sys].push(list[i]);
-      wait_txns(list, 20000, "semaphore cleanup");
-    endtask
-
     task sem_wait_quiet(bit [1:0] systems, longint timeout, string what);
       wait_idle(systems, timeout, what);
       for (int s = 0; s < 2; s++)
         if (systems[s] && !envs[s].sem_model.quiet())
           tb_error($sformatf("sys%0d: semaphore model not quiet after %s", s, what));
     endtask
-
 
     // Test: try-acquire, busy, release and re-acquire on semaphores homed at
     // each die from each die, refused releases, and the operation shapes
@@ -495,6 +478,25 @@ package lc_tb_sem_tests_pkg;
         sem_clear_pending(2'b01, 1 - home, 0, '1);
         sem_step(0, 1 - home, SemUnsubscribe, n, 4'd0, SeenOkay, "cleanup");
         sem_expect_pending(0, "after the same-cycle cases");
+
+        // Two refused releases in one cycle log two faults, the link's first
+        begin
+          bit [31:0] count_before;
+          lc_tb_sem_fault_t f;
+          fault_clear(0);
+          read_reg(0, home, RegFaultCount, count_before);
+          sem_same_cycle(home, SemRelease, 4'd4, SemRelease, 4'd6, n, from_link, from_home);
+          if (from_link.sem.seen != SeenError || from_home.sem.seen != SeenError)
+            tb_error("same-cycle releases of a free semaphore were not both refused");
+          f.status = sem_fault_status(4'd4, 0, 1'b1);
+          f.line = sem_fault_line(n, SemRelease, 1 - home, ReasonNotOwner);
+          expect_field(0, home, RegFaultStatus, 32'h0000_F373, f.status,
+                       "FAULT_STATUS after two faults in one cycle");
+          expect_field(0, home, RegFaultLine, '1, f.line, "FAULT_LINE after two faults in one cycle");
+          expect_field(0, home, RegFaultCount, '1, count_before + 2,
+                       "FAULT_COUNT after two faults in one cycle");
+          fault_clear(0);
+        end
       end
       sem_wait_quiet(2'b01, 20000, "basic operations");
     endtask
@@ -638,14 +640,32 @@ package lc_tb_sem_tests_pkg;
     // memory traffic, each domain observed in turn
     task test_sem_isolation();
       int sem_pick[4] = '{0, 1, 8, 9};
-      bring_up(2'b11);
-      std_tables(2'b11);
-      for (int s = 0; s < 2; s++) begin
-        envs[s].windowed   = 1'b1;
-        envs[s].window_len = 72;
-      end
       for (int observed = 0; observed < 4; observed++) begin
+        // Each round starts from reset, because tracker numbers and sequence
+        // numbers left by the previous round's differing traffic show at
+        // the memory port
         compare_mask = '0;
+        bring_up(2'b11);
+        for (int s = 0; s < 2; s++) begin
+          envs[s].model.die_reset(0, cycle_now);
+          envs[s].model.die_reset(1, cycle_now);
+          envs[s].windowed = 1'b0;
+        end
+        std_tables(2'b11);
+
+        // Partition d + 8 carries domain d's semaphore traffic with label
+        // integrity bit d, so no domain's label may flow to another's, and
+        // the observed domain's subscriptions to other domains' semaphores
+        // are withheld
+        for (int d = 0; d < 4; d++)
+          cfg_write(2'b11, 2'b11, RegLabel + 16'(4 * (d + 9)), {16'h0, 16'(1 << d)});
+        for (int n = 0; n < NumSems; n++)
+          cfg_write(2'b11, 2'(1 << sem_home(n)), RegSemLabel + 16'(4 * (n % 32)),
+                    {16'h0, 16'(1 << ((n % 32) / 8))});
+        for (int s = 0; s < 2; s++) begin
+          envs[s].windowed   = 1'b1;
+          envs[s].window_len = 72;
+        end
         compare_mask[0][observed] = 1'b1;
         compare_mask[1][observed] = 1'b1;
         for (int s = 0; s < 2; s++) begin
@@ -657,6 +677,8 @@ package lc_tb_sem_tests_pkg;
               if (d == observed) salt = stream_seed(die, d, 50 + observed + (perturb && s == 1 ? 99 : 0));
               else salt = stream_seed(die, d, 60 + 10 * observed + s);
               sg = new(envs[s], die, d, salt);
+              sg.pids.delete();
+              sg.pids.push_back(4'(d + 8));
               // Few semaphores per domain, so that grants, owner releases and
               // notifications all happen
               foreach (sem_pick[k]) sg.sems.push_back(sems_of(d, sem_pick[k]));
@@ -666,6 +688,7 @@ package lc_tb_sem_tests_pkg;
               sg.start = cycle_now;
               sg.run();
               g = make_gen(s, die, d, salt ^ 64'h55);
+              void'(g.pids.pop_back());
               // Each round writes its own lines, so that lines written by a
               // domain's differing traffic are never read when it is observed
               g.stream = die * 4 + d + 8 * observed;
@@ -679,6 +702,13 @@ package lc_tb_sem_tests_pkg;
             end
           end
         end
+        for (int s = 0; s < 2; s++)
+          for (int die = 0; die < 2; die++)
+            for (int m = 0; m < 4; m++)
+              if (m != observed)
+                foreach (sem_pick[k])
+                  envs[s].push(sem_txn(envs[s], die, SemSubscribe, sems_of(m, sem_pick[k]),
+                                       4'(observed + 8), 0, mix64(64'(die * 64 + m * 4 + k + 1))));
         wait_idle(2'b11, 300000, $sformatf("semaphore isolation of domain %0d", observed));
         wait_cycles(600);
         sem_expect_pending(0, "after the paired traffic");
@@ -705,12 +735,7 @@ package lc_tb_sem_tests_pkg;
                                     observed, envs[0].sem_model.unsure_marks,
                                     envs[1].sem_model.unsure_marks));
 
-        // Back to the same semaphore state in both systems before the next domain
-        compare_mask = '0;
-        for (int s = 0; s < 2; s++) sem_cleanup(s);
-        for (int die = 0; die < 2; die++)
-          for (int d = 0; d < 4; d++) sem_clear_pending(2'b11, die, d, '1);
-        sem_wait_quiet(2'b11, 50000, "cleanup between observed domains");
+        sem_wait_quiet(2'b11, 50000, $sformatf("round of domain %0d", observed));
       end
     endtask
 
