@@ -201,11 +201,11 @@ a test that hangs.
    * - ``sem_label``
      - Try-acquire and release denied by each side of each label rule, local and remote, by a ``LABEL``, ``SEM_LABEL`` or ``PARTITION`` write, before the ownership rule, and a partition invalid at the home for all four operations, each with no state change and a fault entry, then notifications delivered or withheld by the subscriber's label on both dies, with labels changed after subscribing
    * - ``sem_notify``
-     - Subscribe, release, the local pending bit and ``irq_domain_o`` in the cycle of the specification, a remote subscriber through ``SEM_NOTIFY``, write 1 to clear, ``SEM_IRQ_ENABLE``, resubscribing with another partition, unsubscribing by another partition and by a lane 1 write without byte 16
+     - Subscribe, release, the local pending bit and ``irq_domain_o`` in the cycle of the specification, a remote subscriber through ``SEM_NOTIFY``, write 1 to clear, ``SEM_IRQ_ENABLE``, resubscribing with another partition, unsubscribing by another partition and by a lane 1 write without byte 16, a release against a write 1 to clear of its bit swept over 13 offsets (the bit must stay set when the clear completes in or before the cycle of the set, and the case must occur), and two releases for a remote subscriber whose domain's queue is full of read data (one bit, one rising edge)
    * - ``sem_replay_release``
      - A CRC error in the slot carrying a grant, with a release of the same requester sent while the grant is replayed, swept over 20 delays from each die. The release must reach the wire between the failed and the replayed grant in at least one trial, and every trial ends with the grant, the release, a free semaphore, one notification and one CRC error and one replay counted
    * - ``sem_peer_reset``
-     - Die 1 reset while it holds semaphores homed at die 0. The survivor frees them within 40 cycles of the new session and notifies its own subscribers that the label allows, drops die 1's subscriptions, and answers a later release of a semaphore it held at die 1 with SLVERR and a not-owner fault there
+     - Die 1 reset while it holds semaphores homed at die 0. The survivor frees them within 40 cycles of the new session and notifies its own subscribers that the label allows, drops die 1's subscriptions, and answers a later release of a semaphore it held at die 1 with SLVERR and a not-owner fault there. Then a link-down timeout with semaphores held and subscribed on both dies, after which owners, subscriptions and notifications are unchanged
 
 Calendar conformance
 ~~~~~~~~~~~~~~~~~~~~

@@ -1033,6 +1033,86 @@ package lc_tb_sem_tests_pkg;
       sem_step(0, 0, SemRelease, local_sem, 4'd0, SeenOkay, "release without subscribers");
       wait_cycles(600);
       sem_expect_pending(0, "after a release without subscribers");
+
+      // A release and a clear of its pending bit around the same cycle. The
+      // bit must be set when the clear completes no later than the release
+      // sets it, and clear when the clear starts after that.
+      begin
+        int same_cycle;
+        string outcomes;
+        same_cycle = 0;
+        outcomes = "";
+        sem_step(0, 0, SemSubscribe, local_sem, 4'd1, SeenOkay, "subscriber for the clear race");
+        for (int k = -6; k <= 6; k++) begin
+          lc_tb_apb_cmd clear;
+          longint set_cycle;
+          bit [31:0] lo;
+          sem_step(0, 0, SemAcquire, local_sem, 4'd0, SeenGranted, "owner");
+          sem_step(0, 0, SemRelease, local_sem, 4'd0, SeenOkay, "release that sets the bit first");
+          sem_step(0, 0, SemAcquire, local_sem, 4'd0, SeenGranted, "owner");
+          rel = sem_op(0, 0, SemRelease, local_sem, 4'd0, "release meeting a clear");
+          rel.not_before = cycle_now + 60;
+          rel.force_present = 1'b1;
+          tm = sem_timing(0);
+          void'(tm.predict(0, 0, 0, 1'b1, rel.not_before, rel.not_before + 1, decide));
+          set_cycle = decide + 1;
+          clear = apb_cmd(0, 0, 1'b1, RegSemPendingLo + 16'(8 * 1), 32'(1) << local_sem);
+          envs[0].sem_irq_touched[0] = longint'(1) << 62;
+          envs[0].push(rel);
+          wait_until(set_cycle + longint'(k) - 3);
+          envs[0].apb_q[0].push_back(clear);
+          while (!clear.done) @(tick);
+          wait_txns('{rel}, 6000, "release meeting a clear");
+          envs[0].sem_irq_touched[0] = cycle_now;
+          tm = sem_timing(0);
+          void'(tm.predict(0, 0, 0, 1'b1, rel.accept_cycle, rel.w_cycle, decide));
+          if (decide + 1 != set_cycle) tb_error("the release meeting a clear missed its cycle");
+          read_reg(0, 0, RegSemPendingLo + 16'(8 * 1), lo);
+          outcomes = {outcomes, $sformatf(" %0d:%0d", clear.end_cycle - set_cycle, lo[local_sem])};
+          if (clear.end_cycle == set_cycle) same_cycle++;
+          if (clear.end_cycle <= set_cycle && !lo[local_sem])
+            tb_error($sformatf("pending bit cleared by a write that completed %0d cycles before the release set it",
+                               set_cycle - clear.end_cycle));
+          if (clear.start_cycle > set_cycle && lo[local_sem])
+            tb_error($sformatf("pending bit still set after a clear that started %0d cycles after the release",
+                               clear.start_cycle - set_cycle));
+          envs[0].sem_model.pending[0][1][local_sem] = lo[local_sem];
+          sem_clear_pending(2'b01, 0, 1, '1);
+        end
+        figures.push_back($sformatf("release against a clear of its bit, APB completion minus set cycle : bit after:%s",
+                                    outcomes));
+        if (same_cycle == 0) tb_error("no clear completed in the cycle the release set its bit");
+        sem_step(0, 0, SemUnsubscribe, local_sem, 4'd1, SeenOkay, "cleanup");
+      end
+
+      // Notifications for a domain whose queue toward the subscriber is full
+      // of read data, and two releases before the notification can leave
+      begin
+        lc_tb_txn reads[$];
+        longint released;
+        sem_step(0, 1, SemSubscribe, 7, 4'd3, SeenOkay, "die1 d3 subscribes at die 0");
+        for (int k = 0; k < 40; k++)
+          reads.push_back(make_txn(0, 1, 1'b0, window_addr(0, 1, PagesHome0 + 16'h3300 + 16'(k / 64),
+                                                           64 * (k % 64)), 4, 3'd4, BurstIncr, 4'd3));
+        foreach (reads[i]) envs[0].push(reads[i]);
+        envs[0].irq_rise[1][3].delete();
+        wait_cycles(600);
+        sem_step(0, 0, SemAcquire, 7, 4'd0, SeenGranted, "owner");
+        sem_step(0, 0, SemRelease, 7, 4'd0, SeenOkay, "first release");
+        released = cycle_now;
+        sem_step(0, 0, SemAcquire, 7, 4'd0, SeenGranted, "owner");
+        sem_step(0, 0, SemRelease, 7, 4'd0, SeenOkay, "second release");
+        wait_txns(reads, 60000, "domain 3 reads behind the notification");
+        wait_cycles(600);
+        sem_expect_pending(0, "notifications behind a full queue");
+        if (envs[0].irq_rise[1][3].size() != 1)
+          tb_error($sformatf("die1 irq_domain_o[3] rose %0d times", envs[0].irq_rise[1][3].size()));
+        else
+          figures.push_back($sformatf("notification behind domain 3's read data: pending bit %0d cycles after the first release",
+                                      envs[0].irq_rise[1][3][0] - released));
+        sem_clear_pending(2'b01, 1, 3, '1);
+        sem_step(0, 1, SemUnsubscribe, 7, 4'd3, SeenOkay, "cleanup");
+      end
       sem_wait_quiet(2'b01, 20000, "notification cases");
     endtask
 
@@ -1213,6 +1293,35 @@ package lc_tb_sem_tests_pkg;
       sem_step(0, 0, SemRelease, 35, 4'd4, SeenOkay, "and releases it");
       wait_cycles(400);
       sem_expect_pending(0, "at the end");
+
+      // A new session after a link-down timeout keeps every semaphore, owner
+      // and subscription
+      begin
+        bit [31:0] status_before;
+        bit [31:0] status_after;
+        cfg_write(2'b01, 2'b11, RegLinkdownTimeout, 32'd3000);
+        sem_step(0, 1, SemAcquire, 4, 4'd5, SeenGranted, "die1 holds sem 4 across the timeout");
+        sem_step(0, 0, SemAcquire, 36, 4'd4, SeenGranted, "die0 holds sem 36 across the timeout");
+        sem_step(0, 1, SemSubscribe, 4, 4'd1, SeenOkay, "die1 d1 subscribes to sem 4");
+        sem_step(0, 0, SemSubscribe, 36, 4'd0, SeenOkay, "die0 d0 subscribes to sem 36");
+        read_reg(0, 0, RegStatus, status_before);
+        envs[0].phy_up = 1'b0;
+        wait_cycles(4500);
+        envs[0].phy_up = 1'b1;
+        wait_link_up(2'b01, "link-down timeout");
+        read_reg(0, 0, RegStatus, status_after);
+        if (status_after[15:8] != status_before[15:8] + 8'd1)
+          tb_error($sformatf("session %0d after the timeout, %0d before", status_after[15:8],
+                             status_before[15:8]));
+        sem_expect_state(0, 4, "after a link-down timeout");
+        sem_expect_state(0, 36, "after a link-down timeout");
+        sem_step(0, 1, SemRelease, 4, 4'd5, SeenOkay, "release of sem 4 kept across the timeout");
+        sem_step(0, 0, SemRelease, 36, 4'd4, SeenOkay, "release of sem 36 kept across the timeout");
+        wait_cycles(400);
+        sem_expect_pending(0, "notifications after the timeout");
+        if (envs[0].sem_model.pending[1][1] != 64'h10 || !envs[0].sem_model.pending[0][0][36])
+          tb_error("test intends notifications of sem 4 to die1 d1 and of sem 36 to die0 d0");
+      end
       sem_wait_quiet(2'b01, 20000, "peer reset cases");
     endtask
 
