@@ -134,6 +134,7 @@ package lc_tb_sem_pkg;
     bit              overlapped;
     bit              checked;
     bit              lost;
+    bit              label_from_port;
     string           what;
 
     function new();
@@ -320,6 +321,9 @@ package lc_tb_sem_pkg;
       lc_tb_sem_result_e expect_result;
       why = "";
       take_open(r);
+      // A test that races a label write against the operation checks the
+      // label outcome itself, and the model takes it from the answer
+      if (r.label_from_port) r.label_ok = r.seen != SeenError;
       if (!r.overlapped && waiting[r.sem].size() == 0) begin
         s = state[r.sem];
         expect_result = step(s, r);
@@ -488,9 +492,9 @@ package lc_tb_sem_pkg;
     endfunction
   endclass
 
-  // Port latency of an operation of an otherwise idle domain, from the
-  // formula of the specification. Frame cycle of die 0 in cycle c is
-  // (c - base) mod 80, and die 1 lags by the PHY delay.
+  // Port latency of an operation of an otherwise idle domain. Frame cycle
+  // of die 0 in cycle c is (c - base) mod 80, and die 1 lags by the PHY
+  // delay. Beat b of slot s is on phy_tx_data_o in frame cycle 5s + b.
   class lc_tb_sem_timing;
     bit [1:0] slot_owner[2][16];
     bit [1:0] rsp_owner[2][20];

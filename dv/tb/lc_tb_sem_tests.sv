@@ -212,7 +212,7 @@ package lc_tb_sem_tests_pkg;
       for (int s = 0; s < 2; s++) if (systems[s]) envs[s].sem_irq_touched[die] = cycle_now;
     endtask
 
-    // Port timing of the specification for the current frame
+    // Port timing for the current frame
     function lc_tb_sem_timing sem_timing(int sys);
       lc_tb_sem_timing tm;
       tm = new();
@@ -910,6 +910,50 @@ package lc_tb_sem_tests_pkg;
         for (int e = 0; e < 2; e++)
           for (int d = 0; d < 4; d++) sem_step(0, e, SemUnsubscribe, n, 4'(d), SeenOkay, "unsubscribe");
         sem_expect_state(0, n, "after every subscriber left");
+      end
+
+      // A LABEL write racing a local try-acquire: an operation that reaches
+      // the unit in or after the cycle the write completes uses the new label.
+      // Domain 3's local arrivals share the turn cycle of APB completions.
+      begin
+        int at_completion;
+        string outcomes;
+        at_completion = 0;
+        outcomes = "";
+        set_partition_label(4'd3, SemLabelBase);
+        for (int k = -24; k <= -4; k++) begin
+          lc_tb_txn t;
+          lc_tb_apb_cmd write;
+          longint arrive;
+          int n;
+          n = 4;
+          t = sem_op(0, 0, SemAcquire, n, 4'd3, "races a LABEL write");
+          t.sem.label_from_port = 1'b1;
+          t.not_before = cycle_now + 40;
+          t.force_present = 1'b1;
+          arrive = sem_arrival(0, 0, 3, n, 1'b0, t.not_before, -1);
+          write = apb_cmd(0, 0, 1'b1, RegLabel + 16'(4 * 4), label_variant(2));
+          envs[0].push(t);
+          wait_until(arrive + longint'(k) - 4);
+          envs[0].apb_q[0].push_back(write);
+          while (!write.done) @(tick);
+          wait_txns('{t}, 6000, "try-acquire racing a LABEL write");
+          envs[0].model.cfg[0].write_reg(RegLabel + 16'(4 * 4), label_variant(2));
+          arrive = sem_arrival(0, 0, 3, n, 1'b0, t.accept_cycle, -1);
+          outcomes = {outcomes, $sformatf(" %0d:%s", arrive - write.end_cycle, sem_seen_name(t.sem.seen))};
+          if (arrive == write.end_cycle) at_completion++;
+          if (arrive >= write.end_cycle && t.sem.seen != SeenError)
+            tb_error($sformatf("try-acquire reaching the unit %0d cycles after a LABEL write completed answered %s",
+                               arrive - write.end_cycle, sem_seen_name(t.sem.seen)));
+          if (arrive + 1 < write.start_cycle && t.sem.seen != SeenGranted)
+            tb_error($sformatf("try-acquire reaching the unit %0d cycles before a LABEL write started answered %s",
+                               write.start_cycle - arrive, sem_seen_name(t.sem.seen)));
+          set_partition_label(4'd3, SemLabelBase);
+          if (t.sem.seen == SeenGranted) sem_step(0, 0, SemRelease, n, 4'd3, SeenOkay, "cleanup");
+        end
+        figures.push_back($sformatf("try-acquire against a LABEL write, arrival minus APB completion : answer:%s",
+                                    outcomes));
+        if (at_completion == 0) tb_error("no try-acquire reached the unit in the cycle a LABEL write completed");
       end
       sem_wait_quiet(2'b01, 20000, "label cases");
       sem_expect_pending(0, "at the end");
