@@ -205,7 +205,7 @@ a test that hangs.
    * - ``sem_replay_release``
      - A CRC error in the slot carrying a grant, with a release of the same requester sent while the grant is replayed, swept over 20 delays from each die. The release must reach the wire between the failed and the replayed grant in at least one trial, and every trial ends with the grant, the release, a free semaphore, one notification and one CRC error and one replay counted
    * - ``sem_peer_reset``
-     - Die 1 reset while it holds semaphores homed at die 0. The survivor frees them within 40 cycles of the new session and notifies its own subscribers that the label allows, drops die 1's subscriptions, and answers a later release of a semaphore it held at die 1 with SLVERR and a not-owner fault there. Then a link-down timeout with semaphores held and subscribed on both dies, after which owners, subscriptions and notifications are unchanged
+     - Die 1 reset while it holds semaphores homed at die 0. The survivor frees them within 40 cycles of the new session and notifies its own subscribers that the label allows, drops die 1's subscriptions, and answers a later release of a semaphore it held at die 1 with SLVERR and a not-owner fault there. Then a link-down timeout with semaphores held and subscribed on both dies, the link falling in the cycle after the home decided a remote try-acquire and a local release. The try-acquire answers SLVERR and its grant stands, the notification of that release is lost, and every other owner and subscription is kept
 
 Calendar conformance
 ~~~~~~~~~~~~~~~~~~~~

@@ -1272,6 +1272,11 @@ package lc_tb_sem_tests_pkg;
     task test_sem_peer_reset();
       longint session_start;
       longint reset_cycle;
+      lc_tb_sem_timing tm;
+      lc_tb_txn acq;
+      lc_tb_txn rel;
+      longint acq_decide;
+      longint decide;
       bring_up(2'b01);
       std_tables(2'b01);
       cfg_write(2'b01, 2'b11, RegIrqStatus, 32'h3F);
@@ -1349,10 +1354,43 @@ package lc_tb_sem_tests_pkg;
         sem_step(0, 1, SemSubscribe, 4, 4'd1, SeenOkay, "die1 d1 subscribes to sem 4");
         sem_step(0, 0, SemSubscribe, 36, 4'd0, SeenOkay, "die0 d0 subscribes to sem 36");
         read_reg(0, 0, RegStatus, status_before);
+
+        // The link falls after the home decided a remote try-acquire and a
+        // local release, before their answer and notification can leave
+        sem_step(0, 1, SemAcquire, 38, 4'd6, SeenGranted, "die1 holds sem 38");
+        sem_step(0, 0, SemSubscribe, 38, 4'd0, SeenOkay, "die0 d0 subscribes to sem 38");
+        acq = sem_op(0, 0, SemAcquire, 37, 4'd4, "decided as the link falls");
+        acq.not_before = cycle_now + 20;
+        acq.force_present = 1'b1;
+        tm = sem_timing(0);
+        void'(tm.predict(0, 1, 0, 1'b0, acq.not_before, -1, acq_decide));
+        rel = sem_op(0, 1, SemRelease, 38, 4'd6, "decided as the link falls");
+        rel.not_before = accept_for_arrival(0, 1, 2, 38, 1'b1, acq_decide - 3, cycle_now + 20);
+        rel.force_present = 1'b1;
+        if (rel.not_before < 0) tb_error("no accept cycle brings the release next to the try-acquire");
+        envs[0].push(acq);
+        envs[0].push(rel);
+        wait_until(acq_decide + 1);
+        envs[0].mark_session_risk(0);
         envs[0].phy_up = 1'b0;
         wait_cycles(4500);
         envs[0].phy_up = 1'b1;
         wait_link_up(2'b01, "link-down timeout");
+        wait_txns('{acq, rel}, 6000, "operations decided as the link fell");
+        if (acq.resp != RespSlverr || rel.resp != RespOkay)
+          tb_error($sformatf("try-acquire lost with its session answered %s, local release %s, expected SLVERR and OKAY",
+                             resp_name(acq.resp), resp_name(rel.resp)));
+        tm = sem_timing(0);
+        void'(tm.predict(0, 1, 0, 1'b0, acq.accept_cycle, -1, decide));
+        if (decide != acq_decide) tb_error("the try-acquire missed its cycle before the link fell");
+
+        // The grant stands at the home, and the notification of that moment is lost
+        envs[0].sem_model.state[37].held = 1'b1;
+        envs[0].sem_model.state[37].owner_die = 0;
+        envs[0].sem_model.state[37].owner_pid = 4'd4;
+        envs[0].sem_model.clear_pending(0, 0, 64'(1) << 38);
+        sem_expect_state(0, 37, "grant decided before the link-down timeout");
+        sem_step(0, 0, SemRelease, 37, 4'd4, SeenOkay, "release of the grant answered SLVERR");
         read_reg(0, 0, RegStatus, status_after);
         if (status_after[15:8] != status_before[15:8] + 8'd1)
           tb_error($sformatf("session %0d after the timeout, %0d before", status_after[15:8],
@@ -1363,8 +1401,9 @@ package lc_tb_sem_tests_pkg;
         sem_step(0, 0, SemRelease, 36, 4'd4, SeenOkay, "release of sem 36 kept across the timeout");
         wait_cycles(400);
         sem_expect_pending(0, "notifications after the timeout");
-        if (envs[0].sem_model.pending[1][1] != 64'h10 || !envs[0].sem_model.pending[0][0][36])
-          tb_error("test intends notifications of sem 4 to die1 d1 and of sem 36 to die0 d0");
+        if (envs[0].sem_model.pending[1][1] != 64'h10 || !envs[0].sem_model.pending[0][0][36] ||
+            envs[0].sem_model.pending[0][0][38])
+          tb_error("test intends notifications of sem 4 to die1 d1 and of sem 36 to die0 d0, none of sem 38");
       end
       sem_wait_quiet(2'b01, 20000, "peer reset cases");
     endtask
