@@ -127,6 +127,8 @@ For a domain that is otherwise idle, the testbench computes from the
 specification the cycle in which each operation reaches the home's semaphore
 unit and the cycle of its R beat or B. It takes the frame from the link
 monitor, with beat b of slot s on ``phy_tx_data_o`` in frame cycle 5s + b.
+Besides ``sem_latency``, every operation that a directed test issues with
+nothing else in flight is checked against this formula, whatever its answer.
 ``irq_domain_o`` may be high only while a pending bit is set or a release is in
 flight, and every test reads ``SEM_PENDING`` of both dies at quiet points and
 compares it and ``irq_domain_o`` with the model.

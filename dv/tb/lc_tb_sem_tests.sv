@@ -98,6 +98,7 @@ package lc_tb_sem_tests_pkg;
   endfunction
 
   class lc_tb_sem_tests extends lc_tb_tests;
+    int alone_checked;
 
     function new(int test_seed);
       super.new(test_seed);
@@ -114,16 +115,29 @@ package lc_tb_sem_tests_pkg;
 
     // Issue one operation alone, wait for it and check that the model agrees
     // with what the test intends, so that every case really happens
+    // An operation issued alone must also answer in the cycle of the latency
+    // formula, whatever its outcome.
     task sem_do(int sys, lc_tb_txn t, lc_tb_sem_seen_e intent);
+      bit alone;
+      longint expect_done;
+      alone = envs[sys].pending() == 0;
       envs[sys].push(t);
       wait_txns('{t}, 6000, "semaphore operation");
       if (t.sem == null) begin
         tb_error($sformatf("%s was not taken as a semaphore operation", t.describe()));
         return;
       end
-      if (t.done_cycle >= 0 && t.sem.seen != intent)
+      if (t.done_cycle < 0) return;
+      if (t.sem.seen != intent)
         tb_error($sformatf("test intends %s for %s, it answered %s", sem_seen_name(intent),
                            t.sem.describe(), sem_seen_name(t.sem.seen)));
+      if (alone && envs[sys].tx_up[0] && envs[sys].tx_up[1]) begin
+        alone_checked++;
+        if (!sem_latency_ok(sys, t, expect_done))
+          tb_error($sformatf("%s answered %s in cycle %0d, formula %0d; %s", t.sem.describe(),
+                             sem_seen_name(t.sem.seen), t.done_cycle, expect_done,
+                             sem_latency_hint(sys, t)));
+      end
     endtask
 
     task sem_step(int sys, int die, lc_tb_sem_op_e op, int n, bit [3:0] pid,
@@ -1419,6 +1433,9 @@ package lc_tb_sem_tests_pkg;
         "sem_peer_reset": test_sem_peer_reset();
         default: super.run(test_name);
       endcase
+      if (alone_checked > 0)
+        figures.push_back($sformatf("%0d operations issued alone answered in the cycle of the latency formula",
+                                    alone_checked));
     endtask
   endclass
 
