@@ -28,7 +28,7 @@ module lc_trk_dispatch
     input logic link_up_i,
     input logic session_event_i,
 
-    // Request fields, taken at allocation
+    // Request fields, taken at every allocation, failed lines included
     input logic                          alloc_i,
     input logic         [IndexWidth-1:0] alloc_index_i,
     input line_offset_t                  alloc_line_i,
@@ -39,6 +39,10 @@ module lc_trk_dispatch
     input line_data_t                    alloc_data_i,
     input logic                          alloc_sem_i,
     input lc_sem_op_e                    alloc_sem_op_i,
+
+    // Line and partition of every tracker, for the response side
+    output line_offset_t [NumTrackers-1:0] line_o,
+    output part_id_t     [NumTrackers-1:0] pid_o,
 
     // Tracker state seen by the decision
     input logic [NumTrackers-1:0] write_i,
@@ -126,6 +130,13 @@ module lc_trk_dispatch
     end
   end
 
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      line_o[t] = line_q[t];
+      pid_o[t]  = pid_q[t];
+    end
+  end
+
   // Heads and what they need. The outbound buffer has one read port, so a
   // local write and a remote write or mask of one domain take turns, except
   // that the WR of a started pair always wins.
@@ -178,14 +189,31 @@ module lc_trk_dispatch
   end
 
   // Write masks and data, by tracker
+  //
+  // While run is low between the decision and the rotation cycle we read the
+  // same line again every cycle, because the RAM output is valid only in the
+  // cycle after a read.
   logic outbound_re;
   index_t outbound_raddr;
+  logic outbound_read_q;
+  index_t outbound_raddr_q;
   logic [OutboundWidth-1:0] outbound_rdata;
   line_mask_t outbound_mask;
   line_data_t outbound_data;
 
   assign outbound_re = decide && (tx_gets_ram || home_gets_ram);
   assign outbound_raddr = tx_gets_ram ? tx_tracker : home_head;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outbound_read_q  <= 1'b0;
+      outbound_raddr_q <= '0;
+    end else if (time_i.run) begin
+      outbound_read_q  <= outbound_re;
+      outbound_raddr_q <= outbound_raddr;
+    end
+  end
+
   assign outbound_mask = outbound_rdata[LineWidth+:LineBytes];
   assign outbound_data = outbound_rdata[LineWidth-1:0];
 
@@ -197,8 +225,8 @@ module lc_trk_dispatch
       .we_i   (alloc_i && alloc_write_i),
       .waddr_i(alloc_index_i),
       .wdata_i({alloc_mask_i, alloc_data_i}),
-      .re_i   (outbound_re),
-      .raddr_i(outbound_raddr),
+      .re_i   (outbound_re || (outbound_read_q && !time_i.run)),
+      .raddr_i(time_i.run ? outbound_raddr : outbound_raddr_q),
       .rdata_o(outbound_rdata)
   );
 

@@ -24,9 +24,9 @@ changes the flags, the offers or the response cycles of another.
    * - ``lc_port_wstage``
      - AW order queue, W beat walk, line merge and the staging RAM of every domain
    * - ``lc_port_rsp``
-     - R and B output registers and the queues behind them
+     - R and B output registers, the queues behind them, room for lc_trk and stall reports
    * - ``lc_port_coh``
-     - Coherent request queues and their SLVERR answers
+     - Coherent request queues, their SLVERR answers and stall reports
    * - ``lc_port_pkg``
      - Internal records and the burst walking functions
 
@@ -182,21 +182,78 @@ the line in its lane. ``RLAST`` is set on the last beat of a line whose
 ``burst_last`` is set. Once started, the beats of a line continue one per cycle
 even through a calendar hold.
 
+Behind the R register there is a queue of two read lines, and behind the B
+register room for one write completion. A line stays in the R queue until its
+last beat has been loaded into the register, so the queue also holds the line
+being sent. lc_trk selects a response in turn cycle 2 only when we report room
+for it on ``rd_rsp_room_o`` or ``wr_rsp_room_o``. We report room while nothing
+in the queue is waiting to start, which for R means an empty queue or one that
+holds only a line already being sent. Nothing enters the queues between the
+selection and the presentation, so a presented response always finds its
+entry. The room flags come from the fill state in flops, and they are the same
+for every domain because the channel they guard is shared.
+
+With the ready inputs high, a line presented in turn cycle 3 finds the R queue
+empty, because the previous line loaded its last beat in turn cycle 2 at the
+latest, and a B finds its register free. Both room flags are then high in every
+turn cycle 2 and the timing is exactly the calendar. When the cluster holds
+``RREADY`` low, the held beat stays in the register, the rest of its line and
+the line presented next wait in the queue, and the room flag falls. From then
+on lc_trk keeps every further read of every domain in its tracker and offers it
+again in later response turns of its domain. B works the same way.
+
+A queued line or completion starts only in turn cycle 3, so its first beat or
+its B is on the port in the first cycle of the next turn, which may belong to
+another domain. Later beats of a started line follow as soon as the register
+frees. Because a new line never starts in the middle of a turn and no room is
+reported while a line waits to start, the channel is back on the calendar one
+line after the stall ends. For example, with the default tables domain 0 owns
+turn 13, domain 2 turn 14 and domain 1 turns 15 and 16. If the cluster holds
+``RREADY`` low for one cycle at the second beat of a four-beat line of domain
+0 in turn 13, the line's last beat leaves in the first cycle of turn 14 and the
+channel is idle for the rest of that turn. Domain 2's line, already presented
+for turn 14, waits and leaves in turn 15. The room flag is low when lc_trk
+selects for turn 15, so a read of domain 1 for turn 15 stays in its tracker,
+and the line selected for turn 16 leaves on the calendar.
+
 Coherent requests are answered with SLVERR, state I, no data and the request's
 tag, in the first cycle of a response turn of their domain. The decision is
 taken in the cycle before the turn, and a request qualifies when it was
 accepted at least four cycles before the turn's first cycle. Requests of one
 domain are answered oldest first, one per turn, so a request that arrives
 while an older one is waiting is answered in a later turn than the first
-qualifying one. ``coh_snp_valid_o`` is always low.
+qualifying one. An answer is issued only when the response register is free
+or its answer is being taken in that cycle. A held answer therefore delays
+later answers of every domain to later turns of their own domain, and they
+stay in their queues meanwhile. ``coh_snp_valid_o`` is always low.
 
-A cluster that drops ``RREADY``, ``BREADY`` or ``coh_rsp_ready_i`` breaks the
-rules of the interface. The output register then holds its beat, and lines
-presented meanwhile wait in a queue of two read lines and two write
-completions. Every later response of every domain slips by the stall. A read
-line that arrives while two earlier lines still wait is dropped, and likewise
-a write completion, and an assertion reports it.
-A coherent answer that is held blocks later coherent answers until it is taken.
+Stall reports
+-------------
+
+Every run of stall cycles (valid high and ready low) on R, B or the coherent
+answers raises one of ``stall_fault_valid_o[2:0]`` (0 R, 1 B, 2 coherent) in
+the cycle after the run's first cycle. The report has kind ``PORT`` and the
+domain, partition ID and line of the request whose response was held in that
+first cycle. lc_trk carries the partition ID and line of every read line and
+write completion in ``lc_line_rsp_t``, and the coherent queue keeps them for
+each request (address bits 27:6). We keep a copy of these fields next to each
+output register, loaded with it, so the report needs no lookup. ``lc_bridge``
+wires the three reports to fault sources 2 to 4 of ``lc_cfg``, after the
+failed-burst report of source 0 and ``lc_label``.
+
+Response checks
+---------------
+
+The assertions of ``lc_port_rsp`` check that lc_trk presents a line or a B
+only into room we reported, so nothing is dropped, and that a held beat or B
+does not change until it is taken. A simulation-only copy of the presentation
+order, kept apart from the queue pointers, checks that every line starts and
+every B leaves in the order it was presented, with the same contents. Once
+``RREADY`` (or ``BREADY``) has been high for 20 running cycles, every response
+presented must go onto the port at once, which checks that a stall ends and
+that the channel returns to the calendar. ``lc_port_coh`` checks that no
+answer is issued over a held one. The turn checks of both modules stop after
+the first stall.
 
 Timing
 ------
@@ -204,6 +261,7 @@ Timing
 Every output is driven from a register except the ready outputs (partition
 lookup and flag select) and the line request, whose write data comes from the
 staging RAM read of the previous cycle through a 4-way domain select. The
+room flags to lc_trk are a few gates on the queue state flops. The
 deepest logic is the beat walk of a line (12-bit adders followed by line
 compares), which is split over two register stages both in the classification
 pipeline and in the read splitter. The region lookup likewise compares in one
@@ -222,4 +280,5 @@ These points are not fixed by the interface specification.
 * ``AxSIZE`` above 16 bytes is treated as 16 bytes and burst type 3 as INCR. Beat addresses wrap inside the first address's 4 KiB page, which only an illegal burst notices.
 * In a build with fewer than four domains, a request whose domain is not built is never accepted.
 * Bytes outside the mask of a write line request are zero, and read line requests carry zero mask and data.
-* A stalled R or B channel loses data once the queue behind it is full. A lossless design would need a way for the port to hold back lc_trk's presentation, which the internal channel does not have.
+* The R queue holds two lines, the line being sent and one more, and the B queue one completion. These are the least that keep the room flags high at the calendar's pace, because the line being sent still counts in turn cycle 2.
+* A stall is reported once per run of stall cycles and channel, not once per late response.

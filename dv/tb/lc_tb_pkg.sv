@@ -346,6 +346,8 @@ package lc_tb_pkg;
     bit          [  1:0] resp;
     bit                  session_risk;
     bit                  force_present;
+    bit                  overlap_ok;
+    bit                  defer_commit;
     bit                  abandoned;
     bit                  busy_held;
     bit          [ 41:0] busy_keys      [$];
@@ -394,6 +396,8 @@ package lc_tb_pkg;
       t.index = index;
       t.not_before = not_before;
       t.force_present = force_present;
+      t.overlap_ok = overlap_ok;
+      t.defer_commit = defer_commit;
       return t;
     endfunction
 
@@ -427,6 +431,7 @@ package lc_tb_pkg;
     bit [31:0] label[256];
     bit [7:0] tag[bit [15:0]];
     bit [1:0] slot_owner[16];
+    longint schedule_changed_at = -1000;
     bit [1:0] home_owner[20];
     bit [1:0] rsp_owner[20];
     bit [1:0] group_owner[16];
@@ -470,7 +475,10 @@ package lc_tb_pkg;
       home = {rw_value[RegHomeCalHi][7:0], rw_value[RegHomeCalLo]};
       rsp = {rw_value[RegRspCalHi][7:0], rw_value[RegRspCalLo]};
       groups = rw_value[RegTrkGroups];
-      for (int s = 0; s < 16; s++) slot_owner[s] = schedule[2*s+:2];
+      for (int s = 0; s < 16; s++) begin
+        if (slot_owner[s] != schedule[2*s+:2]) schedule_changed_at = cycle_now;
+        slot_owner[s] = schedule[2*s+:2];
+      end
       for (int t = 0; t < 20; t++) begin
         home_owner[t] = home[2*t+:2];
         rsp_owner[t]  = rsp[2*t+:2];
@@ -901,6 +909,14 @@ package lc_tb_pkg;
     bit [3:0]  pid;
   } lc_tb_wire_t;
 
+  // Memory write address seen at the memory model
+  typedef struct {
+    longint    cycle;
+    int        die;
+    bit [7:0]  id;
+    bit [47:0] addr;
+  } lc_tb_mem_aw_t;
+
   // Response event for the calendar check
   typedef struct {
     longint cycle;
@@ -956,6 +972,22 @@ package lc_tb_pkg;
     bit [3:0] aw_flags[2];
     bit [3:0] coh_flags[2];
     bit irq[2];
+
+    // Cluster response stalls and write data ahead of its address
+    int stall_percent;
+    int long_stall_percent;
+    bit [63:0] stall_seed;
+    int stall_cycles[2][2];
+    int stalls_long[2][2];
+    int stall_runs[2][2];
+    bit hold_ready[2][2];
+    int held_cycles[2][2];
+    bit [3:0] w_early;
+    int aw_delay_max;
+    int w_early_cycles[2];
+    int w_early_bursts[2];
+    bit log_mem_aw;
+    lc_tb_mem_aw_t mem_aw_log[$];
 
     // Calendar check
     bit cal_record;
@@ -1014,6 +1046,7 @@ package lc_tb_pkg;
       bit [41:0] keys[$];
       int owner;
       owner = t.die * 4 + t.domain;
+      if (t.overlap_ok) return 1'b1;
       busy_lines(t, keys);
       foreach (keys[i]) begin
         if (t.write) begin
@@ -1236,7 +1269,8 @@ package lc_tb_pkg;
                  ));
       t.resp = resp;
       t.beat_cycle.push_back(cycle);
-      model.commit_write(t, lost);
+      // A test that orders same-line writes itself commits them in home order
+      if (!t.defer_commit) model.commit_write(t, lost);
       finish(t, cycle);
     endfunction
 
