@@ -689,7 +689,7 @@ Port latency
 The latency of an operation at the port depends only on the cycle its request
 arrives in and on its own domain's traffic, never on other domains or on the
 state of the semaphore. For an otherwise idle domain d (no other traffic of d
-on either die), with ``T`` the cycle the AR or AW is accepted and ``W`` the
+on either die) and a cluster that holds every ready high, with ``T`` the cycle the AR or AW is accepted and ``W`` the
 cycle the W beat is accepted, let ``c`` be the first cycle at or after
 ``T + 3`` (a read) or ``W + 3`` (a write) whose turn cycle is d. lc_trk takes
 the line request in cycle ``c``.
