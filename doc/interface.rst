@@ -195,7 +195,7 @@ requires the following of the devices around it.
    * - Rule
      - What is lost if it is broken
    * - The cluster holds ``s_axi_rready_i``, ``s_axi_bready_i``, ``coh_rsp_ready_i`` and ``coh_snp_ready_i`` high
-     - The bridge holds the beat until it is taken and queues up to two further lines and two further B responses behind it. Later beats of every domain are delayed, so isolation is lost. A longer stall loses responses
+     - Nothing is lost, duplicated or reordered, but responses of every domain are delayed and isolation is lost (see `Response backpressure`_). Each stall writes a ``PORT`` fault log entry
    * - The cluster presents an AR, AW or coherent request only when the flag of its domain is set, and keeps per-domain request queues
      - A request presented without its flag waits on the channel and blocks every other domain behind it
    * - The cluster never uses one AXI ID for two domains at once
@@ -325,6 +325,76 @@ memory answered with an error, or the link session it depended on was lost.
 The B response of a burst is the worst response of its lines (DECERR over
 SLVERR over OKAY). A write is answered only after the memory's B response at
 its home.
+
+Response backpressure
+~~~~~~~~~~~~~~~~~~~~~
+
+The response turns above assume that the cluster takes every response in the
+cycle it is offered. AXI allows a master to hold ``RREADY`` or ``BREADY`` low,
+and the bridge then keeps every response but can no longer keep the turns.
+
+An R beat or B response that is not taken stays on its channel, unchanged,
+until it is taken. The responses behind it wait inside the bridge, in a short
+queue at the port or in their trackers. A response that cannot be handed to the
+port in its response turn stays in its tracker and is handed over in a later
+response turn of its domain. Nothing is dropped, duplicated or reordered. R
+data still returns in AR acceptance order and B responses in AW acceptance
+order within each domain, with the data and response codes they would have had
+without the stall. A domain whose trackers all hold answered requests takes no
+further line requests, which in time lowers its can-accept flags.
+
+R and B are each one channel for all domains. A stall on either therefore
+holds up the responses of every domain, and the isolation guarantee does not
+hold while a stall lasts or while the responses it held up drain. During that
+time R beats and B responses can leave in any cycle, in any domain's turn, and
+several lines can leave in one turn. The delay that a stall adds is not
+specified. Once the port has sent the responses it holds, every response again
+starts in the first cycle of a response turn of its own domain, possibly a
+later turn than it would have had without the stall. While the cluster holds
+every ready high, none of this applies and the timing is exactly as described
+above.
+
+Coherent answers behave in the same way. An answer that is not taken stays on
+``coh_rsp_o``, and later answers wait in their domain's coherent queue and
+leave in the first cycle of a later response turn of their domain.
+
+Every stall is logged, whether or not a response ends up late. A stall cycle
+of a channel is a cycle in which its valid is high and its ready is low
+(``s_axi_rvalid_o`` and ``s_axi_rready_i`` for R, ``s_axi_bvalid_o`` and
+``s_axi_bready_i`` for B, ``coh_rsp_valid_o`` and ``coh_rsp_ready_i`` for
+coherent answers). Each run of consecutive stall cycles on one channel writes
+one fault log entry of kind ``PORT``, so a stall cycle that directly follows a
+transfer on the same channel starts a new run. The entry describes the
+response held in the first cycle of the run.
+
+.. list-table:: ``PORT`` fault log entries
+   :header-rows: 1
+
+   * - Channel
+     - ``FAULT_STATUS.domain``
+     - ``FAULT_STATUS`` partition ID
+     - ``FAULT_LINE``
+   * - R
+     - Domain of the AR
+     - ``ARUSER`` of the AR
+     - Bits 27:6 of the held beat's address
+   * - B
+     - Domain of the AW
+     - ``AWUSER`` of the AW
+     - Bits 27:6 of the address of the burst's last beat
+   * - Coherent
+     - Domain of the request
+     - ``pid`` of the request
+     - Bits 27:6 of the request address
+
+The domain of a request is the one it is counted in for flow control, which is
+``pid[1:0]`` when its partition entry is invalid. The entry reaches
+``FAULT_STATUS``, ``FAULT_LINE`` and ``FAULT_COUNT`` at most four cycles after
+the first stall cycle. For example, a cluster that holds ``RREADY`` low for ten
+cycles while a read beat of domain 1 from partition 5 at address 0x1234_5670
+waits logs one entry, which reads ``FAULT_STATUS`` = 0x00005161 (kind 6,
+domain 1, partition ID 5) and ``FAULT_LINE`` = 0x8D159. A cluster that drops
+``RREADY`` for one cycle in the middle of every line logs one entry per line.
 
 Coherent port
 ~~~~~~~~~~~~~
@@ -464,7 +534,9 @@ beat (window offset bits 5:4).
 
 A burst in a semaphore region must have ``AxLEN`` 0. Any ``AxSIZE`` and burst
 type is accepted, and only the lane of the address matters, so a 4-byte read
-at window offset 0x1FC4 is a try-acquire of semaphore 63. A burst with
+at window offset 0x1FC0 of the region is a try-acquire of semaphore 63. The
+result is in byte 0 of the line (``RDATA`` bit 0), so a narrow read should
+include that byte, and a subscribe should write byte 16. A burst with
 ``AxLEN`` above 0, a read in lanes 1 to 3 and a write in lanes 2 or 3 are
 classification errors. They get SLVERR on every line, with zero read data, and
 write a ``REGION`` fault log entry like the other rows of the classification
@@ -487,7 +559,10 @@ the semaphore's label (``Cs``, ``Is``):
 * read: ``Cs <= Cr`` and ``Ir <= Is``,
 * write: ``Cr <= Cs`` and ``Is <= Ir``.
 
-Together they allow the operation exactly when the two labels are equal. A
+Together they allow the operation exactly when the two labels are equal. After
+reset every semaphore label and every label table entry is zero, so every
+operation passes these rules and every subscriber may be notified until
+software programs them. A
 release notification goes to a subscriber only when the semaphore's label may
 flow to the subscriber's label (``Cs <= Cn`` and ``In <= Is``, with ``Cn``,
 ``In`` the label table entry of the recorded partition at the home die, taken
@@ -495,10 +570,11 @@ when the release is decided). Subscribe and unsubscribe are not checked against
 labels, because the flow is checked at every release.
 
 The home die keeps a copy of the label of each of its 16 partition entries. A
-``PARTITION`` write reads the label table entry at the new index and updates
-the copy before the APB transfer completes, and a ``LABEL`` write updates the
-copy of every partition that names that entry, also before it completes. The
-label check of memory accesses does not use the copy.
+``PARTITION`` write reads the label table entry at the new index and writes
+the partition entry and its copy together in the cycle the APB transfer
+completes, and a ``LABEL`` write updates the copy of every partition that
+names that entry in the cycle it completes. The label check of memory
+accesses does not use the copy.
 
 Errors and faults
 ~~~~~~~~~~~~~~~~~
@@ -524,8 +600,8 @@ at the home die.
      - Release
      - 2
 
-The fault log entry carries the requester's domain and partition ID in
-``FAULT_STATUS``, and in ``FAULT_LINE`` the semaphore number in bits 5:0, the
+The fault log entry carries the requester's domain (the domain of its request
+on its own die) and partition ID in ``FAULT_STATUS``, and in ``FAULT_LINE`` the semaphore number in bits 5:0, the
 operation in bits 9:8 (0 try-acquire, 1 release, 2 subscribe, 3 unsubscribe),
 the requester's die in bit 12 and the reason code in bits 17:16. For example a
 release of semaphore 40 by partition 6 of domain 2 on die 0, while partition 5
@@ -571,7 +647,10 @@ semaphore of the home die then waiting for that domain, and the receiver sets
 the bits of its ``SEM_PENDING`` in the cycle of delivery. The waiting marks
 are bits, not a queue, so a notification is never lost while the transmit
 queue is full, and two releases of one semaphore before the packet leaves give
-one bit.
+one bit. For an otherwise idle subscriber domain e the packet is pushed
+into e's transmit queue at the home in the first cycle at or after ``a + 5``
+whose turn cycle is e, and from there it travels like a ``SEM_RSP`` (see
+`Port latency`_).
 
 ``SEM_PENDING[d]`` holds one bit per semaphore (``_LO`` semaphores 0 to 31,
 ``_HI`` 32 to 63), set by notifications and cleared by writing 1. A received
@@ -610,7 +689,7 @@ Port latency
 The latency of an operation at the port depends only on the cycle its request
 arrives in and on its own domain's traffic, never on other domains or on the
 state of the semaphore. For an otherwise idle domain d (no other traffic of d
-on either die), with ``T`` the cycle the AR or AW is accepted and ``W`` the
+on either die) and a cluster that holds every ready high, with ``T`` the cycle the AR or AW is accepted and ``W`` the
 cycle the W beat is accepted, let ``c`` be the first cycle at or after
 ``T + 3`` (a read) or ``W + 3`` (a write) whose turn cycle is d. lc_trk takes
 the line request in cycle ``c``.
@@ -662,8 +741,8 @@ in the cycle that session starts it
 * and notifies its own subscribers of each semaphore so released, under the
   usual label check, within 40 cycles.
 
-A local operation that arrives in that cycle sees the semaphores already
-released. The surviving die's ownership of semaphores homed at the reset die
+A local operation that reaches the semaphore unit two cycles before that
+cycle or later sees the semaphores already released. The surviving die's ownership of semaphores homed at the reset die
 is lost with them. Software learns of it from the peer-reset interrupt, and a
 release it sends afterwards gets SLVERR with reason 2.
 
@@ -918,7 +997,8 @@ writes a ``CFG_WRITE`` fault log entry. A write completes within 16 cycles.
 
 Tables written through APB take effect at once. Shadow copies and switching at
 a common epoch are not built yet, so tables must only be changed while the
-domains they affect are idle, and both dies must be given the same tables.
+domains they affect are idle, and both dies must be given the same tables. A slot already being built when ``SCHEDULE``
+is written may go out under either schedule.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -1105,7 +1185,39 @@ domains they affect are idle, and both dies must be given the same tables.
      - Bit d enables ``irq_domain_o[d]``
 
 The fault log keeps the first fault until software clears ``valid``. Later
-faults set ``overflow`` and increment ``FAULT_COUNT``.
+faults set ``overflow`` and increment ``FAULT_COUNT``. When several faults
+reach an empty log in one cycle, the log keeps the first of them in this
+order and sets ``overflow``: ``REGION`` or ``DECODE``, ``LABEL_READ`` or
+``LABEL_WRITE``, ``PORT`` of R, ``PORT`` of B, ``PORT`` of coherent answers,
+``CFG_WRITE``. Every one of them is counted.
+
+.. list-table:: Fault kinds
+   :header-rows: 1
+
+   * - Kind
+     - Name
+     - Written for
+   * - 0
+     - ``LABEL_READ``
+     - A read denied by the label check at its home
+   * - 1
+     - ``LABEL_WRITE``
+     - A write denied by the label check at its home
+   * - 2
+     - ``REGION``
+     - An AXI burst classified SLVERR
+   * - 3
+     - ``DECODE``
+     - An AXI burst classified DECERR
+   * - 4
+     - ``CFG_WRITE``
+     - A denied APB write
+   * - 5
+     - ``SCHEDULE``
+     - Schedules that differ between the dies at training
+   * - 6
+     - ``PORT``
+     - A run of stall cycles on R, B or the coherent answers (see `Response backpressure`_)
 
 A ``PARTITION`` write also updates the home's copy of the partition's label
 (see `Label rules`_), so an allowed ``PARTITION`` write takes as long as a

@@ -62,7 +62,7 @@ rotation cycle.
    * - Read lines and write completions
      - ``lc_trk`` to ``lc_port``
      - ``lc_line_rsp_t``
-     - The cycle before a response turn of the item's domain (turn cycle 3 of the turn before it), no ready. The port registers the item and drives it from the turn's first cycle
+     - The cycle before a response turn of the item's domain (turn cycle 3 of the turn before it), with a room flag per channel instead of a ready (see below)
    * - Local requests
      - ``lc_trk`` to ``lc_home``
      - ``lc_home_req_t``
@@ -71,28 +71,48 @@ rotation cycle.
      - ``lc_home`` to ``lc_trk``
      - ``lc_home_rsp_t``
      - Rotation
-   * - Transmit packets, producer 0 (requests) and 1 (responses)
-     - ``lc_trk`` and ``lc_home`` to ``lc_sched``
+   * - Transmit packets, producer 0 (requests), 1 (responses) and 2 (semaphore answers and notifications)
+     - ``lc_trk``, ``lc_home`` and ``lc_sem`` to ``lc_sched``
      - ``lc_tx_pkt_t``
      - Rotation, one channel per producer
+   * - Semaphore operations homed here
+     - ``lc_trk`` to ``lc_sem``
+     - ``lc_sem_req_t``
+     - Rotation, no ready, always taken
+   * - Semaphore answers
+     - ``lc_sem`` to ``lc_trk``
+     - ``lc_sem_rsp_t``
+     - Exactly three cycles after the operation, no ready
+   * - Partition labels and semaphore registers
+     - ``lc_cfg`` to ``lc_sem``
+     - Label per partition entry, register read address and data, write pulse
+     - Continuous
    * - Received packets
-     - ``lc_link`` to ``lc_trk`` and ``lc_home``
+     - ``lc_link`` to ``lc_trk``, ``lc_home`` and ``lc_sem``
      - ``lc_rx_pkt_t``
      - Receive frame, no ready. Each consumer takes the opcodes addressed to it
    * - Label checks
      - ``lc_home`` to ``lc_label``
      - ``lc_label_req_t``, ``lc_label_rsp_t``
-     - One check per cycle, result exactly ``LabelLatency`` (3) cycles later
+     - One check per cycle, result exactly ``LabelLatency`` (3) cycles later. Each check is announced in the cycle before on a second ``lc_label_req_t`` port, which may also announce checks that do not start
    * - Configuration access
      - ``lc_cfg`` to ``lc_label``
      - ``lc_lbl_cfg_req_t``
      - Accepted only in turn cycle 3
 
-``lc_trk`` sends requests only (``RD``, ``WMASK`` then ``WR``) and takes
-``RD_RSP`` and ``WR_RSP``. ``lc_home`` sends responses only and takes ``RD``,
-``WMASK`` and ``WR``. Both take a received packet in the cycle it is delivered.
-They have room by construction, because the home keeps one remote entry per
-tracker number and a tracker has at most one request outstanding.
+``lc_trk`` sends requests only (``RD``, ``WMASK`` then ``WR``, and
+``SEM_OP``) and takes ``RD_RSP``, ``WR_RSP`` and ``SEM_RSP``. ``lc_home``
+sends responses only and takes ``RD``, ``WMASK`` and ``WR``. ``lc_sem`` takes
+``SEM_OP`` and ``SEM_NOTIFY`` and sends ``SEM_RSP`` and ``SEM_NOTIFY``. Each
+takes a received packet in the cycle it is delivered. They have room by
+construction, because the home keeps one remote entry per tracker number,
+``lc_sem`` one answer bit per tracker number, and a tracker has at most one
+request outstanding.
+
+A line request of a semaphore region carries ``sem`` and is one operation. Its
+``remote`` bit follows semaphore number bit 5, and ``lc_trk`` derives the
+operation at allocation from the direction, the first lane and, for a write
+in lane 1, line bit 128.
 
 A line request carries its read beat plan: ``beats`` (1 to 4) and, for each
 beat, the 16-byte lane of the line it returns (``lane``). ``lc_trk`` echoes the
@@ -100,6 +120,15 @@ plan, the AXI ID and ``burst_last`` in the read response, so the port needs no
 state of its own to format R beats. For writes, ``lc_trk`` returns one
 completion per burst, on its ``burst_last`` line, with the worst response of
 the burst's lines.
+
+The port drives ``rd_rsp_room_o`` and ``wr_rsp_room_o``. ``lc_trk`` samples
+them in turn cycle 2, when it selects the item, and selects nothing for a
+channel whose flag is low. The port then takes every item presented in turn
+cycle 3 without fail and drives it from the turn's first cycle. An item that
+is not selected stays in its tracker and is offered again in a later response
+turn of its domain. The flags are high whenever the cluster takes every
+response. They are shared by all domains, because R and B are each one
+channel at the port.
 
 A response becomes eligible for a response turn a fixed number of cycles after
 its data reaches ``lc_trk``, whatever else the inbound line buffer's write port
@@ -111,8 +140,10 @@ Transmit path
 
 ``lc_sched`` keeps one ordered transmit queue per domain of
 ``Cfg.tx_queue_depth`` packets, line data included. Its producers of one domain
-meet in the same rotation cycle, and it takes them round-robin, which is
-arbitration inside one domain. A ``WMASK`` and its ``WR`` are pushed by the
+meet in the same rotation cycle, and it takes producers 0 and 1 round-robin,
+which is arbitration inside one domain. Producer 2 shares producer 1's push
+lane and is taken only when producer 1 does not push into the same domain in
+that cycle. A ``WMASK`` and its ``WR`` are pushed by the
 same producer in consecutive rotation cycles of the domain, and no other packet
 of that domain's producer 0 comes between them.
 
@@ -188,6 +219,20 @@ Read data is assembled in the home line buffer, one entry per read ID, written
 beat by beat, so interleaved R data needs no ordering. A read is issued only
 when its response can be stored, which keeps ``m_axi_rready_o`` high.
 
+Semaphores
+----------
+
+``lc_sem`` holds the 32 semaphores of its die in flops and takes every
+operation in the cycle it arrives, one from ``lc_trk`` and one from
+``lc_link`` per cycle, deciding both three cycles later with the link's first.
+It uses no home turn and no label check port: the requester's label comes from
+the copy of the partition labels that ``lc_cfg`` keeps, and the semaphore's
+label from ``SEM_LABEL`` flops in ``lc_sem``. A local tracker waits in
+``HOME`` for the answer, a remote one in ``PEER`` for ``SEM_RSP``, and the
+granted bit is kept per tracker and placed in bit 0 of the R data at
+presentation, so semaphore answers never use the inbound buffer.
+``doc/units/lc_sem.rst`` gives the pipeline.
+
 Sessions and resets
 -------------------
 
@@ -200,12 +245,21 @@ holds. ``session_timeout_o`` pulses when the link-down timeout expires.
 ``lc_trk`` then completes every request sent to the peer with SLVERR at once and
 keeps its tracker number out of use until the next ``session_reset_o``.
 ``link_up_o`` gates the dispatch of new requests to the transmit queues.
+``lc_sem`` drops the peer's operations in its pipeline and its unsent answers
+and notifications on ``session_reset_o``, and when ``status_o.peer_fresh`` is
+set in that cycle it also frees the semaphores the peer held.
 
 RAMs
 ----
 
 Every RAM sits behind ``lc_ram_1rw`` or ``lc_ram_1r1w``. The simulation model
 is behavioral, and synthesis maps the wrapper onto the platform's macros.
+Read data is defined only in the cycle after a read, and every user takes it
+in that cycle or reads again. In every other cycle the model returns ``X``
+(the byte pattern ``A5`` with ``LC_RAM_POISON`` defined), so a use of stale
+data fails in simulation. A 1R1W read of the word written at the same edge
+returns the old word. The macro column is the wrapper's own choice at full
+size, as described under RAM mapping in ``synthesis.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -214,43 +268,56 @@ is behavioral, and synthesis maps the wrapper onto the platform's macros.
      - Size
      - Ports
      - Unit
+     - Macros
    * - Page tag store
      - 8,192 x 64 bits
      - 1RW
      - ``lc_label``
-   * - Label table
-     - 256 x 32 bits
-     - 1RW
+     - 32 ``fakeram_256x64``
+   * - Label tables, page and requester copies
+     - 2 x 256 x 32 bits
+     - 1RW each
      - ``lc_label``
+     - 2 ``fakeram7_256x32``
    * - Write staging
      - 4 domains x 65 entries x 594 bits (line, mask and its plan)
      - 1R1W per domain
      - ``lc_port``
+     - 40 ``fakeregfile_128x64``
    * - Inbound line buffer
      - 128 x 512 bits
      - 1R1W
      - ``lc_trk``
+     - 8 ``fakeregfile_128x64``
    * - Outbound write buffer
      - 128 x 576 bits (line and mask)
      - 1R1W
      - ``lc_trk``
+     - 9 ``fakeregfile_128x64``
    * - Home read line buffer
      - 256 entries x 4 banks of 128 bits
      - 1R1W per bank
      - ``lc_home``
+     - 16 ``fakeregfile_128x64``
    * - Home remote write lines
      - 128 x 576 bits
      - 1R1W
      - ``lc_home``
+     - 9 ``fakeregfile_128x64``
    * - Home local write lines
      - 4 domains x 4 x 576 bits
      - 1R1W
      - ``lc_home``
+     - 13 ``fakeregfile_32x46``
    * - Transmit queues
-     - 4 domains x 2 banks x 8 x 596 bits
+     - 2 banks x 4 domains x 8 x 596 bits. Each bank is one RAM of 32 words
+       shared by the domains, because a bank of one domain (4,768 bits) would
+       fill only a quarter of the 32-word macros it maps to
      - 1R1W per bank
      - ``lc_sched``
+     - 26 ``fakeregfile_32x46``
    * - Replay buffer
      - 4 domains x 8 slots x 5 beats x 128 bits
      - 1RW
      - ``lc_rply``
+     - 1 ``fakeram_256x128``

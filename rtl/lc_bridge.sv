@@ -151,8 +151,10 @@ module lc_bridge
   logic [MaxDomains-1:0] port_req_ready;
   logic trk_rd_rsp_valid;
   line_rsp_t trk_rd_rsp;
+  logic trk_rd_rsp_room;
   logic trk_wr_rsp_valid;
   line_rsp_t trk_wr_rsp;
+  logic trk_wr_rsp_room;
 
   // lc_trk and lc_home
   logic trk_home_req_valid;
@@ -235,6 +237,8 @@ module lc_bridge
   // Label check and configuration access
   logic label_req_valid;
   label_req_t label_req;
+  logic label_ahead_valid;
+  label_req_t label_ahead;
   logic label_rsp_valid;
   label_rsp_t label_rsp;
   logic lbl_cfg_valid;
@@ -244,8 +248,9 @@ module lc_bridge
   logic [63:0] lbl_cfg_rdata;
   logic lbl_cfg_allow;
 
-  // Fault reports: 0 lc_port, 1 lc_label, 2 and 3 lc_sem (link, local)
-  localparam int unsigned NumFaultSources = 4;
+  // Fault reports: 0 lc_port failed bursts, 1 lc_label, 2 to 4 lc_port stalls
+  // of R, B and coherent answers, 5 and 6 lc_sem (link, local)
+  localparam int unsigned NumFaultSources = 7;
   logic [NumFaultSources-1:0] fault_valid;
   lc_fault_t [NumFaultSources-1:0] fault;
 
@@ -329,10 +334,14 @@ module lc_bridge
       .req_ready_i          (port_req_ready),
       .rd_rsp_valid_i       (trk_rd_rsp_valid),
       .rd_rsp_i             (trk_rd_rsp),
+      .rd_rsp_room_o        (trk_rd_rsp_room),
       .wr_rsp_valid_i       (trk_wr_rsp_valid),
       .wr_rsp_i             (trk_wr_rsp),
+      .wr_rsp_room_o        (trk_wr_rsp_room),
       .fault_valid_o        (fault_valid[0]),
-      .fault_o              (fault[0])
+      .fault_o              (fault[0]),
+      .stall_fault_valid_o  (fault_valid[4:2]),
+      .stall_fault_o        (fault[4:2])
   );
 
   // Outbound trackers
@@ -359,8 +368,10 @@ module lc_bridge
       .req_ready_o       (port_req_ready),
       .rd_rsp_valid_o    (trk_rd_rsp_valid),
       .rd_rsp_o          (trk_rd_rsp),
+      .rd_rsp_room_i     (trk_rd_rsp_room),
       .wr_rsp_valid_o    (trk_wr_rsp_valid),
       .wr_rsp_o          (trk_wr_rsp),
+      .wr_rsp_room_i     (trk_wr_rsp_room),
       .home_req_valid_o  (trk_home_req_valid),
       .home_req_o        (trk_home_req),
       .home_req_ready_i  (trk_home_req_ready),
@@ -388,58 +399,61 @@ module lc_bridge
       .label_req_t(label_req_t),
       .label_rsp_t(label_rsp_t)
   ) u_home (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .die_id_i         (die_id_i),
-      .time_i           (time_now),
-      .tables_i         (tables),
-      .session_reset_i  (session_reset),
-      .req_valid_i      (trk_home_req_valid),
-      .req_i            (trk_home_req),
-      .req_ready_o      (trk_home_req_ready),
-      .rsp_valid_o      (home_trk_rsp_valid),
-      .rsp_o            (home_trk_rsp),
-      .rsp_ready_i      (home_trk_rsp_ready),
-      .rx_valid_i       (rx_valid),
-      .rx_pkt_i         (rx_pkt),
-      .tx_valid_o       (tx_valid[1]),
-      .tx_pkt_o         (tx_pkt[1]),
-      .tx_ready_i       (tx_ready[1]),
-      .label_req_valid_o(label_req_valid),
-      .label_req_o      (label_req),
-      .label_rsp_valid_i(label_rsp_valid),
-      .label_rsp_i      (label_rsp),
-      .m_axi_awvalid_o  (m_axi_awvalid_o),
-      .m_axi_awready_i  (m_axi_awready_i),
-      .m_axi_awid_o     (m_axi_awid_o),
-      .m_axi_awaddr_o   (m_axi_awaddr_o),
-      .m_axi_awlen_o    (m_axi_awlen_o),
-      .m_axi_awsize_o   (m_axi_awsize_o),
-      .m_axi_awburst_o  (m_axi_awburst_o),
-      .m_axi_awprot_o   (m_axi_awprot_o),
-      .m_axi_wvalid_o   (m_axi_wvalid_o),
-      .m_axi_wready_i   (m_axi_wready_i),
-      .m_axi_wdata_o    (m_axi_wdata_o),
-      .m_axi_wstrb_o    (m_axi_wstrb_o),
-      .m_axi_wlast_o    (m_axi_wlast_o),
-      .m_axi_bvalid_i   (m_axi_bvalid_i),
-      .m_axi_bready_o   (m_axi_bready_o),
-      .m_axi_bid_i      (m_axi_bid_i),
-      .m_axi_bresp_i    (m_axi_bresp_i),
-      .m_axi_arvalid_o  (m_axi_arvalid_o),
-      .m_axi_arready_i  (m_axi_arready_i),
-      .m_axi_arid_o     (m_axi_arid_o),
-      .m_axi_araddr_o   (m_axi_araddr_o),
-      .m_axi_arlen_o    (m_axi_arlen_o),
-      .m_axi_arsize_o   (m_axi_arsize_o),
-      .m_axi_arburst_o  (m_axi_arburst_o),
-      .m_axi_arprot_o   (m_axi_arprot_o),
-      .m_axi_rvalid_i   (m_axi_rvalid_i),
-      .m_axi_rready_o   (m_axi_rready_o),
-      .m_axi_rid_i      (m_axi_rid_i),
-      .m_axi_rdata_i    (m_axi_rdata_i),
-      .m_axi_rresp_i    (m_axi_rresp_i),
-      .m_axi_rlast_i    (m_axi_rlast_i)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .die_id_i           (die_id_i),
+      .time_i             (time_now),
+      .tables_i           (tables),
+      .session_reset_i    (session_reset),
+      .init_done_i        (init_done),
+      .req_valid_i        (trk_home_req_valid),
+      .req_i              (trk_home_req),
+      .req_ready_o        (trk_home_req_ready),
+      .rsp_valid_o        (home_trk_rsp_valid),
+      .rsp_o              (home_trk_rsp),
+      .rsp_ready_i        (home_trk_rsp_ready),
+      .rx_valid_i         (rx_valid),
+      .rx_pkt_i           (rx_pkt),
+      .tx_valid_o         (tx_valid[1]),
+      .tx_pkt_o           (tx_pkt[1]),
+      .tx_ready_i         (tx_ready[1]),
+      .label_req_valid_o  (label_req_valid),
+      .label_req_o        (label_req),
+      .label_ahead_valid_o(label_ahead_valid),
+      .label_ahead_o      (label_ahead),
+      .label_rsp_valid_i  (label_rsp_valid),
+      .label_rsp_i        (label_rsp),
+      .m_axi_awvalid_o    (m_axi_awvalid_o),
+      .m_axi_awready_i    (m_axi_awready_i),
+      .m_axi_awid_o       (m_axi_awid_o),
+      .m_axi_awaddr_o     (m_axi_awaddr_o),
+      .m_axi_awlen_o      (m_axi_awlen_o),
+      .m_axi_awsize_o     (m_axi_awsize_o),
+      .m_axi_awburst_o    (m_axi_awburst_o),
+      .m_axi_awprot_o     (m_axi_awprot_o),
+      .m_axi_wvalid_o     (m_axi_wvalid_o),
+      .m_axi_wready_i     (m_axi_wready_i),
+      .m_axi_wdata_o      (m_axi_wdata_o),
+      .m_axi_wstrb_o      (m_axi_wstrb_o),
+      .m_axi_wlast_o      (m_axi_wlast_o),
+      .m_axi_bvalid_i     (m_axi_bvalid_i),
+      .m_axi_bready_o     (m_axi_bready_o),
+      .m_axi_bid_i        (m_axi_bid_i),
+      .m_axi_bresp_i      (m_axi_bresp_i),
+      .m_axi_arvalid_o    (m_axi_arvalid_o),
+      .m_axi_arready_i    (m_axi_arready_i),
+      .m_axi_arid_o       (m_axi_arid_o),
+      .m_axi_araddr_o     (m_axi_araddr_o),
+      .m_axi_arlen_o      (m_axi_arlen_o),
+      .m_axi_arsize_o     (m_axi_arsize_o),
+      .m_axi_arburst_o    (m_axi_arburst_o),
+      .m_axi_arprot_o     (m_axi_arprot_o),
+      .m_axi_rvalid_i     (m_axi_rvalid_i),
+      .m_axi_rready_o     (m_axi_rready_o),
+      .m_axi_rid_i        (m_axi_rid_i),
+      .m_axi_rdata_i      (m_axi_rdata_i),
+      .m_axi_rresp_i      (m_axi_rresp_i),
+      .m_axi_rlast_i      (m_axi_rlast_i)
   );
 
   // Semaphores homed here
@@ -472,8 +486,8 @@ module lc_bridge
       .reg_write_i    (sem_reg_write),
       .reg_waddr_i    (sem_reg_waddr),
       .reg_wdata_i    (sem_reg_wdata),
-      .fault_valid_o  (fault_valid[3:2]),
-      .fault_o        (fault[3:2]),
+      .fault_valid_o  (fault_valid[6:5]),
+      .fault_o        (fault[6:5]),
       .irq_domain_o   (irq_domain_o)
   );
 
@@ -483,23 +497,25 @@ module lc_bridge
       .label_req_t(label_req_t),
       .label_rsp_t(label_rsp_t)
   ) u_label (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .time_i           (time_now),
-      .tables_i         (tables),
-      .check_valid_i    (label_req_valid),
-      .check_i          (label_req),
-      .result_valid_o   (label_rsp_valid),
-      .result_o         (label_rsp),
-      .cfg_req_valid_i  (lbl_cfg_valid),
-      .cfg_req_i        (lbl_cfg_req),
-      .cfg_req_ready_o  (lbl_cfg_ready),
-      .cfg_rsp_valid_o  (lbl_cfg_rsp_valid),
-      .cfg_rsp_rdata_o  (lbl_cfg_rdata),
-      .cfg_rsp_allow_o  (lbl_cfg_allow),
-      .init_done_o      (init_done),
-      .fault_valid_o    (fault_valid[1]),
-      .fault_o          (fault[1])
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .time_i             (time_now),
+      .tables_i           (tables),
+      .check_valid_i      (label_req_valid),
+      .check_i            (label_req),
+      .check_ahead_valid_i(label_ahead_valid),
+      .check_ahead_i      (label_ahead),
+      .result_valid_o     (label_rsp_valid),
+      .result_o           (label_rsp),
+      .cfg_req_valid_i    (lbl_cfg_valid),
+      .cfg_req_i          (lbl_cfg_req),
+      .cfg_req_ready_o    (lbl_cfg_ready),
+      .cfg_rsp_valid_o    (lbl_cfg_rsp_valid),
+      .cfg_rsp_rdata_o    (lbl_cfg_rdata),
+      .cfg_rsp_allow_o    (lbl_cfg_allow),
+      .init_done_o        (init_done),
+      .fault_valid_o      (fault_valid[1]),
+      .fault_o            (fault[1])
   );
 
   // Time-division packer

@@ -81,10 +81,10 @@ module lc_sem
   typedef logic [31:0] label_t;
 
   typedef struct packed {
-    logic                                      held;
-    logic                                      owner_die;
-    part_id_t                                  owner_pid;
-    logic [SemSubscribers-1:0]                 subscribed;
+    logic                                       held;
+    logic                                       owner_die;
+    part_id_t                                   owner_pid;
+    logic [SemSubscribers-1:0]                  subscribed;
     logic [SemSubscribers-1:0][PartIdWidth-1:0] subscriber_pid;
   } sem_state_t;
 
@@ -99,9 +99,9 @@ module lc_sem
   } op_t;
 
   typedef struct packed {
-    logic                                      valid;
-    index_t                                    index;
-    logic [SemSubscribers-1:0]                 subscribed;
+    logic                                       valid;
+    index_t                                     index;
+    logic [SemSubscribers-1:0]                  subscribed;
     logic [SemSubscribers-1:0][PartIdWidth-1:0] subscriber_pid;
   } notify_t;
 
@@ -229,8 +229,8 @@ module lc_sem
   // Stage 1: labels
   // ---------------------------------------------------------------------------
 
-  op_t [NumLanes-1:0] check_q;
-  op_t [NumLanes-1:0] apply_q;
+  op_t  [NumLanes-1:0] check_q;
+  op_t  [NumLanes-1:0] apply_q;
   logic [NumLanes-1:0] apply_partition_ok_q;
   logic [NumLanes-1:0] apply_label_ok_q;
   logic [NumLanes-1:0] check_partition_ok;
@@ -305,19 +305,26 @@ module lc_sem
   logic [NumLanes-1:0] lane_released;
 
   outcome_t [NumLanes-1:0] outcome;
+  logic [NumLanes-1:0] live;
   sem_state_t link_in;
   sem_state_t local_in;
   outcome_t link_outcome;
   outcome_t local_outcome;
 
+  // A link operation caught by a new session has no effect at all
+  assign live[LaneLink] = apply_q[LaneLink].valid && !session_reset_i;
+  assign live[LaneLocal] = apply_q[LaneLocal].valid;
+
   assign link_in = base_state[apply_q[LaneLink].index];
-  assign link_outcome = apply_op(link_in, apply_q[LaneLink], apply_partition_ok_q[LaneLink],
-                                 apply_label_ok_q[LaneLink]);
-  assign local_in = (apply_q[LaneLink].valid &&
+  assign link_outcome = apply_op(
+      link_in, apply_q[LaneLink], apply_partition_ok_q[LaneLink], apply_label_ok_q[LaneLink]
+  );
+  assign local_in = (live[LaneLink] &&
       apply_q[LaneLink].index == apply_q[LaneLocal].index) ?
       link_outcome.state : base_state[apply_q[LaneLocal].index];
-  assign local_outcome = apply_op(local_in, apply_q[LaneLocal], apply_partition_ok_q[LaneLocal],
-                                  apply_label_ok_q[LaneLocal]);
+  assign local_outcome = apply_op(
+      local_in, apply_q[LaneLocal], apply_partition_ok_q[LaneLocal], apply_label_ok_q[LaneLocal]
+  );
   assign outcome[LaneLink] = link_outcome;
   assign outcome[LaneLocal] = local_outcome;
   assign lane_in[LaneLink] = link_in;
@@ -336,9 +343,9 @@ module lc_sem
       state_q <= '0;
     end else begin
       for (int i = 0; i < SemHomed; i++) begin
-        if (apply_q[LaneLocal].valid && apply_q[LaneLocal].index == index_t'(i)) begin
+        if (live[LaneLocal] && apply_q[LaneLocal].index == index_t'(i)) begin
           state_q[i] <= lane_out[LaneLocal];
-        end else if (apply_q[LaneLink].valid && apply_q[LaneLink].index == index_t'(i)) begin
+        end else if (live[LaneLink] && apply_q[LaneLink].index == index_t'(i)) begin
           state_q[i] <= lane_out[LaneLink];
         end else begin
           state_q[i] <= base_state[i];
@@ -364,11 +371,11 @@ module lc_sem
       fault_o <= '0;
     end else begin
       for (int l = 0; l < NumLanes; l++) begin
-        decide_q[l] <= apply_q[l].valid;
+        decide_q[l] <= live[l];
         decided_q[l] <= apply_q[l];
         decided_resp_q[l] <= lane_resp[l];
         decided_granted_q[l] <= lane_granted[l];
-        fault_valid_o[l] <= apply_q[l].valid && lane_fault[l] != LC_SEM_FAULT_NONE;
+        fault_valid_o[l] <= live[l] && lane_fault[l] != LC_SEM_FAULT_NONE;
         fault_o[l].kind <= LC_FAULT_SEMAPHORE;
         fault_o[l].domain <= apply_q[l].domain;
         fault_o[l].pid <= apply_q[l].pid;
@@ -384,7 +391,6 @@ module lc_sem
           apply_q[l].index
         };
       end
-      if (session_reset_i) decide_q[LaneLink] <= 1'b0;
     end
   end
 
@@ -429,12 +435,11 @@ module lc_sem
       notify_q <= '0;
     end else begin
       for (int l = 0; l < NumLanes; l++) begin
-        notify_q[l].valid <= apply_q[l].valid && lane_released[l];
+        notify_q[l].valid <= live[l] && lane_released[l];
         notify_q[l].index <= apply_q[l].index;
         notify_q[l].subscribed <= lane_out[l].subscribed;
         notify_q[l].subscriber_pid <= lane_out[l].subscriber_pid;
       end
-      if (session_reset_i) notify_q[LaneLink].valid <= 1'b0;
       notify_q[LaneSweep].valid <= sweep_active_q && sweep_q[sweep_index_q];
       notify_q[LaneSweep].index <= sweep_index_q;
       notify_q[LaneSweep].subscribed <= state_q[sweep_index_q].subscribed;
@@ -454,8 +459,8 @@ module lc_sem
         part_id_t pid;
         logic allowed;
         pid = notify_q[l].subscriber_pid[k];
-        allowed = notify_q[l].valid && notify_q[l].subscribed[k] &&
-            partition_ok[pid] && may_read(label_q[notify_q[l].index], part_label_i[pid]);
+        allowed = notify_q[l].valid && notify_q[l].subscribed[k] && partition_ok[pid] &&
+            may_read(label_q[notify_q[l].index], part_label_i[pid]);
         if (allowed) begin
           if (1'(k / MaxDomains) == die_id_i) begin
             local_set[k%MaxDomains][notify_q[l].index] = 1'b1;
@@ -475,7 +480,7 @@ module lc_sem
   lc_sem_notify_body_t notify_body;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign notify_body = lc_sem_notify_body_t'(rx_pkt_i.pkt.body);
+  assign notify_body   = lc_sem_notify_body_t'(rx_pkt_i.pkt.body);
   assign notify_arrive = rx_valid_i && rx_pkt_i.pkt.opcode == LC_OP_SEM_NOTIFY;
 
   logic [MaxDomains-1:0][2*SemHomed-1:0] pending_set;
@@ -566,6 +571,11 @@ module lc_sem
   );
 
 `ifndef SYNTHESIS
+  initial begin
+    assert (Cfg.num_sems == 2 * SemHomed)
+    else $error("lc_sem: num_sems must be %0d", 2 * SemHomed);
+  end
+
   // Only operations on semaphores homed here arrive
   a_local_homed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -588,8 +598,7 @@ module lc_sem
   else $error("lc_sem: local operation not answered three cycles later");
 
   a_local_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rsp_valid_o |-> $past(req_valid_i, 3))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_o |-> $past(req_valid_i, 3))
   else $error("lc_sem: local answer without an operation three cycles earlier");
 
   a_link_latency :
@@ -599,9 +608,16 @@ module lc_sem
   else $error("lc_sem: operation from the link not decided three cycles later");
 
   a_link_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      decide_q[LaneLink] |-> $past(arrive[LaneLink].valid, 3))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) decide_q[LaneLink] |-> $past(
+      arrive[LaneLink].valid, 3
+  ))
   else $error("lc_sem: decision without an operation from the link");
+
+  a_session_drop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      session_reset_i |=> !decide_q[LaneLink] && !notify_q[LaneLink].valid &&
+          !fault_valid_o[LaneLink])
+  else $error("lc_sem: operation from the link survived a new session");
 
   // A failed or busy operation changes nothing
   for (genvar l = 0; l < NumLanes; l++) begin : g_lane_check

@@ -46,11 +46,11 @@ have two requests outstanding.
      - Waiting in its domain's local or remote dispatch list
      - Transfer to ``lc_home`` (``HOME``) or first packet to ``lc_sched`` (``PEER``)
    * - ``HOME``
-     - Waiting for the local home
-     - Local response (``LANDING``)
+     - Waiting for the local home, or for ``lc_sem``
+     - Local response or semaphore answer (``LANDING``)
    * - ``PEER``
      - Waiting for the peer
-     - ``RD_RSP`` or ``WR_RSP`` (``LANDING``), session event (``DONE`` with SLVERR)
+     - ``RD_RSP``, ``WR_RSP`` or ``SEM_RSP`` (``LANDING``), session event (``DONE`` with SLVERR)
    * - ``LANDING``
      - Response taken, read data being written
      - Always the next cycle (``DONE``)
@@ -78,7 +78,7 @@ counted modulo 4 and every action needs ``time_i.run``, except the pick).
    * - d + 1
      - Free tracker pick for the next rotation
    * - 2, when d owns the next response turn
-     - Selection of the next read line and B, inbound buffer read
+     - Selection of the next read line and B when the port has room, inbound buffer read
    * - 3, when d owns the next response turn
      - ``rd_rsp_valid_o`` and ``wr_rsp_valid_o`` with the selected items
 
@@ -124,9 +124,18 @@ is offered only while ``link_up_i`` is high. The packets are:
      - ``WR`` (data), body ``lc_req_body_t``, line in ``data``
    * - Partial write
      - ``WMASK`` (header), body ``lc_mask_body_t``, then ``WR``
+   * - Semaphore operation
+     - ``SEM_OP`` (header), body ``lc_sem_body_t``
 
 Unused body bits, and ``data`` of a header packet, are zero. The mask and
 data of ``home_req_o`` are zero for a read.
+
+A semaphore operation homed here takes the local list like a home request,
+but its offer goes out on ``sem_req_valid_o`` instead of ``home_req_valid_o``
+and counts as taken at once, because ``lc_sem`` has no ready. It never reads
+the outbound buffer. The operation is decided at allocation: a read is a
+try-acquire, a write in lane 0 a release, and a write in lane 1 a subscribe
+when line bit 128 is set and an unsubscribe otherwise.
 
 The outbound buffer has one read port, and it is read in turn cycle d - 1 for
 domain d only. When both of d's heads need it (a local write and a remote
@@ -138,17 +147,25 @@ queue keeps its packets across a resumed session.
 
 An offer not taken is simply made again in a later rotation. If the calendar
 is held (``time_i.run`` low) between decision and offer, the offer waits for
-the domain's cycle with ``run`` high. A request allocated in cycle c is offered
+the domain's cycle with ``run`` high. The outbound buffer returns its data in
+the cycle after a read only, so in every held cycle it is read again at the
+same address. A request allocated in cycle c is offered
 at the earliest in cycle c + 4.
 
 Responses
 ---------
 
-Local responses come from ``lc_home`` on its rotation channel and remote ones
-from ``lc_link`` (``RD_RSP`` and ``WR_RSP`` only). A response is taken only
-for a tracker that waits on that source, belongs to the response's domain and
-has the right direction. Anything else is dropped, which never happens in
-normal operation and is asserted.
+Local responses come from ``lc_home`` on its rotation channel, semaphore
+answers from ``lc_sem`` three cycles after the operation, and remote ones
+from ``lc_link`` (``RD_RSP``, ``WR_RSP`` and ``SEM_RSP`` only). A response is
+taken only for a tracker that waits on that source, belongs to the response's
+domain and has the right kind (semaphore or not, and direction). Anything else
+is dropped, which never happens in normal operation and is asserted.
+
+A semaphore answer writes nothing into the inbound buffer. Its granted bit
+is kept in a flop per tracker, and at presentation the R data of an OKAY
+try-acquire is that bit in bit 0 and zero elsewhere. The tracker otherwise
+moves through ``LANDING`` and ``DONE`` in the same cycles as any response.
 
 Both sources write read data into the inbound buffer, which has one write
 port. A received line always writes at once. A local line writes at once when
@@ -169,11 +186,28 @@ Order and presentation
 ----------------------
 
 In turn cycle 2 of turn t we look at the domain s that owns turn t + 1 in
-``tables_i.rsp_owner``. If the oldest unanswered read of s is ``DONE``, it is
-selected, its line is read from the inbound buffer and its tracker is freed.
-In turn cycle 3 it is presented on ``rd_rsp_valid_o`` and ``rd_rsp_o`` with the
-echoed ``axi_id``, ``beats``, ``lane`` and ``burst_last``, and the port drives it
-from the first cycle of turn t + 1.
+``tables_i.rsp_owner``. If the oldest unanswered read of s is ``DONE`` and
+``rd_rsp_room_i`` is high, it is selected, its line is read from the inbound
+buffer and its tracker is freed. In turn cycle 3 it is presented on
+``rd_rsp_valid_o`` and ``rd_rsp_o`` with the echoed ``axi_id``, ``beats``,
+``lane`` and ``burst_last``, and the port drives it from the first cycle of turn
+t + 1. If ``run`` is low before turn cycle 3, the line is read again from the
+inbound buffer in every held cycle, so it is valid when it is presented. The
+line also carries the request's ``line`` and ``pid``, which the
+port only uses to report a stalled channel. They are read from the dispatch
+module's field flops, which therefore take the fields of every allocation,
+failed lines included.
+
+The room inputs are the port's promise that it can take a presented item in
+turn cycle 3. The port drops them while the cluster stalls R or B. A ``DONE``
+read that finds no room stays ``DONE`` at the head of its order list, keeps its
+tracker and its data in the inbound buffer, and is tried again in the next
+response turn of s. Later reads of s wait behind it, so the order is kept, and
+nothing else in the unit changes. Trackers that wait this way are not free,
+so a long stall eventually stops s from taking new line requests, which is
+the bound on what can wait here. With the room inputs high, which is always
+the case while the cluster takes every response, the selection is exactly the
+one described above.
 
 For example, with the default tables domain 0 owns turn 2 (frame cycles 8 to
 11). A remote read of domain 0 whose ``RD_RSP`` is delivered in frame cycle 4 is
@@ -187,8 +221,10 @@ SLVERR over OKAY) and frees its tracker. The last line of a burst instead
 takes the worst response and moves to the domain's B list, and its tracker
 stays in use until the B has been presented. In turn cycle 2 before a
 response turn of s the oldest B of s is selected, as long as it joined the
-list in an earlier cycle, and it is presented in turn cycle 3 with
-``burst_last`` set and zero ``beats``, ``lane`` and ``data``.
+list in an earlier cycle and ``wr_rsp_room_i`` is high, and it is presented in
+turn cycle 3 with ``burst_last`` set and zero ``beats``, ``lane`` and ``data``.
+Its ``line`` and ``pid`` are those of the burst's last line. A B that finds no
+room stays at the head of the B list for the next response turn of s.
 
 Sessions
 --------
@@ -224,7 +260,7 @@ Storage
      - ``lc_ram_1r1w``, written on responses, read in turn cycle 2
    * - Request fields (ID, beat plan, line, partition, prot)
      - trackers x 48 bits
-     - Flop arrays, each under 4,096 bits
+     - Flop arrays, each under 4,096 bits. Line and partition are read by dispatch and by the response selection
    * - State, response, flags
      - trackers x 9 bits
      - Flops with reset
@@ -253,6 +289,8 @@ decided here.
 * Session events win over a peer response in the same cycle, and suppress
   ``tx_valid_o``.
 * Write completions carry zero ``beats``, ``lane`` and ``data``.
+* A response without room waits in its tracker rather than in a buffer of its
+  own, so the space for waiting responses is the domain's trackers.
 
 Checks
 ------
@@ -263,4 +301,7 @@ by its own ``WR``, responses only for waiting trackers, the hold register
 being empty when a received line arrives, list pushes of entries not already
 listed and pops of non-empty lists only, rotation channels used only in the
 domain's cycle, and responses presented only in the cycle before the
-domain's response turn.
+domain's response turn. Every read line and write completion is numbered per
+domain at allocation, and the selection must follow those numbers without a
+gap, which checks that a response waiting for room is neither lost nor
+overtaken, and a ``DONE`` read keeps its tracker until it is selected.

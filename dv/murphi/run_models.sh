@@ -6,6 +6,7 @@ root="$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)"
 src="$root/dv/murphi"
 out="$root/build/murphi"
 limit=300
+threads="${MURPHI_THREADS:-2}"
 
 for tool in rumur cc timeout; do
   if ! command -v "$tool" > /dev/null; then
@@ -19,6 +20,7 @@ mkdir -p "$out"
 configs=(
   "protocol_base|lc_protocol.m|"
   "protocol_recall|lc_protocol.m|MAX_ACQUIRES=2 MAX_TAG_WRITES=1"
+  "protocol_buffers|lc_protocol.m|WAYS=2"
   "protocol_reset|lc_protocol.m|MAX_ACQUIRES=2 MAX_TAG_WRITES=1 MAX_RESETS=1 MAX_VERSION=1 READ_ONLY_TAG=false RECALL_IN_RECOVERY_ONLY=true"
   "pipeline|lc_pipeline.m|"
 )
@@ -42,7 +44,7 @@ for entry in "${configs[@]}"; do
   done
 
   # generate, build and run
-  rumur --quiet --deadlock-detection stuck --output "$out/$name.c" "$model"
+  rumur --quiet --threads "$threads" --deadlock-detection stuck --output "$out/$name.c" "$model"
   cc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread
 
   status=0

@@ -356,6 +356,8 @@ package lc_tb_pkg;
     bit          [  1:0] resp;
     bit                  session_risk;
     bit                  force_present;
+    bit                  overlap_ok;
+    bit                  defer_commit;
     bit                  abandoned;
     bit                  busy_held;
     bit          [ 41:0] busy_keys      [$];
@@ -415,6 +417,8 @@ package lc_tb_pkg;
         t.sem.pid = sem.pid;
         t.sem.what = sem.what;
       end
+      t.overlap_ok = overlap_ok;
+      t.defer_commit = defer_commit;
       return t;
     endfunction
 
@@ -448,6 +452,7 @@ package lc_tb_pkg;
     bit [31:0] label[256];
     bit [7:0] tag[bit [15:0]];
     bit [1:0] slot_owner[16];
+    longint schedule_changed_at = -1000;
     bit [1:0] home_owner[20];
     bit [1:0] rsp_owner[20];
     bit [1:0] group_owner[16];
@@ -494,7 +499,10 @@ package lc_tb_pkg;
       home = {rw_value[RegHomeCalHi][7:0], rw_value[RegHomeCalLo]};
       rsp = {rw_value[RegRspCalHi][7:0], rw_value[RegRspCalLo]};
       groups = rw_value[RegTrkGroups];
-      for (int s = 0; s < 16; s++) slot_owner[s] = schedule[2*s+:2];
+      for (int s = 0; s < 16; s++) begin
+        if (slot_owner[s] != schedule[2*s+:2]) schedule_changed_at = cycle_now;
+        slot_owner[s] = schedule[2*s+:2];
+      end
       for (int t = 0; t < 20; t++) begin
         home_owner[t] = home[2*t+:2];
         rsp_owner[t]  = rsp[2*t+:2];
@@ -971,6 +979,14 @@ package lc_tb_pkg;
     bit [71:0] body;
   } lc_tb_wire_t;
 
+  // Memory write address seen at the memory model
+  typedef struct {
+    longint    cycle;
+    int        die;
+    bit [7:0]  id;
+    bit [47:0] addr;
+  } lc_tb_mem_aw_t;
+
   // Response event for the calendar check
   typedef struct {
     longint cycle;
@@ -1038,6 +1054,22 @@ package lc_tb_pkg;
     longint tx_base[2];
     longint sem_irq_touched[2];
 
+    // Cluster response stalls and write data ahead of its address
+    int stall_percent;
+    int long_stall_percent;
+    bit [63:0] stall_seed;
+    int stall_cycles[2][2];
+    int stalls_long[2][2];
+    int stall_runs[2][2];
+    bit hold_ready[2][2];
+    int held_cycles[2][2];
+    bit [3:0] w_early;
+    int aw_delay_max;
+    int w_early_cycles[2];
+    int w_early_bursts[2];
+    bit log_mem_aw;
+    lc_tb_mem_aw_t mem_aw_log[$];
+
     // Calendar check
     bit cal_record;
     lc_tb_cal_event_t rsp_events[2][$];
@@ -1100,6 +1132,7 @@ package lc_tb_pkg;
       bit [41:0] keys[$];
       int owner;
       owner = t.die * 4 + t.domain;
+      if (t.overlap_ok) return 1'b1;
       busy_lines(t, keys);
       foreach (keys[i]) begin
         if (t.write) begin
@@ -1334,7 +1367,8 @@ package lc_tb_pkg;
                  ));
       t.resp = resp;
       t.beat_cycle.push_back(cycle);
-      model.commit_write(t, lost);
+      // A test that orders same-line writes itself commits them in home order
+      if (!t.defer_commit) model.commit_write(t, lost);
       finish(t, cycle);
     endfunction
 

@@ -1422,7 +1422,12 @@ package lc_tb_sem_tests_pkg;
       sem_wait_quiet(2'b01, 20000, "peer reset cases");
     endtask
 
-    task run(string test_name);
+    function bit owns(string test_name);
+      return test_name inside {"sem_basic", "sem_latency", "sem_isolation", "sem_label", "sem_notify",
+                               "sem_replay_release", "sem_peer_reset"};
+    endfunction
+
+    task run_sem(string test_name);
       case (test_name)
         "sem_basic": test_sem_basic();
         "sem_latency": test_sem_latency();
@@ -1431,7 +1436,7 @@ package lc_tb_sem_tests_pkg;
         "sem_notify": test_sem_notify();
         "sem_replay_release": test_sem_replay_release();
         "sem_peer_reset": test_sem_peer_reset();
-        default: super.run(test_name);
+        default: tb_error($sformatf("unknown test %s", test_name));
       endcase
       if (alone_checked > 0)
         figures.push_back($sformatf("%0d operations issued alone answered in the cycle of the latency formula",

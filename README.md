@@ -46,6 +46,10 @@ die against per-page information-flow labels.
 - Link bring-up with PHY deskew, training, frame alignment of die 1 to die 0,
   sessions that survive a short link loss and restart after a peer reset or a
   timeout.
+- 64 hardware semaphores, 32 homed on each die, reached by single-beat AXI
+  accesses to a semaphore region: try-acquire answered at a fixed latency,
+  release by the owner, label checks at the home and release notifications
+  to subscribed domains on either die as pending bits and `irq_domain_o`.
 - APB4 registers for every table, a configuration label, fault log, counters
   and interrupts. The register header is `sw/lc_bridge_regs.h`.
 
@@ -77,10 +81,10 @@ change to a copy of the RTL, never to the product, and the test that must catch
 it. Two rows are waived as equivalent, with the reason in the table.
 
 `make model` checks the cross-die protocol model of one domain (two dies, one
-home, the per-domain ordered link with loss and go-back-N replay) in three
-configurations (base, page-tag recall, die reset) and the home and snoop
-filter pipeline model with a two-turn calendar. Each run takes under five
-minutes and explores 0.7 to 4.1 million states. The main things left out are
+home, the per-domain ordered link with loss and go-back-N replay) in four
+configurations (base, two filter ways, page-tag recall, die reset) and the
+home and snoop filter pipeline model with a two-turn calendar. Each run takes
+under five minutes on two threads and explores 0.9 to 5.6 million states. The main things left out are
 slot loss in the to-peer direction, a link timeout without a reset, and
 clean-unique, recall and resets in the pipeline model. `doc/coherence.rst`
 gives the details.
@@ -107,13 +111,15 @@ clocks, no wire parasitics):
 
 | Figure | Target | Measured |
 |---|---|---|
-| Setup slack at the slow corner, 1.876 ns clock | no negative slack | -1,008.6 ps worst, 336 failing endpoints (missed) |
+| Setup slack at the slow corner, 1.876 ns clock | no negative slack | +129.4 ps worst, no failing endpoint |
 | Hold slack at the fast corner | no negative slack | +2.4 ps worst |
-| Cells, flops and macros | | 290,922 cells, 46,443 flops, 234 RAM macros |
-| Area | | 39,008 um2 of standard cells, 59,563 um2 of macros |
+| Cells, flops and macros | | 296,907 cells, 46,767 flops, 234 RAM macros |
+| Area | | 40,011 um2 of standard cells, 59,563 um2 of macros |
 
-`doc/synthesis.rst` gives the macro mapping and the failing paths. Layout
-has not been run, and there is no layout target yet.
+`doc/synthesis.rst` gives the macro mapping and the paths closest to failing. The run
+predates the removal of the RAM wrappers' hold flops (10,172) and the merged
+transmit queue RAMs, with which the wrappers pick 156 macros instead of 234.
+Layout has not been run, and there is no layout target yet.
 
 `make formal` proves, at 2 domains, 4 slots and 4 trackers, that domain 0's
 outputs of two copies of `lc_sched` with `lc_rply` are equal when only domain 1's
@@ -126,9 +132,9 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
 
 ## Known issues
 
-- Coherence, semaphores and live reconfiguration at epochs are not built.
-  Coherent requests are answered with SLVERR, AXI accesses to coherent or
-  semaphore regions get SLVERR, and `irq_domain_o` is held low. The coherence
+- Coherence and live reconfiguration at epochs are not built.
+  Coherent requests are answered with SLVERR and AXI accesses to coherent
+  regions get SLVERR. The coherence
   protocol is specified and model-checked (`doc/coherence.rst`). These named
   top-level tests come from its counterexamples and wait for the coherence RTL:
   `coh_snoop_overtakes_response`, `coh_snoop_meets_peer_wb`,
@@ -137,29 +143,34 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   `coh_local_grant_vs_peer_snoop`, `coh_local_wb_vs_peer_snoop`,
   `coh_recall_read_unique_wb`, `coh_recall_in_recovery`,
   `coh_recovery_done_crosses_snoop`, `coh_home_reset_after_shared_snoop`,
+  `coh_orphan_meets_clean_answer`, `coh_peer_reset_answer_written`,
+  `coh_answer_buffers_full`, `coh_shared_snoop_meets_evict`,
+  `coh_stale_shared_entry_miss`, `coh_shared_answer_write_after_delivery`,
   `coh_home_reset_dirty_answer`, `coh_peer_reset_stale_filter_write` and
   `coh_session_timeout_dirty_answer`.
 - Tables written through APB take effect at once. They must be changed only
   while the domains they affect are idle, and both dies must be given the same
   schedule.
-- A cluster that stalls R or B for more than two responses loses responses,
-  and a memory that drops its ready signals breaks isolation (see the rules in
-  `doc/interface.rst`).
+- A cluster that stalls R, B or the coherent answers delays the responses of
+  every domain, and a memory that drops its ready signals delays every
+  domain's home turns, so both break isolation (see the rules in
+  `doc/interface.rst`). No response is lost, and each stall of the cluster is
+  logged as a `PORT` fault.
 - Mutant 13 of `dv/mutants/table.tsv` (the arrival-order count of remote
-  writes in `lc_home`) survives every top-level test, because the order of a
-  remote write against a local write of the same domain is not fixed at the
-  ports. It stays out of the CI run until a test or an equivalence proof
-  catches it.
-- No test drives W beats ahead of their AW, and no test measures APB transfer
-  length at the top level.
-- Timing at 533 MHz is missed by 1,008.6 ps at the slow corner after
-  synthesis (`make synth`). The worst paths are the CRC-32 trees of `lc_link`,
-  which `lc_crc_beat` in `lc_pkg` builds as a 128-step serial chain of about
-  36 XOR levels. Rewritten as one XOR per output bit over constant masks, the
-  same function synthesized alone takes 481 ps instead of 2,058 ps. The tag
-  store address in `lc_label` drives 32 macros and fails by 313 ps before
-  placement buffering. One synthesis run has been made.
-- The transmit queue banks (8 x 596 bits) are just over the flop limit and
-  take 104 small register-file macros, and the RAM wrappers hold the last word
-  read in flops (about 10,000 flops) because three units rely on it.
+  writes in `lc_home`) survives every top-level test. `write_order` now makes
+  the order of a remote write against a later local write of the same line and
+  domain visible in memory, with the remote write still waiting at the home in
+  most pairs, but with the mutant applied every port of both dies behaves
+  cycle for cycle as without it. It stays out of the CI run until a test or an
+  equivalence proof catches it.
+- `apb_timing_bringup` fails: while die 1 holds its calendar to take die 0's
+  frame at bring-up, an APB write on die 1 takes 40 to 71 cycles, against the
+  16 cycles that `doc/interface.rst` gives without exception (the unit page of
+  `lc_cfg` names the hold as an exception).
+- The top-level suite has no semaphore test yet. The semaphore RTL has been
+  run only against directed checks outside the suite (operations, faults,
+  notifications, a peer reset, and the port latency formulas of the
+  interface specification at 96 arrival phases).
+- Timing at 533 MHz is met only in synthesis, with ideal clocks and no wire
+  parasitics (`make synth`, +129.4 ps worst setup slack at the slow corner).
 - `make formal` is not part of CI yet, and there is no layout target.
