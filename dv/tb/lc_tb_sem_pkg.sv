@@ -574,6 +574,18 @@ package lc_tb_sem_pkg;
       q = next_turn_cycle(die, r + 2, d);
       return next_rsp_turn(die, q + 3, d);
     endfunction
+
+    // First cycle in which a remote subscriber of an otherwise idle domain e
+    // reads the pending bit of a release decided at the home in cycle decide
+    function longint notify_visible(int home, int e, longint decide);
+      longint push;
+      longint x;
+      int slot;
+      push = next_turn_cycle(home, decide - 3 + 5, e);
+      x = next_slot_decision(home, push + 1, e, slot);
+      if (x < 0) return -1;
+      return x + 8 + longint'(phy_delay) + 6 + 1;
+    endfunction
   endclass
 
   // Latency of every operation with the frame phase of its acceptance

@@ -1020,11 +1020,12 @@ package lc_tb_sem_tests_pkg;
                            envs[0].irq_rise[1][2].size()));
       else begin
         rise = envs[0].irq_rise[1][2][0];
+        expect_rise = tm.notify_visible(0, 2, decide);
         figures.push_back($sformatf("remote subscriber's pending bit %0d cycles after the release was decided",
                                     rise - decide));
-        if (rise <= decide + PhyDelay)
-          tb_error($sformatf("die1 irq_domain_o[2] rose in cycle %0d, before a SEM_NOTIFY could arrive (decided in %0d)",
-                             rise, decide));
+        if (rise != expect_rise)
+          tb_error($sformatf("die1 irq_domain_o[2] rose in cycle %0d, expected %0d (release decided in %0d)",
+                             rise, expect_rise, decide));
       end
       sem_expect_pending(0, "after a release with a local and a remote subscriber");
 
@@ -1051,7 +1052,18 @@ package lc_tb_sem_tests_pkg;
 
       // Release of the peer's semaphore notifies die0 d3 through SEM_NOTIFY
       sem_step(0, 1, SemAcquire, remote_sem, 4'd4, SeenGranted, "owner of the peer's semaphore");
-      sem_step(0, 1, SemRelease, remote_sem, 4'd4, SeenOkay, "local release at die 1");
+      envs[0].irq_rise[0][3].delete();
+      rel = sem_op(0, 1, SemRelease, remote_sem, 4'd4, "local release at die 1");
+      sem_do(0, rel, SeenOkay);
+      tm = sem_timing(0);
+      void'(tm.predict(1, 1, 0, 1'b1, rel.accept_cycle, rel.w_cycle, decide));
+      wait_cycles(400);
+      expect_rise = tm.notify_visible(1, 3, decide);
+      if (envs[0].irq_rise[0][3].size() != 1 || envs[0].irq_rise[0][3][0] != expect_rise)
+        tb_error($sformatf("die0 irq_domain_o[3] rose %0d times, first in cycle %0d, expected once in %0d",
+                           envs[0].irq_rise[0][3].size(),
+                           envs[0].irq_rise[0][3].size() > 0 ? envs[0].irq_rise[0][3][0] : -1,
+                           expect_rise));
       sem_step(0, 0, SemAcquire, remote_sem, 4'd0, SeenGranted, "remote owner");
       sem_step(0, 0, SemRelease, remote_sem, 4'd0, SeenOkay, "remote release");
       wait_cycles(600);
