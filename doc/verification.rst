@@ -146,16 +146,16 @@ monitor, with beat b of slot s on ``phy_tx_data_o`` in frame cycle 5s + b.
 Besides ``sem_latency``, every operation that a directed test issues with
 nothing else in flight is checked against this formula, whatever its answer.
 ``irq_domain_o`` may be high only while a pending bit is set or a release is in
-flight, and every test reads ``SEM_PENDING`` of both dies at quiet points and
-compares it and ``irq_domain_o`` with the model.
+flight, and every semaphore test reads ``SEM_PENDING`` of both dies at quiet
+points and compares it and ``irq_domain_o`` with the model.
 
 Port trace
 ~~~~~~~~~~
 
 A domain's port trace in one cycle holds its three can-accept flags, its AR,
 AW, W, coherent request handshakes with their payloads, its R beats and B
-responses, its coherent responses, its ``irq_domain_o`` line, and on the memory port its AR, AW, W, R and
-B (memory reads are attributed through the tracker group of ``arid``, writes
+responses, its coherent responses, its ``irq_domain_o`` line, and on the
+memory port its AR, AW, W, R and B (memory reads are attributed through the tracker group of ``arid``, writes
 through ``awid``). Paired runs compare the traces of the selected domains of
 both systems on both dies every cycle, and the first mismatch names the
 fields that differ.

@@ -1486,7 +1486,7 @@ package lc_tb_pkg;
 
     // A die reset drops what its cluster had in flight
     function void die_reset(int die);
-      sem_model.die_reset(die, cycle_now);
+      sem_model.die_reset(die);
       sem_irq_touched[die] = cycle_now;
       for (int d = 0; d < 4; d++) begin
         foreach (rd_out[die][d][i]) abandon(rd_out[die][d][i]);

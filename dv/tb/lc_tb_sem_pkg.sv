@@ -132,7 +132,6 @@ package lc_tb_sem_pkg;
     lc_tb_sem_seen_e seen;
     lc_tb_sem_result_e result;
     bit              overlapped;
-    bit              checked;
     bit              lost;
     bit              label_from_port;
     string           what;
@@ -186,7 +185,6 @@ package lc_tb_sem_pkg;
     lc_tb_sem_rec history[$];
     lc_tb_sem_rec open_ops[NumSems][$];
     lc_tb_sem_rec waiting[NumSems][$];
-    longint last_release[2][4];
     int releases_open;
 
     function new();
@@ -195,7 +193,6 @@ package lc_tb_sem_pkg;
       for (int d = 0; d < 4; d++) begin
         pending[die][d] = '0;
         unsure[die][d] = '0;
-        last_release[die][d] = -1;
         for (int n = 0; n < NumSems; n++) notified[die][d][n] = 0;
       end
     endfunction
@@ -260,7 +257,7 @@ package lc_tb_sem_pkg;
                        sem_home(n), state[n].subscriber_pid[die][d]));
     endfunction
 
-    function void notify(int n, longint when);
+    function void notify(int n);
       for (int die = 0; die < 2; die++) begin
         for (int d = 0; d < 4; d++) begin
           if (unsure_sub[n][die][d]) begin
@@ -271,7 +268,6 @@ package lc_tb_sem_pkg;
           pending[die][d][n] = 1'b1;
           unsure[die][d][n] = 1'b0;
           notified[die][d][n]++;
-          last_release[die][d] = when;
         end
       end
     endfunction
@@ -280,8 +276,7 @@ package lc_tb_sem_pkg;
     function void commit(lc_tb_sem_rec r);
       lc_tb_sem_fault_t f;
       r.result = step(state[r.sem], r);
-      r.checked = 1'b1;
-      if (r.result == SemReleased) notify(r.sem, r.done_cycle);
+      if (r.result == SemReleased) notify(r.sem);
       if (sem_visible(r.result) == SeenError) begin
         f.home = sem_home(r.sem);
         f.status = sem_fault_status(r.pid, r.domain, 1'b0);
@@ -443,7 +438,7 @@ package lc_tb_sem_pkg;
 
     // A die reset clears what the die homes. The survivor releases what the
     // reset die held, with notifications, and forgets its subscriptions.
-    function void die_reset(int die, longint when);
+    function void die_reset(int die);
       for (int n = 0; n < NumSems; n++) begin
         lc_tb_sem_rec keep[$];
         foreach (open_ops[n][i]) begin
@@ -464,7 +459,7 @@ package lc_tb_sem_pkg;
           state[n].held = 1'b0;
           state[n].owner_die = 0;
           state[n].owner_pid = '0;
-          notify(n, when);
+          notify(n);
         end
       end
       for (int d = 0; d < 4; d++) begin
@@ -591,10 +586,9 @@ package lc_tb_sem_pkg;
   // Latency of every operation with the frame phase of its acceptance
   class lc_tb_sem_probe;
     lc_tb_sem_rec log[$];
-    bit on;
 
     function void add(lc_tb_sem_rec r);
-      if (on) log.push_back(r);
+      log.push_back(r);
     endfunction
 
     function void clear();

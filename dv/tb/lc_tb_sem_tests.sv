@@ -529,6 +529,7 @@ package lc_tb_sem_tests_pkg;
       rng = new(stream_seed(0, 0, 40));
       bring_up(2'b01);
       std_tables(2'b01);
+      envs[0].sem_probe.clear();
 
       for (int contended = 0; contended < 2; contended++) begin
         for (int d = 0; d < 4; d++) begin
@@ -572,6 +573,9 @@ package lc_tb_sem_tests_pkg;
                                      t.sem.describe(), t.accept_cycle, when, phase));
                   continue;
                 end
+                if (t.sem.phase != phase)
+                  tb_error($sformatf("%s: the probe saw phase %0d, wanted %0d", t.sem.describe(),
+                                     t.sem.phase, phase));
                 seen[contended][d][die][remote][phase] = 1'b1;
                 latency[contended][d][die][remote][phase] = t.sem.latency();
                 if (!sem_latency_ok(0, t, expect_done)) begin
@@ -646,8 +650,8 @@ package lc_tb_sem_tests_pkg;
           end
         end
       end
-      figures.push_back($sformatf("%0d measured releases, %0d operations off the formula",
-                                  release_checks, formula_misses));
+      figures.push_back($sformatf("%0d measured releases, %0d operations off the formula, %0d operations in the probe",
+                                  release_checks, formula_misses, envs[0].sem_probe.log.size()));
     endtask
 
     // Test: paired systems that differ only in other domains' semaphore and
