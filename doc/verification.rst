@@ -227,7 +227,7 @@ a test that hangs.
    * - ``sem_latency``
      - A try-acquire of each domain from each die, local and remote, at each of the 80 arrival phases, alone and with the other domains of both dies hammering the same and other semaphores. Every R beat, and the B of each release that follows a grant, in the cycle of the latency formula, and the same latency for a phase with and without contention
    * - ``sem_isolation``
-     - Paired systems where each domain in turn has the same semaphore and memory traffic and the others differ, the observed domain's trace (with ``irq_domain_o``) compared on both dies every cycle, the state made equal again between rounds
+     - Paired systems where each domain in turn has the same semaphore and memory traffic and the others differ, the observed domain's trace (with ``irq_domain_o``) compared on both dies every cycle. Each round starts from reset, the observed domain also subscribes to the other domains' semaphores under a label that withholds their notifications, and the rounds of domains 2 and 3 carry 16 identical random link errors
    * - ``sem_label``
      - Try-acquire and release denied by each side of each label rule, local and remote, by a ``LABEL``, ``SEM_LABEL`` or ``PARTITION`` write, before the ownership rule, and a partition invalid at the home for all four operations, each with no state change and a fault entry, then notifications delivered or withheld by the subscriber's label on both dies, with labels changed after subscribing, and a ``LABEL`` write swept against a try-acquire (new label from the cycle the write completes, and the case must occur)
    * - ``sem_notify``

@@ -720,6 +720,8 @@ package lc_tb_sem_tests_pkg;
             end
           end
         end
+        // Rounds of domains 2 and 3 also carry the same random link errors in both systems
+        if (observed >= 2) plan_random_errors(16, cycle_now + 200, 8000);
         for (int s = 0; s < 2; s++)
           for (int die = 0; die < 2; die++)
             for (int m = 0; m < 4; m++)
@@ -728,6 +730,14 @@ package lc_tb_sem_tests_pkg;
                   envs[s].push(sem_txn(envs[s], die, SemSubscribe, sems_of(m, sem_pick[k]),
                                        4'(observed + 8), 0, mix64(64'(die * 64 + m * 4 + k + 1))));
         wait_idle(2'b11, 300000, $sformatf("semaphore isolation of domain %0d", observed));
+        if (observed >= 2) begin
+          int hits;
+          hits = 0;
+          foreach (envs[0].err_q[i]) if (envs[0].err_q[i].done) hits++;
+          figures.push_back($sformatf("domain %0d observed: %0d link errors injected in each system so far",
+                                      observed, hits));
+          if (hits == 0) tb_error("no link error was injected");
+        end
         wait_cycles(600);
         sem_expect_pending(0, "after the paired traffic");
         sem_expect_pending(1, "after the paired traffic");
