@@ -396,9 +396,6 @@ waits logs one entry, which reads ``FAULT_STATUS`` = 0x00005161 (kind 6,
 domain 1, partition ID 5) and ``FAULT_LINE`` = 0x8D159. A cluster that drops
 ``RREADY`` for one cycle in the middle of every line logs one entry per line.
 
-Coherent port and semaphores
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
 Coherent port
 ~~~~~~~~~~~~~
 
@@ -692,7 +689,7 @@ Port latency
 The latency of an operation at the port depends only on the cycle its request
 arrives in and on its own domain's traffic, never on other domains or on the
 state of the semaphore. For an otherwise idle domain d (no other traffic of d
-on either die), with ``T`` the cycle the AR or AW is accepted and ``W`` the
+on either die) and a cluster that holds every ready high, with ``T`` the cycle the AR or AW is accepted and ``W`` the
 cycle the W beat is accepted, let ``c`` be the first cycle at or after
 ``T + 3`` (a read) or ``W + 3`` (a write) whose turn cycle is d. lc_trk takes
 the line request in cycle ``c``.

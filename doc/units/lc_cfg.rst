@@ -33,12 +33,11 @@ written at the end of the answer cycle and the transfer completes in the next
 cycle, so ``tables_o`` already shows the new value in the completion cycle.
 A ``LABEL[i]`` write, a ``PARTITION[p]`` write and a ``TAG_CMD`` of 1 or 2
 need a second trip (``LABEL_WRITE``, ``LABEL_READ`` of the new label index,
-``TAG_WRITE`` or ``TAG_READ``). Its request is offered in
-the same cycle as the allowing answer, which ``lc_label`` takes at once, and
-the transfer completes in the cycle of its answer. This request depends only
-on our own registers and on the answer, which comes from a flop in
-``lc_label``. A ``TAG_READ`` answer is written into ``TAG_DATA_LO`` and
-``TAG_DATA_HI``.
+``TAG_WRITE`` or ``TAG_READ``). Its request is offered in the same cycle as the
+allowing answer, which ``lc_label`` takes at once, and the transfer completes
+in the cycle of its answer. This request depends only on our own registers and
+on the answer, which comes from a flop in ``lc_label``. A ``TAG_READ`` answer
+is written into ``TAG_DATA_LO`` and ``TAG_DATA_HI``.
 
 We wait for the answer pulse of every request, including the write requests,
 so the figures below follow ``lc_label`` if its answer time changes.
@@ -108,7 +107,7 @@ We keep a copy of the label of every partition entry for ``lc_sem`` on
 entry at its new index and, in the cycle that answer arrives, writes the
 partition entry and its copy together. An allowed ``LABEL[i]`` write updates,
 in the cycle of its answer, the copy of every partition whose index is i.
-Both happen before the transfer completes.
+Both take effect in the cycle the transfer completes.
 
 The block 0x800 to 0xBFF belongs to ``lc_sem``. A read there returns
 ``sem_reg_rdata_i`` for ``sem_reg_raddr_o`` (the setup address), and an
@@ -120,7 +119,7 @@ Fault log and counters
 
 The fault sources are the ``NumFaultSources`` inputs (0 ``lc_port`` failed
 bursts, 1 ``lc_label``, 2 to 4 ``lc_port`` stalls of R, B and coherent
-answers, 5 and 6 ``lc_sem`` for operations from the link and local ones) followed by our own ``CFG_WRITE`` source. The reports of one
+answers, 5 and 6 ``lc_sem``) followed by our own ``CFG_WRITE`` source. The reports of one
 cycle are registered once before they reach the log, because the saturating
 add of ``FAULT_COUNT`` would otherwise sit behind the label answer in the same
 cycle. A fault reported in cycle c is therefore visible in ``FAULT_STATUS``,

@@ -4,6 +4,7 @@ module tb_top;
   import lc_tb_pkg::*;
   import lc_tb_tests_pkg::*;
   import lc_tb_port_tests_pkg::*;
+  import lc_tb_sem_tests_pkg::*;
 
   bit clk;
   lc_tb_trace_t [1:0][3:0] trace_a;
@@ -15,6 +16,7 @@ module tb_top;
   longint max_cycles;
   lc_tb_tests tests;
   lc_tb_port_tests port_tests;
+  lc_tb_sem_tests sem_tests;
 
   lc_tb_system #(
       .Sys(0)
@@ -66,6 +68,7 @@ module tb_top;
     if (a.m_w != b.m_w || a.m_w_data != b.m_w_data || a.m_w_strb != b.m_w_strb) s = {s, " m_w"};
     if (a.m_r != b.m_r || a.m_r_id != b.m_r_id || a.m_r_data != b.m_r_data) s = {s, " m_r"};
     if (a.m_b != b.m_b || a.m_b_id != b.m_b_id) s = {s, " m_b"};
+    if (a.irq_domain != b.irq_domain) s = {s, $sformatf(" irq_domain %0d/%0d", a.irq_domain, b.irq_domain)};
     return s;
   endfunction
 
@@ -106,12 +109,15 @@ module tb_top;
     verbose = $test$plusargs("verbose");
     void'($urandom(seed));
     port_tests = new(seed);
-    tests = port_tests;
+    sem_tests = new(seed);
+    if (sem_tests.owns(test_name)) tests = sem_tests;
+    else tests = port_tests;
     tests.keep_going = $test$plusargs("keep_going");
     tests.perturb = $test$plusargs("perturb");
 
     fork
       if (port_tests.owns(test_name)) port_tests.run_port(test_name);
+      else if (sem_tests.owns(test_name)) sem_tests.run_sem(test_name);
       else tests.run(test_name);
       begin
         while (cycle_now < max_cycles) @(posedge clk);

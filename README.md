@@ -167,10 +167,10 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   frame at bring-up, an APB write on die 1 takes 40 to 71 cycles, against the
   16 cycles that `doc/interface.rst` gives without exception (the unit page of
   `lc_cfg` names the hold as an exception).
-- Timing at 533 MHz is met only in synthesis, with ideal clocks and no wire
-  parasitics (`make synth`, +129.4 ps worst setup slack at the slow corner).
 - The top-level suite has no semaphore test yet. The semaphore RTL has been
   run only against directed checks outside the suite (operations, faults,
   notifications, a peer reset, and the port latency formulas of the
   interface specification at 96 arrival phases).
+- Timing at 533 MHz is met only in synthesis, with ideal clocks and no wire
+  parasitics (`make synth`, +129.4 ps worst setup slack at the slow corner).
 - `make formal` is not part of CI yet, and there is no layout target.
