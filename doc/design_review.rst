@@ -34,7 +34,7 @@ Ordinary operation
    * - Two try-acquires of one semaphore in the same turn answer at different latencies
      - Medium
      - Semaphores get their own path that takes every operation on arrival and answers after a fixed time
-     - Not yet covered (semaphores not built)
+     - ``sem_latency`` (every arrival phase, alone and under contention from both dies and other domains, against the latency formula), ``sem_basic`` (operations meeting at the home in one cycle)
    * - A denied coherent request answers at memory time while an allowed one waits for a snoop
      - Medium
      - Every snoop answer is used at a fixed bound, and a denied request runs the same path with its state changes suppressed and probes instead of snoops
@@ -98,7 +98,7 @@ Budgets
    * - Semaphore latency measured from the home turn hides up to 40 cycles of turn wait for domain 3
      - Medium
      - Latency is given at the port as a function of arrival phase
-     - Not yet covered (semaphores not built)
+     - ``sem_latency``, ``sem_isolation``
    * - The CRC penalty ignores go-back-N knock-on and the phase between dies
      - Medium
      - The bring-up fixes the phase between the dies to the PHY delay, and the penalty is measured per domain at that phase
@@ -126,7 +126,7 @@ Second review of the plan
    * - ``WREADY`` is always high, so W beats sent before their AW is accepted land nowhere
      - High
      - ``WREADY`` is high only while an accepted AW still has beats to come
-     - The top-level cluster model checks this ``WREADY`` rule every cycle of every test. No test yet drives W beats ahead of their AW
+     - The top-level cluster model checks this ``WREADY`` rule every cycle of every test, and ``w_before_aw`` drives W beats before AWVALID and before the AW is accepted
    * - A coherent request for an already recalled line of a page is granted under the old tag during the recall, and its later write-back is denied
      - High
      - Not built yet. New coherent requests to a page are held from the start of its recall until the new tag applies
@@ -134,7 +134,7 @@ Second review of the plan
    * - A tag write that waits for a recall makes the APB latency depend on another domain's traffic and can hang while the link is down
      - High
      - Tag writes complete in a fixed time (at most 16 cycles). The recall, once built, runs in the background with a status bit, and further tag writes are refused until it ends
-     - Not yet covered at the top level (no test measures APB transfer length)
+     - ``apb_timing`` measures every APB transfer against the bound in paired runs with and without traffic and in each link state. ``apb_timing_bringup`` fails (known issue): die 1's calendar hold at bring-up stretches a write. The recall is not built yet
    * - A new session drops dirty data that is still in a replay buffer as a snoop response
      - High
      - Not built yet. Dirty snoop data and write-backs are kept until acknowledged and resent as write-backs in any new session
