@@ -19,7 +19,7 @@ Transmit queues
 Each domain has a queue of ``tx_queue_depth`` (16) entries. An entry holds the
 84-bit packet and the 512-bit line. Its ``has_data`` flag is kept in flops, so
 the slot decision never waits for a RAM read. The entries are spread over one
-bank per producer, with consecutive entries in different banks. Bank p of
+bank per push lane (two), with consecutive entries in different banks. Bank p of
 every domain lives in one ``lc_ram_1r1w`` that ``lc_sched`` shares between the
 domains, each domain owning a region of ``tx_queue_depth / 2`` words. At full
 size that is two RAMs of 32 x 596 bits, where a bank per domain would be
@@ -32,17 +32,19 @@ comes in the fourth build cycle and the next decision in the fifth, so no two
 domains read or write the same RAM in one cycle, which ``lc_sched`` asserts.
 
 Producers push in their domain's rotation cycle. Because consecutive entries
-sit in different banks, both producers of a domain can push in the same cycle
-and neither has to wait four cycles for its next turn. The queue has one push
-lane per bank. A third producer (``lc_sem``) shares the last lane with
-producer 1 and is taken only when producer 1 does not push into the same
-domain in that cycle, so its ready looks at producer 1's valid of that
-domain. Producers 0 and 1 see exactly the queue they saw before. Same-cycle pushes are
-ordered round-robin: the first place goes to the producer after the one that
-was served first last time. ``prod_ready_o[p][d]`` never looks at another
-producer's valid. It is high when the queue has room for producer p and for
-every producer ranked ahead of p in the current order, so with one free entry
-only the first-ranked producer is ready.
+sit in different banks, both push lanes of a domain can be used in the same
+cycle and neither producer has to wait four cycles for its next turn.
+Same-cycle pushes of producers 0 and 1 are ordered round-robin: the first
+place goes to the producer after the one that was served first last time.
+Their ``prod_ready_o[p][d]`` never looks at another producer's valid. It is
+high when the queue has room for producer p and for every producer ranked
+ahead of p in the current order, so with one free entry only the
+first-ranked producer is ready.
+
+The third producer (``lc_sem``) shares the second lane with producer 1 and is
+taken only when producer 1 does not push into the same domain in that cycle,
+so its ready looks at producer 1's valid of that domain. Producers 0 and 1
+see exactly the queue they would see without it.
 
 Three pointers walk the queue. The tail advances on pushes. The head advances
 when a slot takes packets. The release pointer follows the head once the
@@ -234,8 +236,8 @@ Ports
 Configuration limits
 --------------------
 
-``tx_queue_depth`` must be a power of two, ``NumProducers`` a power of two that
-divides it, ``beats_per_slot`` 5 and ``slots_per_frame`` between 2 and 16. A
+``tx_queue_depth`` must be a power of two, the number of push lanes (the
+smaller of ``NumProducers`` and two) a power of two that divides it, ``beats_per_slot`` 5 and ``slots_per_frame`` between 2 and 16. A
 schedule entry naming a domain at or above ``num_domains`` gives a null slot
 with zero acknowledgement fields and no ``ack_sent_o``.
 
