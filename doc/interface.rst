@@ -1092,7 +1092,7 @@ is written may go out under either schedule.
      - ``FAULT_STATUS``
      - RW
      - 0
-     - bit 0 valid (write 1 to clear), bit 1 overflow, bits 6:4 kind (0 ``LABEL_READ``, 1 ``LABEL_WRITE``, 2 ``REGION``, 3 ``DECODE``, 4 ``CFG_WRITE``, 5 ``SCHEDULE``, 6 ``PORT``, 7 ``SEMAPHORE``), bits 9:8 domain, bits 15:12 partition ID
+     - bit 0 valid (write 1 to clear), bit 1 overflow, bits 6:4 kind, bits 9:8 domain, bits 15:12 partition ID
    * - 0x054
      - ``FAULT_LINE``
      - RO
@@ -1189,7 +1189,8 @@ faults set ``overflow`` and increment ``FAULT_COUNT``. When several faults
 reach an empty log in one cycle, the log keeps the first of them in this
 order and sets ``overflow``: ``REGION`` or ``DECODE``, ``LABEL_READ`` or
 ``LABEL_WRITE``, ``PORT`` of R, ``PORT`` of B, ``PORT`` of coherent answers,
-``CFG_WRITE``. Every one of them is counted.
+``SEMAPHORE`` of an operation from the link, ``SEMAPHORE`` of a local
+operation, ``CFG_WRITE``. Every one of them is counted.
 
 .. list-table:: Fault kinds
    :header-rows: 1
@@ -1218,6 +1219,9 @@ order and sets ``overflow``: ``REGION`` or ``DECODE``, ``LABEL_READ`` or
    * - 6
      - ``PORT``
      - A run of stall cycles on R, B or the coherent answers (see `Response backpressure`_)
+   * - 7
+     - ``SEMAPHORE``
+     - A semaphore operation refused at its home (see `Errors and faults`_)
 
 A ``PARTITION`` write also updates the home's copy of the partition's label
 (see `Label rules`_), so an allowed ``PARTITION`` write takes as long as a
