@@ -562,12 +562,11 @@ the semaphore's label (``Cs``, ``Is``):
 Together they allow the operation exactly when the two labels are equal. After
 reset every semaphore label and every label table entry is zero, so every
 operation passes these rules and every subscriber may be notified until
-software programs them. A
-release notification goes to a subscriber only when the semaphore's label may
-flow to the subscriber's label (``Cs <= Cn`` and ``In <= Is``, with ``Cn``,
-``In`` the label table entry of the recorded partition at the home die, taken
-when the release is decided). Subscribe and unsubscribe are not checked against
-labels, because the flow is checked at every release.
+software programs them. A release notification goes to a subscriber only when
+the semaphore's label may flow to the subscriber's label (``Cs <= Cn`` and ``In
+<= Is``, with ``Cn``, ``In`` the label table entry of the recorded partition at
+the home die, taken when the release is decided). Subscribe and unsubscribe are
+not checked against labels, because the flow is checked at every release.
 
 The home die keeps a copy of the label of each of its 16 partition entries. A
 ``PARTITION`` write reads the label table entry at the new index and writes
@@ -601,13 +600,14 @@ at the home die.
      - 2
 
 The fault log entry carries the requester's domain (the domain of its request
-on its own die) and partition ID in ``FAULT_STATUS``, and in ``FAULT_LINE`` the semaphore number in bits 5:0, the
-operation in bits 9:8 (0 try-acquire, 1 release, 2 subscribe, 3 unsubscribe),
-the requester's die in bit 12 and the reason code in bits 17:16. For example a
-release of semaphore 40 by partition 6 of domain 2 on die 0, while partition 5
-holds it, logs at die 1 ``FAULT_STATUS`` = 0x00006271 and ``FAULT_LINE`` =
-0x00020128. The home can take two operations in one cycle and logs them as two
-faults of that cycle, the one from the link first.
+on its own die) and partition ID in ``FAULT_STATUS``, and in ``FAULT_LINE`` the
+semaphore number in bits 5:0, the operation in bits 9:8 (0 try-acquire, 1
+release, 2 subscribe, 3 unsubscribe), the requester's die in bit 12 and the
+reason code in bits 17:16. For example a release of semaphore 40 by partition 6
+of domain 2 on die 0, while partition 5 holds it, logs at die 1
+``FAULT_STATUS`` = 0x00006271 and ``FAULT_LINE`` = 0x00020128. The home can
+take two operations in one cycle and logs them as two faults of that cycle, the
+one from the link first.
 
 The requester of an operation that goes to the peer sees only the SLVERR. The
 entry is in the home die's log.
