@@ -565,8 +565,9 @@ operation passes these rules and every subscriber may be notified until
 software programs them. A release notification goes to a subscriber only when
 the semaphore's label may flow to the subscriber's label (``Cs <= Cn`` and
 ``In <= Is``, with ``Cn``, ``In`` the label table entry of the recorded
-partition at the home die, taken when the release is decided). Subscribe and unsubscribe are
-not checked against labels, because the flow is checked at every release.
+partition at the home die, taken when the release is decided). Subscribe and
+unsubscribe are not checked against labels, because the flow is checked at
+every release.
 
 The home die keeps a copy of the label of each of its 16 partition entries. A
 ``PARTITION`` write reads the label table entry at the new index and writes
