@@ -119,7 +119,8 @@ Fault log and counters
 
 The fault sources are the ``NumFaultSources`` inputs (0 ``lc_port`` failed
 bursts, 1 ``lc_label``, 2 to 4 ``lc_port`` stalls of R, B and coherent
-answers, 5 and 6 ``lc_sem``) followed by our own ``CFG_WRITE`` source. The reports of one
+answers, 5 and 6 ``lc_sem`` for operations from the link and local ones)
+followed by our own ``CFG_WRITE`` source. The reports of one
 cycle are registered once before they reach the log, because the saturating
 add of ``FAULT_COUNT`` would otherwise sit behind the label answer in the same
 cycle. A fault reported in cycle c is therefore visible in ``FAULT_STATUS``,

@@ -64,9 +64,9 @@ command is `make ci`, which `.ci/run` calls.
 | Command | What it does |
 |---|---|
 | `make ci` | `lint`, `test`, `elab` and `mutants`, as run by CI |
-| `make lint` | Verilator `-Wall` and slang on the full-size design |
+| `make lint` | Verilator `-Wall` and slang on the full-size design, and on `lc_sf` as its own top |
 | `make test` | The link-layer testbench (`dv/link`) and the top-level two-die testbench (`dv/tb`), every listed test |
-| `make elab` | Yosys elaboration of the full design with checks for latches, loops, undriven and multiply driven nets |
+| `make elab` | Yosys elaboration of the full design and of `lc_sf` as its own top, with checks for latches, loops, undriven and multiply driven nets |
 | `make mutants` | The planted faults that have joined, each applied to a copy of the RTL and run against its test |
 | `make formal` | SymbiYosys noninterference and safety proofs on two copies of `lc_sched`, `lc_rply` and `lc_trk` at 2 domains, 4 slots and 4 trackers, and the same properties as SVA in Verilator, outside CI |
 | `make model` | The Murphi models of the coherence protocol (`dv/murphi`, needs the `rumur` package), outside CI |
@@ -167,10 +167,10 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   frame at bring-up, an APB write on die 1 takes 40 to 71 cycles, against the
   16 cycles that `doc/interface.rst` gives without exception (the unit page of
   `lc_cfg` names the hold as an exception).
+- Timing at 533 MHz is met only in synthesis, with ideal clocks and no wire
+  parasitics (`make synth`, +129.4 ps worst setup slack at the slow corner).
 - The top-level suite has no semaphore test yet. The semaphore RTL has been
   run only against directed checks outside the suite (operations, faults,
   notifications, a peer reset, and the port latency formulas of the
   interface specification at 96 arrival phases).
-- Timing at 533 MHz is met only in synthesis, with ideal clocks and no wire
-  parasitics (`make synth`, +129.4 ps worst setup slack at the slow corner).
 - `make formal` is not part of CI yet, and there is no layout target.
