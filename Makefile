@@ -7,6 +7,7 @@ JOBS ?= $(shell nproc)
 RTL_F := rtl/lc_bridge.f
 TB_F := dv/tb/tb.f
 LINK_F := dv/link/tb.f
+SF_F := dv/sf/tb.f
 
 VERILATOR ?= verilator
 VERILATOR_SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal \
@@ -16,7 +17,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal \
 # The command CI runs
 ci: lint test elab mutants
 
-.PHONY: ci all formal lint test test-top test-link elab mutants model clean
+.PHONY: ci all formal lint test test-top test-link test-sf elab mutants model clean
 
 all: lint test elab
 
@@ -40,10 +41,17 @@ $(BUILD)/link/obj/Vtb_link: $(shell cat $(RTL_F) $(LINK_F) 2>/dev/null | grep -v
 test-link: $(BUILD)/link/obj/Vtb_link
 	scripts/run_tests.sh $< dv/link/tests.txt dv/known_issues.txt $(BUILD)/link/logs
 
+$(BUILD)/sf/obj/Vtb_sf: $(shell cat $(RTL_F) $(SF_F) 2>/dev/null | grep -v '^[-+]')
+	mkdir -p $(BUILD)/sf/obj
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -f $(RTL_F) -f $(SF_F) --top-module tb_sf -Mdir $(BUILD)/sf/obj
+
+test-sf: $(BUILD)/sf/obj/Vtb_sf
+	scripts/run_tests.sh $< dv/sf/tests.txt dv/known_issues.txt $(BUILD)/sf/logs
+
 test-top: $(BUILD)/top/obj/Vtb_top
 	scripts/run_tests.sh $< dv/tb/tests.txt dv/known_issues.txt $(BUILD)/top/logs
 
-test: test-link test-top
+test: test-link test-sf test-top
 
 # Elaboration checks: no latch, combinational loop, undriven or multiply driven net
 elab:

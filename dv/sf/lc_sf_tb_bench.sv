@@ -1,0 +1,282 @@
+// One lc_sf with its home stimulus, reference model and scoreboard
+
+module lc_sf_tb_bench
+  import lc_pkg::*;
+  import lc_sf_pkg::*;
+  import lc_sf_tb_pkg::*;
+(
+    input logic     clk_i,
+    input lc_time_t time_i
+);
+
+  localparam lc_tables_t Tables = lc_default_tables();
+
+  logic rst_n;
+  logic [MaxDomains-1:0] recovery;
+  logic init_done;
+  logic [MaxDomains-1:0] sweep_start;
+  logic [MaxDomains-1:0] sweep_busy;
+  logic req_valid;
+  lc_sf_req_t req;
+  lc_sf_start_t start;
+  logic cancel_valid;
+  lc_sf_cancel_t cancel;
+  lc_sf_label_t label;
+  logic act_valid;
+  lc_sf_act_t act;
+  logic [EventPorts-1:0] event_valid;
+  lc_sf_event_t [EventPorts-1:0] events;
+  logic [HoldPorts-1:0] hold_valid;
+  lc_sf_hold_t [HoldPorts-1:0] holds;
+  logic [HoldPorts-1:0] release_valid;
+  hold_slot_t [HoldPorts-1:0] release_slot;
+  domain_t [Queries-1:0] query_domain;
+  line_offset_t [Queries-1:0] query_line;
+  lc_sf_query_t [Queries-1:0] query;
+  lc_sf_entry_t [MaxDomains-1:0][Entries-1:0] entries;
+
+  lc_sf u_sf (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .time_i         (time_i),
+      .tables_i       (Tables),
+      .recovery_i     (recovery),
+      .init_done_o    (init_done),
+      .sweep_start_i  (sweep_start),
+      .sweep_busy_o   (sweep_busy),
+      .req_valid_i    (req_valid),
+      .req_i          (req),
+      .start_o        (start),
+      .cancel_valid_o (cancel_valid),
+      .cancel_o       (cancel),
+      .label_i        (label),
+      .act_valid_o    (act_valid),
+      .act_o          (act),
+      .event_valid_i  (event_valid),
+      .event_i        (events),
+      .hold_valid_i   (hold_valid),
+      .hold_i         (holds),
+      .release_valid_i(release_valid),
+      .release_slot_i (release_slot),
+      .query_domain_i (query_domain),
+      .query_line_i   (query_line),
+      .query_o        (query),
+      .entry_o        (entries)
+  );
+
+  lc_sf_tb_model model;
+  lc_sf_tb_home home;
+  string name;
+  bit enabled;
+  longint cycle;
+  int unsigned query_rng;
+  logic [MaxDomains-1:0] sweep_request;
+  int sweep_when_tc[MaxDomains];
+  bit sweep_busy_seen[MaxDomains];
+  expect_t exp;
+  inputs_t in;
+  int checks;
+
+  function automatic void setup(string bench_name, int unsigned seed);
+    name = bench_name;
+    model = new(Tables);
+    home = new(Tables, seed);
+    query_rng = seed + 99;
+    enabled = 1'b1;
+  endfunction
+
+  task automatic mismatch(string what);
+    fail($sformatf("%s cycle %0d: %s", name, cycle, what));
+  endtask
+
+  // Entry table against the model
+  task automatic check_entries();
+    for (int d = 0; d < MaxDomains; d++) begin
+      for (int e = 0; e < Entries; e++) begin
+        lc_sf_entry_t m = model.entry[d][e];
+        lc_sf_entry_t r = entries[d][e];
+        string where = $sformatf("entry d%0d htn %0d", d, e);
+        if (r.valid !== m.valid) mismatch($sformatf("%s valid %0d, model %0d", where, r.valid, m.valid));
+        if (!m.valid) continue;
+        if (r.line !== m.line || r.kind !== m.kind)
+          mismatch($sformatf("%s line %h kind %s, model line %h kind %s", where, r.line, r.kind.name(), m.line,
+                             m.kind.name()));
+        if ({r.in_pipe, r.local_snoop, r.peer_snoop, r.write_needed, r.write_busy, r.rsp_pending} !==
+            {m.in_pipe, m.local_snoop, m.peer_snoop, m.write_needed, m.write_busy, m.rsp_pending})
+          mismatch($sformatf(
+                   "%s flags in_pipe/local/peer/wneed/wbusy/rsp %b%b%b%b%b%b, model %b%b%b%b%b%b", where,
+                   r.in_pipe, r.local_snoop, r.peer_snoop, r.write_needed, r.write_busy, r.rsp_pending,
+                   m.in_pipe, m.local_snoop, m.peer_snoop, m.write_needed, m.write_busy, m.rsp_pending));
+        if (m.kind == LC_SF_KIND_BACK_INV) continue;
+        if (r.op !== m.op || r.source !== m.source || r.recovery !== m.recovery)
+          mismatch($sformatf("%s op %s source %s recovery %b, model %s %s %b", where, r.op.name(),
+                             r.source.name(), r.recovery, m.op.name(), m.source.name(), m.recovery));
+        if (!m.in_pipe && has_label(m.op) && r.denied !== m.denied)
+          mismatch($sformatf("%s denied %b, model %b", where, r.denied, m.denied));
+        if (!m.in_pipe && is_read(m.op) && r.writable !== m.writable)
+          mismatch($sformatf("%s writable %b, model %b", where, r.writable, m.writable));
+      end
+    end
+  endtask
+
+  // Outputs of this cycle against the model
+  task automatic check_outputs();
+    string op = in.req_valid ? op_name(in.req) : "";
+    if (!in.req_valid && start.started !== 1'b0) mismatch("start_o.started without a request");
+    if (exp.start_check) begin
+      if (start.started !== exp.started)
+        mismatch($sformatf("%s started %b, model %b (busy %b full %b, model %b %b)", op, start.started,
+                           exp.started, start.busy, start.full, exp.busy, exp.full));
+      if (exp.busy_care && start.busy !== exp.busy)
+        mismatch($sformatf("%s busy %b, model %b", op, start.busy, exp.busy));
+      if (exp.full_care && start.full !== exp.full)
+        mismatch($sformatf("%s full %b, model %b", op, start.full, exp.full));
+      if (exp.htn_care && start.htn !== exp.htn)
+        mismatch($sformatf("%s htn %0d, model %0d", op, start.htn, exp.htn));
+    end
+    if (cancel_valid !== exp.cancel_valid)
+      mismatch($sformatf("cancel_valid %b, model %b", cancel_valid, exp.cancel_valid));
+    if (exp.cancel_valid && cancel !== exp.cancel)
+      mismatch($sformatf("cancel %p, model %p", cancel, exp.cancel));
+    if (act_valid !== exp.act_valid) mismatch($sformatf("act_valid %b, model %b", act_valid, exp.act_valid));
+    if (exp.act_valid) begin
+      lc_sf_act_t a = act;
+      lc_sf_act_t m = exp.act;
+      string what = $sformatf("act of %s %s d%0d line %h htn %0d", m.source.name(), m.op.name(), m.domain,
+                              m.line, m.htn);
+      if ({a.domain, a.op, a.source, a.line, a.htn, a.id} !== {m.domain, m.op, m.source, m.line, m.htn, m.id})
+        mismatch($sformatf("%s: operation fields %p", what, a));
+      if ({a.denied, a.recovery, a.untracked} !== {m.denied, m.recovery, m.untracked})
+        mismatch($sformatf("%s: denied/recovery/untracked %b%b%b, model %b%b%b", what, a.denied, a.recovery,
+                           a.untracked, m.denied, m.recovery, m.untracked));
+      if (exp.old_care && a.filter_old !== m.filter_old)
+        mismatch($sformatf("%s: filter_old %s, model %s", what, a.filter_old.name(), m.filter_old.name()));
+      if (exp.write_care && a.filter_write !== m.filter_write)
+        mismatch($sformatf("%s: filter_write %b, model %b", what, a.filter_write, m.filter_write));
+      if (exp.new_care && a.filter_new !== m.filter_new)
+        mismatch($sformatf("%s: filter_new %s, model %s", what, a.filter_new.name(), m.filter_new.name()));
+      if (a.snoop_local !== m.snoop_local || a.snoop_peer !== m.snoop_peer)
+        mismatch($sformatf("%s: snoops local %s peer %s, model %s %s", what, a.snoop_local.name(),
+                           a.snoop_peer.name(), m.snoop_local.name(), m.snoop_peer.name()));
+      if ({a.mem_data, a.mem_write} !== {m.mem_data, m.mem_write})
+        mismatch($sformatf("%s: mem_data/mem_write %b%b, model %b%b", what, a.mem_data, a.mem_write,
+                           m.mem_data, m.mem_write));
+      if (a.grant !== m.grant)
+        mismatch($sformatf("%s: grant %s, model %s", what, a.grant.name(), m.grant.name()));
+      if (a.victim !== m.victim) mismatch($sformatf("%s: victim %b, model %b", what, a.victim, m.victim));
+      if (exp.victim_care && {a.victim_line, a.victim_htn, a.victim_snoop} !==
+          {m.victim_line, m.victim_htn, m.victim_snoop})
+        mismatch($sformatf("%s: victim line %h htn %0d snoop %s, model %h %0d %s", what, a.victim_line,
+                           a.victim_htn, a.victim_snoop.name(), m.victim_line, m.victim_htn,
+                           m.victim_snoop.name()));
+    end
+  endtask
+
+  task automatic check_queries();
+    for (int q = 0; q < Queries; q++) begin
+      lc_sf_query_t m = model.query(query_domain[q], query_line[q]);
+      if (query[q].entry_hit !== m.entry_hit || query[q].hold_hit !== m.hold_hit ||
+          (m.entry_hit && query[q].htn !== m.htn) || (m.hold_hit && query[q].hold_slot !== m.hold_slot))
+        mismatch($sformatf("query %0d d%0d line %h: %p, model %p", q, query_domain[q], query_line[q], query[q],
+                           m));
+    end
+  endtask
+
+  task automatic check_sweeps();
+    int s = model.init_state();
+    if (s == 0 && init_done !== 1'b0) mismatch("init_done_o high before the initialization sweep can end");
+    if (s == 2 && init_done !== 1'b1) mismatch("init_done_o low after the initialization sweep");
+    for (int d = 0; d < MaxDomains; d++) begin
+      int w = model.sweep_state(d);
+      if (w == 2 && sweep_busy[d] !== 1'b1) mismatch($sformatf("sweep_busy_o[%0d] low during the sweep", d));
+      if (w == 0 && sweep_busy[d] !== 1'b0) mismatch($sformatf("sweep_busy_o[%0d] high with no sweep", d));
+    end
+  endtask
+
+  // Queries aim at lines the table or holds may hold
+  function automatic line_offset_t query_pick(int q);
+    query_rng = query_rng * 1103515245 + 12345;
+    query_domain[q] = domain_t'(query_rng[25:24]);
+    if (query_rng[20]) begin
+      int d = int'(query_domain[q]);
+      return model.entry[d][query_rng[15:10]].line;
+    end
+    for (int s = 0; s < HoldSlots; s++) begin
+      int k = (int'(query_rng[15:8]) + s) % HoldSlots;
+      if (model.hold_valid[k] && model.hold_domain[k] == query_domain[q]) return model.hold_line[k];
+    end
+    return line_offset_t'(query_rng[30:9]);
+  endfunction
+
+  initial begin
+    rst_n = 1'b0;
+
+    cycle = 0;
+    checks = 0;
+    sweep_request = '0;
+    foreach (sweep_when_tc[d]) sweep_when_tc[d] = -1;
+    recovery = '0;
+    sweep_start = '0;
+    req_valid = 1'b0;
+    req = '0;
+    label = '0;
+    event_valid = '0;
+    events = '0;
+    hold_valid = '0;
+    holds = '0;
+    release_valid = '0;
+    release_slot = '0;
+    query_domain = '0;
+    query_line = '0;
+    wait (enabled);
+    repeat (3) @(posedge clk_i);
+    forever begin
+      @(posedge clk_i);
+      #1;
+      if (!rst_n) begin
+        cycle = 0;
+        model.reset();
+      end
+      in = '{default: 0};
+      in.time_now = time_i;
+      for (int d = 0; d < MaxDomains; d++) begin
+        if (sweep_when_tc[d] >= 0 && time_i.run && Tables.home_owner[time_i.turn] == domain_t'(d) &&
+            int'(time_i.turn_cycle) == sweep_when_tc[d]) begin
+          sweep_request[d] = 1'b1;
+          sweep_when_tc[d] = -1;
+        end
+      end
+      in.sweep_start = sweep_request;
+      sweep_request = '0;
+      home.drive(in, cycle, model);
+      for (int q = 0; q < Queries; q++) begin
+        query_line[q] = query_pick(q);
+        in.query_domain[q] = query_domain[q];
+        in.query_line[q] = query_line[q];
+      end
+      recovery = in.recovery;
+      sweep_start = in.sweep_start;
+      req_valid = in.req_valid;
+      req = in.req;
+      label = in.label;
+      event_valid = in.event_valid;
+      events = in.events;
+      hold_valid = in.hold_valid;
+      holds = in.holds;
+      release_valid = in.release_valid;
+      release_slot = in.release_slot;
+      #1;
+      check_entries();
+      check_queries();
+      check_sweeps();
+      exp = model.step(in);
+      check_outputs();
+      home.observe(cycle, in, exp);
+      checks++;
+      if ($test$plusargs("trace") && cycle % 500 == 0) $display("%s cycle %0d init %0d count %0d started %0d refused %0d q0 %0d", name, cycle, model.init_state(), model.init_count, home.n_started, home.n_refused, home.queue[0].size());
+      cycle++;
+      if (!rst_n) rst_n = 1'b1;
+    end
+  end
+
+endmodule

@@ -1,0 +1,1032 @@
+// Snoop filter testbench: reference model and home stimulus
+
+package lc_sf_tb_pkg;
+
+  import lc_pkg::*;
+  import lc_sf_pkg::*;
+
+  localparam int unsigned Ways = 16;
+  localparam int unsigned Entries = SfEntries;
+  localparam int unsigned HoldSlots = SfHoldSlots;
+  localparam int unsigned EventPorts = 4;
+  localparam int unsigned HoldPorts = 2;
+  localparam int unsigned Queries = 2;
+  localparam int unsigned SweepSets = 1024;
+
+  // Cycles after the last sweep turn in which the end of a sweep is not judged
+  localparam int unsigned SweepSlack = 8;
+
+  string test_name = "";
+  bit failed;
+
+  function automatic void fail(string msg);
+    if (!failed) begin
+      failed = 1'b1;
+      $display("TEST FAILED %s: %s", test_name, msg);
+    end
+    $fatal(1, "%s", msg);
+  endfunction
+
+  typedef struct packed {
+    logic [11:0]  tag;
+    lc_sf_state_e state;
+  } way_t;
+
+  // Operation classes
+  function automatic bit is_read(lc_sf_op_e op);
+    return op inside {LC_SF_OP_READ_SHARED, LC_SF_OP_READ_UNIQUE, LC_SF_OP_CLEAN_UNIQUE};
+  endfunction
+
+  function automatic bit is_peer_read(lc_sf_req_t req);
+    return is_read(req.op) && req.source == LC_SF_SRC_PEER;
+  endfunction
+
+  function automatic bit has_label(lc_sf_op_e op);
+    return is_read(op) || op == LC_SF_OP_WRITE_BACK;
+  endfunction
+
+  function automatic bit reads_filter(lc_sf_req_t req);
+    if (is_read(req.op) || req.op == LC_SF_OP_RECALL) return 1'b1;
+    if (req.op inside {LC_SF_OP_WRITE_BACK, LC_SF_OP_EVICT}) return req.source == LC_SF_SRC_PEER;
+    return 1'b0;
+  endfunction
+
+  function automatic lc_sf_kind_e kind_of(lc_sf_req_t req);
+    case (req.op)
+      LC_SF_OP_WRITE_BACK: return LC_SF_KIND_WRITE_BACK;
+      LC_SF_OP_EVICT: return LC_SF_KIND_EVICT;
+      LC_SF_OP_RECALL: return LC_SF_KIND_RECALL;
+      default: return req.source == LC_SF_SRC_PEER ? LC_SF_KIND_PEER_READ : LC_SF_KIND_LOCAL_READ;
+    endcase
+  endfunction
+
+  function automatic int unsigned turn_cycle_of(lc_sf_op_e op);
+    if (is_read(op)) return 0;
+    if (op inside {LC_SF_OP_WRITE_BACK, LC_SF_OP_DIRTY_WRITE}) return 1;
+    return 2;
+  endfunction
+
+  function automatic int unsigned set_of(line_offset_t line);
+    return int'(line[9:0]);
+  endfunction
+
+  function automatic string op_name(lc_sf_req_t req);
+    string src;
+    src = req.source == LC_SF_SRC_LOCAL ? "local" : req.source == LC_SF_SRC_PEER ? "peer" : "orphan";
+    return $sformatf("%s %s d%0d line %h", src, req.op.name(), req.domain, req.line);
+  endfunction
+
+  // One operation in the pipeline
+  typedef struct {
+    bit           valid;
+    lc_sf_req_t   req;
+    int           htn;
+    bit           recovery;
+    bit           drop;
+    lc_sf_state_e x;
+    int           way;
+    bit           write_pre;
+    lc_sf_state_e filter_new;
+    lc_sf_snoop_e snoop_local;
+    lc_sf_snoop_e snoop_peer;
+    bit           mem_data;
+    bit           mem_write;
+    lc_sf_grant_e grant_writable;
+    lc_sf_grant_e grant_read_only;
+    bit           untracked;
+    bit           victim;
+    line_offset_t victim_line;
+    int           victim_htn;
+  } op_t;
+
+  function automatic op_t no_op();
+    op_t o;
+    o.valid = 1'b0;
+    o.req = '0;
+    o.htn = 0;
+    o.recovery = 1'b0;
+    o.drop = 1'b0;
+    o.x = LC_SF_I;
+    o.way = -1;
+    o.write_pre = 1'b0;
+    o.filter_new = LC_SF_I;
+    o.snoop_local = LC_SF_SNP_NONE;
+    o.snoop_peer = LC_SF_SNP_NONE;
+    o.mem_data = 1'b0;
+    o.mem_write = 1'b0;
+    o.grant_writable = LC_SF_GRANT_NONE;
+    o.grant_read_only = LC_SF_GRANT_NONE;
+    o.untracked = 1'b0;
+    o.victim = 1'b0;
+    o.victim_line = '0;
+    o.victim_htn = 0;
+    return o;
+  endfunction
+
+  // Inputs of one cycle
+  typedef struct {
+    lc_time_t                               time_now;
+    logic [MaxDomains-1:0]                  recovery;
+    logic [MaxDomains-1:0]                  sweep_start;
+    logic                                   req_valid;
+    lc_sf_req_t                             req;
+    lc_sf_label_t                           label;
+    logic [EventPorts-1:0]                  event_valid;
+    lc_sf_event_t [EventPorts-1:0]          events;
+    logic [HoldPorts-1:0]                   hold_valid;
+    lc_sf_hold_t [HoldPorts-1:0]            holds;
+    logic [HoldPorts-1:0]                   release_valid;
+    hold_slot_t [HoldPorts-1:0]             release_slot;
+    domain_t [Queries-1:0]                  query_domain;
+    line_offset_t [Queries-1:0]             query_line;
+  } inputs_t;
+
+  // Expected outputs of one cycle, with the fields the contract fixes
+  typedef struct {
+    bit           start_check;
+    bit           started;
+    bit           busy_care;
+    bit           busy;
+    bit           full_care;
+    bit           full;
+    bit           htn_care;
+    htn_t         htn;
+    bit           cancel_valid;
+    lc_sf_cancel_t cancel;
+    bit           act_valid;
+    lc_sf_act_t   act;
+    bit           old_care;
+    bit           write_care;
+    bit           new_care;
+    bit           victim_care;
+  } expect_t;
+
+  class lc_sf_tb_model;
+    lc_tables_t tables;
+    way_t filt[int];
+    lc_sf_entry_t entry[MaxDomains][Entries];
+    bit hold_valid[HoldSlots];
+    domain_t hold_domain[HoldSlots];
+    line_offset_t hold_line[HoldSlots];
+    int victim_ptr[MaxDomains];
+    op_t pipe[4];
+    op_t last_write;
+    longint cycle;
+
+    // Sweeps: counted turn cycles 3 and the cycle of the last one
+    int init_count;
+    longint init_end;
+    bit sweep_on[MaxDomains];
+    int sweep_count[MaxDomains];
+    longint sweep_end[MaxDomains];
+
+    // Coverage
+    int cov[string];
+
+    function new(lc_tables_t t);
+      tables = t;
+      reset();
+    endfunction
+
+    function void reset();
+      filt.delete();
+      foreach (entry[d, e]) entry[d][e] = '0;
+      foreach (hold_valid[s]) hold_valid[s] = 1'b0;
+      foreach (victim_ptr[d]) victim_ptr[d] = 0;
+      foreach (pipe[i]) pipe[i] = no_op();
+      last_write = no_op();
+      cycle = 0;
+      init_count = 0;
+      init_end = -1;
+      foreach (sweep_on[d]) begin
+        sweep_on[d] = 1'b0;
+        sweep_count[d] = 0;
+        sweep_end[d] = -1;
+      end
+    endfunction
+
+    function void hit(string key);
+      if (cov.exists(key)) cov[key]++;
+      else cov[key] = 1;
+    endfunction
+
+    function int count(string key);
+      return cov.exists(key) ? cov[key] : 0;
+    endfunction
+
+    function way_t way_at(int unsigned set, int unsigned way);
+      int key = int'(set * Ways + way);
+      return filt.exists(key) ? filt[key] : '0;
+    endfunction
+
+    // 0 not done, 1 not judged, 2 done
+    function int init_state();
+      if (init_count < SweepSets - 1) return 0;
+      if (init_end >= 0 && cycle > init_end + SweepSlack) return 2;
+      return 1;
+    endfunction
+
+    // 0 idle, 1 not judged, 2 running
+    function int sweep_state(int d);
+      if (!sweep_on[d]) return 0;
+      if (sweep_count[d] < SweepSets - 1) return 2;
+      if (sweep_end[d] >= 0 && cycle > sweep_end[d] + SweepSlack) return 0;
+      return 1;
+    endfunction
+
+    function int free_count(int d);
+      int n = 0;
+      for (int e = 0; e < Entries; e++) if (!entry[d][e].valid) n++;
+      return n;
+    endfunction
+
+    function int line_entry(int d, line_offset_t line);
+      for (int e = 0; e < Entries; e++) if (entry[d][e].valid && entry[d][e].line == line) return e;
+      return -1;
+    endfunction
+
+    function int line_hold(int d, line_offset_t line);
+      for (int s = 0; s < HoldSlots; s++)
+        if (hold_valid[s] && hold_domain[s] == d && hold_line[s] == line) return s;
+      return -1;
+    endfunction
+
+    function bit table_idle(int d);
+      for (int e = 0; e < Entries; e++) if (entry[d][e].valid) return 0;
+      for (int i = 0; i < 4; i++) if (pipe[i].valid && pipe[i].req.domain == d) return 0;
+      return 1;
+    endfunction
+
+    function lc_sf_query_t query(domain_t d, line_offset_t line);
+      lc_sf_query_t q = '0;
+      int e = line_entry(d, line);
+      int s = line_hold(d, line);
+      if (e >= 0) begin
+        q.entry_hit = 1'b1;
+        q.htn = htn_t'(e);
+      end
+      if (s >= 0) begin
+        q.hold_hit = 1'b1;
+        q.hold_slot = hold_slot_t'(s);
+      end
+      return q;
+    endfunction
+
+    // Decision table
+    function void decide(ref op_t o, input lc_sf_state_e x, input bit hit_way);
+      bit snoop;
+      o.x = x;
+      o.write_pre = 1'b0;
+      o.filter_new = LC_SF_I;
+      o.snoop_local = LC_SF_SNP_NONE;
+      o.snoop_peer = LC_SF_SNP_NONE;
+      o.mem_data = 1'b0;
+      o.mem_write = 1'b0;
+      o.grant_writable = LC_SF_GRANT_NONE;
+      o.grant_read_only = LC_SF_GRANT_NONE;
+      o.untracked = 1'b0;
+      case (o.req.op)
+        LC_SF_OP_READ_SHARED, LC_SF_OP_READ_UNIQUE, LC_SF_OP_CLEAN_UNIQUE: begin
+          o.mem_data = 1'b1;
+          if (o.req.source == LC_SF_SRC_LOCAL) begin
+            if (o.req.op == LC_SF_OP_READ_SHARED) snoop = x == LC_SF_U || o.recovery;
+            else snoop = x != LC_SF_I || o.recovery;
+            if (snoop) begin
+              o.snoop_peer = LC_SF_SNP_INV;
+              o.write_pre = hit_way;
+            end
+            if (o.req.op == LC_SF_OP_READ_SHARED) begin
+              o.grant_writable = (x == LC_SF_S && !snoop) ? LC_SF_GRANT_S : LC_SF_GRANT_E;
+              o.grant_read_only = LC_SF_GRANT_S;
+            end else begin
+              o.grant_writable = LC_SF_GRANT_E;
+              o.grant_read_only = LC_SF_GRANT_E;
+            end
+          end else begin
+            // A clean-unique comes from a peer that holds the line, so a hit is expected
+            o.untracked = hit_way && o.req.op != LC_SF_OP_CLEAN_UNIQUE;
+            o.write_pre = 1'b1;
+            if (o.req.op == LC_SF_OP_READ_SHARED) begin
+              o.snoop_local = LC_SF_SNP_SHARED;
+              o.filter_new = LC_SF_S;
+              o.grant_writable = LC_SF_GRANT_S;
+            end else begin
+              o.snoop_local = LC_SF_SNP_INV;
+              o.filter_new = LC_SF_U;
+              o.grant_writable = LC_SF_GRANT_E;
+              if (o.req.op == LC_SF_OP_CLEAN_UNIQUE && x != LC_SF_I) begin
+                o.grant_writable = LC_SF_GRANT_UNIQUE_ONLY;
+                o.mem_data = 1'b0;
+              end
+            end
+            o.grant_read_only = o.grant_writable;
+          end
+        end
+        LC_SF_OP_WRITE_BACK: begin
+          o.mem_write = 1'b1;
+          if (o.req.source == LC_SF_SRC_PEER) begin
+            o.write_pre = hit_way;
+            o.untracked = x != LC_SF_U;
+          end
+        end
+        LC_SF_OP_EVICT: begin
+          o.write_pre = hit_way;
+          o.untracked = x == LC_SF_I;
+        end
+        LC_SF_OP_RECALL: begin
+          o.snoop_local = LC_SF_SNP_INV;
+          if (x != LC_SF_I || o.recovery) o.snoop_peer = LC_SF_SNP_INV;
+          o.write_pre = hit_way;
+        end
+        default: o.mem_write = 1'b1;
+      endcase
+    endfunction
+
+    function bit owns(int d, int way);
+      return tables.group_owner[way] == domain_t'(d);
+    endfunction
+
+    // One cycle: expected outputs from the state of this cycle, then the next state
+    function expect_t step(inputs_t in);
+      expect_t exp = '{default: 0};
+      op_t s0 = no_op();
+      op_t s1 = pipe[1];
+      op_t s3 = pipe[3];
+      lc_sf_entry_t next[MaxDomains][Entries];
+      bit run = in.time_now.run;
+      int tc = int'(in.time_now.turn_cycle);
+      int owner = int'(tables.home_owner[in.time_now.turn]);
+      bit cancel_now = 1'b0;
+      int victim_entry = -1;
+      op_t prev_write = last_write;
+
+      next = entry;
+
+      // Sweep starts drop the filter writes in flight
+      for (int d = 0; d < MaxDomains; d++) begin
+        if (in.sweep_start[d] && init_state() == 2) begin
+          for (int i = 1; i < 4; i++) if (pipe[i].valid && pipe[i].req.domain == d) pipe[i].drop = 1'b1;
+          s1 = pipe[1];
+          s3 = pipe[3];
+          if (in.req_valid && in.req.domain == d) fail("test offered an operation in its domain's sweep start cycle");
+        end
+      end
+
+      // Stage 3
+      if (s3.valid) begin
+        lc_sf_act_t a = '0;
+        bit denied = has_label(s3.req.op) && !in.label.allow;
+        a.domain = s3.req.domain;
+        a.op = s3.req.op;
+        a.source = s3.req.source;
+        a.line = s3.req.line;
+        a.htn = s3.req.op == LC_SF_OP_DIRTY_WRITE ? s3.req.htn : htn_t'(s3.htn);
+        a.id = s3.req.id;
+        a.denied = denied;
+        a.recovery = s3.recovery;
+        a.untracked = s3.untracked;
+        a.filter_old = s3.x;
+        a.filter_write = s3.write_pre && !denied && !s3.drop;
+        a.filter_new = s3.filter_new;
+        a.snoop_local = (denied && s3.snoop_local != LC_SF_SNP_NONE) ? LC_SF_SNP_PROBE : s3.snoop_local;
+        a.snoop_peer = (denied && s3.snoop_peer != LC_SF_SNP_NONE) ? LC_SF_SNP_PROBE : s3.snoop_peer;
+        a.mem_data = s3.mem_data;
+        a.mem_write = s3.mem_write;
+        a.grant = in.label.write_allow ? s3.grant_writable : s3.grant_read_only;
+        a.victim = s3.victim;
+        a.victim_line = s3.victim_line;
+        a.victim_htn = htn_t'(s3.victim_htn);
+        a.victim_snoop = s3.victim ? (denied ? LC_SF_SNP_PROBE : LC_SF_SNP_INV) : LC_SF_SNP_NONE;
+        exp.act_valid = 1'b1;
+        exp.act = a;
+        exp.old_care = reads_filter(s3.req);
+        exp.write_care = !s3.drop;
+        exp.new_care = a.filter_write;
+        exp.victim_care = s3.victim;
+
+        last_write = a.filter_write ? s3 : no_op();
+        if (a.filter_write) begin
+          int key = int'(set_of(s3.req.line) * Ways + s3.way);
+          filt[key] = '{tag: s3.req.line[21:10], state: s3.filter_new};
+        end
+
+        // Table flags of stage 3
+        if (s3.req.op != LC_SF_OP_DIRTY_WRITE) begin
+          int d = int'(s3.req.domain);
+          next[d][s3.htn].in_pipe = 1'b0;
+          if (has_label(s3.req.op)) begin
+            next[d][s3.htn].denied = denied;
+            next[d][s3.htn].writable = in.label.write_allow;
+          end
+          next[d][s3.htn].local_snoop = a.snoop_local != LC_SF_SNP_NONE;
+          next[d][s3.htn].peer_snoop = a.snoop_peer != LC_SF_SNP_NONE;
+          if (s3.req.op == LC_SF_OP_WRITE_BACK) next[d][s3.htn].write_busy = 1'b1;
+          if (is_read(s3.req.op)) next[d][s3.htn].rsp_pending = 1'b1;
+          if (s3.victim) begin
+            next[d][s3.victim_htn].in_pipe = 1'b0;
+            next[d][s3.victim_htn].peer_snoop = 1'b1;
+          end
+        end
+        hit($sformatf("act %s %s x=%s den=%0d rec=%0d", s3.req.source.name(), s3.req.op.name(),
+                      s3.x.name(), denied, s3.recovery));
+        if (s3.victim) hit("victim");
+        if (s3.drop) hit("dropped write");
+      end
+
+      if (!s3.valid) last_write = no_op();
+
+      // Stage 0
+      if (in.req_valid) begin
+        int d = int'(in.req.domain);
+        bit refused = 1'b0;
+        exp.start_check = 1'b1;
+        if (!run || tc == 3 || owner != d || turn_cycle_of(in.req.op) != tc)
+          fail($sformatf("test offered %s outside its turn cycle", op_name(in.req)));
+        if (init_state() == 1 || (in.req.source == LC_SF_SRC_PEER && sweep_state(d) == 1))
+          fail($sformatf("test offered %s where the contract gives no result", op_name(in.req)));
+        if (init_state() == 0 || (in.req.source == LC_SF_SRC_PEER && sweep_state(d) == 2)) begin
+          refused = 1'b1;
+          hit(init_state() == 0 ? "refused before init" : "refused in sweep");
+        end else if (in.req.op == LC_SF_OP_DIRTY_WRITE) begin
+          exp.started = 1'b1;
+          exp.busy_care = 1'b1;
+          exp.full_care = 1'b1;
+        end else begin
+          int need = 1;
+          bit busy = line_entry(d, in.req.line) >= 0;
+          if (!(in.req.op inside {LC_SF_OP_WRITE_BACK, LC_SF_OP_EVICT}) && line_hold(d, in.req.line) >= 0)
+            busy = 1'b1;
+          if (is_peer_read(in.req)) need++;
+          if (pipe[1].valid && pipe[1].req.domain == d && is_peer_read(pipe[1].req)) need++;
+          exp.busy_care = 1'b1;
+          exp.busy = busy;
+          if (!busy) begin
+            exp.full_care = 1'b1;
+            exp.full = free_count(d) < need;
+          end
+          exp.started = !busy && !exp.full;
+          if (busy) hit("refused busy");
+          else if (exp.full) hit(is_peer_read(in.req) ? "refused full peer read" : "refused full");
+          if (exp.full && need == 2 && !is_peer_read(in.req)) hit("refused full behind a peer read");
+          if (exp.started) begin
+            for (int e = 0; e < Entries; e++) begin
+              if (!entry[d][e].valid) begin
+                s0.htn = e;
+                break;
+              end
+            end
+            exp.htn_care = 1'b1;
+            exp.htn = htn_t'(s0.htn);
+          end
+        end
+        if (exp.started) begin
+          s0.valid = 1'b1;
+          s0.req = in.req;
+          s0.recovery = in.recovery[d];
+          if (in.req.op == LC_SF_OP_DIRTY_WRITE) begin
+            next[d][in.req.htn].write_busy = 1'b1;
+            next[d][in.req.htn].write_needed = 1'b0;
+          end else begin
+            lc_sf_entry_t n = '0;
+            n.valid = 1'b1;
+            n.line = in.req.line;
+            n.kind = kind_of(in.req);
+            n.op = in.req.op;
+            n.source = in.req.source;
+            n.recovery = in.recovery[d];
+            n.in_pipe = 1'b1;
+            next[d][s0.htn] = n;
+          end
+        end
+      end
+
+      // Stage 1
+      if (s1.valid) begin
+        int d = int'(s1.req.domain);
+        int unsigned set = set_of(s1.req.line);
+        lc_sf_state_e x = LC_SF_I;
+        int hit_way = -1;
+        int free_way = -1;
+        if (reads_filter(s1.req)) begin
+          for (int w = 0; w < Ways; w++) begin
+            way_t v;
+            if (!owns(d, w)) continue;
+            v = way_at(set, w);
+            if (v.state != LC_SF_I && v.tag == s1.req.line[21:10]) begin
+              x = v.state;
+              hit_way = w;
+            end else if (v.state == LC_SF_I && free_way < 0) begin
+              free_way = w;
+            end
+          end
+        end
+        decide(s1, x, hit_way >= 0);
+        s1.way = hit_way;
+        if (is_peer_read(s1.req) && hit_way < 0) begin
+          if (free_way >= 0) begin
+            s1.way = free_way;
+          end else begin
+            int v = -1;
+            for (int i = 0; i < Ways; i++) begin
+              int w = (victim_ptr[d] + i) % Ways;
+              if (owns(d, w)) begin
+                v = w;
+                break;
+              end
+            end
+            if (v < 0) fail("domain without ways");
+            victim_ptr[d] = (v + 1) % Ways;
+            s1.way = v;
+            s1.victim = 1'b1;
+            s1.victim_line = {way_at(set, v).tag, set[9:0]};
+            if (line_entry(d, s1.victim_line) >= 0 || line_hold(d, s1.victim_line) >= 0 ||
+                (s0.valid && s0.req.domain == d && s0.req.op != LC_SF_OP_DIRTY_WRITE &&
+                 s0.req.line == s1.victim_line)) begin
+              cancel_now = 1'b1;
+            end else begin
+              for (int e = Entries - 1; e >= 0; e--) begin
+                if (!entry[d][e].valid) begin
+                  victim_entry = e;
+                  break;
+                end
+              end
+              if (victim_entry < 0) fail("model: no entry for a victim");
+              s1.victim_htn = victim_entry;
+            end
+          end
+        end
+
+        // Forwarding cases seen
+        if (pipe[2].valid && pipe[2].req.domain == d && set_of(pipe[2].req.line) == set)
+          hit("same set one cycle apart");
+        if (s3.valid && s3.req.domain == d && set_of(s3.req.line) == set && s3.write_pre)
+          hit("same set two cycles apart");
+        if (prev_write.valid && prev_write.req.domain == d && set_of(prev_write.req.line) == set)
+          hit("same set three cycles apart");
+
+        if (cancel_now) begin
+          exp.cancel_valid = 1'b1;
+          exp.cancel.domain = s1.req.domain;
+          exp.cancel.op = s1.req.op;
+          exp.cancel.source = s1.req.source;
+          exp.cancel.line = s1.req.line;
+          exp.cancel.id = s1.req.id;
+          next[d][s1.htn] = '0;
+          s1.valid = 1'b0;
+          hit("cancel");
+        end else if (victim_entry >= 0) begin
+          lc_sf_entry_t n = '0;
+          n.valid = 1'b1;
+          n.line = s1.victim_line;
+          n.kind = LC_SF_KIND_BACK_INV;
+          n.in_pipe = 1'b1;
+          next[d][victim_entry] = n;
+        end
+      end
+
+      // Events take effect in the next cycle
+      for (int p = 0; p < EventPorts; p++) begin
+        if (in.event_valid[p]) begin
+          int d = int'(in.events[p].domain);
+          int e = int'(in.events[p].htn);
+          case (in.events[p].kind)
+            LC_SF_EV_PEER_ANSWER: begin
+              next[d][e].peer_snoop = 1'b0;
+              if (in.events[p].dirty && !(entry[d][e].kind == LC_SF_KIND_LOCAL_READ && entry[d][e].writable))
+                next[d][e].write_needed = 1'b1;
+            end
+            LC_SF_EV_LOCAL_ANSWER: begin
+              next[d][e].local_snoop = 1'b0;
+              if (in.events[p].dirty) next[d][e].write_needed = 1'b1;
+            end
+            LC_SF_EV_DONE: next[d][e].rsp_pending = 1'b0;
+            default: next[d][e].write_busy = 1'b0;
+          endcase
+        end
+      end
+
+      // Entries with nothing outstanding close
+      for (int d = 0; d < MaxDomains; d++) begin
+        for (int e = 0; e < Entries; e++) begin
+          lc_sf_entry_t c = entry[d][e];
+          if (c.valid && !(c.in_pipe | c.local_snoop | c.peer_snoop | c.write_needed | c.write_busy |
+                           c.rsp_pending))
+            next[d][e] = '0;
+        end
+      end
+
+      // Holds
+      for (int p = 0; p < HoldPorts; p++) if (in.release_valid[p]) hold_valid[in.release_slot[p]] = 1'b0;
+      for (int p = 0; p < HoldPorts; p++) begin
+        if (in.hold_valid[p]) begin
+          hold_valid[in.holds[p].slot] = 1'b1;
+          hold_domain[in.holds[p].slot] = in.holds[p].domain;
+          hold_line[in.holds[p].slot] = in.holds[p].line;
+        end
+      end
+
+      // Sweeps
+      if (run && tc == 3) begin
+        if (init_count < SweepSets) begin
+          init_count++;
+          if (init_count == SweepSets) init_end = cycle;
+        end
+        if (sweep_on[owner] && sweep_count[owner] < SweepSets) begin
+          sweep_count[owner]++;
+          if (sweep_count[owner] == SweepSets) sweep_end[owner] = cycle;
+        end
+      end
+      for (int d = 0; d < MaxDomains; d++) begin
+        if (sweep_on[d] && sweep_state(d) == 0 && sweep_count[d] == SweepSets) sweep_on[d] = 1'b0;
+        if (in.sweep_start[d] && init_state() == 2) begin
+          sweep_on[d] = 1'b1;
+          sweep_count[d] = 0;
+          sweep_end[d] = -1;
+          foreach (filt[key]) if (owns(d, key % Ways)) filt[key] = '0;
+          hit("sweep start");
+        end
+      end
+
+      entry = next;
+      pipe[3] = pipe[2];
+      pipe[2] = s1;
+      pipe[1] = s0;
+      cycle++;
+      return exp;
+    endfunction
+  endclass
+
+  // Home side: queues of operations per domain, labels, events and holds
+  typedef struct {
+    lc_sf_req_t req;
+    bit         allow;
+    bit         write_allow;
+    int         hold_slot;
+    longint     hold_cycle;
+    int         serial;
+  } spec_t;
+
+  typedef struct {
+    int           slot;
+    line_offset_t line;
+    int           serial;
+  } hold_todo_t;
+
+  class lc_sf_tb_home;
+    lc_tables_t tables;
+    int unsigned rng[MaxDomains];
+    spec_t queue[MaxDomains][$];
+    hold_todo_t hold_todo[MaxDomains][$];
+    int release_todo[MaxDomains][$];
+    bit slot_used[HoldSlots];
+    int serial;
+    int next_id[MaxDomains];
+
+    // Per domain controls
+    bit frozen[MaxDomains];
+    bit offer_on[MaxDomains];
+    bit recovery[MaxDomains];
+    int rate[MaxDomains];
+    int recovery_rate[MaxDomains];
+    int deny_rate[MaxDomains];
+    int dirty_rate[MaxDomains];
+    int delay_max[MaxDomains];
+    int set_pool[MaxDomains][$];
+    int tag_count[MaxDomains];
+
+    // Per entry bookkeeping
+    longint due_local[MaxDomains][Entries];
+    longint due_peer[MaxDomains][Entries];
+    longint due_done[MaxDomains][Entries];
+    longint due_write[MaxDomains][Entries];
+    bit dirty_given[MaxDomains][Entries];
+    bit dirty_queued[MaxDomains][Entries];
+    lc_sf_snoop_e snoop_local_kind[MaxDomains][Entries];
+    lc_sf_snoop_e snoop_peer_kind[MaxDomains][Entries];
+    int entry_slot[MaxDomains][Entries];
+
+    // Offered and started operations by cycle
+    spec_t offered;
+    bit offered_valid;
+    spec_t started[longint];
+    int label_rng;
+
+    // Counters
+    int n_started;
+    int n_refused;
+    int n_cancelled;
+    int n_acts;
+
+    function new(lc_tables_t t, int unsigned seed);
+      tables = t;
+      for (int d = 0; d < MaxDomains; d++) begin
+        rng[d] = seed * 32'h9E37_79B9 + d * 32'h85EB_CA6B + 1;
+        frozen[d] = 1'b0;
+        offer_on[d] = 1'b1;
+        recovery[d] = 1'b0;
+        rate[d] = 0;
+        recovery_rate[d] = 0;
+        deny_rate[d] = 0;
+        dirty_rate[d] = 25;
+        delay_max[d] = 12;
+        tag_count[d] = 4;
+        next_id[d] = 0;
+        for (int e = 0; e < Entries; e++) begin
+          due_local[d][e] = -1;
+          due_peer[d][e] = -1;
+          due_done[d][e] = -1;
+          due_write[d][e] = -1;
+          dirty_given[d][e] = 1'b0;
+          dirty_queued[d][e] = 1'b0;
+          entry_slot[d][e] = -1;
+        end
+      end
+      foreach (slot_used[s]) slot_used[s] = 1'b0;
+      serial = 0;
+      label_rng = int'(seed) + 7;
+      n_started = 0;
+      n_refused = 0;
+      n_cancelled = 0;
+      n_acts = 0;
+    endfunction
+
+    // Per domain generator, so one domain's stimulus never depends on another's
+    function int unsigned draw(int d, int unsigned range);
+      int unsigned x = rng[d];
+      x ^= x << 13;
+      x ^= x >> 17;
+      x ^= x << 5;
+      rng[d] = x;
+      return range == 0 ? 0 : x % range;
+    endfunction
+
+    function int free_slot(int d, lc_sf_src_e source);
+      if (source == LC_SF_SRC_PEER) begin
+        for (int g = 0; g < MaxGroups; g++) begin
+          if (tables.group_owner[g] != domain_t'(d)) continue;
+          for (int s = 8 * g; s < 8 * g + 8; s++) if (!slot_used[s]) return s;
+        end
+      end else begin
+        int base = source == LC_SF_SRC_LOCAL ? 128 : 144;
+        for (int s = base + 4 * d; s < base + 4 * d + 4; s++) if (!slot_used[s]) return s;
+      end
+      return -1;
+    endfunction
+
+    function bit line_held(int d, line_offset_t line);
+      foreach (hold_todo[d][i]) if (hold_todo[d][i].line == line) return 1'b1;
+      foreach (queue[d][i]) if (queue[d][i].hold_slot >= 0 && queue[d][i].req.line == line) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // Queue an operation, placing its hold first for a write-back or evict
+    function int push(int d, lc_sf_op_e op, lc_sf_src_e source, line_offset_t line, bit allow = 1'b1,
+                      bit write_allow = 1'b1, bit with_hold = 1'b1);
+      spec_t s;
+      s.req = '0;
+      s.req.domain = domain_t'(d);
+      s.req.op = op;
+      s.req.source = source;
+      s.req.line = line;
+      s.req.id = AxiIdWidth'(next_id[d]++);
+      s.allow = allow;
+      s.write_allow = allow && write_allow;
+      s.hold_slot = -1;
+      s.hold_cycle = -1;
+      s.serial = serial++;
+      if (with_hold && op inside {LC_SF_OP_WRITE_BACK, LC_SF_OP_EVICT}) begin
+        s.hold_slot = free_slot(d, source);
+        if (s.hold_slot < 0) return -1;
+        slot_used[s.hold_slot] = 1'b1;
+        hold_todo[d].push_back('{slot: s.hold_slot, line: line, serial: s.serial});
+      end
+      queue[d].push_back(s);
+      return s.serial;
+    endfunction
+
+    function void push_hold(int d, int slot, line_offset_t line);
+      slot_used[slot] = 1'b1;
+      hold_todo[d].push_back('{slot: slot, line: line, serial: -1});
+    endfunction
+
+    function void push_release(int d, int slot);
+      release_todo[d].push_back(slot);
+    endfunction
+
+    // Random operation on the domain's set pool
+    function void generate_op(int d);
+      int unsigned pick;
+      line_offset_t line;
+      lc_sf_op_e op;
+      lc_sf_src_e source;
+      bit allow;
+      if (set_pool[d].size() == 0) return;
+      line[9:0] = 10'(set_pool[d][draw(d, set_pool[d].size())]);
+      line[21:10] = 12'(draw(d, tag_count[d]) + 16 * d + 1);
+      pick = draw(d, 100);
+      allow = draw(d, 100) >= deny_rate[d];
+      if (pick < 10) {op, source} = {LC_SF_OP_READ_SHARED, LC_SF_SRC_LOCAL};
+      else if (pick < 18) {op, source} = {LC_SF_OP_READ_UNIQUE, LC_SF_SRC_LOCAL};
+      else if (pick < 24) {op, source} = {LC_SF_OP_CLEAN_UNIQUE, LC_SF_SRC_LOCAL};
+      else if (pick < 40) {op, source} = {LC_SF_OP_READ_SHARED, LC_SF_SRC_PEER};
+      else if (pick < 54) {op, source} = {LC_SF_OP_READ_UNIQUE, LC_SF_SRC_PEER};
+      else if (pick < 62) {op, source} = {LC_SF_OP_CLEAN_UNIQUE, LC_SF_SRC_PEER};
+      else if (pick < 74) {op, source} = {LC_SF_OP_WRITE_BACK, LC_SF_SRC_PEER};
+      else if (pick < 84) {op, source} = {LC_SF_OP_EVICT, LC_SF_SRC_PEER};
+      else if (pick < 90) {op, source} = {LC_SF_OP_WRITE_BACK, LC_SF_SRC_LOCAL};
+      else if (pick < 94) {op, source} = {LC_SF_OP_WRITE_BACK, LC_SF_SRC_ORPHAN};
+      else {op, source} = {LC_SF_OP_RECALL, LC_SF_SRC_LOCAL};
+      if (op inside {LC_SF_OP_WRITE_BACK, LC_SF_OP_EVICT} && line_held(d, line)) return;
+      void'(push(d, op, source, line, allow, draw(d, 2) == 1));
+    endfunction
+
+    // Inputs driven by the home in this cycle
+    function void drive(ref inputs_t in, input longint cycle, input lc_sf_tb_model m);
+      int owner = int'(tables.home_owner[in.time_now.turn]);
+      int tc = int'(in.time_now.turn_cycle);
+
+      in.req_valid = 1'b0;
+      in.req = '0;
+      in.event_valid = '0;
+      in.events = '0;
+      in.hold_valid = '0;
+      in.holds = '0;
+      in.release_valid = '0;
+      in.release_slot = '0;
+      offered_valid = 1'b0;
+
+      for (int d = 0; d < MaxDomains; d++) begin
+        int port = d % 2;
+
+        // Traffic and recovery mode
+        if (rate[d] > 0 && draw(d, 1000) < rate[d] && queue[d].size() < 8) generate_op(d);
+        if (recovery_rate[d] > 0 && draw(d, 10000) < recovery_rate[d]) recovery[d] = !recovery[d];
+        in.recovery[d] = recovery[d];
+
+        // Holds and releases, each domain on its own port every other cycle
+        if (cycle % 2 == longint'(d / 2)) begin
+          if (release_todo[d].size() > 0) begin
+            int s = release_todo[d].pop_front();
+            in.release_valid[port] = 1'b1;
+            in.release_slot[port] = hold_slot_t'(s);
+            slot_used[s] = 1'b0;
+          end else if (hold_todo[d].size() > 0) begin
+            hold_todo_t h = hold_todo[d].pop_front();
+            in.hold_valid[port] = 1'b1;
+            in.holds[port].slot = hold_slot_t'(h.slot);
+            in.holds[port].domain = domain_t'(d);
+            in.holds[port].line = h.line;
+            foreach (queue[d][i]) if (queue[d][i].serial == h.serial) queue[d][i].hold_cycle = cycle;
+          end
+        end
+
+        // Events from the table as the model holds it, one per domain on its own port
+        begin
+          bit sent = 1'b0;
+          for (int e = 0; e < Entries; e++) begin
+            lc_sf_entry_t c = m.entry[d][e];
+            if (!c.valid) begin
+              due_local[d][e] = -1;
+              due_peer[d][e] = -1;
+              due_done[d][e] = -1;
+              due_write[d][e] = -1;
+              continue;
+            end
+            if (c.write_needed && !dirty_queued[d][e]) begin
+              spec_t s;
+              s.req = '0;
+              s.req.domain = domain_t'(d);
+              s.req.op = LC_SF_OP_DIRTY_WRITE;
+              s.req.source = LC_SF_SRC_LOCAL;
+              s.req.line = c.line;
+              s.req.htn = htn_t'(e);
+              s.req.id = AxiIdWidth'(next_id[d]++);
+              s.allow = 1'b1;
+              s.write_allow = 1'b1;
+              s.hold_slot = -1;
+              s.hold_cycle = -1;
+              s.serial = serial++;
+              queue[d].push_back(s);
+              dirty_queued[d][e] = 1'b1;
+            end
+            if (!c.local_snoop) due_local[d][e] = -1;
+            else if (due_local[d][e] < 0) due_local[d][e] = cycle + draw(d, delay_max[d]);
+            if (!c.peer_snoop) due_peer[d][e] = -1;
+            else if (due_peer[d][e] < 0) due_peer[d][e] = cycle + draw(d, 3 * delay_max[d]);
+            if (!c.rsp_pending) due_done[d][e] = -1;
+            else if (due_done[d][e] < 0) due_done[d][e] = cycle + draw(d, 2 * delay_max[d]);
+            if (!c.write_busy) due_write[d][e] = -1;
+            else if (due_write[d][e] < 0) due_write[d][e] = cycle + draw(d, 2 * delay_max[d]);
+            if (sent || frozen[d]) continue;
+            if (c.local_snoop && due_local[d][e] <= cycle) begin
+              in.events[d].kind = LC_SF_EV_LOCAL_ANSWER;
+              in.events[d].dirty = snoop_local_kind[d][e] != LC_SF_SNP_PROBE && !dirty_given[d][e] &&
+                  draw(d, 100) < dirty_rate[d];
+              sent = 1'b1;
+            end else if (c.peer_snoop && due_peer[d][e] <= cycle) begin
+              in.events[d].kind = LC_SF_EV_PEER_ANSWER;
+              in.events[d].dirty = snoop_peer_kind[d][e] != LC_SF_SNP_PROBE && !dirty_given[d][e] &&
+                  draw(d, 100) < dirty_rate[d];
+              sent = 1'b1;
+            end else if (c.rsp_pending && !c.local_snoop && !c.peer_snoop && due_done[d][e] <= cycle) begin
+              in.events[d].kind = LC_SF_EV_DONE;
+              in.events[d].dirty = 1'b0;
+              sent = 1'b1;
+            end else if (c.write_busy && due_write[d][e] <= cycle) begin
+              in.events[d].kind = LC_SF_EV_WRITE_DONE;
+              in.events[d].dirty = 1'b0;
+              sent = 1'b1;
+              if (entry_slot[d][e] >= 0) begin
+                release_todo[d].push_back(entry_slot[d][e]);
+                entry_slot[d][e] = -1;
+              end
+            end
+            if (sent) begin
+              in.event_valid[d] = 1'b1;
+              in.events[d].domain = domain_t'(d);
+              in.events[d].htn = htn_t'(e);
+              if (in.events[d].dirty) dirty_given[d][e] = 1'b1;
+            end
+          end
+        end
+      end
+
+      // Offer one operation of the turn's owner
+      if (in.time_now.run && tc < 3 && offer_on[owner] && m.init_state() != 1 &&
+          !(m.sweep_state(owner) == 1)) begin
+        for (int i = 0; i < queue[owner].size(); i++) begin
+          spec_t s = queue[owner][i];
+          if (turn_cycle_of(s.req.op) != tc) continue;
+          if (s.hold_slot >= 0 && (s.hold_cycle < 0 || s.hold_cycle >= cycle)) continue;
+          in.req_valid = 1'b1;
+          in.req = s.req;
+          offered = s;
+          offered_valid = 1'b1;
+          queue[owner].delete(i);
+          break;
+        end
+      end
+
+      // Label result of the operation started three cycles ago, anything otherwise
+      if (started.exists(cycle - 3)) begin
+        in.label.allow = started[cycle - 3].allow;
+        in.label.write_allow = started[cycle - 3].write_allow;
+        started.delete(cycle - 3);
+      end else begin
+        label_rng = label_rng * 1103515245 + 12345;
+        in.label = label_rng[17:16];
+      end
+    endfunction
+
+    // Results seen in this cycle
+    function void observe(longint cycle, inputs_t in, expect_t exp);
+      if (offered_valid) begin
+        int d = int'(offered.req.domain);
+        if (exp.started) begin
+          n_started++;
+          started[cycle] = offered;
+          if (offered.req.op == LC_SF_OP_DIRTY_WRITE) begin
+            dirty_queued[d][offered.req.htn] = 1'b0;
+          end else begin
+            dirty_given[d][exp.htn] = 1'b0;
+            entry_slot[d][exp.htn] = offered.hold_slot;
+          end
+        end else begin
+          n_refused++;
+          queue[d].push_back(offered);
+        end
+      end
+      if (exp.cancel_valid) begin
+        spec_t s;
+        if (!started.exists(cycle - 1)) fail("model: cancel of an operation not started");
+        s = started[cycle - 1];
+        started.delete(cycle - 1);
+        queue[int'(s.req.domain)].push_front(s);
+        n_cancelled++;
+      end
+      if (exp.act_valid) begin
+        int d = int'(exp.act.domain);
+        n_acts++;
+        if (exp.act.op != LC_SF_OP_DIRTY_WRITE) begin
+          snoop_local_kind[d][exp.act.htn] = exp.act.snoop_local;
+          snoop_peer_kind[d][exp.act.htn] = exp.act.snoop_peer;
+        end
+        if (exp.act.victim) begin
+          snoop_local_kind[d][exp.act.victim_htn] = LC_SF_SNP_NONE;
+          snoop_peer_kind[d][exp.act.victim_htn] = exp.act.victim_snoop;
+          dirty_given[d][exp.act.victim_htn] = 1'b0;
+          entry_slot[d][exp.act.victim_htn] = -1;
+        end
+        if (exp.act.op == LC_SF_OP_EVICT && entry_slot[d][exp.act.htn] >= 0) begin
+          release_todo[d].push_back(entry_slot[d][exp.act.htn]);
+          entry_slot[d][exp.act.htn] = -1;
+        end
+      end
+    endfunction
+
+    function bit idle(int d);
+      return queue[d].size() == 0 && hold_todo[d].size() == 0 && release_todo[d].size() == 0;
+    endfunction
+  endclass
+
+endpackage
