@@ -101,12 +101,15 @@ module lc_sf_tb_bench
         if (r.line !== m.line || r.kind !== m.kind)
           mismatch($sformatf("%s line %h kind %s, model line %h kind %s", where, r.line, r.kind.name(), m.line,
                              m.kind.name()));
-        if ({r.in_pipe, r.local_snoop, r.peer_snoop, r.write_needed, r.write_busy, r.rsp_pending} !==
-            {m.in_pipe, m.local_snoop, m.peer_snoop, m.write_needed, m.write_busy, m.rsp_pending})
+        if ({r.in_pipe, r.local_snoop, r.peer_snoop, r.write_needed, r.write_busy, r.rsp_pending,
+             r.snoop_shared, r.answer_buffer} !==
+            {m.in_pipe, m.local_snoop, m.peer_snoop, m.write_needed, m.write_busy, m.rsp_pending,
+             m.snoop_shared, m.answer_buffer})
           mismatch($sformatf(
-                   "%s flags in_pipe/local/peer/wneed/wbusy/rsp %b%b%b%b%b%b, model %b%b%b%b%b%b", where,
-                   r.in_pipe, r.local_snoop, r.peer_snoop, r.write_needed, r.write_busy, r.rsp_pending,
-                   m.in_pipe, m.local_snoop, m.peer_snoop, m.write_needed, m.write_busy, m.rsp_pending));
+                   "%s flags in_pipe/local/peer/wneed/wbusy/rsp/shared/buffer %b%b%b%b%b%b%b%b, model %b%b%b%b%b%b%b%b",
+                   where, r.in_pipe, r.local_snoop, r.peer_snoop, r.write_needed, r.write_busy, r.rsp_pending,
+                   r.snoop_shared, r.answer_buffer, m.in_pipe, m.local_snoop, m.peer_snoop, m.write_needed,
+                   m.write_busy, m.rsp_pending, m.snoop_shared, m.answer_buffer));
         if (m.kind == LC_SF_KIND_BACK_INV) continue;
         if (r.op !== m.op || r.source !== m.source || r.recovery !== m.recovery)
           mismatch($sformatf("%s op %s source %s recovery %b, model %s %s %b", where, r.op.name(),
@@ -269,6 +272,13 @@ module lc_sf_tb_bench
       check_entries();
       check_queries();
       check_sweeps();
+      if ($test$plusargs("trace")) begin
+        if (in.req_valid) $display("%0d req %s started %b htn %0d", cycle, op_name(in.req), start.started, start.htn);
+        if (act_valid) $display("%0d act %p", cycle, act);
+        if (in.label != 0) $display("%0d label %b", cycle, in.label);
+        if (in.sweep_start != 0) $display("%0d sweep start %b", cycle, in.sweep_start);
+        for (int p = 0; p < EventPorts; p++) if (in.event_valid[p]) $display("%0d event %p", cycle, in.events[p]);
+      end
       exp = model.step(in);
       check_outputs();
       home.observe(cycle, in, exp);

@@ -12,6 +12,7 @@ package lc_sf_tb_pkg;
   localparam int unsigned HoldPorts = 2;
   localparam int unsigned Queries = 2;
   localparam int unsigned SweepSets = 1024;
+  localparam int unsigned AnswerBuffers = 2;
 
   // Cycles after the last sweep turn in which the end of a sweep is not judged
   localparam int unsigned SweepSlack = 8;
@@ -94,6 +95,7 @@ package lc_sf_tb_pkg;
     lc_sf_grant_e grant_writable;
     lc_sf_grant_e grant_read_only;
     bit           untracked;
+    bit           shared;
     bit           victim;
     line_offset_t victim_line;
     int           victim_htn;
@@ -117,6 +119,7 @@ package lc_sf_tb_pkg;
     o.grant_writable = LC_SF_GRANT_NONE;
     o.grant_read_only = LC_SF_GRANT_NONE;
     o.untracked = 1'b0;
+    o.shared = 1'b0;
     o.victim = 1'b0;
     o.victim_line = '0;
     o.victim_htn = 0;
@@ -169,6 +172,7 @@ package lc_sf_tb_pkg;
     domain_t hold_domain[HoldSlots];
     line_offset_t hold_line[HoldSlots];
     int victim_ptr[MaxDomains];
+    int answers[MaxDomains];
     op_t pipe[4];
     op_t last_write;
     longint cycle;
@@ -193,6 +197,7 @@ package lc_sf_tb_pkg;
       foreach (entry[d, e]) entry[d][e] = '0;
       foreach (hold_valid[s]) hold_valid[s] = 1'b0;
       foreach (victim_ptr[d]) victim_ptr[d] = 0;
+      foreach (answers[d]) answers[d] = 0;
       foreach (pipe[i]) pipe[i] = no_op();
       last_write = no_op();
       cycle = 0;
@@ -288,7 +293,15 @@ package lc_sf_tb_pkg;
       case (o.req.op)
         LC_SF_OP_READ_SHARED, LC_SF_OP_READ_UNIQUE, LC_SF_OP_CLEAN_UNIQUE: begin
           o.mem_data = 1'b1;
-          if (o.req.source == LC_SF_SRC_LOCAL) begin
+          if (o.req.source == LC_SF_SRC_LOCAL && o.req.op == LC_SF_OP_READ_SHARED && x == LC_SF_U &&
+              !o.recovery && answers[o.req.domain] < AnswerBuffers) begin
+            o.shared = 1'b1;
+            o.snoop_peer = LC_SF_SNP_SHARED;
+            o.write_pre = hit_way;
+            o.filter_new = LC_SF_S;
+            o.grant_writable = LC_SF_GRANT_S;
+            o.grant_read_only = LC_SF_GRANT_S;
+          end else if (o.req.source == LC_SF_SRC_LOCAL) begin
             if (o.req.op == LC_SF_OP_READ_SHARED) snoop = x == LC_SF_U || o.recovery;
             else snoop = x != LC_SF_I || o.recovery;
             if (snoop) begin
@@ -303,8 +316,7 @@ package lc_sf_tb_pkg;
               o.grant_read_only = LC_SF_GRANT_E;
             end
           end else begin
-            // A clean-unique comes from a peer that holds the line, so a hit is expected
-            o.untracked = hit_way && o.req.op != LC_SF_OP_CLEAN_UNIQUE;
+            o.untracked = x == LC_SF_U && o.req.op != LC_SF_OP_CLEAN_UNIQUE;
             o.write_pre = 1'b1;
             if (o.req.op == LC_SF_OP_READ_SHARED) begin
               o.snoop_local = LC_SF_SNP_SHARED;
@@ -359,6 +371,8 @@ package lc_sf_tb_pkg;
       bit cancel_now = 1'b0;
       int victim_entry = -1;
       op_t prev_write = last_write;
+      int answer_delta[MaxDomains] = '{default: 0};
+      bit answer_reset[MaxDomains] = '{default: 0};
 
       next = entry;
 
@@ -369,6 +383,8 @@ package lc_sf_tb_pkg;
           s1 = pipe[1];
           s3 = pipe[3];
           if (in.req_valid && in.req.domain == d) fail("test offered an operation in its domain's sweep start cycle");
+          if (pipe[1].valid && pipe[1].req.domain == d && pipe[1].req.op == LC_SF_OP_READ_SHARED)
+            fail("test started a sweep with a read-shared in stage 1");
         end
       end
 
@@ -421,6 +437,9 @@ package lc_sf_tb_pkg;
           next[d][s3.htn].local_snoop = a.snoop_local != LC_SF_SNP_NONE;
           next[d][s3.htn].peer_snoop = a.snoop_peer != LC_SF_SNP_NONE;
           if (s3.req.op == LC_SF_OP_WRITE_BACK) next[d][s3.htn].write_busy = 1'b1;
+          next[d][s3.htn].snoop_shared = a.snoop_peer == LC_SF_SNP_SHARED;
+          if (s3.shared && (denied || s3.drop)) answer_delta[d]--;
+          else if (s3.shared) next[d][s3.htn].answer_buffer = 1'b1;
           if (is_read(s3.req.op)) next[d][s3.htn].rsp_pending = 1'b1;
           if (s3.victim) begin
             next[d][s3.victim_htn].in_pipe = 1'b0;
@@ -429,6 +448,10 @@ package lc_sf_tb_pkg;
         end
         hit($sformatf("act %s %s x=%s den=%0d rec=%0d", s3.req.source.name(), s3.req.op.name(),
                       s3.x.name(), denied, s3.recovery));
+        if (s3.shared) hit($sformatf("snoop-shared den=%0d", denied));
+        if (s3.req.op == LC_SF_OP_READ_SHARED && s3.req.source == LC_SF_SRC_LOCAL && s3.x == LC_SF_U &&
+            !s3.recovery && !s3.shared)
+          hit("snoop-invalidate with no answer buffer free");
         if (s3.victim) hit("victim");
         if (s3.drop) hit("dropped write");
       end
@@ -521,6 +544,7 @@ package lc_sf_tb_pkg;
           end
         end
         decide(s1, x, hit_way >= 0);
+        if (s1.shared) answer_delta[d]++;
         s1.way = hit_way;
         if (is_peer_read(s1.req) && hit_way < 0) begin
           if (free_way >= 0) begin
@@ -592,15 +616,32 @@ package lc_sf_tb_pkg;
           case (in.events[p].kind)
             LC_SF_EV_PEER_ANSWER: begin
               next[d][e].peer_snoop = 1'b0;
-              if (in.events[p].dirty && !(entry[d][e].kind == LC_SF_KIND_LOCAL_READ && entry[d][e].writable))
+              if (in.events[p].dirty && !(entry[d][e].kind == LC_SF_KIND_LOCAL_READ && entry[d][e].writable &&
+                                          !entry[d][e].snoop_shared)) begin
                 next[d][e].write_needed = 1'b1;
+                hit("dirty peer answer written");
+              end else if (in.events[p].dirty) begin
+                hit("dirty peer answer taken as M");
+              end
+              if (entry[d][e].answer_buffer && (!in.events[p].dirty || in.events[p].miss)) begin
+                next[d][e].answer_buffer = 1'b0;
+                answer_delta[d]--;
+                hit(in.events[p].dirty ? "answer buffer back on a miss" : "answer buffer back on a clean answer");
+              end
             end
             LC_SF_EV_LOCAL_ANSWER: begin
               next[d][e].local_snoop = 1'b0;
               if (in.events[p].dirty) next[d][e].write_needed = 1'b1;
             end
             LC_SF_EV_DONE: next[d][e].rsp_pending = 1'b0;
-            default: next[d][e].write_busy = 1'b0;
+            default: begin
+              next[d][e].write_busy = 1'b0;
+              if (entry[d][e].answer_buffer) begin
+                next[d][e].answer_buffer = 1'b0;
+                answer_delta[d]--;
+                hit("answer buffer back on write done");
+              end
+            end
           endcase
         end
       end
@@ -643,8 +684,20 @@ package lc_sf_tb_pkg;
           sweep_count[d] = 0;
           sweep_end[d] = -1;
           foreach (filt[key]) if (owns(d, key % Ways)) filt[key] = '0;
+          answer_reset[d] = 1'b1;
+          for (int e = 0; e < Entries; e++) next[d][e].answer_buffer = 1'b0;
           hit("sweep start");
         end
+      end
+
+      // Answer buffers: a count that a peer reset clears and a late give-back cannot take below zero
+      for (int d = 0; d < MaxDomains; d++) begin
+        answers[d] = answer_reset[d] ? 0 : answers[d] + answer_delta[d];
+        if (answers[d] < 0) begin
+          answers[d] = 0;
+          hit("answer buffer given back after a peer reset");
+        end
+        if (answers[d] > int'(AnswerBuffers)) fail("model: answer buffers over the count");
       end
 
       entry = next;
@@ -927,6 +980,7 @@ package lc_sf_tb_pkg;
               in.events[d].kind = LC_SF_EV_PEER_ANSWER;
               in.events[d].dirty = snoop_peer_kind[d][e] != LC_SF_SNP_PROBE && !dirty_given[d][e] &&
                   draw(d, 100) < dirty_rate[d];
+              in.events[d].miss = snoop_peer_kind[d][e] != LC_SF_SNP_PROBE && draw(d, 3) == 0;
               sent = 1'b1;
             end else if (c.rsp_pending && !c.local_snoop && !c.peer_snoop && due_done[d][e] <= cycle) begin
               in.events[d].kind = LC_SF_EV_DONE;

@@ -495,6 +495,70 @@ module tb_sf;
     end
   endtask
 
+  // Two answer buffers per domain: a third snoop-shared becomes a snoop-invalidate
+  task automatic test_answer_buffers_full();
+    int d = 2;
+    wait_init();
+    for (int k = 0; k < 3; k++) set_filter(d, line_of(30 + k, 60 + k), LC_SF_U);
+    u_main.home.frozen[d] = 1'b1;
+    for (int k = 0; k < 3; k++) begin
+      void'(u_main.home.push(d, LC_SF_OP_READ_SHARED, LC_SF_SRC_LOCAL, line_of(30 + k, 60 + k)));
+      tick(400);
+    end
+    require(u_main.model.count("snoop-shared den=0") == 2, "two snoop-shared expected");
+    require_key("snoop-invalidate with no answer buffer free");
+    u_main.home.frozen[d] = 1'b0;
+    wait_idle(d);
+    for (int k = 0; k < 3; k++) run_op(d, LC_SF_OP_RECALL, LC_SF_SRC_LOCAL, line_of(30 + k, 60 + k));
+  endtask
+
+  // Every way an answer buffer comes back, and the count after a peer reset
+  task automatic test_answer_buffers();
+    int d = 1;
+    int shared;
+    wait_init();
+    u_main.home.dirty_rate[d] = 50;
+    for (int k = 0; k < 24; k++) begin
+      line_offset_t line = line_of(40 + k, 200 + k);
+      set_filter(d, line, LC_SF_U);
+      run_op(d, LC_SF_OP_READ_SHARED, LC_SF_SRC_LOCAL, line, k % 6 != 5, k % 2 == 0);
+      run_op(d, LC_SF_OP_RECALL, LC_SF_SRC_LOCAL, line);
+    end
+    require_key("snoop-shared den=1");
+    require_key("answer buffer back on a clean answer");
+    require_key("answer buffer back on a miss");
+    require_key("answer buffer back on write done");
+
+    // Peer reset with one buffer held by an open entry and one taken by a read in stage 2
+    set_filter(d, line_of(70, 300), LC_SF_U);
+    set_filter(d, line_of(71, 301), LC_SF_U);
+    u_main.home.frozen[d] = 1'b1;
+    run_op_started(d, LC_SF_OP_READ_SHARED, line_of(70, 300));
+    tick(20);
+    run_op_started(d, LC_SF_OP_READ_SHARED, line_of(71, 301));
+    u_main.sweep_when_tc[d] = 2;
+    tick(100);
+    u_main.home.frozen[d] = 1'b0;
+    while (u_main.model.sweep_state(d) != 0) tick();
+    wait_idle(d);
+    for (int k = 0; k < 3; k++) set_filter(d, line_of(72 + k, 302 + k), LC_SF_U);
+    shared = u_main.model.count("snoop-shared den=0");
+    u_main.home.frozen[d] = 1'b1;
+    for (int k = 0; k < 3; k++) begin
+      void'(u_main.home.push(d, LC_SF_OP_READ_SHARED, LC_SF_SRC_LOCAL, line_of(72 + k, 302 + k)));
+      tick(100);
+    end
+    require(u_main.model.count("snoop-shared den=0") == shared + 2, "two snoop-shared expected after the reset");
+    u_main.home.frozen[d] = 1'b0;
+    wait_idle(d);
+  endtask
+
+  task automatic run_op_started(int d, lc_sf_op_e op, line_offset_t line);
+    int n = u_main.home.n_started;
+    void'(u_main.home.push(d, op, LC_SF_SRC_LOCAL, line));
+    wait_started(n + 1);
+  endtask
+
   task automatic test_random(int cycles, bit with_sweep);
     wait_init();
     for (int d = 0; d < MaxDomains; d++) setup_random(0, d, seed, 40);
@@ -561,6 +625,11 @@ module tb_sf;
         test_sweep();
       end
       "sf_isolation": test_isolation();
+      "coh_answer_buffers_full": test_answer_buffers_full();
+      "sf_answer_buffers": begin
+        watchdog = 100_000;
+        test_answer_buffers();
+      end
       "sf_random_1", "sf_random_2", "sf_random_3", "sf_random_4": begin
         hold_rate = 2;
         test_random(40_000, 1'b0);
