@@ -378,6 +378,8 @@ package lc_sf_tb_pkg;
 
       // Sweep starts drop the filter writes in flight
       for (int d = 0; d < MaxDomains; d++) begin
+        if (in.sweep_start[d] && init_state() == 0) hit("sweep start ignored before init");
+        if (in.sweep_start[d] && init_state() == 1) fail("test started a sweep at the end of the initialization");
         if (in.sweep_start[d] && init_state() == 2) begin
           for (int i = 1; i < 4; i++) if (pipe[i].valid && pipe[i].req.domain == d) pipe[i].drop = 1'b1;
           s1 = pipe[1];
@@ -416,7 +418,7 @@ package lc_sf_tb_pkg;
         exp.act_valid = 1'b1;
         exp.act = a;
         exp.old_care = reads_filter(s3.req);
-        exp.write_care = !s3.drop;
+        exp.write_care = 1'b1;
         exp.new_care = a.filter_write;
         exp.victim_care = s3.victim;
 
@@ -563,10 +565,12 @@ package lc_sf_tb_pkg;
             s1.way = v;
             s1.victim = 1'b1;
             s1.victim_line = {way_at(set, v).tag, set[9:0]};
-            if (line_entry(d, s1.victim_line) >= 0 || line_hold(d, s1.victim_line) >= 0 ||
-                (s0.valid && s0.req.domain == d && s0.req.op != LC_SF_OP_DIRTY_WRITE &&
-                 s0.req.line == s1.victim_line)) begin
+            if (line_entry(d, s1.victim_line) >= 0 || line_hold(d, s1.victim_line) >= 0) begin
               cancel_now = 1'b1;
+            end else if (s0.valid && s0.req.domain == d && s0.req.op != LC_SF_OP_DIRTY_WRITE &&
+                         s0.req.line == s1.victim_line) begin
+              cancel_now = 1'b1;
+              hit("victim started in stage 0");
             end else begin
               for (int e = Entries - 1; e >= 0; e--) begin
                 if (!entry[d][e].valid) begin
@@ -657,6 +661,9 @@ package lc_sf_tb_pkg;
       end
 
       // Holds
+      for (int p = 0; p < HoldPorts; p++)
+        if (in.hold_valid[p] && s0.valid && in.holds[p].domain == s0.req.domain && in.holds[p].line == s0.req.line)
+          hit("hold in the start cycle");
       for (int p = 0; p < HoldPorts; p++) if (in.release_valid[p]) hold_valid[in.release_slot[p]] = 1'b0;
       for (int p = 0; p < HoldPorts; p++) begin
         if (in.hold_valid[p]) begin
@@ -734,6 +741,8 @@ package lc_sf_tb_pkg;
     bit slot_used[HoldSlots];
     int serial;
     int next_id[MaxDomains];
+    int sync_slot[MaxDomains];
+    line_offset_t sync_line[MaxDomains];
 
     // Per domain controls
     bit frozen[MaxDomains];
@@ -784,6 +793,7 @@ package lc_sf_tb_pkg;
         delay_max[d] = 12;
         tag_count[d] = 4;
         next_id[d] = 0;
+        sync_slot[d] = -1;
         for (int e = 0; e < Entries; e++) begin
           due_local[d][e] = -1;
           due_peer[d][e] = -1;
@@ -1019,6 +1029,18 @@ package lc_sf_tb_pkg;
           queue[owner].delete(i);
           break;
         end
+      end
+
+      // A hold placed in the cycle its line starts, on the domain's port whatever the cycle
+      if (in.req_valid && sync_slot[owner] >= 0 && in.req.line == sync_line[owner]) begin
+        int port = owner % 2;
+        if (in.hold_valid[port] || in.release_valid[port]) fail("hold port busy for a hold in the start cycle");
+        in.hold_valid[port] = 1'b1;
+        in.holds[port].slot = hold_slot_t'(sync_slot[owner]);
+        in.holds[port].domain = domain_t'(owner);
+        in.holds[port].line = sync_line[owner];
+        slot_used[sync_slot[owner]] = 1'b1;
+        sync_slot[owner] = -1;
       end
 
       // Label result of the operation started three cycles ago, anything otherwise

@@ -151,12 +151,12 @@ module tb_sf;
   endtask
 
   // Waits until the next cycle is turn cycle 0 of a turn of d followed by another turn of d
-  task automatic wait_turn_pair(int d);
+  task automatic wait_turn_pair(int d, bit pair = 1'b1);
     forever begin
       int next_turn = (int'(time_now.turn) + 1) % MaxTurns;
       int after = (next_turn + 1) % MaxTurns;
       if (time_now.run && time_now.turn_cycle == 3 && Tables.home_owner[next_turn] == d &&
-          Tables.home_owner[after] == d)
+          (!pair || Tables.home_owner[after] == d))
         break;
       tick();
     end
@@ -181,6 +181,10 @@ module tb_sf;
     end
     void'(u_main.home.push(1, LC_SF_OP_WRITE_BACK, LC_SF_SRC_PEER, line_of(40, 3)));
     void'(u_main.home.push(2, LC_SF_OP_EVICT, LC_SF_SRC_PEER, line_of(41, 3)));
+    tick(200);
+    u_main.sweep_request[2] = 1'b1;
+    tick(1);
+    require_key("sweep start ignored before init");
     while (u_main.model.init_state() == 0) tick();
     require_key("refused before init", 20);
     require(u_main.home.n_started == 0, "a start before init_done_o");
@@ -287,6 +291,7 @@ module tb_sf;
     line_offset_t b = line_of(501, 41);
     int base;
     wait_init();
+    u_main.home.dirty_rate[d] = 0;
 
     // Busy on an entry and on a hold
     u_main.home.frozen[d] = 1'b1;
@@ -307,6 +312,17 @@ module tb_sf;
     u_main.home.push_release(d, slot);
     wait_idle(d);
     require(u_main.home.n_started == 6, "busy operations did not start once free");
+
+    // A hold placed in the start cycle counts as placed after the start
+    slot = u_main.home.free_slot(d, LC_SF_SRC_LOCAL);
+    u_main.home.sync_slot[d] = slot;
+    u_main.home.sync_line[d] = b;
+    void'(u_main.home.push(d, LC_SF_OP_READ_UNIQUE, LC_SF_SRC_LOCAL, b));
+    wait_started(7);
+    tick(1);
+    require_key("hold in the start cycle");
+    u_main.home.push_release(d, slot);
+    wait_idle(d);
 
     // Full table, with the extra entry of a peer read and of a peer read in stage 1
     u_main.home.frozen[d] = 1'b1;
@@ -358,8 +374,17 @@ module tb_sf;
     while (u_main.home.n_cancelled == 0) tick();
     u_main.home.push_release(d, slot);
     wait_idle(d);
-    for (int k = 1; k <= 6; k++) run_op(d, LC_SF_OP_RECALL, LC_SF_SRC_LOCAL, line_of(k, set));
-    require_key("cancel", 1);
+
+    // Victim line started in stage 0 in the same cycle, by a write-back offered without its hold
+    u_main.home.offer_on[d] = 1'b0;
+    void'(u_main.home.push(d, LC_SF_OP_READ_SHARED, LC_SF_SRC_PEER, line_of(8, set)));
+    void'(u_main.home.push(d, LC_SF_OP_WRITE_BACK, LC_SF_SRC_PEER, line_of(2, set), 1'b1, 1'b1, 1'b0));
+    wait_turn_pair(d, 1'b0);
+    u_main.home.offer_on[d] = 1'b1;
+    wait_idle(d);
+    require_key("victim started in stage 0");
+    for (int k = 1; k <= 8; k++) run_op(d, LC_SF_OP_RECALL, LC_SF_SRC_LOCAL, line_of(k, set));
+    require_key("cancel", 2);
   endtask
 
   // A peer read picks a victim whose line has an open transaction
@@ -605,8 +630,7 @@ module tb_sf;
     cycle = 0;
     compare_domain = -1;
     hold_rate = 0;
-    watchdog = 400_000;
-    if ($test$plusargs("short")) watchdog = 6000;
+    watchdog = 150_000;
     if (!$value$plusargs("test=%s", name)) name = "sf_random_1";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     test_name = name;
