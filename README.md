@@ -61,7 +61,7 @@ command is `make ci`, which `.ci/run` calls.
 |---|---|
 | `make ci` | `lint`, `test`, `elab` and `mutants`, as run by CI |
 | `make lint` | Verilator `-Wall` and slang on the full-size design, and on `lc_sf` as its own top |
-| `make test` | The link-layer testbench (`dv/link`) and the top-level two-die testbench (`dv/tb`), every listed test |
+| `make test` | The link-layer testbench (`dv/link`), the snoop filter testbench (`dv/sf`) and the top-level two-die testbench (`dv/tb`), every listed test |
 | `make elab` | Yosys elaboration of the full design and of `lc_sf` as its own top, with checks for latches, loops, undriven and multiply driven nets |
 | `make mutants` | The planted faults that have joined, each applied to a copy of the RTL and run against its test |
 | `make formal` | SymbiYosys noninterference and safety proofs on two copies of `lc_sched`, `lc_rply` and `lc_trk` at 2 domains, 4 slots and 4 trackers, and the same properties as SVA in Verilator, outside CI |
@@ -69,8 +69,9 @@ command is `make ci`, which `.ci/run` calls.
 | `make synth` | Synthesis and timing of the full-size design with the OpenROAD flow on ASAP7 (`FLOW_HOME` set), outside CI |
 | `make ram-equiv` | The macro-mapped RAM wrappers against the behavioral ones, outside CI |
 
-The test plans are `doc/verification.rst` (top level) and
-`doc/verification_link.rst` (link layer). Tests that fail and stay in the suite
+The test plans are `doc/verification.rst` (top level),
+`doc/verification_link.rst` (link layer) and `doc/verification_sf.rst` (snoop
+filter). Tests that fail and stay in the suite
 are listed in `dv/known_issues.txt` and below. The mutant table
 `dv/mutants/table.tsv` lists deliberate test faults: each row is a one-line
 change to a copy of the RTL, never to the product, and the test that must catch
