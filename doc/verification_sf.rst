@@ -64,8 +64,11 @@ cancelled one to the front, to be offered again in a later turn.
 A write-back or evict first places its hold, and is offered only from the
 cycle after. Peer holds use the tracker slots of the domain's groups, local
 and orphaned write-backs the slots 128 to 159 of the domain. Each domain has
-one hold port in every other cycle and its own event port, so the timing of
-one domain's holds, releases and events never depends on another's traffic.
+one hold port in every other cycle, alternating between the two ports. Events
+take the free event ports in turn, several per domain in one cycle. In the
+paired runs each domain instead sends at most one event per cycle, on a port
+that rotates with the cycle count, so the timing of one domain's holds,
+releases and events never depends on another's traffic.
 
 The label result is returned exactly three cycles after each start. Cycles
 without a start carry a random label, which the unit must ignore.
@@ -164,6 +167,9 @@ Tests
    * - ``sf_random_1`` to ``sf_random_4``
      - 40,000 cycles of random operations on three sets per domain and six tags, 10% denied, recovery toggled, calendar holds, then every queue and table drained
      - 11 to 14
+   * - ``sf_random_crowded``
+     - As above over 60,000 cycles with five times the rate, 40 tags on eight sets per domain and answers up to 1,200 cycles late, so tables fill and victims are busy
+     - 18
    * - ``sf_random_sweep``
      - As above over 60,000 cycles, with a peer reset of each domain in turn, started in its turn cycle 3
      - 15

@@ -746,6 +746,7 @@ package lc_sf_tb_pkg;
 
     // Per domain controls
     bit frozen[MaxDomains];
+    bit shared_ports;
     bit offer_on[MaxDomains];
     bit recovery[MaxDomains];
     int rate[MaxDomains];
@@ -806,6 +807,7 @@ package lc_sf_tb_pkg;
       end
       foreach (slot_used[s]) slot_used[s] = 1'b0;
       serial = 0;
+      shared_ports = 1'b1;
       label_rng = int'(seed) + 7;
       n_started = 0;
       n_refused = 0;
@@ -908,6 +910,8 @@ package lc_sf_tb_pkg;
       int owner = int'(tables.home_owner[in.time_now.turn]);
       int tc = int'(in.time_now.turn_cycle);
 
+      int ports_used = 0;
+
       in.req_valid = 1'b0;
       in.req = '0;
       in.event_valid = '0;
@@ -919,7 +923,8 @@ package lc_sf_tb_pkg;
       offered_valid = 1'b0;
 
       for (int d = 0; d < MaxDomains; d++) begin
-        int port = d % 2;
+        int port = int'((d + cycle / 2) % 2);
+        lc_sf_event_t ev;
 
         // Traffic and recovery mode
         if (rate[d] > 0 && draw(d, 1000) < rate[d] && queue[d].size() < 8) generate_op(d);
@@ -980,37 +985,36 @@ package lc_sf_tb_pkg;
             else if (due_done[d][e] < 0) due_done[d][e] = cycle + draw(d, 2 * delay_max[d]);
             if (!c.write_busy) due_write[d][e] = -1;
             else if (due_write[d][e] < 0) due_write[d][e] = cycle + draw(d, 2 * delay_max[d]);
-            if (sent || frozen[d]) continue;
+            if (frozen[d] || (shared_ports ? ports_used == EventPorts : sent)) continue;
+            ev = '0;
             if (c.local_snoop && due_local[d][e] <= cycle) begin
-              in.events[d].kind = LC_SF_EV_LOCAL_ANSWER;
-              in.events[d].dirty = snoop_local_kind[d][e] != LC_SF_SNP_PROBE && !dirty_given[d][e] &&
+              ev.kind = LC_SF_EV_LOCAL_ANSWER;
+              ev.dirty = snoop_local_kind[d][e] != LC_SF_SNP_PROBE && !dirty_given[d][e] &&
                   draw(d, 100) < dirty_rate[d];
-              sent = 1'b1;
             end else if (c.peer_snoop && due_peer[d][e] <= cycle) begin
-              in.events[d].kind = LC_SF_EV_PEER_ANSWER;
-              in.events[d].dirty = snoop_peer_kind[d][e] != LC_SF_SNP_PROBE && !dirty_given[d][e] &&
+              ev.kind = LC_SF_EV_PEER_ANSWER;
+              ev.dirty = snoop_peer_kind[d][e] != LC_SF_SNP_PROBE && !dirty_given[d][e] &&
                   draw(d, 100) < dirty_rate[d];
-              in.events[d].miss = snoop_peer_kind[d][e] != LC_SF_SNP_PROBE && draw(d, 3) == 0;
-              sent = 1'b1;
+              ev.miss = snoop_peer_kind[d][e] != LC_SF_SNP_PROBE && draw(d, 3) == 0;
             end else if (c.rsp_pending && !c.local_snoop && !c.peer_snoop && due_done[d][e] <= cycle) begin
-              in.events[d].kind = LC_SF_EV_DONE;
-              in.events[d].dirty = 1'b0;
-              sent = 1'b1;
+              ev.kind = LC_SF_EV_DONE;
             end else if (c.write_busy && due_write[d][e] <= cycle) begin
-              in.events[d].kind = LC_SF_EV_WRITE_DONE;
-              in.events[d].dirty = 1'b0;
-              sent = 1'b1;
+              ev.kind = LC_SF_EV_WRITE_DONE;
               if (entry_slot[d][e] >= 0) begin
                 release_todo[d].push_back(entry_slot[d][e]);
                 entry_slot[d][e] = -1;
               end
+            end else begin
+              continue;
             end
-            if (sent) begin
-              in.event_valid[d] = 1'b1;
-              in.events[d].domain = domain_t'(d);
-              in.events[d].htn = htn_t'(e);
-              if (in.events[d].dirty) dirty_given[d][e] = 1'b1;
-            end
+            ev.domain = domain_t'(d);
+            ev.htn = htn_t'(e);
+            if (ev.dirty) dirty_given[d][e] = 1'b1;
+            port = shared_ports ? int'((cycle + ports_used) % EventPorts) : int'((cycle + d) % EventPorts);
+            in.event_valid[port] = 1'b1;
+            in.events[port] = ev;
+            ports_used++;
+            sent = 1'b1;
           end
         end
       end
@@ -1033,8 +1037,8 @@ package lc_sf_tb_pkg;
 
       // A hold placed in the cycle its line starts, on the domain's port whatever the cycle
       if (in.req_valid && sync_slot[owner] >= 0 && in.req.line == sync_line[owner]) begin
-        int port = owner % 2;
-        if (in.hold_valid[port] || in.release_valid[port]) fail("hold port busy for a hold in the start cycle");
+        int port = in.hold_valid[0] || in.release_valid[0] ? 1 : 0;
+        if (in.hold_valid[port] || in.release_valid[port]) fail("no hold port free for a hold in the start cycle");
         in.hold_valid[port] = 1'b1;
         in.holds[port].slot = hold_slot_t'(sync_slot[owner]);
         in.holds[port].domain = domain_t'(owner);

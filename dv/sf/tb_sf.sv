@@ -584,9 +584,16 @@ module tb_sf;
     wait_started(n + 1);
   endtask
 
-  task automatic test_random(int cycles, bit with_sweep);
+  task automatic test_random(int cycles, bit with_sweep, bit crowded = 1'b0);
     wait_init();
-    for (int d = 0; d < MaxDomains; d++) setup_random(0, d, seed, 40);
+    for (int d = 0; d < MaxDomains; d++) begin
+      setup_random(0, d, seed, crowded ? 200 : 40);
+      if (crowded) begin
+        u_main.home.delay_max[d] = 400;
+        u_main.home.tag_count[d] = 40;
+        for (int i = 0; i < 5; i++) u_main.home.set_pool[d].push_back(int'((seed * 11 + i * 7 + d) % 1024));
+      end
+    end
     for (int i = 0; i < cycles / 1000; i++) begin
       tick(1000);
       if (with_sweep && i % 12 == 3) u_main.sweep_when_tc[(i / 12) % MaxDomains] = 3;
@@ -596,6 +603,9 @@ module tb_sf;
     wait_all_idle();
     $display("figure: starts %0d refused %0d cancels %0d actions %0d victims %0d", u_main.home.n_started,
              u_main.home.n_refused, u_main.home.n_cancelled, u_main.home.n_acts, u_main.model.count("victim"));
+    foreach (u_main.model.cov[key]) begin
+      if (!(key.substr(0, 3) == "act ")) $display("figure: %s: %0d", key, u_main.model.cov[key]);
+    end
     require(u_main.home.n_acts > cycles / 40, "too few actions for the random run");
   endtask
 
@@ -607,6 +617,8 @@ module tb_sf;
       u_pair.setup("u_pair", seed + 10 * d + 5);
       u_main.rst_n = 1'b0;
       u_pair.rst_n = 1'b0;
+      u_main.home.shared_ports = 1'b0;
+      u_pair.home.shared_ports = 1'b0;
       for (int o = 0; o < MaxDomains; o++) begin
         u_main.home.rng[o] = o == d ? 32'h1234_5677 + d : 32'h2000_0001 + o;
         u_pair.home.rng[o] = o == d ? 32'h1234_5677 + d : 32'h3000_0003 + 7 * o;
@@ -657,6 +669,11 @@ module tb_sf;
       "sf_random_1", "sf_random_2", "sf_random_3", "sf_random_4": begin
         hold_rate = 2;
         test_random(40_000, 1'b0);
+      end
+      "sf_random_crowded": begin
+        hold_rate = 2;
+        watchdog = 200_000;
+        test_random(60_000, 1'b0, 1'b1);
       end
       "sf_random_sweep": begin
         hold_rate = 2;
