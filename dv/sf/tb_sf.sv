@@ -16,6 +16,7 @@ module tb_sf;
   longint cycle;
   longint watchdog;
   int compare_domain;
+  int pair_checks;
 
   lc_sf_tb_bench u_main (
       .clk_i (clk),
@@ -79,6 +80,7 @@ module tb_sf;
       string where;
       d = compare_domain;
       where = $sformatf("paired run, domain %0d, cycle %0d", d, u_main.cycle);
+      pair_checks++;
       if ((u_main.req_valid && u_main.req.domain == d) != (u_pair.req_valid && u_pair.req.domain == d))
         fail($sformatf("%s: requests differ", where));
       if (u_main.req_valid && u_main.req.domain == d && u_main.start !== u_pair.start)
@@ -461,6 +463,7 @@ module tb_sf;
     wait_turn_pair(d);
     u_main.home.offer_on[d] = 1'b1;
     wait_idle(d);
+    require_key("victim");
     for (int k = 1; k <= 15; k++) run_op(d, LC_SF_OP_RECALL, LC_SF_SRC_LOCAL, line_of(k, full));
   endtask
 
@@ -599,7 +602,7 @@ module tb_sf;
       if (with_sweep && i % 12 == 3) u_main.sweep_when_tc[(i / 12) % MaxDomains] = 3;
     end
     for (int d = 0; d < MaxDomains; d++) u_main.home.rate[d] = 0;
-    while (with_sweep && (u_main.model.sweep_state(0) != 0 || u_main.model.sweep_state(1) != 0)) tick();
+    if (with_sweep) require_key("sweep start", 4);
     wait_all_idle();
     $display("figure: starts %0d refused %0d cancels %0d actions %0d victims %0d", u_main.home.n_started,
              u_main.home.n_refused, u_main.home.n_cancelled, u_main.home.n_acts, u_main.model.count("victim"));
@@ -626,6 +629,7 @@ module tb_sf;
         setup_random(1, o, o == d ? 11 : 13, o == d ? 40 : 80);
       end
       tick(3);
+      pair_checks = 0;
       compare_domain = d;
       while (u_main.model.init_state() != 2) tick();
       tick(3000);
@@ -633,6 +637,7 @@ module tb_sf;
       tick(3000);
       compare_domain = -1;
       $display("figure: domain %0d starts %0d and %0d", d, u_main.home.n_started, u_pair.home.n_started);
+      require(pair_checks > 9000, "paired comparison did not run");
       require(u_main.home.n_acts > 100, "too few actions in the paired run");
     end
   endtask
