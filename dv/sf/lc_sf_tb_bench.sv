@@ -273,7 +273,9 @@ module lc_sf_tb_bench
       check_queries();
       check_sweeps();
       if ($test$plusargs("trace")) begin
-        if (in.req_valid) $display("%0d req %s started %b htn %0d", cycle, op_name(in.req), start.started, start.htn);
+        if (in.req_valid)
+          $display("%0d req %s started %b busy %b full %b htn %0d", cycle, op_name(in.req), start.started, start.busy,
+                   start.full, start.htn);
         if (act_valid) $display("%0d act %p", cycle, act);
         if (in.label != 0) $display("%0d label %b", cycle, in.label);
         if (in.sweep_start != 0) $display("%0d sweep start %b", cycle, in.sweep_start);

@@ -680,6 +680,7 @@ package lc_sf_tb_pkg;
           if (init_count == SweepSets) init_end = cycle;
         end
         if (sweep_on[owner] && sweep_count[owner] < SweepSets) begin
+          for (int w = 0; w < Ways; w++) if (owns(owner, w)) filt[sweep_count[owner] * Ways + w] = '0;
           sweep_count[owner]++;
           if (sweep_count[owner] == SweepSets) sweep_end[owner] = cycle;
         end
