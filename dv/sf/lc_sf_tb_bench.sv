@@ -72,7 +72,6 @@ module lc_sf_tb_bench
   int unsigned query_rng;
   logic [MaxDomains-1:0] sweep_request;
   int sweep_when_tc[MaxDomains];
-  bit sweep_busy_seen[MaxDomains];
   expect_t exp;
   inputs_t in;
   int checks;
@@ -283,7 +282,7 @@ module lc_sf_tb_bench
       end
       exp = model.step(in);
       check_outputs();
-      home.observe(cycle, in, exp);
+      home.observe(cycle, exp);
       checks++;
       if ($test$plusargs("trace") && cycle % 500 == 0) $display("%s cycle %0d init %0d count %0d started %0d refused %0d q0 %0d", name, cycle, model.init_state(), model.init_count, home.n_started, home.n_refused, home.queue[0].size());
       cycle++;

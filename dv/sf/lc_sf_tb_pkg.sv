@@ -463,14 +463,12 @@ package lc_sf_tb_pkg;
       // Stage 0
       if (in.req_valid) begin
         int d = int'(in.req.domain);
-        bit refused = 1'b0;
         exp.start_check = 1'b1;
         if (!run || tc == 3 || owner != d || turn_cycle_of(in.req.op) != tc)
           fail($sformatf("test offered %s outside its turn cycle", op_name(in.req)));
         if (init_state() == 1 || (in.req.source == LC_SF_SRC_PEER && sweep_state(d) == 1))
           fail($sformatf("test offered %s where the contract gives no result", op_name(in.req)));
         if (init_state() == 0 || (in.req.source == LC_SF_SRC_PEER && sweep_state(d) == 2)) begin
-          refused = 1'b1;
           hit(init_state() == 0 ? "refused before init" : "refused in sweep");
         end else if (in.req.op == LC_SF_OP_DIRTY_WRITE) begin
           exp.started = 1'b1;
@@ -1060,7 +1058,7 @@ package lc_sf_tb_pkg;
     endfunction
 
     // Results seen in this cycle
-    function void observe(longint cycle, inputs_t in, expect_t exp);
+    function void observe(longint cycle, expect_t exp);
       if (offered_valid) begin
         int d = int'(offered.req.domain);
         if (exp.started) begin
