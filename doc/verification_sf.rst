@@ -162,13 +162,13 @@ Tests
      - Domain 1. A peer reset with a read in stage 2, then peer operations refused and local operations seeing ``I`` during the sweep, a second reset with a read in stage 3, and recalls after the sweep. Domain 0 keeps its ``U``
      - 8
    * - ``sf_isolation``
-     - For each domain d, paired runs with d's stimulus equal in both, other domains at other rates and seeds, and a peer reset of another domain in ``u_pair`` only. d's requests, ``start_o``, ``cancel_o``, every field of ``act_o``, its table and ``sweep_busy_o`` equal in every cycle
+     - For each domain d, paired runs with d's stimulus equal in both, other domains on the same sets and lines at other rates and seeds, and a peer reset of another domain in ``u_pair`` only. d's requests, ``start_o``, ``cancel_o``, every field of ``act_o``, its table and ``sweep_busy_o`` equal in every cycle
      - 9
    * - ``sf_random_1`` to ``sf_random_4``
-     - 40,000 cycles of random operations on three sets per domain and six tags, 10% denied, recovery toggled, calendar holds, then every queue and table drained
+     - 40,000 cycles of random operations on three sets and six tags, the same lines in every domain, 10% denied, recovery toggled, calendar holds, then every queue and table drained
      - 11 to 14
    * - ``sf_random_crowded``
-     - As above over 60,000 cycles with five times the rate, 40 tags on eight sets per domain and answers up to 1,200 cycles late, so tables fill and victims are busy
+     - As above over 60,000 cycles with five times the rate, 40 tags on eight sets and answers up to 1,200 cycles late, so tables fill and victims are busy
      - 18
    * - ``sf_random_sweep``
      - As above over 60,000 cycles, with a peer reset of each domain in turn, started in its turn cycle 3

@@ -886,7 +886,7 @@ package lc_sf_tb_pkg;
       bit allow;
       if (set_pool[d].size() == 0) return;
       line[9:0] = 10'(set_pool[d][draw(d, set_pool[d].size())]);
-      line[21:10] = 12'(draw(d, tag_count[d]) + 16 * d + 1);
+      line[21:10] = 12'(draw(d, tag_count[d]) + 1);
       pick = draw(d, 100);
       allow = draw(d, 100) >= deny_rate[d];
       if (pick < 10) {op, source} = {LC_SF_OP_READ_SHARED, LC_SF_SRC_LOCAL};

@@ -510,14 +510,14 @@ module tb_sf;
       u_main.home.recovery_rate[d] = 5;
       u_main.home.tag_count[d] = 6;
       u_main.home.set_pool[d].delete();
-      for (int i = 0; i < 3; i++) u_main.home.set_pool[d].push_back(int'((salt * 37 + i * 5 + d) % 1024));
+      for (int i = 0; i < 3; i++) u_main.home.set_pool[d].push_back(int'((salt * 37 + i * 5) % 1024));
     end else begin
       u_pair.home.rate[d] = rate;
       u_pair.home.deny_rate[d] = 10;
       u_pair.home.recovery_rate[d] = 5;
       u_pair.home.tag_count[d] = 6;
       u_pair.home.set_pool[d].delete();
-      for (int i = 0; i < 3; i++) u_pair.home.set_pool[d].push_back(int'((salt * 37 + i * 5 + d) % 1024));
+      for (int i = 0; i < 3; i++) u_pair.home.set_pool[d].push_back(int'((salt * 37 + i * 5) % 1024));
     end
   endtask
 
@@ -592,7 +592,7 @@ module tb_sf;
       if (crowded) begin
         u_main.home.delay_max[d] = 400;
         u_main.home.tag_count[d] = 40;
-        for (int i = 0; i < 5; i++) u_main.home.set_pool[d].push_back(int'((seed * 11 + i * 7 + d) % 1024));
+        for (int i = 0; i < 5; i++) u_main.home.set_pool[d].push_back(int'((seed * 11 + i * 7) % 1024));
       end
     end
     for (int i = 0; i < cycles / 1000; i++) begin
@@ -623,8 +623,8 @@ module tb_sf;
       for (int o = 0; o < MaxDomains; o++) begin
         u_main.home.rng[o] = o == d ? 32'h1234_5677 + d : 32'h2000_0001 + o;
         u_pair.home.rng[o] = o == d ? 32'h1234_5677 + d : 32'h3000_0003 + 7 * o;
-        setup_random(0, o, o == d ? 11 : 12, o == d ? 40 : 20);
-        setup_random(1, o, o == d ? 11 : 13, o == d ? 40 : 80);
+        setup_random(0, o, 11, o == d ? 40 : 20);
+        setup_random(1, o, 11, o == d ? 40 : 80);
       end
       tick(3);
       pair_checks = 0;
