@@ -436,7 +436,7 @@ bring-up (see `Link bring-up`_).
      - One cycle per domain in a four-cycle rotation (domain d in turn cycle d)
      - Fixed
    * - Configuration access to the tag store and label table
-     - The last cycle of every turn
+     - The last cycle of every turn, and every cycle in which die 1 holds its calendar
      - Fixed
 
 The receive side has its own frame, the peer's transmit frame as it arrives.
@@ -466,7 +466,9 @@ log entry at the home die.
 
 After reset every tag is 0 and every label table entry is 0, so every access is
 allowed until software programs them. A tag write takes effect for checks that
-start after the APB write completes. A label table write likewise.
+start after the APB write completes. A direct write of the label table
+likewise, and a switch from frame cycle 0 of its epoch (see `Reconfiguration
+at epochs`_).
 
 Memory port
 -----------
@@ -576,8 +578,10 @@ The home die keeps a copy of the label of each of its 16 partition entries. A
 ``PARTITION`` write reads the label table entry at the new index and writes
 the partition entry and its copy together in the cycle the APB transfer
 completes, and a ``LABEL`` write updates the copy of every partition that
-names that entry in the cycle it completes. The label check of memory
-accesses does not use the copy.
+names that entry in the cycle it completes. A switch replaces every copy with
+the label that the new partition entry names in the new label table, from
+frame cycle 0 of its epoch. The label check of memory accesses does not use
+the copy.
 
 Errors and faults
 ~~~~~~~~~~~~~~~~~
@@ -784,8 +788,8 @@ are the slot control field and bits 83:0 hold one packet.
      - ``ack_seq``
      - Last sequence number delivered in order from the peer, same domain
    * - 85
-     - ``ack_valid``
-     - 1 in every non-training slot of a link that is up
+     - ``ctl_n``
+     - Inverted bit of the control word (see `Agreement with the peer`_), 1 in every slot while no switch is armed
    * - 84
      - ``nak``
      - Asks the peer to resend from ``ack_seq + 1``
@@ -879,7 +883,8 @@ discarded. After raising a nak the receiver discards the domain's slots until
 the expected number arrives, and does not raise another.
 
 Every non-training slot of domain d carries d's acknowledgement for the other
-direction: ``ack_seq`` is the last in-order sequence number delivered, and
+direction, and the receiver takes it from every non-training slot that passes
+the CRC in ``UP``: ``ack_seq`` is the last in-order sequence number delivered, and
 ``nak`` is set once per raised nak. A transmitter that receives an ack frees
 every entry up to ``ack_seq``. One that receives a nak also rewinds and resends
 every unacknowledged slot from ``ack_seq + 1``, in order, in the domain's own
@@ -987,6 +992,239 @@ session or starts a new one, and die 1 follows.
 Note that a write that completes with SLVERR for a lost session may or may not
 have been performed at its home.
 
+Reconfiguration at epochs
+-------------------------
+
+Every table that decides which domain owns a resource, or how a domain's
+requests are classified, has two copies: the active copy, which the bridge
+uses, and a shadow copy, which software writes. Software writes the new tables
+into the shadows of both dies, arms a switch for an epoch E on both, and at
+the start of frame E both dies change over together. A domain therefore never
+sees a table change at a moment that depends on another domain's traffic, and
+no domain has to be idle while its tables change.
+
+Shadowed tables
+~~~~~~~~~~~~~~~
+
+The shadow of a register at offset ``o`` is at offset ``0x1000 + o`` and has
+the same layout and reset value. Reads of a shadow register return the shadow.
+
+.. list-table:: Shadowed and immediate registers
+   :header-rows: 1
+
+   * - Register
+     - Copies
+     - Reason
+   * - ``SCHEDULE``, ``HOME_CAL``, ``RSP_CAL``
+     - Active and shadow
+     - Calendars of shared resources
+   * - ``TRK_GROUPS``, ``TRK_DRAIN``, ``SF_WAYS``, ``SF_DRAIN``
+     - Active and shadow
+     - Partitioned resources, handed over in two steps (see `Handing over tracker groups and filter ways`_)
+   * - ``PARTITION[p]``, ``REGION_BASE[r]``, ``REGION_LIMIT[r]``, ``REGION_ATTR[r]``, ``WINDOW_BASE``, ``MEM_BASE``
+     - Active and shadow
+     - Classification of requests
+   * - ``LABEL[i]``
+     - Active and shadow
+     - Label table of the check and of the semaphore rules
+   * - ``CFG_LABEL``
+     - Active only
+     - Gates only APB writes, which no domain sees
+   * - ``REPLAY_TIMEOUT``, ``LINKDOWN_TIMEOUT``
+     - Active only
+     - Act only after a link error, which may reach every domain
+   * - Page tags (``TAG_CMD``), ``SEM_LABEL[i]``
+     - Active only
+     - Labels of single objects, with their meeting points given in `Meeting points`_
+   * - ``IRQ_ENABLE``, ``SEM_IRQ_ENABLE``, ``CTRL``, ``SWITCH_*``
+     - Active only
+     - Control and status
+
+A write to the active register of a shadowed table (a direct write) changes the
+active copy and the shadow together, in the cycle the APB transfer completes,
+as before. Direct writes are meant for the first configuration after reset,
+before traffic starts. A write to a shadow register changes only the shadow.
+While a switch is armed or busy (``SWITCH_STATUS.armed`` or ``busy``), a
+direct or shadow write of a shadowed register returns PSLVERR and changes
+nothing.
+
+Switch procedure
+~~~~~~~~~~~~~~~~
+
+#. Write the new tables into the shadow registers of each die. The two dies'
+   ``SCHEDULE`` shadows must be equal. The other tables belong to each die
+   and may differ between the dies.
+#. Write the switch epoch E into ``SWITCH_EPOCH`` on both dies. E must be at
+   least 12 and less than 32,768 frames ahead of ``EPOCH`` when the arm is
+   written.
+#. Write 1 to ``SWITCH_CTRL.arm`` on both dies, with the link up. The arm sets
+   ``SWITCH_STATUS.armed``. It is refused with PSLVERR, and logs a
+   ``SCHEDULE`` fault with reason 4 or 5, when E is out of range, the link is
+   not up, a switch is already armed or busy, or a tracker group or filter way
+   changes owner without having drained.
+#. Wait for ``SWITCH_STATUS.armed`` to clear, or for the interrupt. ``done``
+   reports a switch taken, ``refused`` and ``reason`` a switch refused.
+
+When the switch is taken, each die switches at its own frame E:
+
+* the transmit schedule from slot 0 of its transmit frame E,
+* the receive schedule from slot 0 of the frame of epoch E that it receives,
+  which is the peer's transmit frame E,
+* the home and response calendars from turn 0 of frame E,
+* the tracker groups and drain bits for allocations in cycles of frame E and
+  later,
+* regions, partitions, window and memory bases and the label table for line
+  requests accepted at the port, label checks started, memory requests issued
+  and semaphore operations that reach ``lc_sem`` in frame cycle 0 of frame E
+  or later.
+
+Work already accepted keeps the tables it was accepted under: a request in a
+tracker keeps its destination, and a response already selected for a turn
+keeps it. After a switch the shadow registers read the same as the active
+ones, so software changes only what it wants to change next time. The label
+table shadow is brought up to date in the configuration cycles of ``lc_label``
+after the switch, which takes at most 1,024 cycles from frame cycle 0 of E,
+and ``SWITCH_STATUS.busy`` is set until it has finished.
+
+Writing 1 to ``SWITCH_CTRL.disarm`` cancels an armed switch that has not been
+decided, and changes no table. Writing 1 to ``SWITCH_CTRL.local`` takes the
+shadows at the start of the next frame on this die alone, transmit and receive
+side together, without any agreement. It is allowed only while the link is not
+``UP`` and is meant for a die that has been reset alone, or for a training
+held by a schedule mismatch. A local switch with the link up is refused with
+PSLVERR and reason 4.
+
+As an example, software on both dies wants domain 3 to take slot 10 from
+domain 2 while traffic runs. It writes 0x74646464 with bits 21:20 set to 3,
+that is 0x74746464, into ``SCHEDULE`` + 0x1000 on both dies, reads ``EPOCH``
+on die 0 (say 5,000) and writes 5,020 into ``SWITCH_EPOCH`` and 1 into
+``SWITCH_CTRL`` on both dies. Slot 10 of frame 5,019 still carries domain 2's
+traffic, and slot 10 of frame 5,020 is the first that carries domain 3's, on
+both directions of the link. Both dies then read ``SWITCH_STATUS`` with
+``done`` set and a switch count one higher.
+
+Agreement with the peer
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The dies agree on a switch over a control word that uses bit 85 of beat 0 of
+every non-training slot (``ctl_n``, see `Link format`_). The bit is there in
+every slot whatever its owner sends, so the agreement never takes or delays a
+domain's slot, and its timing depends on no domain's traffic.
+
+A control word is 64 bits and takes a period of four frames, starting with a
+frame whose epoch is a multiple of 4. Bit i of the word travels, inverted, in
+slot ``i mod 16`` of the transmit frame whose epoch modulo 4 is ``i div 16``.
+An idle word is all zeros, so ``ctl_n`` reads 1 in every slot while nothing is
+armed.
+
+.. list-table:: Control word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 63
+     - ``armed``
+   * - 62:48
+     - Zero
+   * - 47:32
+     - Bits 15:0 of ``SWITCH_EPOCH``
+   * - 31:0
+     - ``SCHEDULE`` shadow
+
+The word is sampled before the first slot of a period is built, so an arm
+written during a period is sent from the next period on. The receiver
+assembles the peer's word of each period. The word is intact when all 64
+slots of the period passed the CRC while the link was ``UP``, and
+``PEER_WORD`` shows the last intact word.
+
+Each die decides in frame cycle 71 of frame E - 1, from the last period that
+ended before frame E - 1 began. It compares the word it sent in that period
+with the word it received from the peer for the same period. The switch is
+taken when the received word is intact and equal to the sent word, and the
+sent word is armed with epoch E. The two dies compare the same pair of words,
+so they decide alike unless a CRC error hides the peer's word from one die
+only. In that case one die switches and the other refuses. If the schedules
+then differ, every slot fails the CRC, the link goes down and trains again,
+and training reports the mismatch (reason 0). Link errors may reach every
+domain, so this does not break the isolation rule, but software should then
+take the schedule to both dies with a local switch.
+
+Refusal
+~~~~~~~
+
+A refused switch changes no table on that die and does not disturb traffic.
+It clears ``armed``, sets ``SWITCH_STATUS.refused`` and its reason, logs a
+``SCHEDULE`` fault (``FAULT_LINE`` bits 15:0 the switch epoch, bits 18:16 the
+reason) and sets ``IRQ_STATUS.switch_refused``.
+
+.. list-table:: Refusal reasons
+   :header-rows: 1
+
+   * - Reason
+     - Case
+     - When
+   * - 0
+     - Schedules differ at training
+     - When ``STATUS.schedule_mismatch`` rises
+   * - 1
+     - Peer word intact, but not armed, or armed for another epoch
+     - Frame cycle 71 of frame E - 1
+   * - 2
+     - Peer word armed for E, but its schedule differs
+     - Frame cycle 71 of frame E - 1
+   * - 3
+     - No intact peer word for the period (a CRC error in it, or the link not ``UP`` throughout)
+     - Frame cycle 71 of frame E - 1
+   * - 4
+     - Arm written with E out of range, with the link not ``UP``, while armed or busy, or a local switch with the link ``UP``
+     - APB write, answered with PSLVERR
+   * - 5
+     - Arm written while a tracker group or filter way changes owner between the active and shadow tables without being drained
+     - APB write, answered with PSLVERR
+
+A switch armed on one die only is refused there with reason 1, and the other
+die sees nothing. The same holds when the two dies were armed for different
+epochs: each refuses its own. Reasons 4 and 5 carry the requester's domain and
+partition ID like a ``CFG_WRITE`` entry. The other reasons carry domain 0 and
+partition ID 0.
+
+Handing over tracker groups and filter ways
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A tracker group that moves to another domain is handed over in two switches,
+so that the gaining domain gets it at a time set by configuration alone.
+
+#. Set the group's bit in the ``TRK_DRAIN`` shadow and switch at epoch E1.
+   From frame E1 the losing domain allocates no tracker of the group. Its
+   requests already in the group complete as usual.
+#. Read ``TRK_DRAINED``. Bit g is 1 when group g's drain bit is active and
+   none of its eight trackers is in use (a tracker held back after a link-down
+   timeout counts as in use until the next session).
+#. Write the new owner into the ``TRK_GROUPS`` shadow, clear the drain bit in
+   the ``TRK_DRAIN`` shadow, and arm a switch for epoch E2. The arm is refused
+   with PSLVERR (reason 5) unless every group whose owner differs between the
+   active and the shadow ``TRK_GROUPS`` reads drained.
+#. From frame E2 the gaining domain allocates in the group.
+
+The group stays drained between the arm and E2, because its drain bit is
+still active. For example, to move group 3 (trackers 24 to 31) from domain 1
+to domain 2: write 0x0008 to ``TRK_DRAIN`` + 0x1000 and switch at E1, wait for
+bit 3 of ``TRK_DRAINED``, then write 0xFEA95580 to ``TRK_GROUPS`` + 0x1000 and
+0 to ``TRK_DRAIN`` + 0x1000 and switch at E2. Domain 1 can then hold at most 40
+trackers from frame E1 and domain 2 at most 40 from frame E2.
+
+Snoop filter ways follow the same two steps with ``SF_WAYS``, ``SF_DRAIN`` and
+``SF_DRAINED``. From the first epoch the losing domain allocates no line in a
+draining way and the home back-invalidates the way's lines in the losing
+domain's own home turns. ``SF_DRAINED`` bit w is 1 when way w's drain bit is
+active and the way holds no line in any set. The filter reads the active
+``SF_WAYS`` and ``SF_DRAIN`` from the tables and reports its drained status to
+the registers. Until the coherence units are built no way holds a line, so
+``SF_DRAINED`` equals the active ``SF_DRAIN``. A switch that takes a coherent
+region away from its domain, or changes its home die or class, must follow a
+recall of the region's lines. The recall belongs to the coherence units and
+will refuse the arm while it runs.
+
 Registers
 ---------
 
@@ -996,12 +1234,12 @@ write is checked against the configuration label: it is allowed when the
 requester's label (partition entry of ``apb_pid_i``, or label entry 0 if that
 entry is invalid) may write the label named by ``CFG_LABEL`` under the write
 rule of the label check. A denied write returns PSLVERR, changes nothing and
-writes a ``CFG_WRITE`` fault log entry. A write completes within 16 cycles.
+writes a ``CFG_WRITE`` fault log entry. Every transfer completes within 16
+cycles, counted from the setup cycle to the completion cycle, in every link
+state and during die 1's calendar hold.
 
-Tables written through APB take effect at once. Shadow copies and switching at
-a common epoch are not built yet, so tables must only be changed while the
-domains they affect are idle, and both dies must be given the same tables. A slot already being built when ``SCHEDULE``
-is written may go out under either schedule.
+Shadowed tables and their switch registers are described in `Reconfiguration
+at epochs`_.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -1085,7 +1323,7 @@ is written may go out under either schedule.
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - bit 0 fault logged, bit 1 link up, bit 2 link down, bit 3 schedule mismatch, bit 4 peer reset, bit 5 session timeout
+     - bit 0 fault logged, bit 1 link up, bit 2 link down, bit 3 schedule mismatch, bit 4 peer reset, bit 5 session timeout, bit 6 switch done, bit 7 switch refused
    * - 0x04C
      - ``IRQ_ENABLE``
      - RW
@@ -1121,6 +1359,51 @@ is written may go out under either schedule.
      - RO
      - 0
      - Rewinds of domain d, saturating
+   * - 0x0C0
+     - ``SWITCH_EPOCH``
+     - RW
+     - 0
+     - Epoch of the next switch
+   * - 0x0C4
+     - ``SWITCH_CTRL``
+     - WO
+     - 0
+     - bit 0 arm, bit 1 disarm, bit 2 local (pulses, see `Switch procedure`_)
+   * - 0x0C8
+     - ``SWITCH_STATUS``
+     - RO
+     - 0
+     - bit 0 armed, bit 1 busy, bit 2 done, bit 3 refused, bits 6:4 reason of the last refusal, bits 15:8 switches taken (wrapping). Done and refused describe the last switch decided and clear when the next arm is taken
+   * - 0x0CC, 0x0D0
+     - ``PEER_WORD_LO``, ``_HI``
+     - RO
+     - 0
+     - Last intact control word received from the peer, bits 31:0 and 63:32
+   * - 0x0D4
+     - ``TRK_DRAIN``
+     - RW
+     - 0
+     - Bit g, no new allocation in tracker group g
+   * - 0x0D8
+     - ``TRK_DRAINED``
+     - RO
+     - 0
+     - Bit g, group g draining and empty
+   * - 0x0DC
+     - ``SF_WAYS``
+     - RW
+     - 0xFEA95540
+     - Owner of snoop filter way w in bits 2w+1:2w
+   * - 0x0E0
+     - ``SF_DRAIN``
+     - RW
+     - 0
+     - Bit w, no new line in way w
+   * - 0x0E4
+     - ``SF_DRAINED``
+     - RO
+     - 0
+     - Bit w, way w draining and empty
    * - 0x080 + 4p
      - ``PARTITION[p]``
      - RW
@@ -1186,41 +1469,86 @@ is written may go out under either schedule.
      - RW
      - 0xF
      - Bit d enables ``irq_domain_o[d]``
+   * - 0x1000 + o
+     - Shadows
+     - RW
+     - As the active register
+     - Shadow of each shadowed register at offset o (0x020 to 0x044, 0x080 to 0x1FC, 0x400 to 0x7FC, 0x0D4, 0x0DC and 0x0E0)
 
 The fault log keeps the first fault until software clears ``valid``. Later
 faults set ``overflow`` and increment ``FAULT_COUNT``. When several faults
 reach an empty log in one cycle, the log keeps the first of them in this
 order and sets ``overflow``: ``REGION`` or ``DECODE``, ``LABEL_READ`` or
 ``LABEL_WRITE``, ``PORT`` of R, ``PORT`` of B, ``PORT`` of coherent answers,
-``CFG_WRITE``. Every one of them is counted.
+``SEMAPHORE`` from the link, ``SEMAPHORE`` from the local trackers,
+``SCHEDULE`` from ``lc_lctl``, and last ``CFG_WRITE`` or ``SCHEDULE`` from
+``lc_cfg``. Every one of them is counted.
 
-.. list-table:: Fault kinds
+.. list-table:: Fault kinds, their sources and fields
    :header-rows: 1
 
    * - Kind
      - Name
      - Written for
+     - Source
+     - ``FAULT_STATUS`` domain and partition ID
+     - ``FAULT_LINE``
    * - 0
      - ``LABEL_READ``
      - A read denied by the label check at its home
+     - ``lc_label`` of the home die, when the result leaves the check
+     - Domain and partition ID of the request
+     - Line offset
    * - 1
      - ``LABEL_WRITE``
      - A write denied by the label check at its home
+     - As ``LABEL_READ``
+     - As ``LABEL_READ``
+     - Line offset
    * - 2
      - ``REGION``
-     - An AXI burst classified SLVERR
+     - An AXI burst classified SLVERR, semaphore shape errors included
+     - ``lc_port``, when the burst's first line leaves for the trackers
+     - Domain of the burst (``pid[1:0]`` when its partition entry is invalid) and ``AxUSER``
+     - Line offset of the burst's first line
    * - 3
      - ``DECODE``
      - An AXI burst classified DECERR
+     - As ``REGION``
+     - As ``REGION``
+     - As ``REGION``
    * - 4
      - ``CFG_WRITE``
      - A denied APB write
+     - ``lc_cfg``
+     - Domain of the requester's partition (0 when invalid) and ``apb_pid_i``
+     - Bits 15:0 the byte offset of the register
    * - 5
      - ``SCHEDULE``
-     - Schedules that differ between the dies at training
+     - A schedule mismatch at training, or a refused switch (see `Refusal`_)
+     - ``lc_lctl`` for reasons 0 to 3, ``lc_cfg`` for reasons 4 and 5
+     - Reasons 0 to 3: domain 0 and partition ID 0. Reasons 4 and 5: as ``CFG_WRITE``
+     - Bits 15:0 bits 15:0 of ``SWITCH_EPOCH`` (zero for reason 0), bits 18:16 the reason
    * - 6
      - ``PORT``
-     - A run of stall cycles on R, B or the coherent answers (see `Response backpressure`_)
+     - A run of stall cycles on R, B or the coherent answers
+     - ``lc_port``
+     - See `Response backpressure`_
+     - See `Response backpressure`_
+   * - 7
+     - ``SEMAPHORE``
+     - A failed semaphore operation
+     - ``lc_sem`` of the semaphore's home die
+     - See `Errors and faults`_
+     - See `Errors and faults`_
+
+A reason 0 entry is logged once each time ``STATUS.schedule_mismatch`` rises.
+Every entry, logged or only counted, increments ``FAULT_COUNT`` and sets
+``IRQ_STATUS.fault``. A switch refused at its epoch (reasons 1 to 3) also sets
+``IRQ_STATUS.switch_refused``, and a mismatch at training also sets
+``IRQ_STATUS.schedule_mismatch``. A fault reported by its source in cycle c is
+visible in ``FAULT_STATUS``, ``FAULT_LINE``, ``FAULT_COUNT`` and
+``IRQ_STATUS`` from cycle c + 2.
 
 A ``PARTITION`` write also updates the home's copy of the partition's label
 (see `Label rules`_), so an allowed ``PARTITION`` write takes as long as a
@@ -1255,6 +1583,8 @@ Meeting points
      - An operation that reaches the semaphore unit in or after the cycle the APB write completes uses the new value
    * - A release and a ``SEM_PENDING`` clear of the same bit in the same cycle
      - The bit stays set
+   * - A table switch and requests in flight
+     - A request keeps the tables it was accepted or started under. Anything accepted, allocated, started or selected in frame E or later uses the new tables (see `Switch procedure`_)
 
 Performance targets
 -------------------
