@@ -138,6 +138,7 @@ module lc_bridge
 
   // Time base and tables
   lc_time_t time_now;
+  logic run_next;
   lc_tables_t tables;
   lc_link_state_e link_state;
   logic link_up;
@@ -249,10 +250,26 @@ module lc_bridge
   logic lbl_cfg_allow;
 
   // Fault reports: 0 lc_port failed bursts, 1 lc_label, 2 to 4 lc_port stalls
-  // of R, B and coherent answers, 5 and 6 lc_sem (link, local)
-  localparam int unsigned NumFaultSources = 7;
+  // of R, B and coherent answers, 5 and 6 lc_sem (link, local), 7 lc_lctl
+  localparam int unsigned NumFaultSources = 8;
   logic [NumFaultSources-1:0] fault_valid;
   lc_fault_t [NumFaultSources-1:0] fault;
+
+  // Table switch
+  logic switch_armed;
+  logic [EpochWidth-1:0] switch_epoch;
+  logic [2*MaxSlots-1:0] switch_schedule;
+  logic switch_go;
+  logic switch_refuse;
+  logic [SwitchReasonWidth-1:0] switch_reason;
+  logic switch_rx;
+  logic [CtlWordWidth-1:0] ctl_word;
+  logic [CtlWordWidth-1:0] peer_word;
+  logic rx_ctl_valid;
+  logic rx_ctl_ok;
+  logic rx_ctl_bit;
+  logic [SlotIndexWidth-1:0] rx_ctl_slot;
+  logic [MaxGroups-1:0] group_drained;
 
   // Semaphore registers and partition labels
   logic [MaxPartitions-1:0][31:0] part_label;
@@ -386,7 +403,8 @@ module lc_bridge
       .tx_pkt_o          (tx_pkt[0]),
       .tx_ready_i        (tx_ready[0]),
       .rx_valid_i        (rx_valid),
-      .rx_pkt_i          (rx_pkt)
+      .rx_pkt_i          (rx_pkt),
+      .group_drained_o   (group_drained)
   );
 
   // Home agent
@@ -501,6 +519,7 @@ module lc_bridge
       .rst_ni             (rst_ni),
       .time_i             (time_now),
       .tables_i           (tables),
+      .run_next_i         (run_next),
       .check_valid_i      (label_req_valid),
       .check_i            (label_req),
       .check_ahead_valid_i(label_ahead_valid),
@@ -615,6 +634,11 @@ module lc_bridge
       .build_slot_i      (build_slot),
       .build_owner_i     (build_owner),
       .build_train_i     (build_train),
+      .ctl_word_i        (ctl_word),
+      .rx_ctl_valid_o    (rx_ctl_valid),
+      .rx_ctl_ok_o       (rx_ctl_ok),
+      .rx_ctl_bit_o      (rx_ctl_bit),
+      .rx_ctl_slot_o     (rx_ctl_slot),
       .align_search_i    (align_search),
       .rx_locked_o       (rx_locked),
       .rx_frame_cycle_o  (rx_frame_cycle),
@@ -650,6 +674,7 @@ module lc_bridge
       .phy_deskew_done_i(phy_deskew_done_i),
       .retrain_i        (retrain),
       .time_o           (time_now),
+      .run_next_o       (run_next),
       .link_state_o     (link_state),
       .link_up_o        (link_up),
       .session_reset_o  (session_reset),
@@ -663,8 +688,23 @@ module lc_bridge
       .rx_train_i       (rx_train),
       .rx_slot_done_i   (rx_slot_done),
       .rx_slot_ok_i     (rx_slot_ok),
+      .switch_armed_i   (switch_armed),
+      .switch_epoch_i   (switch_epoch),
+      .switch_schedule_i(switch_schedule),
+      .rx_ctl_valid_i   (rx_ctl_valid),
+      .rx_ctl_ok_i      (rx_ctl_ok),
+      .rx_ctl_bit_i     (rx_ctl_bit),
+      .rx_ctl_slot_i    (rx_ctl_slot),
+      .ctl_word_o       (ctl_word),
+      .switch_go_o      (switch_go),
+      .switch_refuse_o  (switch_refuse),
+      .switch_reason_o  (switch_reason),
+      .switch_rx_o      (switch_rx),
+      .peer_word_o      (peer_word),
       .status_o         (link_status),
-      .link_down_count_o(link_down_count)
+      .link_down_count_o(link_down_count),
+      .fault_valid_o    (fault_valid[7]),
+      .fault_o          (fault[7])
   );
 
   // Registers, fault log and interrupts
@@ -708,6 +748,18 @@ module lc_bridge
       .sem_reg_write_o  (sem_reg_write),
       .sem_reg_waddr_o  (sem_reg_waddr),
       .sem_reg_wdata_o  (sem_reg_wdata),
+      .switch_armed_o   (switch_armed),
+      .switch_epoch_o   (switch_epoch),
+      .switch_schedule_o(switch_schedule),
+      .switch_go_i      (switch_go),
+      .switch_refuse_i  (switch_refuse),
+      .switch_reason_i  (switch_reason),
+      .switch_rx_i      (switch_rx),
+      .peer_word_i      (peer_word),
+      .group_drained_i  (group_drained),
+      // No filter way holds a line before coherence is built, so a draining
+      // way is drained
+      .sf_drained_i     (tables.sf_way_drain),
       .irq_o            (irq_o)
   );
 

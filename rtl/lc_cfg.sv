@@ -73,6 +73,19 @@ module lc_cfg
     output logic [ ApbAddrWidth-1:0]       sem_reg_waddr_o,
     output logic [ ApbDataWidth-1:0]       sem_reg_wdata_o,
 
+    // Table switch: the armed switch to lc_lctl, its decision, the receive
+    // schedule switch, the peer's last control word and the drained status
+    output logic                                  switch_armed_o,
+    output logic             [    EpochWidth-1:0] switch_epoch_o,
+    output logic             [  2*MaxSlots-1:0]   switch_schedule_o,
+    input  logic                                  switch_go_i,
+    input  logic                                  switch_refuse_i,
+    input  logic             [SwitchReasonWidth-1:0] switch_reason_i,
+    input  logic                                  switch_rx_i,
+    input  logic             [  CtlWordWidth-1:0] peer_word_i,
+    input  logic             [     MaxGroups-1:0] group_drained_i,
+    input  logic             [       MaxWays-1:0] sf_drained_i,
+
     // Interrupts
     output logic irq_o
 );
@@ -106,6 +119,19 @@ module lc_cfg
   localparam logic [ApbAddrWidth-1:0] OffsetTagDataLo = 16'h204;
   localparam logic [ApbAddrWidth-1:0] OffsetTagDataHi = 16'h208;
   localparam logic [ApbAddrWidth-1:0] OffsetTagCmd = 16'h20C;
+  localparam logic [ApbAddrWidth-1:0] OffsetSwitchEpoch = 16'h0C0;
+  localparam logic [ApbAddrWidth-1:0] OffsetSwitchCtrl = 16'h0C4;
+  localparam logic [ApbAddrWidth-1:0] OffsetSwitchStatus = 16'h0C8;
+  localparam logic [ApbAddrWidth-1:0] OffsetPeerWordLo = 16'h0CC;
+  localparam logic [ApbAddrWidth-1:0] OffsetPeerWordHi = 16'h0D0;
+  localparam logic [ApbAddrWidth-1:0] OffsetTrkDrain = 16'h0D4;
+  localparam logic [ApbAddrWidth-1:0] OffsetTrkDrained = 16'h0D8;
+  localparam logic [ApbAddrWidth-1:0] OffsetSfWays = 16'h0DC;
+  localparam logic [ApbAddrWidth-1:0] OffsetSfDrain = 16'h0E0;
+  localparam logic [ApbAddrWidth-1:0] OffsetSfDrained = 16'h0E4;
+
+  // Shadows sit at the active offset plus 0x1000
+  localparam logic [3:0] ShadowPage = 4'h1;
 
   // Register arrays, matched on the address bits above the array
   localparam logic [ApbAddrWidth-1:0] OffsetCrcErrors = 16'h060;
@@ -121,13 +147,21 @@ module lc_cfg
   localparam logic [ApbDataWidth-1:0] TagCmdWrite = 32'd1;
   localparam logic [ApbDataWidth-1:0] TagCmdRead = 32'd2;
 
-  localparam int unsigned NumIrqs = 6;
+  localparam int unsigned NumIrqs = 8;
   localparam int unsigned IrqFault = 0;
   localparam int unsigned IrqLinkUp = 1;
   localparam int unsigned IrqLinkDown = 2;
   localparam int unsigned IrqMismatch = 3;
   localparam int unsigned IrqPeerReset = 4;
   localparam int unsigned IrqTimeout = 5;
+  localparam int unsigned IrqSwitchDone = 6;
+  localparam int unsigned IrqSwitchRefused = 7;
+
+  // Arm lead in frames, and the groups and ways of this configuration
+  localparam int unsigned MinLead = 12;
+  localparam int unsigned MaxLead = 32768;
+  localparam int unsigned NumGroups = Cfg.num_trackers / Cfg.tracker_group;
+  localparam int unsigned NumWays = Cfg.sf_ways;
 
   // Our own CFG_WRITE faults come after every input source
   localparam int unsigned NumSources = NumFaultSources + 1;
@@ -201,8 +235,11 @@ module lc_cfg
   logic [23:0] down_cycles_q;
 
   logic [ApbAddrWidth-1:0] paddr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The table functions decode the address again for themselves
   decode_t read_decode;
   decode_t write_decode;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [ApbDataWidth-1:0] read_word;
   logic start;
   logic check_done;
@@ -217,33 +254,149 @@ module lc_cfg
   logic tag_cmd_read;
   logic fault_clear;
 
+  // Switch state
+  lc_tables_t shadow_q;
+  lc_tables_t staged;
+  logic [MaxPartitions-1:0][31:0] shadow_part_label_q;
+  logic [MaxSlots-1:0][DomainWidth-1:0] rx_slot_owner_q;
+  logic [EpochWidth-1:0] switch_epoch_q;
+  logic [EpochWidth-1:0] lead_q;
+  logic armed_q;
+  logic switch_done_q;
+  logic switch_refused_q;
+  logic [SwitchReasonWidth-1:0] switch_reason_q;
+  logic [7:0] switch_count_q;
+  logic staging;
+  logic frame_new;
+  logic commit;
+  logic local_go;
+
+  logic [ApbAddrWidth-1:0] write_base;
+  logic write_shadow;
+  logic write_table;
+  logic write_blocked;
+  logic arm_refused;
+  logic write_refused;
+  logic [SwitchReasonWidth-1:0] arm_reason;
+
   assign paddr = {apb_paddr_i[ApbAddrWidth-1:2], 2'b00};
   assign read_decode = decode(paddr);
-  assign write_decode = decode(addr_q);
+  assign write_base = {4'h0, addr_q[ApbAddrWidth-5:0]};
+  assign write_decode = decode(write_shadow ? write_base : addr_q);
+
+  // Table registers, the same layout in the active and the shadow page
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Each function reads only the fields of the registers it serves
+  function automatic logic shadowed(input logic [ApbAddrWidth-1:0] addr);
+    decode_t found;
+    found = decode(addr);
+    return found.is_partition || found.is_region || found.is_label ||
+        (addr >= OffsetWindowBaseLo && addr <= OffsetTrkGroups) || addr == OffsetTrkDrain ||
+        addr == OffsetSfWays || addr == OffsetSfDrain;
+  endfunction
+
+  function automatic logic [ApbDataWidth-1:0] table_read(input lc_tables_t t,
+                                                         input logic [ApbAddrWidth-1:0] addr);
+    decode_t found;
+    logic [ApbDataWidth-1:0] word;
+    found = decode(addr);
+    word  = '0;
+    if (found.is_partition) begin
+      word[31]  = t.partition[found.entry].valid;
+      word[9:8] = t.partition[found.entry].domain;
+      word[7:0] = t.partition[found.entry].label_index;
+    end else if (found.is_region) begin
+      unique case (found.region_field)
+        2'd0: word[15:0] = t.region[found.entry].base_page;
+        2'd1: word[15:0] = t.region[found.entry].limit_page;
+        2'd2: begin
+          word[31]  = t.region[found.entry].valid;
+          word[8]   = t.region[found.entry].home_die;
+          word[7:4] = t.region[found.entry].domain_mask;
+          word[1:0] = t.region[found.entry].cls;
+        end
+        default: word = '0;
+      endcase
+    end else begin
+      unique case (addr)
+        OffsetWindowBaseLo: word[31:28] = t.window_base[31:28];
+        OffsetWindowBaseHi: word[15:0] = t.window_base[47:32];
+        OffsetMemBaseLo: word[31:28] = t.mem_base[31:28];
+        OffsetMemBaseHi: word[15:0] = t.mem_base[47:32];
+        OffsetSchedule: word = t.slot_owner;
+        OffsetHomeCalLo: word = t.home_owner[15:0];
+        OffsetHomeCalHi: word[7:0] = t.home_owner[19:16];
+        OffsetRspCalLo: word = t.rsp_owner[15:0];
+        OffsetRspCalHi: word[7:0] = t.rsp_owner[19:16];
+        OffsetTrkGroups: word = t.group_owner;
+        OffsetTrkDrain: word[MaxGroups-1:0] = t.group_drain;
+        OffsetSfWays: word = t.sf_way_owner;
+        OffsetSfDrain: word[MaxWays-1:0] = t.sf_way_drain;
+        default: word = '0;
+      endcase
+    end
+    return word;
+  endfunction
+
+  // Partition entries are written when their label arrives, see below
+  function automatic lc_tables_t table_write(input lc_tables_t t,
+                                             input logic [ApbAddrWidth-1:0] addr,
+                                             input logic [ApbDataWidth-1:0] data);
+    decode_t found;
+    lc_tables_t result;
+    found  = decode(addr);
+    result = t;
+    if (found.is_region) begin
+      unique case (found.region_field)
+        2'd0: result.region[found.entry].base_page = data[15:0];
+        2'd1: result.region[found.entry].limit_page = data[15:0];
+        2'd2: begin
+          result.region[found.entry].valid = data[31];
+          result.region[found.entry].home_die = data[8];
+          result.region[found.entry].domain_mask = data[7:4];
+          result.region[found.entry].cls = lc_class_e'(data[1:0]);
+        end
+        default: ;
+      endcase
+    end else begin
+      unique case (addr)
+        OffsetWindowBaseLo: result.window_base[31:28] = data[31:28];
+        OffsetWindowBaseHi: result.window_base[47:32] = data[15:0];
+        OffsetMemBaseLo: result.mem_base[31:28] = data[31:28];
+        OffsetMemBaseHi: result.mem_base[47:32] = data[15:0];
+        OffsetSchedule: result.slot_owner = data;
+        OffsetHomeCalLo: result.home_owner[15:0] = data;
+        OffsetHomeCalHi: result.home_owner[19:16] = data[7:0];
+        OffsetRspCalLo: result.rsp_owner[15:0] = data;
+        OffsetRspCalHi: result.rsp_owner[19:16] = data[7:0];
+        OffsetTrkGroups: result.group_owner = data;
+        OffsetTrkDrain: result.group_drain = data[MaxGroups-1:0];
+        OffsetSfWays: result.sf_way_owner = data;
+        OffsetSfDrain: result.sf_way_drain = data[MaxWays-1:0];
+        default: ;
+      endcase
+    end
+    return result;
+  endfunction
+
+  assign write_shadow = addr_q[ApbAddrWidth-1-:4] == ShadowPage && shadowed(write_base);
+  assign write_table = write_shadow || shadowed(addr_q) || addr_q == OffsetSwitchEpoch;
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Register read view
+  logic [ApbAddrWidth-1:0] read_base;
+  logic read_shadow;
+
+  assign read_base = {4'h0, paddr[ApbAddrWidth-5:0]};
+  assign read_shadow = paddr[ApbAddrWidth-1-:4] == ShadowPage && shadowed(read_base);
+
   always_comb begin
-    lc_region_t region;
-    lc_partition_t partition;
-    region = tables_q.region[read_decode.entry];
-    partition = tables_q.partition[read_decode.entry];
     read_word = '0;
-    if (read_decode.is_partition) begin
-      read_word[31]  = partition.valid;
-      read_word[9:8] = partition.domain;
-      read_word[7:0] = partition.label_index;
-    end else if (read_decode.is_region) begin
-      unique case (read_decode.region_field)
-        2'd0: read_word[15:0] = region.base_page;
-        2'd1: read_word[15:0] = region.limit_page;
-        2'd2: begin
-          read_word[31]  = region.valid;
-          read_word[8]   = region.home_die;
-          read_word[7:4] = region.domain_mask;
-          read_word[1:0] = region.cls;
-        end
-        default: read_word = '0;
-      endcase
+    if (read_shadow) begin
+      read_word = table_read(shadow_q, read_base);
+    end else if (read_decode.is_partition || read_decode.is_region || shadowed(paddr)) begin
+      read_word = table_read(tables_q, paddr);
     end else if (read_decode.is_sem) begin
       read_word = sem_reg_rdata_i;
     end else if (paddr[ApbAddrWidth-1:4] == OffsetCrcErrors[ApbAddrWidth-1:4]) begin
@@ -266,16 +419,6 @@ module lc_cfg
         OffsetEpoch: read_word = time_i.epoch;
         OffsetReplayTimeout: read_word[15:0] = tables_q.replay_timeout;
         OffsetLinkdownTimeout: read_word[23:0] = tables_q.linkdown_timeout;
-        OffsetWindowBaseLo: read_word[31:28] = tables_q.window_base[31:28];
-        OffsetWindowBaseHi: read_word[15:0] = tables_q.window_base[47:32];
-        OffsetMemBaseLo: read_word[31:28] = tables_q.mem_base[31:28];
-        OffsetMemBaseHi: read_word[15:0] = tables_q.mem_base[47:32];
-        OffsetSchedule: read_word = tables_q.slot_owner;
-        OffsetHomeCalLo: read_word = tables_q.home_owner[15:0];
-        OffsetHomeCalHi: read_word[7:0] = tables_q.home_owner[19:16];
-        OffsetRspCalLo: read_word = tables_q.rsp_owner[15:0];
-        OffsetRspCalHi: read_word[7:0] = tables_q.rsp_owner[19:16];
-        OffsetTrkGroups: read_word = tables_q.group_owner;
         OffsetIrqStatus: read_word[NumIrqs-1:0] = irq_status_q;
         OffsetIrqEnable: read_word[NumIrqs-1:0] = irq_enable_q;
         OffsetFaultStatus: begin
@@ -291,6 +434,19 @@ module lc_cfg
         OffsetTagIndex: read_word[TagWordIndexWidth-1:0] = tag_index_q;
         OffsetTagDataLo: read_word = tag_data_q[31:0];
         OffsetTagDataHi: read_word = tag_data_q[63:32];
+        OffsetSwitchEpoch: read_word = switch_epoch_q;
+        OffsetSwitchStatus: begin
+          read_word[0] = armed_q;
+          read_word[1] = staging;
+          read_word[2] = switch_done_q;
+          read_word[3] = switch_refused_q;
+          read_word[6:4] = switch_reason_q;
+          read_word[15:8] = switch_count_q;
+        end
+        OffsetPeerWordLo: read_word = peer_word_i[31:0];
+        OffsetPeerWordHi: read_word = peer_word_i[63:32];
+        OffsetTrkDrained: read_word[MaxGroups-1:0] = group_drained_i;
+        OffsetSfDrained: read_word[MaxWays-1:0] = sf_drained_i;
         default: read_word = '0;
       endcase
     end
@@ -303,9 +459,10 @@ module lc_cfg
   assign write_denied = check_done && !lbl_rsp_allow_i;
   assign tag_cmd_write = addr_q == OffsetTagCmd && wdata_q == TagCmdWrite;
   assign tag_cmd_read = addr_q == OffsetTagCmd && wdata_q == TagCmdRead;
-  assign follow_up = write_allowed &&
-      (write_decode.is_label || write_decode.is_partition || tag_cmd_write || tag_cmd_read);
-  assign reg_write = write_allowed && !follow_up;
+  assign follow_up = write_allowed && !write_refused &&
+      ((write_decode.is_label && !write_shadow) || write_decode.is_partition || tag_cmd_write ||
+       tag_cmd_read);
+  assign reg_write = write_allowed && !write_refused && !follow_up;
   assign label_done = state_q == StLabelWait && lbl_rsp_valid_i;
 
   always_comb begin
@@ -385,7 +542,7 @@ module lc_cfg
         end
 
         StCheckWait: begin
-          if (write_denied) begin
+          if (write_denied || (write_allowed && write_refused)) begin
             pslverr_q <= 1'b1;
             state_q   <= StDone;
           end else if (follow_up) begin
@@ -427,6 +584,7 @@ module lc_cfg
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tables_q <= TablesReset;
+      shadow_q <= TablesReset;
       irq_enable_q <= '0;
       tag_index_q <= '0;
       tag_data_q <= '0;
@@ -438,75 +596,205 @@ module lc_cfg
         tag_data_q <= lbl_rsp_rdata_i;
       end
 
-      // A partition entry and its label copy change together
+      // A partition entry and its label copy change together. A direct write
+      // changes the shadow too, so the next switch keeps it.
       if (label_done && write_decode.is_partition) begin
-        tables_q.partition[write_decode.entry] <= '{
+        shadow_q.partition[write_decode.entry] <= '{
             valid: wdata_q[31],
             domain: wdata_q[9:8],
             label_index: wdata_q[7:0]
         };
+        if (!write_shadow) begin
+          tables_q.partition[write_decode.entry] <= '{
+              valid: wdata_q[31],
+              domain: wdata_q[9:8],
+              label_index: wdata_q[7:0]
+          };
+        end
       end
 
-      if (reg_write) begin
-        if (write_decode.is_region) begin
-          unique case (write_decode.region_field)
-            2'd0: tables_q.region[write_decode.entry].base_page <= wdata_q[15:0];
-            2'd1: tables_q.region[write_decode.entry].limit_page <= wdata_q[15:0];
-            2'd2: begin
-              tables_q.region[write_decode.entry].valid <= wdata_q[31];
-              tables_q.region[write_decode.entry].home_die <= wdata_q[8];
-              tables_q.region[write_decode.entry].domain_mask <= wdata_q[7:4];
-              tables_q.region[write_decode.entry].cls <= lc_class_e'(wdata_q[1:0]);
-            end
-            default: ;
-          endcase
-        end else begin
-          unique case (addr_q)
-            OffsetCfgLabel: tables_q.cfg_label <= wdata_q[7:0];
-            OffsetReplayTimeout: tables_q.replay_timeout <= wdata_q[15:0];
-            OffsetLinkdownTimeout: tables_q.linkdown_timeout <= wdata_q[23:0];
-            OffsetWindowBaseLo: tables_q.window_base[31:28] <= wdata_q[31:28];
-            OffsetWindowBaseHi: tables_q.window_base[47:32] <= wdata_q[15:0];
-            OffsetMemBaseLo: tables_q.mem_base[31:28] <= wdata_q[31:28];
-            OffsetMemBaseHi: tables_q.mem_base[47:32] <= wdata_q[15:0];
-            OffsetSchedule: tables_q.slot_owner <= wdata_q;
-            OffsetHomeCalLo: tables_q.home_owner[15:0] <= wdata_q;
-            OffsetHomeCalHi: tables_q.home_owner[19:16] <= wdata_q[7:0];
-            OffsetRspCalLo: tables_q.rsp_owner[15:0] <= wdata_q;
-            OffsetRspCalHi: tables_q.rsp_owner[19:16] <= wdata_q[7:0];
-            OffsetTrkGroups: tables_q.group_owner <= wdata_q;
-            OffsetIrqEnable: irq_enable_q <= wdata_q[NumIrqs-1:0];
-            OffsetTagIndex: tag_index_q <= wdata_q[TagWordIndexWidth-1:0];
-            OffsetTagDataLo: tag_data_q[31:0] <= wdata_q;
-            OffsetTagDataHi: tag_data_q[63:32] <= wdata_q;
-            default: ;
-          endcase
-        end
+      if (reg_write && write_shadow) begin
+        shadow_q <= table_write(shadow_q, write_base, wdata_q);
+      end else if (reg_write && shadowed(addr_q)) begin
+        tables_q <= table_write(tables_q, addr_q, wdata_q);
+        shadow_q <= table_write(shadow_q, addr_q, wdata_q);
+      end else if (reg_write) begin
+        unique case (addr_q)
+          OffsetCfgLabel: tables_q.cfg_label <= wdata_q[7:0];
+          OffsetReplayTimeout: tables_q.replay_timeout <= wdata_q[15:0];
+          OffsetLinkdownTimeout: tables_q.linkdown_timeout <= wdata_q[23:0];
+          OffsetIrqEnable: irq_enable_q <= wdata_q[NumIrqs-1:0];
+          OffsetTagIndex: tag_index_q <= wdata_q[TagWordIndexWidth-1:0];
+          OffsetTagDataLo: tag_data_q[31:0] <= wdata_q;
+          OffsetTagDataHi: tag_data_q[63:32] <= wdata_q;
+          default: ;
+        endcase
+      end
+
+      // The shadow becomes the active copy at the end of a switch frame
+      if (commit) begin
+        tables_q.slot_owner <= shadow_q.slot_owner;
+        tables_q.home_owner <= shadow_q.home_owner;
+        tables_q.rsp_owner <= shadow_q.rsp_owner;
+        tables_q.group_owner <= shadow_q.group_owner;
+        tables_q.group_drain <= shadow_q.group_drain;
+        tables_q.sf_way_owner <= shadow_q.sf_way_owner;
+        tables_q.sf_way_drain <= shadow_q.sf_way_drain;
+        tables_q.region <= shadow_q.region;
+        tables_q.partition <= shadow_q.partition;
+        tables_q.window_base <= shadow_q.window_base;
+        tables_q.mem_base <= shadow_q.mem_base;
       end
     end
   end
 
-  assign tables_o  = tables_q;
+  // Receive schedule. It follows the transmit schedule while the link is not
+  // up, and switches when the peer's frame of the switch epoch arrives.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_slot_owner_q <= TablesReset.rx_slot_owner;
+    end else if (link_status_i.state != LC_LINK_UP) begin
+      rx_slot_owner_q <= staged.slot_owner;
+    end else if (switch_rx_i) begin
+      rx_slot_owner_q <= shadow_q.slot_owner;
+    end else if (reg_write && addr_q == OffsetSchedule) begin
+      rx_slot_owner_q <= wdata_q;
+    end
+  end
+
+  lc_cfg_stage #(
+      .Cfg(Cfg)
+  ) u_stage (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .time_i     (time_i),
+      .go_i       (switch_go_i),
+      .local_i    (local_go),
+      .active_i   (tables_q),
+      .shadow_i   (shadow_q),
+      .tables_o   (staged),
+      .staging_o  (staging),
+      .frame_new_o(frame_new),
+      .commit_o   (commit)
+  );
+
+  always_comb begin
+    tables_o = staged;
+    tables_o.rx_slot_owner = rx_slot_owner_q;
+  end
+
   assign retrain_o = retrain_q;
 
-  // Partition labels, for the semaphore checks
+  // Switch control. An arm needs the link up, a lead of MinLead frames or
+  // more, no switch in progress, and every group or way that changes owner
+  // drained. The lead is registered, and it is one frame short in the cycle
+  // after the epoch stepped.
+  logic lead_ok;
+  logic idle_ok;
+  logic drained_ok;
+  logic arm_write;
+  logic local_write;
+  logic link_is_up;
+
+  assign link_is_up = link_status_i.state == LC_LINK_UP;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) lead_q <= '0;
+    else lead_q <= switch_epoch_q - time_i.epoch;
+  end
+
+  always_comb begin
+    if (time_i.frame_cycle == '0) begin
+      lead_ok = lead_q >= EpochWidth'(MinLead + 1) && lead_q <= EpochWidth'(MaxLead);
+    end else begin
+      lead_ok = lead_q >= EpochWidth'(MinLead) && lead_q < EpochWidth'(MaxLead);
+    end
+    drained_ok = 1'b1;
+    for (int g = 0; g < NumGroups; g++) begin
+      if (shadow_q.group_owner[g] != tables_q.group_owner[g] && !group_drained_i[g]) begin
+        drained_ok = 1'b0;
+      end
+    end
+    for (int w = 0; w < NumWays; w++) begin
+      if (shadow_q.sf_way_owner[w] != tables_q.sf_way_owner[w] && !sf_drained_i[w]) begin
+        drained_ok = 1'b0;
+      end
+    end
+  end
+
+  assign idle_ok = !armed_q && !staging;
+  assign arm_write = write_allowed && addr_q == OffsetSwitchCtrl && wdata_q[0];
+  assign local_write = write_allowed && addr_q == OffsetSwitchCtrl && wdata_q[2];
+  assign write_blocked = write_table && (armed_q || staging);
+  assign arm_refused = (arm_write && !(lead_ok && link_is_up && idle_ok && drained_ok)) ||
+      (local_write && !(!link_is_up && idle_ok && drained_ok));
+  assign write_refused = write_blocked || arm_refused;
+  assign arm_reason = (idle_ok && (arm_write ? lead_ok && link_is_up : !link_is_up)) ?
+      SwitchNotDrained : SwitchArm;
+  assign local_go = reg_write && addr_q == OffsetSwitchCtrl && wdata_q[2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      switch_epoch_q <= '0;
+      armed_q <= 1'b0;
+      switch_done_q <= 1'b0;
+      switch_refused_q <= 1'b0;
+      switch_reason_q <= '0;
+      switch_count_q <= '0;
+    end else begin
+      if (reg_write && addr_q == OffsetSwitchEpoch) switch_epoch_q <= wdata_q;
+      if (reg_write && addr_q == OffsetSwitchCtrl && wdata_q[1]) armed_q <= 1'b0;
+      if (reg_write && addr_q == OffsetSwitchCtrl && (wdata_q[0] || wdata_q[2])) begin
+        armed_q <= wdata_q[0];
+        switch_done_q <= 1'b0;
+        switch_refused_q <= 1'b0;
+      end
+      if (arm_refused) begin
+        switch_refused_q <= 1'b1;
+        switch_reason_q <= arm_reason;
+      end
+      if (switch_go_i || switch_refuse_i) armed_q <= 1'b0;
+      if (switch_refuse_i) begin
+        switch_refused_q <= 1'b1;
+        switch_reason_q <= switch_reason_i;
+      end
+      if (commit) begin
+        switch_done_q <= 1'b1;
+        switch_count_q <= switch_count_q + 1'b1;
+      end
+    end
+  end
+
+  assign switch_armed_o = armed_q;
+  assign switch_epoch_o = switch_epoch_q;
+  assign switch_schedule_o = shadow_q.slot_owner;
+
+  // Partition labels, for the semaphore checks. The shadow copy follows the
+  // shadow partitions, and the label table itself is not shadowed yet.
   logic [MaxPartitions-1:0][31:0] part_label_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       part_label_q <= '0;
+      shadow_part_label_q <= '0;
     end else if (label_done && write_decode.is_partition) begin
-      part_label_q[write_decode.entry] <= lbl_rsp_rdata_i[31:0];
+      shadow_part_label_q[write_decode.entry] <= lbl_rsp_rdata_i[31:0];
+      if (!write_shadow) part_label_q[write_decode.entry] <= lbl_rsp_rdata_i[31:0];
     end else if (label_done && lbl_req_q.op == LC_LBL_LABEL_WRITE) begin
       for (int p = 0; p < MaxPartitions; p++) begin
         if (tables_q.partition[p].label_index == write_decode.label_index) begin
           part_label_q[p] <= wdata_q;
         end
+        if (shadow_q.partition[p].label_index == write_decode.label_index) begin
+          shadow_part_label_q[p] <= wdata_q;
+        end
       end
+    end else if (commit) begin
+      part_label_q <= shadow_part_label_q;
     end
   end
 
-  assign part_label_o = part_label_q;
+  assign part_label_o = frame_new ? shadow_part_label_q : part_label_q;
 
   // Semaphore registers live in lc_sem
   assign sem_reg_raddr_o = paddr;
@@ -530,7 +818,13 @@ module lc_cfg
     cfg_fault.domain = tables_q.partition[pid_q].valid ? tables_q.partition[pid_q].domain : '0;
     cfg_fault.pid = pid_q;
     cfg_fault.line = LineOffsetWidth'(addr_q);
-    source_valid = {write_denied, fault_valid_i};
+    if (arm_refused) begin
+      cfg_fault.kind = LC_FAULT_SCHEDULE;
+      cfg_fault.line = '0;
+      cfg_fault.line[CtlEpochWidth-1:0] = switch_epoch_q[CtlEpochWidth-1:0];
+      cfg_fault.line[CtlEpochWidth+:SwitchReasonWidth] = arm_reason;
+    end
+    source_valid = {write_denied || arm_refused, fault_valid_i};
     source_fault = {cfg_fault, fault_i};
 
     first_fault = '0;
@@ -615,6 +909,8 @@ module lc_cfg
     irq_set[IrqMismatch] = link_status_i.schedule_mismatch && !mismatch_q;
     irq_set[IrqPeerReset] = link_status_i.session != session_q && link_status_i.peer_fresh;
     irq_set[IrqTimeout] = timeout_expired;
+    irq_set[IrqSwitchDone] = commit;
+    irq_set[IrqSwitchRefused] = switch_refuse_i;
   end
 
   assign irq_clear = reg_write && addr_q == OffsetIrqStatus ? wdata_q[NumIrqs-1:0] : '0;

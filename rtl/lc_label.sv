@@ -25,6 +25,7 @@ module lc_label
     input  lc_time_t               time_i,
     input  lc_tables_t             tables_i,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic                   run_next_i,
     input  logic                   check_valid_i,
     input  label_req_t             check_i,
     // verilator lint_off UNUSEDSIGNAL
@@ -237,7 +238,10 @@ module lc_label
   lc_partition_t cfg_partition;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign reserved_cycle = time_i.run && (time_i.turn_cycle == TurnCycleWidth'(ReservedCycle));
+  // A cycle of a calendar hold is a configuration cycle too, because no check
+  // starts while the calendar is held. This keeps APB transfers inside their
+  // bound while die 1 takes die 0's frame.
+  assign reserved_cycle = !time_i.run || (time_i.turn_cycle == TurnCycleWidth'(ReservedCycle));
 
   // The response cycle of a request that writes no label and answers at once
   // can take the next request, which lets a write's follow-up go straight
@@ -307,12 +311,13 @@ module lc_label
   //
   // The port of cycle t is registered at the end of t-1, so the macros see
   // only flops. Its user is known a cycle ahead: the sweep, a configuration
-  // access in the next cycle of turn cycle 3, or the check the home announces
-  // on check_ahead_i. A check that is announced but not started costs a
-  // read and nothing else. A configuration write whose reserved cycle falls
-  // into a calendar hold is performed in every held cycle, which no check can
-  // see, because checks start only while the calendar runs.
+  // access in the next configuration cycle (turn cycle 3, or a held cycle,
+  // which run_next_i announces), or the check the home announces on
+  // check_ahead_i. A check that is announced but not started costs a read and
+  // nothing else. A configuration write may be repeated in the configuration
+  // cycles after its commit, which no check can see.
   logic [TurnCycleWidth-1:0] next_turn_cycle;
+  logic next_reserved;
   logic [TagAddrWidth-1:0] ahead_word;
   logic next_req;
   logic next_we;
@@ -328,6 +333,7 @@ module lc_label
   endfunction
 
   assign next_turn_cycle = time_i.run ? time_i.turn_cycle + 1'b1 : time_i.turn_cycle;
+  assign next_reserved = !run_next_i || (next_turn_cycle == TurnCycleWidth'(ReservedCycle));
   assign ahead_word = check_ahead_i.line[LineOffsetWidth-PageWidth+TagByteWidth+:TagAddrWidth];
 
   always_comb begin
@@ -338,8 +344,7 @@ module lc_label
       next_req  = sweep_index_q != TagAddrWidth'(TagWords - 1);
       next_we   = 1'b1;
       next_word = sweep_index_q + 1'b1;
-    end else if (cfg_busy_q && !cfg_stage1_q &&
-                 (next_turn_cycle == TurnCycleWidth'(ReservedCycle)) &&
+    end else if (cfg_busy_q && !cfg_stage1_q && next_reserved &&
                  ((cfg_op_q == LC_LBL_TAG_WRITE) || (cfg_op_q == LC_LBL_TAG_READ))) begin
       next_req  = 1'b1;
       next_we   = cfg_op_q == LC_LBL_TAG_WRITE;
@@ -524,9 +529,10 @@ module lc_label
       stage1_valid_q |-> !(label_commit_q || cfg_stage1_q || sweep_label))
   else $error("lc_label: check meets a label table access");
 
+  // In a calendar hold the commit can follow its reads by one cycle
   a_commit_after_reads :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cfg_accept |-> ##1 !cfg_commit ##1 !cfg_commit ##1 !cfg_commit)
+      cfg_accept |-> ##1 !cfg_commit ##1 !cfg_commit)
   else $error("lc_label: configuration response before its reads completed");
 
   a_cfg_response_once :

@@ -30,6 +30,7 @@ module lc_lctl
 
     // Time base and link state
     output lc_time_t       time_o,
+    output logic           run_next_o,
     output lc_link_state_e link_state_o,
     output logic           link_up_o,
     output logic           session_reset_o,
@@ -50,9 +51,27 @@ module lc_lctl
     input  logic                            rx_slot_done_i,
     input  logic                            rx_slot_ok_i,
 
-    // Status to lc_cfg
+    // Table switch: the armed switch from lc_cfg, the control bits to and
+    // from lc_link, and the decision
+    input  logic                         switch_armed_i,
+    input  logic [       EpochWidth-1:0] switch_epoch_i,
+    input  logic [     2*MaxSlots-1:0]   switch_schedule_i,
+    input  logic                         rx_ctl_valid_i,
+    input  logic                         rx_ctl_ok_i,
+    input  logic                         rx_ctl_bit_i,
+    input  logic [   SlotIndexWidth-1:0] rx_ctl_slot_i,
+    output logic [     CtlWordWidth-1:0] ctl_word_o,
+    output logic                         switch_go_o,
+    output logic                         switch_refuse_o,
+    output logic [SwitchReasonWidth-1:0] switch_reason_o,
+    output logic                         switch_rx_o,
+    output logic [     CtlWordWidth-1:0] peer_word_o,
+
+    // Status and SCHEDULE faults to lc_cfg
     output lc_link_status_t        status_o,
-    output logic            [31:0] link_down_count_o
+    output logic            [31:0] link_down_count_o,
+    output logic                   fault_valid_o,
+    output lc_fault_t              fault_o
 );
 
   localparam int unsigned NumSlots = Cfg.slots_per_frame;
@@ -225,6 +244,8 @@ module lc_lctl
       epoch_taken_q <= aligned_d && (epoch_taken_q || take_epoch);
     end
   end
+
+  assign run_next_o = run_d;
 
   always_comb begin
     time_o = '0;
@@ -470,6 +491,53 @@ module lc_lctl
           timeout_expired_q <= 1'b0;
         end
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Table switch
+  // ---------------------------------------------------------------------------
+
+  lc_lctl_switch #(
+      .Cfg(Cfg)
+  ) u_switch (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .time_i          (time_o),
+      .link_up_i       (link_up_o),
+      .armed_i         (switch_armed_i),
+      .switch_epoch_i  (switch_epoch_i),
+      .schedule_i      (switch_schedule_i),
+      .rx_ctl_valid_i  (rx_ctl_valid_i),
+      .rx_ctl_ok_i     (rx_ctl_ok_i),
+      .rx_ctl_bit_i    (rx_ctl_bit_i),
+      .rx_ctl_slot_i   (rx_ctl_slot_i),
+      .rx_frame_cycle_i(rx_frame_cycle_i),
+      .rx_epoch_i      (rx_epoch_q),
+      .ctl_word_o      (ctl_word_o),
+      .go_o            (switch_go_o),
+      .refuse_o        (switch_refuse_o),
+      .reason_o        (switch_reason_o),
+      .rx_switch_o     (switch_rx_o),
+      .peer_word_o     (peer_word_o)
+  );
+
+  // SCHEDULE faults: a mismatch at training, once per rise, or a refused switch
+  logic mismatch_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) mismatch_seen_q <= 1'b0;
+    else mismatch_seen_q <= mismatch_q;
+  end
+
+  always_comb begin
+    fault_valid_o = switch_refuse_o || (mismatch_q && !mismatch_seen_q);
+    fault_o = '0;
+    fault_o.kind = LC_FAULT_SCHEDULE;
+    fault_o.line[CtlEpochWidth+:SwitchReasonWidth] = SwitchTraining;
+    if (switch_refuse_o) begin
+      fault_o.line[CtlEpochWidth-1:0] = switch_epoch_i[CtlEpochWidth-1:0];
+      fault_o.line[CtlEpochWidth+:SwitchReasonWidth] = switch_reason_o;
     end
   end
 

@@ -39,6 +39,13 @@ module lc_link
     input domain_t                      build_owner_i,
     input logic                         build_train_i,
 
+    // Table switch control word, one inverted bit per slot
+    input  logic [  CtlWordWidth-1:0] ctl_word_i,
+    output logic                      rx_ctl_valid_o,
+    output logic                      rx_ctl_ok_o,
+    output logic                      rx_ctl_bit_o,
+    output logic [SlotIndexWidth-1:0] rx_ctl_slot_o,
+
     // Alignment and slot status to lc_lctl
     input  logic                            align_search_i,
     output logic                            rx_locked_o,
@@ -84,6 +91,7 @@ module lc_link
   localparam logic [FrameCycleWidth-1:0] LastCycle = FrameCycleWidth'(FrameLength - 1);
 
   // Beat 0 layout
+  localparam int unsigned CtlBit = PktWidth + 1;
   localparam int unsigned SyncLsb = PktWidth - 32;
   localparam int unsigned PaySlotLsb = SyncLsb - SlotIndexWidth;
 
@@ -111,11 +119,24 @@ module lc_link
   logic                                tx_send_live_q;
   logic [DataWidth-1:0]                tx_data_d;
   logic [DataWidth-1:0]                tx_data_q;
+  logic [DataWidth-1:0]                tx_beat;
+  logic [ SlotIndexWidth+1:0]          tx_ctl_index;
 
   assign tx_enable = (link_state_i != LC_LINK_RESET) && (link_state_i != LC_LINK_DESKEW);
   assign tx_first  = time_i.beat == '0;
   assign tx_last   = time_i.beat == LastBeat;
   assign tx_seed   = lc_crc_seed(build_slot_i, build_owner_i, build_train_i);
+
+  // The control bit of a slot goes into beat 0 here, so lc_sched and the
+  // replay buffer never see it. Slot 0 is built in the frame before its own.
+  assign tx_ctl_index = {
+    time_i.epoch[1:0] + ((build_slot_i == '0) ? 2'd1 : 2'd0), build_slot_i
+  };
+
+  always_comb begin
+    tx_beat = build_beat_i;
+    if (tx_first && !build_train_i) tx_beat[CtlBit] = !ctl_word_i[tx_ctl_index];
+  end
 
   // Slot CRC, beat 0 with the crc field zero
   //
@@ -123,8 +144,8 @@ module lc_link
   // XOR trees. The state part of the next beat is registered as tx_carry_q,
   // and only the beat's own tree stays between build_beat_i and the PHY flop.
   always_comb begin
-    tx_data_term = lc_crc_beat('0, {{CrcWidth{1'b0}}, build_beat_i[HeadWidth-1:0]});
-    if (!tx_first) tx_data_term ^= lc_crc_beat('0, {build_beat_i[DataWidth-1-:CrcWidth], HeadZero});
+    tx_data_term = lc_crc_beat('0, {{CrcWidth{1'b0}}, tx_beat[HeadWidth-1:0]});
+    if (!tx_first) tx_data_term ^= lc_crc_beat('0, {tx_beat[DataWidth-1-:CrcWidth], HeadZero});
     if (!build_valid_i) tx_data_term = '0;
 
     tx_state_term = tx_carry_q;
@@ -143,7 +164,7 @@ module lc_link
     end else if (time_i.run) begin
       tx_carry_q <= lc_crc_beat(tx_crc_d, '0);
       if (tx_first) begin
-        tx_head_q <= build_valid_i ? build_beat_i[HeadWidth-1:0] : '0;
+        tx_head_q <= build_valid_i ? tx_beat[HeadWidth-1:0] : '0;
         tx_build_live_q <= build_valid_i;
       end
       for (int b = 1; b < NumBeats; b++) begin
@@ -288,6 +309,7 @@ module lc_link
   logic                         cap_slot_match_q;
   domain_t                      cap_owner_q;
   logic                         cap_up_q;
+  logic          [SlotIndexWidth-1:0] cap_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -298,10 +320,10 @@ module lc_link
       field_term_q <= '0;
       search_term_q <= '0;
     end else begin
-      owner_q <= tables_i.slot_owner[head_slot_q];
+      owner_q <= tables_i.rx_slot_owner[head_slot_q];
       seed_train_term_q <= lc_crc_beat(lc_crc_seed(head_slot_q, '0, 1'b1), '0);
       seed_normal_term_q <= lc_crc_beat(
-          lc_crc_seed(head_slot_q, tables_i.slot_owner[head_slot_q], 1'b0), '0
+          lc_crc_seed(head_slot_q, tables_i.rx_slot_owner[head_slot_q], 1'b0), '0
       );
       body_term_q <= lc_crc_beat('0, {{CrcWidth{1'b0}}, phy_rx_data_i[HeadWidth-1:0]});
       field_term_q <= lc_crc_beat('0, {phy_rx_data_i[DataWidth-1-:CrcWidth], HeadZero});
@@ -340,6 +362,7 @@ module lc_link
       cap_slot_match_q <= 1'b0;
       cap_owner_q <= '0;
       cap_up_q <= 1'b0;
+      cap_slot_q <= '0;
     end else begin
       rx_carry_q <= lc_crc_beat(rx_crc_d, '0);
       if (rx_first) begin
@@ -348,6 +371,7 @@ module lc_link
         cap_slot_match_q <= !tracking_q || (candidate_slot == rx_slot_q);
         cap_owner_q <= owner_q;
         cap_up_q <= link_state_i == LC_LINK_UP;
+        cap_slot_q <= candidate ? candidate_slot : rx_slot_q;
       end
     end
   end
@@ -437,11 +461,36 @@ module lc_link
       slot_done_q <= slot_end;
       slot_ok_q <= slot_end && crc_ok;
       train_valid_q <= slot_end && train_good;
-      peer_ack_q <= up_slot && crc_ok && (cap_ctrl_q.kind != LC_SLOT_TRAIN) && cap_ctrl_q.ack_valid;
+      peer_ack_q <= up_slot && crc_ok && (cap_ctrl_q.kind != LC_SLOT_TRAIN);
       crc_error_q <= '0;
       if (up_slot && !crc_ok) crc_error_q[cap_owner_q] <= 1'b1;
     end
   end
+
+  // Control bit of every slot of the up link, good or not
+  logic ctl_valid_q;
+  logic ctl_ok_q;
+  logic ctl_bit_q;
+  logic [SlotIndexWidth-1:0] ctl_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl_valid_q <= 1'b0;
+      ctl_ok_q <= 1'b0;
+      ctl_bit_q <= 1'b0;
+      ctl_slot_q <= '0;
+    end else begin
+      ctl_valid_q <= up_slot;
+      ctl_ok_q <= crc_ok && (cap_ctrl_q.kind != LC_SLOT_TRAIN);
+      ctl_bit_q <= !cap_ctrl_q.ack_valid;
+      ctl_slot_q <= cap_slot_q;
+    end
+  end
+
+  assign rx_ctl_valid_o = ctl_valid_q;
+  assign rx_ctl_ok_o = ctl_ok_q;
+  assign rx_ctl_bit_o = ctl_bit_q;
+  assign rx_ctl_slot_o = ctl_slot_q;
 
   assign rx_slot_done_o = slot_done_q;
   assign rx_slot_ok_o = slot_ok_q;

@@ -243,11 +243,17 @@ package lc_pkg;
     logic [LabelIndexWidth-1:0]  label_index;
   } lc_partition_t;
 
+  localparam int unsigned MaxWays = 16;
+
   typedef struct packed {
     logic [MaxSlots-1:0][DomainWidth-1:0]      slot_owner;
+    logic [MaxSlots-1:0][DomainWidth-1:0]      rx_slot_owner;
     logic [MaxTurns-1:0][DomainWidth-1:0]      home_owner;
     logic [MaxTurns-1:0][DomainWidth-1:0]      rsp_owner;
     logic [MaxGroups-1:0][DomainWidth-1:0]     group_owner;
+    logic [MaxGroups-1:0]                      group_drain;
+    logic [MaxWays-1:0][DomainWidth-1:0]       sf_way_owner;
+    logic [MaxWays-1:0]                        sf_way_drain;
     lc_region_t [MaxRegions-1:0]               region;
     lc_partition_t [MaxPartitions-1:0]         partition;
     logic [AddrWidth-1:0]                      window_base;
@@ -424,6 +430,26 @@ package lc_pkg;
     logic [SessionWidth-1:0] session;
   } lc_link_status_t;
 
+  // Table switch control word, one inverted bit per slot over four frames
+  localparam int unsigned CtlWordWidth = 64;
+  localparam int unsigned CtlEpochWidth = 16;
+
+  typedef struct packed {
+    logic                       armed;
+    logic [14:0]                reserved;
+    logic [CtlEpochWidth-1:0]   epoch;
+    logic [2*MaxSlots-1:0]      schedule;
+  } lc_ctl_word_t;
+
+  // Reasons of a SCHEDULE fault
+  localparam int unsigned SwitchReasonWidth = 3;
+  localparam logic [SwitchReasonWidth-1:0] SwitchTraining = 3'd0;
+  localparam logic [SwitchReasonWidth-1:0] SwitchPeerNotArmed = 3'd1;
+  localparam logic [SwitchReasonWidth-1:0] SwitchScheduleDiffers = 3'd2;
+  localparam logic [SwitchReasonWidth-1:0] SwitchNoWord = 3'd3;
+  localparam logic [SwitchReasonWidth-1:0] SwitchArm = 3'd4;
+  localparam logic [SwitchReasonWidth-1:0] SwitchNotDrained = 3'd5;
+
   // Fault log entries
   typedef enum logic [2:0] {
     LC_FAULT_LABEL_READ  = 3'd0,
@@ -470,6 +496,10 @@ package lc_pkg;
       else if (g < 13) t.group_owner[g] = 2'd2;
       else t.group_owner[g] = 2'd3;
     end
+    t.rx_slot_owner = t.slot_owner;
+    t.group_drain = '0;
+    t.sf_way_owner = t.group_owner;
+    t.sf_way_drain = '0;
     t.region = '0;
     t.partition = '0;
     t.window_base = '0;

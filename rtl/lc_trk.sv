@@ -67,7 +67,10 @@ module lc_trk
 
     // Responses from the peer, lc_link delivery
     input logic    rx_valid_i,
-    input rx_pkt_t rx_pkt_i
+    input rx_pkt_t rx_pkt_i,
+
+    // Groups that are draining and hold no request, to lc_cfg
+    output logic [MaxGroups-1:0] group_drained_o
 );
 
   localparam int unsigned NumDomains = Cfg.num_domains;
@@ -176,7 +179,8 @@ module lc_trk
 
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
-      pick_request[t] = (state_q[t] == TRK_FREE) && (tracker_domain[t] == pick_domain);
+      pick_request[t] = (state_q[t] == TRK_FREE) && (tracker_domain[t] == pick_domain) &&
+          !tables_i.group_drain[t/GroupSize];
     end
   end
 
@@ -227,6 +231,27 @@ module lc_trk
       end
     end
   end
+
+  // Drained groups
+  logic [MaxGroups-1:0] group_drained_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_drained_q <= '0;
+    end else begin
+      for (int g = 0; g < MaxGroups; g++) begin
+        group_drained_q[g] <= 1'b0;
+        if (g * GroupSize < NumTrackers) begin
+          group_drained_q[g] <= tables_i.group_drain[g];
+          for (int t = g * GroupSize; t < (g + 1) * GroupSize && t < NumTrackers; t++) begin
+            if (state_q[t] != TRK_FREE) group_drained_q[g] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  assign group_drained_o = group_drained_q;
 
   // Request fields
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -736,6 +761,22 @@ module lc_trk
       alloc |-> state_q[alloc_index] == TRK_FREE && !quarantine_q[alloc_index] &&
           tracker_domain[alloc_index] == alloc_domain)
   else $error("lc_trk: tracker allocated while busy or owned by another domain");
+
+  // A draining group is never picked, and a drained group stays empty
+  a_pick_not_draining :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pick_found |-> !tables_i.group_drain[32'(pick_index) / GroupSize])
+  else $error("lc_trk: tracker picked in a draining group");
+
+  for (genvar g = 0; g < MaxGroups; g++) begin : g_drained_check
+    if (g * GroupSize < NumTrackers) begin : g_used
+      a_drained_empty :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          group_drained_q[g] && tables_i.group_drain[g] |=> !alloc ||
+          32'(alloc_index) / GroupSize != g)
+      else $error("lc_trk: allocation in drained group %0d", g);
+    end
+  end
 
   // Rotation channels
   a_req_rotation :

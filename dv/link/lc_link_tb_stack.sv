@@ -107,6 +107,20 @@ module lc_link_tb_stack
   lc_link_status_t link_status;
   logic [31:0] link_down_count;
 
+  // No table switch in this testbench: the receive schedule is the transmit
+  // schedule and the control word stays idle
+  lc_tables_t link_tables;
+  logic [CtlWordWidth-1:0] ctl_word;
+  logic rx_ctl_valid;
+  logic rx_ctl_ok;
+  logic rx_ctl_bit;
+  logic [SlotIndexWidth-1:0] rx_ctl_slot;
+
+  always_comb begin
+    link_tables = tables_i;
+    link_tables.rx_slot_owner = tables_i.slot_owner;
+  end
+
   // Time-division packer
   lc_sched #(
       .Cfg         (Cfg),
@@ -193,7 +207,7 @@ module lc_link_tb_stack
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .time_i            (time_now),
-      .tables_i          (tables_i),
+      .tables_i          (link_tables),
       .link_state_i      (link_state),
       .session_reset_i   (session_reset),
       .phy_tx_data_o     (phy_tx_data_o),
@@ -204,6 +218,11 @@ module lc_link_tb_stack
       .build_slot_i      (build_slot),
       .build_owner_i     (build_owner),
       .build_train_i     (build_train),
+      .ctl_word_i        (ctl_word),
+      .rx_ctl_valid_o    (rx_ctl_valid),
+      .rx_ctl_ok_o       (rx_ctl_ok),
+      .rx_ctl_bit_o      (rx_ctl_bit),
+      .rx_ctl_slot_o     (rx_ctl_slot),
       .align_search_i    (align_search),
       .rx_locked_o       (rx_locked),
       .rx_frame_cycle_o  (rx_frame_cycle),
@@ -252,8 +271,24 @@ module lc_link_tb_stack
       .rx_train_i       (rx_train),
       .rx_slot_done_i   (rx_slot_done),
       .rx_slot_ok_i     (rx_slot_ok),
+      .switch_armed_i   (1'b0),
+      .switch_epoch_i   ('0),
+      .switch_schedule_i(tables_i.slot_owner),
+      .rx_ctl_valid_i   (rx_ctl_valid),
+      .rx_ctl_ok_i      (rx_ctl_ok),
+      .rx_ctl_bit_i     (rx_ctl_bit),
+      .rx_ctl_slot_i    (rx_ctl_slot),
+      .ctl_word_o       (ctl_word),
+      .switch_go_o      (),
+      .switch_refuse_o  (),
+      .switch_reason_o  (),
+      .switch_rx_o      (),
+      .peer_word_o      (),
+      .run_next_o       (),
       .status_o         (link_status),
-      .link_down_count_o(link_down_count)
+      .link_down_count_o(link_down_count),
+      .fault_valid_o    (),
+      .fault_o          ()
   );
 
   // Observation

@@ -38,7 +38,7 @@ package lc_tb_port_tests_pkg;
 
     function bit owns(string test_name);
       return test_name inside {"resp_stall_random", "w_before_aw", "apb_timing",
-                               "apb_timing_bringup", "write_order"};
+                               "apb_timing_bringup", "write_order", "switch_directed"};
     endfunction
 
     // Test: random traffic while the cluster stalls RREADY and BREADY
@@ -735,6 +735,109 @@ package lc_tb_port_tests_pkg;
       wait_idle(2'b01, 100000, "read-back of the write pairs");
     endtask
 
+    // Raw APB write whose PSLVERR the caller checks
+    task switch_write(int die, bit [15:0] addr, bit [31:0] data, bit expect_error, string what);
+      lc_tb_apb_cmd cmds[$];
+      cmds.push_back(apb_cmd(0, die, 1'b1, addr, data));
+      apb_wait(cmds);
+      if (cmds[0].slverr != expect_error)
+        tb_error($sformatf("die %0d: %s: PSLVERR %0d, expected %0d", die, what, cmds[0].slverr,
+                           expect_error));
+    endtask
+
+    task expect_switch_status(int die, bit [31:0] mask, bit [31:0] value, string what);
+      expect_field(0, die, RegSwitchStatus, mask, value, what);
+    endtask
+
+    // Arm both dies (or one) for a switch lead frames ahead and wait past it
+    task switch_at(bit [1:0] dies, int lead, output bit [31:0] epoch);
+      bit [31:0] now;
+      read_reg(0, 0, RegEpoch, now);
+      epoch = now + 32'(lead);
+      for (int die = 0; die < 2; die++) begin
+        if (!dies[die]) continue;
+        switch_write(die, RegSwitchEpoch, epoch, 1'b0, "SWITCH_EPOCH");
+        switch_write(die, RegSwitchCtrl, 32'h1, 1'b0, "arm");
+      end
+      wait_cycles(longint'(lead + 2) * 80);
+    endtask
+
+    // Test: a switch armed on one die only, an arm too close, an agreed
+    // schedule switch under traffic and a tracker group handed over
+    task test_switch_directed();
+      lc_tb_gen g;
+      bit [31:0] epoch;
+      bit [31:0] value;
+      bit [31:0] down_before;
+      keep_going = 1'b1;
+      bring_up(2'b01);
+      std_tables(2'b01);
+      read_reg(0, 0, RegLinkDownCount, down_before);
+      for (int die = 0; die < 2; die++) switch_write(die, RegFaultStatus, 32'h1, 1'b0, "clear");
+
+      // Armed on die 0 alone: refused there with reason 1 at the epoch
+      switch_at(2'b01, 16, epoch);
+      expect_switch_status(0, 32'h7F, 32'h18, "die 0 refused, peer not armed");
+      expect_switch_status(1, 32'h7F, 32'h00, "die 1 untouched");
+      expect_field(0, 0, RegFaultStatus, 32'h71, 32'h51, "SCHEDULE fault logged");
+      expect_field(0, 0, RegFaultLine, 32'h7_FFFF, {13'd0, 3'd1, epoch[15:0]}, "SCHEDULE fault line");
+      expect_field(0, 0, RegIrqStatus, 32'h81, 32'h81, "switch refused interrupt");
+
+      // Too close: PSLVERR with reason 4
+      read_reg(0, 0, RegEpoch, value);
+      switch_write(0, RegSwitchEpoch, value + 5, 1'b0, "SWITCH_EPOCH");
+      switch_write(0, RegSwitchCtrl, 32'h1, 1'b1, "arm too close");
+      expect_switch_status(0, 32'h7F, 32'h48, "arm refused, reason 4");
+
+      // Traffic in every domain of both dies across the next switches
+      for (int die = 0; die < 2; die++) begin
+        for (int d = 0; d < 4; d++) begin
+          g = make_gen(0, die, d, stream_seed(die, d, 91));
+          g.count = 150;
+          g.max_beats = 16;
+          g.gap_max = 30;
+          g.start = cycle_now;
+          g.run();
+        end
+      end
+
+      // Slot 10 from domain 2 to domain 3 on both dies
+      for (int die = 0; die < 2; die++)
+        switch_write(die, RegShadow + RegSchedule, 32'h7474_6464, 1'b0, "shadow SCHEDULE");
+      switch_at(2'b11, 20, epoch);
+      for (int die = 0; die < 2; die++) begin
+        expect_switch_status(die, 32'hFF7F, 32'h0104, "schedule switch done");
+        expect_field(0, die, RegSchedule, '1, 32'h7474_6464, "SCHEDULE after the switch");
+        expect_field(0, die, RegShadow + RegSchedule, '1, 32'h7474_6464, "shadow after the switch");
+        expect_field(0, die, RegLinkDownCount, '1, down_before, "no link down");
+        envs[0].model.cfg[die].write_reg(RegSchedule, 32'h7474_6464);
+      end
+
+      // Group 3 from domain 1 to domain 2 on die 0, in two switches
+      switch_write(0, RegShadow + RegTrkDrain, 32'h8, 1'b0, "shadow TRK_DRAIN");
+      switch_at(2'b11, 16, epoch);
+      expect_field(0, 0, RegTrkDrain, '1, 32'h8, "TRK_DRAIN active");
+      switch_write(0, RegShadow + RegTrkGroups, 32'hFEA9_5680, 1'b0, "shadow TRK_GROUPS, group 4 too");
+      switch_write(0, RegSwitchEpoch, epoch + 30, 1'b0, "SWITCH_EPOCH");
+      switch_write(0, RegSwitchCtrl, 32'h1, 1'b1, "commit with group 4 not drained");
+      expect_switch_status(0, 32'h7F, 32'h58, "arm refused, reason 5");
+      begin
+        longint deadline;
+        deadline = cycle_now + 20000;
+        do read_reg(0, 0, RegTrkDrained, value); while (!value[3] && cycle_now < deadline);
+        if (!value[3]) tb_error("group 3 never drained");
+      end
+      switch_write(0, RegShadow + RegTrkGroups, 32'hFEA9_5580, 1'b0, "shadow TRK_GROUPS");
+      switch_write(0, RegShadow + RegTrkDrain, 32'h0, 1'b0, "shadow TRK_DRAIN cleared");
+      switch_at(2'b11, 16, epoch);
+      expect_field(0, 0, RegTrkGroups, '1, 32'hFEA9_5580, "TRK_GROUPS after the handover");
+      expect_field(0, 0, RegTrkDrain, '1, 32'h0, "TRK_DRAIN after the handover");
+      envs[0].model.cfg[0].write_reg(RegTrkGroups, 32'hFEA9_5580);
+      expect_switch_status(0, 32'hFF7F, 32'h0304, "three switches on die 0");
+      wait_idle(2'b01, 400000, "traffic across the switches");
+      expect_field(0, 0, RegLinkDownCount, '1, down_before, "no link down at the end");
+    endtask
+
     task run_port(string test_name);
       case (test_name)
         "resp_stall_random": test_resp_stall_random();
@@ -742,6 +845,7 @@ package lc_tb_port_tests_pkg;
         "apb_timing": test_apb_timing();
         "apb_timing_bringup": test_apb_timing_bringup();
         "write_order": test_write_order();
+        "switch_directed": test_switch_directed();
         default: tb_error($sformatf("unknown test %s", test_name));
       endcase
     endtask
