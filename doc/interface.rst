@@ -1044,9 +1044,9 @@ A write to the active register of a shadowed table (a direct write) changes the
 active copy and the shadow together, in the cycle the APB transfer completes,
 as before. Direct writes are meant for the first configuration after reset,
 before traffic starts. A write to a shadow register changes only the shadow.
-While a switch is armed or busy (``SWITCH_STATUS.armed`` or ``busy``), a
-direct or shadow write of a shadowed register returns PSLVERR and changes
-nothing.
+While a switch is armed or busy (``SWITCH_STATUS.armed`` or ``busy``), a write
+of ``SWITCH_EPOCH`` or a direct or shadow write of a shadowed register returns
+PSLVERR and changes nothing.
 
 Switch procedure
 ~~~~~~~~~~~~~~~~

@@ -5,8 +5,8 @@ lc_cfg configuration registers
 other units read through ``tables_o``, shows the link status and counters,
 keeps the fault log and drives the interrupt. The label table and the page tag
 store are not held here. They live in ``lc_label``, and ``lc_cfg`` reaches
-them through the configuration port of ``lc_label``, which opens only in the
-last cycle of each turn (turn cycle 3). The register map itself is given in the
+them through the configuration port of ``lc_label``, which opens in the
+last cycle of each turn (turn cycle 3) and in every cycle of a calendar hold. The register map itself is given in the
 interface specification and is not repeated here. The software view of it is
 ``sw/lc_bridge_regs.h``.
 
@@ -81,10 +81,15 @@ check is taken in cycle 1 when cycle 0 is turn cycle 2, and in cycle 4 when
 cycle 0 is turn cycle 3. For example a ``LABEL[i]`` write whose setup falls on
 turn cycle 3 has its check taken in cycle 4, answered and followed up in cycle
 8, and completes in cycle 12, 13 cycles in all. Every transfer therefore
-completes within 16 cycles while the calendar runs. The one exception is the
-hold of up to 79 cycles that die 1 takes once at bring-up to follow die 0's
-frame (``time_i.run`` low), during which ``lc_label`` takes no request, so a
-write in flight at that moment is stretched by the hold.
+completes within 16 cycles while the calendar runs.
+
+During the hold of up to 79 cycles that die 1 takes once at bring-up to follow
+die 0's frame (``time_i.run`` low), no check can start, so ``lc_label`` treats
+every held cycle as a configuration cycle. A request is then taken at once and
+answered three cycles later, and the tag port is set up a cycle ahead from
+``run_next_i``, the calendar's next ``run``. A transfer that straddles the
+start or the end of the hold only gets faster, so the 16-cycle bound holds
+there too.
 
 Tables
 ------
@@ -100,11 +105,64 @@ registers fill the fields of ``tables_o.partition[p]`` and
 ``Cfg.partition_entries`` and ``Cfg.region_entries``, and label entries at or
 above ``Cfg.label_entries``, read zero and ignore writes.
 
+Shadows and switches
+--------------------
+
+``shadow_q`` is a second ``lc_tables_t`` with the same reset value. The
+functions ``table_read`` and ``table_write`` serve the table registers of both
+pages, so an address in the shadow page (0x1000 to 0x1FFF) reaches the shadow
+through the same code as the active one. A direct write of a shadowed register
+changes both copies, a shadow write only the shadow. While ``armed_q`` is set
+or a switch is staging, a write of ``SWITCH_EPOCH`` or of any shadowed
+register is answered with ``PSLVERR`` and changes nothing.
+
+An arm checks, in the cycle of the allowing answer, the lead of
+``SWITCH_EPOCH`` over the epoch (registered a cycle earlier, and corrected by
+one in the first cycle of a frame), the link state, that no switch is in
+progress, and that every tracker group and filter way whose owner differs
+between the two copies reads drained. A refused arm answers ``PSLVERR`` and
+reports a ``SCHEDULE`` fault through our own fault source, in place of a
+``CFG_WRITE``.
+
+``lc_lctl`` decides the switch and pulses ``switch_go_i`` in frame cycle 71 of
+the frame before the epoch. ``lc_cfg_stage`` then hands the tables over entry
+by entry, each just before its first use for the switch frame:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entries
+     - New from
+     - First user
+   * - Slot k of ``slot_owner``
+     - The cycle in which ``lc_sched`` decides slot k of frame E (slot k - 2, beat 2), frame cycle 72 of frame E - 1 for slot 0
+     - ``lc_sched`` decision
+   * - Turn t of ``home_owner`` and ``rsp_owner``
+     - The first cycle of turn t - 1 of frame E, frame cycle 76 of frame E - 1 for turn 0
+     - ``lc_home`` and ``lc_trk`` look one turn ahead
+   * - ``group_owner``, ``group_drain``
+     - Frame cycle 77 of frame E - 1
+     - The pick for the allocation in frame cycle 0 of frame E
+   * - Everything else
+     - Frame cycle 0 of frame E
+     -
+
+At the end of frame E the shadow is copied into ``tables_q`` and the staging
+ends. ``rx_slot_owner`` of ``tables_o`` is a register of its own: it follows
+the transmit schedule while the link is not ``UP``, takes direct
+``SCHEDULE`` writes, and takes the shadow schedule on ``switch_rx_i``, which
+``lc_lctl`` pulses in the last cycle of the receive frame before the peer's
+frame E. A local switch copies the shadow at the next frame end.
+
+The label table has no shadow yet. A shadow ``LABEL`` write is allowed and
+ignored, and the shadow page reads zero there.
+
 Partition labels and semaphore registers
 ----------------------------------------
 
 We keep a copy of the label of every partition entry for ``lc_sem`` on
-``part_label_o``. An allowed ``PARTITION[p]`` write reads the label table
+``part_label_o``, and a second copy for the shadow partitions, which
+``part_label_o`` shows from frame cycle 0 of a switch frame. An allowed ``PARTITION[p]`` write reads the label table
 entry at its new index and, in the cycle that answer arrives, writes the
 partition entry and its copy together. An allowed ``LABEL[i]`` write updates,
 in the cycle of its answer, the copy of every partition whose index is i.
@@ -120,7 +178,9 @@ Fault log and counters
 
 The fault sources are the ``NumFaultSources`` inputs (0 ``lc_port`` failed
 bursts, 1 ``lc_label``, 2 to 4 ``lc_port`` stalls of R, B and coherent
-answers, 5 and 6 ``lc_sem`` for operations from the link and local ones) followed by our own ``CFG_WRITE`` source. The reports of one
+answers, 5 and 6 ``lc_sem`` for operations from the link and local ones, 7
+``lc_lctl`` for ``SCHEDULE`` faults) followed by our own source, which carries
+a ``CFG_WRITE`` or the ``SCHEDULE`` fault of a refused arm. The reports of one
 cycle are registered once before they reach the log, because the saturating
 add of ``FAULT_COUNT`` would otherwise sit behind the label answer in the same
 cycle. A fault reported in cycle c is therefore visible in ``FAULT_STATUS``,
@@ -172,6 +232,10 @@ to it, and an event in the same cycle as the clear leaves the bit set.
      - ``link_status_i.session`` changes while ``link_status_i.peer_fresh`` is set
    * - 5
      - The link has been out of ``UP`` for ``LINKDOWN_TIMEOUT`` cycles since it last left ``UP``
+   * - 6
+     - A switch, agreed or local, has been committed
+   * - 7
+     - ``switch_refuse_i``
 
 Bit 4 relies on ``lc_lctl`` updating the session number and the peer's fresh
 bit together when a session starts, which it does. The first bring-up after

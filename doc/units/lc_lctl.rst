@@ -172,6 +172,34 @@ cycle of ``UP`` and clears ``fresh`` and ``timeout_expired``.
    * - ``slot``, ``epoch``
      - Zero, filled in by ``lc_sched``
 
+Table switch
+------------
+
+``lc_lctl_switch`` runs the agreement of the interface specification. It
+samples the word to send (``armed``, ``SWITCH_EPOCH`` bits 15:0 and the shadow
+schedule from ``lc_cfg``) in frame cycle 74 of every frame whose epoch is 3
+modulo 4, just before the first slot of the next period is built, and keeps
+the previous period's word for the comparison. ``lc_link`` puts the bits on
+the wire and reports the control bit of every slot of the up link with its
+CRC result and slot index. We place each bit by the receive epoch, taking the
+epoch back by one for slot 15, which is reported in cycle 1 of the next
+receive frame. A period counts as intact when all its slots were reported
+good while the link stayed up.
+
+When the peer's last slot of a period arrives we latch the verdict: equal to
+our word of the same period or not, and why not. An age counter in frames
+tells whether the verdict belongs to the last period that ended before the
+decision frame. The decision is registered in frame cycle 70, so
+``switch_go_o`` or ``switch_refuse_o`` is high in frame cycle 71. After a go,
+``switch_rx_o`` pulses in the last cycle of the receive frame whose epoch is
+one before the switch epoch, so the new receive owners apply from slot 0 of
+the peer's frame E.
+
+``fault_o`` carries a ``SCHEDULE`` fault for a refusal and for every rise of
+``schedule_mismatch``. ``run_next_o`` is the next value of ``time_o.run``,
+which ``lc_label`` uses to set up its tag port for a configuration access in
+a held cycle.
+
 Decisions the specification leaves open
 ----------------------------------------
 

@@ -56,6 +56,13 @@ A beat after beat 0 that comes without ``build_valid_i`` is sent and checked
 as zero. In ``TRAIN``, ``UP`` and ``DOWN`` we send whatever ``lc_sched``
 builds.
 
+Beat 0 of every non-training slot carries one bit of the table switch
+control word, inverted, in bit 85 (``ctl_n``). We replace that bit of the
+built beat before it enters the CRC, so ``lc_sched`` and ``lc_rply`` never see
+it and a resent slot carries the bit of the position it is resent in. The bit
+comes from ``ctl_word_i`` at index ``{epoch of the slot's frame modulo 4,
+slot}``, where slot 0 is built in the frame before its own.
+
 Receive position
 ----------------
 
@@ -123,7 +130,7 @@ decision is:
      - Action
    * - CRC fails
      - ``crc_error_o[d]`` pulses. A nak is raised unless one is already raised
-   * - Good, any kind but training, ``ack_valid`` set
+   * - Good, any kind but training
      - ``peer_ack_valid_o`` pulses with d and the slot's ``ack_seq`` and ``nak``
    * - Good header or data slot, diff = 0
      - Delivered, expected[d] increments, the raised nak (if any) is cleared
@@ -142,6 +149,13 @@ numbers themselves. ``session_reset_i`` sets every expected number to 0 and
 clears every nak. Slots whose position belongs to an owner at or above
 ``num_domains`` are ignored. Outputs of domains at or above ``num_domains``
 are zero.
+
+The owner of a receive position comes from ``tables_i.rx_slot_owner``, the
+receive schedule, which changes at the start of the peer's frame of a switch
+epoch rather than at our own. Every slot of the up link, good or not, reports
+its control bit on ``rx_ctl_valid_o``, ``rx_ctl_ok_o`` (CRC passed and not a
+training slot), ``rx_ctl_bit_o`` and ``rx_ctl_slot_o`` in the cycle of
+``rx_slot_done_o``.
 
 Delivery
 --------

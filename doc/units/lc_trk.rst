@@ -94,6 +94,13 @@ freed in cycle c is therefore offered by the first pick at c + 1 or later.
 Because the pick only looks at d's own trackers and runs at a fixed time,
 ``req_ready_o[d]`` depends on d's own state and on time only.
 
+A group whose bit of ``tables_i.group_drain`` is set is left out of the pick,
+so its domain allocates none of its trackers while requests already there
+finish. ``group_drained_o[g]`` is registered and reads 1 when group g is
+draining and all its trackers are ``FREE``. This is the first step of a
+handover. The second step changes ``group_owner`` through a table switch,
+which ``lc_cfg`` allows only for drained groups.
+
 At allocation the request fields go to flops indexed by tracker number, and
 the mask and data of a write go to the outbound buffer. The tracker is appended
 to its domain's read or write order list and, unless ``err`` is not OKAY, to
