@@ -65,8 +65,8 @@ Limits, errors and mode changes
      - ``link_timeout`` in both testbenches
    * - Handing trackers or filter ways to another domain "once empty" leaks the loser's traffic and may never finish
      - High
-     - Two-step handover at two epochs, with a drained status and a refused commit when not drained
-     - Not yet covered (live reconfiguration not built)
+     - Two-step handover at two epochs, with a drained status and a refused commit when not drained. Built for tracker groups. Snoop filter ways have their registers and table fields, and wait for the filter
+     - ``switch_directed`` (a directed test, without paired runs yet)
    * - A write-back denied after a page tag change drops the last copy of a dirty line
      - High
      - A tag write to a coherent page recalls its lines before the new tag applies

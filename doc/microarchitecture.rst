@@ -36,6 +36,30 @@ the calendar advances. It is 0 only while die 1 holds its calendar to take die
 0's frame, and a unit starts no calendar action in a cycle with ``run`` low.
 The counters never jump: a hold is the only discontinuity.
 
+``lc_lctl`` also drives ``run_next_o``, the value ``run`` will have in the
+next cycle. ``lc_label`` uses it to set up its tag port for a configuration
+access in a held cycle.
+
+Table switch
+------------
+
+``lc_cfg`` holds the active and shadow tables and drives ``tables_o``, which
+is the active copy except while a switch is staging. ``lc_lctl`` carries the
+agreement: it takes the armed state, switch epoch and shadow schedule from
+``lc_cfg``, hands ``lc_link`` the control word to send (``ctl_word``), takes
+back the control bit of every received slot (``rx_ctl_*``) and pulses
+``switch_go`` or ``switch_refuse`` in frame cycle 71 of the frame before the
+epoch, then ``switch_rx`` when the receive schedule must change. The receive
+schedule is a field of its own, ``tables_o.rx_slot_owner``, which only
+``lc_link`` reads. ``lc_trk`` leaves groups set in ``tables_o.group_drain``
+out of its pick and reports ``group_drained`` back to ``lc_cfg``.
+
+The snoop filter will read ``tables_o.sf_way_owner`` and
+``tables_o.sf_way_drain`` in the same way, stop allocating in a draining way,
+back-invalidate its lines in the losing domain's turns and report a
+``sf_drained`` vector, one bit per way, to the ``sf_drained_i`` port of
+``lc_cfg``. Until then ``lc_bridge`` ties that port to the drain bits.
+
 Rotation channels
 -----------------
 

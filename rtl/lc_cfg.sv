@@ -1014,6 +1014,41 @@ module lc_cfg
   a_retrain_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retrain_o |=> !retrain_o)
   else $error("lc_cfg: retrain longer than one cycle");
+
+  // Active tables change only by a direct write or at the end of a switch,
+  // and the tables seen by the units only by a direct write or while staging
+  logic direct_write_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) direct_write_q <= 1'b0;
+    else direct_write_q <= (reg_write && shadowed(addr_q)) || (label_done && !write_shadow);
+  end
+
+  a_active_on_switch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tables_q != $past(tables_q) |-> direct_write_q || $past(commit) || $past(reg_write))
+  else $error("lc_cfg: active tables changed outside a direct write or a switch");
+
+  a_tables_on_switch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      staged != $past(staged) |-> direct_write_q || $past(staging) || $past(reg_write))
+  else $error("lc_cfg: tables changed outside a direct write or a switch");
+
+  // A tracker group changes owner through a switch only when drained, so no
+  // two domains ever hold trackers of one group
+  for (genvar g = 0; g < NumGroups; g++) begin : g_group_check
+    a_group_handover :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        staged.group_owner[g] != $past(staged.group_owner[g]) && !direct_write_q |->
+        $past(group_drained_i[g]))
+    else $error("lc_cfg: tracker group %0d changed owner without draining", g);
+  end
+
+  // A commit is armed only with every changing group and way drained
+  a_arm_drained :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (arm_write || local_write) && !arm_refused && !write_blocked |-> drained_ok)
+  else $error("lc_cfg: switch armed with a group or way not drained");
 `endif
 
 endmodule

@@ -91,11 +91,14 @@ module lc_lctl_switch
   logic [CtlWordWidth-1:0] own_last_q;
   logic sample;
 
+  // The idle word is zero, so ctl_n reads 1 while nothing is armed
   always_comb begin
     word_now = '0;
-    word_now.armed = armed_i;
-    word_now.epoch = switch_epoch_i[CtlEpochWidth-1:0];
-    word_now.schedule = schedule_i;
+    if (armed_i) begin
+      word_now.armed = 1'b1;
+      word_now.epoch = switch_epoch_i[CtlEpochWidth-1:0];
+      word_now.schedule = schedule_i;
+    end
   end
 
   assign sample = time_i.run && (time_i.frame_cycle == SampleCycle) && (time_i.epoch[1:0] == 2'd3);
@@ -221,12 +224,17 @@ module lc_lctl_switch
     end
   end
 
-  // Receive schedule, when the peer's frame of the switch epoch starts
+  // Receive schedule, when the peer's frame of the switch epoch starts. The
+  // pulse leaves a flop in the last cycle of the frame before, and lc_cfg
+  // registers the new owners for slot 0.
+  localparam logic [FrameCycleWidth-1:0] RxDueCycle = FrameCycleWidth'(FrameLength - 2);
+
   logic rx_pending_q;
   logic [EpochWidth-1:0] rx_last_epoch_q;
   logic rx_due;
 
-  assign rx_due = rx_pending_q && (rx_frame_cycle_i == LastCycle) && (rx_epoch_i == rx_last_epoch_q);
+  assign rx_due = rx_pending_q && (rx_frame_cycle_i == RxDueCycle) &&
+      (rx_epoch_i == rx_last_epoch_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -749,9 +749,14 @@ package lc_tb_port_tests_pkg;
       expect_field(0, die, RegSwitchStatus, mask, value, what);
     endtask
 
-    // Arm both dies (or one) for a switch lead frames ahead and wait past it
-    task switch_at(bit [1:0] dies, int lead, output bit [31:0] epoch);
+    // Arm both dies (or one) for a switch lead frames ahead. The model takes
+    // its new register values in the first cycles of die 0's switch frame,
+    // which lies between the last old and the first new use of slot 10 and of
+    // the tracker groups on both dies.
+    task switch_at(bit [1:0] dies, int lead, output bit [31:0] epoch, input bit [15:0] model_addr = 0,
+                   input bit [31:0] model_value = 0, input bit [1:0] model_dies = 2'b00);
       bit [31:0] now;
+      longint deadline;
       read_reg(0, 0, RegEpoch, now);
       epoch = now + 32'(lead);
       for (int die = 0; die < 2; die++) begin
@@ -759,7 +764,12 @@ package lc_tb_port_tests_pkg;
         switch_write(die, RegSwitchEpoch, epoch, 1'b0, "SWITCH_EPOCH");
         switch_write(die, RegSwitchCtrl, 32'h1, 1'b0, "arm");
       end
-      wait_cycles(longint'(lead + 2) * 80);
+      deadline = cycle_now + longint'(lead + 4) * 80;
+      do read_reg(0, 0, RegEpoch, now); while (now != epoch && cycle_now < deadline);
+      if (now != epoch) tb_error("switch epoch never reached");
+      for (int die = 0; die < 2; die++)
+        if (model_dies[die]) envs[0].model.cfg[die].write_reg(model_addr, model_value);
+      wait_cycles(3 * 80);
     endtask
 
     // Test: a switch armed on one die only, an arm too close, an agreed
@@ -804,38 +814,42 @@ package lc_tb_port_tests_pkg;
       // Slot 10 from domain 2 to domain 3 on both dies
       for (int die = 0; die < 2; die++)
         switch_write(die, RegShadow + RegSchedule, 32'h7474_6464, 1'b0, "shadow SCHEDULE");
-      switch_at(2'b11, 20, epoch);
+      switch_at(2'b11, 20, epoch, RegSchedule, 32'h7474_6464, 2'b11);
       for (int die = 0; die < 2; die++) begin
-        expect_switch_status(die, 32'hFF7F, 32'h0104, "schedule switch done");
+        expect_switch_status(die, 32'hFF0F, 32'h0104, "schedule switch done");
         expect_field(0, die, RegSchedule, '1, 32'h7474_6464, "SCHEDULE after the switch");
         expect_field(0, die, RegShadow + RegSchedule, '1, 32'h7474_6464, "shadow after the switch");
         expect_field(0, die, RegLinkDownCount, '1, down_before, "no link down");
-        envs[0].model.cfg[die].write_reg(RegSchedule, 32'h7474_6464);
       end
 
-      // Group 3 from domain 1 to domain 2 on die 0, in two switches
-      switch_write(0, RegShadow + RegTrkDrain, 32'h8, 1'b0, "shadow TRK_DRAIN");
+      // Group 3 from domain 1 to domain 2 on both dies, in two switches
+      for (int die = 0; die < 2; die++)
+        switch_write(die, RegShadow + RegTrkDrain, 32'h8, 1'b0, "shadow TRK_DRAIN");
       switch_at(2'b11, 16, epoch);
       expect_field(0, 0, RegTrkDrain, '1, 32'h8, "TRK_DRAIN active");
       switch_write(0, RegShadow + RegTrkGroups, 32'hFEA9_5680, 1'b0, "shadow TRK_GROUPS, group 4 too");
       switch_write(0, RegSwitchEpoch, epoch + 30, 1'b0, "SWITCH_EPOCH");
       switch_write(0, RegSwitchCtrl, 32'h1, 1'b1, "commit with group 4 not drained");
-      expect_switch_status(0, 32'h7F, 32'h58, "arm refused, reason 5");
-      begin
+      expect_switch_status(0, 32'h7B, 32'h58, "arm refused, reason 5");
+      for (int die = 0; die < 2; die++) begin
         longint deadline;
         deadline = cycle_now + 20000;
-        do read_reg(0, 0, RegTrkDrained, value); while (!value[3] && cycle_now < deadline);
-        if (!value[3]) tb_error("group 3 never drained");
+        do read_reg(0, die, RegTrkDrained, value); while (!value[3] && cycle_now < deadline);
+        if (!value[3]) tb_error($sformatf("die %0d: group 3 never drained", die));
+        switch_write(die, RegShadow + RegTrkGroups, 32'hFEA9_5580, 1'b0, "shadow TRK_GROUPS");
+        switch_write(die, RegShadow + RegTrkDrain, 32'h0, 1'b0, "shadow TRK_DRAIN cleared");
       end
-      switch_write(0, RegShadow + RegTrkGroups, 32'hFEA9_5580, 1'b0, "shadow TRK_GROUPS");
-      switch_write(0, RegShadow + RegTrkDrain, 32'h0, 1'b0, "shadow TRK_DRAIN cleared");
-      switch_at(2'b11, 16, epoch);
-      expect_field(0, 0, RegTrkGroups, '1, 32'hFEA9_5580, "TRK_GROUPS after the handover");
-      expect_field(0, 0, RegTrkDrain, '1, 32'h0, "TRK_DRAIN after the handover");
-      envs[0].model.cfg[0].write_reg(RegTrkGroups, 32'hFEA9_5580);
-      expect_switch_status(0, 32'hFF7F, 32'h0304, "three switches on die 0");
+      switch_at(2'b11, 16, epoch, RegTrkGroups, 32'hFEA9_5580, 2'b11);
+      for (int die = 0; die < 2; die++) begin
+        expect_field(0, die, RegTrkGroups, '1, 32'hFEA9_5580, "TRK_GROUPS after the handover");
+        expect_field(0, die, RegTrkDrain, '1, 32'h0, "TRK_DRAIN after the handover");
+        expect_switch_status(die, 32'hFF0F, 32'h0304, "three switches");
+      end
       wait_idle(2'b01, 400000, "traffic across the switches");
       expect_field(0, 0, RegLinkDownCount, '1, down_before, "no link down at the end");
+      for (int die = 0; die < 2; die++)
+        for (int d = 0; d < 4; d++)
+          expect_field(0, die, RegCrcErrors + 16'(4 * d), '1, 0, "no CRC error");
     endtask
 
     task run_port(string test_name);

@@ -50,8 +50,10 @@ die against per-page information-flow labels.
   accesses to a semaphore region: try-acquire answered at a fixed latency,
   release by the owner, label checks at the home and release notifications
   to subscribed domains on either die as pending bits and `irq_domain_o`.
-- APB4 registers for every table, a configuration label, fault log, counters
-  and interrupts. The register header is `sw/lc_bridge_regs.h`.
+- APB4 registers for every table, shadow tables switched at an epoch that
+  both dies agree on over a control bit in every slot, two-step handover of
+  tracker groups, a configuration label, fault log, counters and interrupts.
+  The register header is `sw/lc_bridge_regs.h`.
 
 The specification is `doc/interface.rst`. The unit contracts are in
 `doc/microarchitecture.rst`, and each unit has a page under `doc/units/`.
@@ -132,7 +134,7 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
 
 ## Known issues
 
-- Coherence and live reconfiguration at epochs are not built.
+- Coherence is not built.
   Coherent requests are answered with SLVERR and AXI accesses to coherent
   regions get SLVERR. The coherence
   protocol is specified and model-checked (`doc/coherence.rst`). These named
@@ -148,9 +150,13 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   `coh_stale_shared_entry_miss`, `coh_shared_answer_write_after_delivery`,
   `coh_home_reset_dirty_answer`, `coh_peer_reset_stale_filter_write` and
   `coh_session_timeout_dirty_answer`.
-- Tables written through APB take effect at once. They must be changed only
-  while the domains they affect are idle, and both dies must be given the same
-  schedule.
+- Tables are shadowed and switched at an agreed epoch (`doc/interface.rst`,
+  "Reconfiguration at epochs"), except the label table: its shadow registers
+  are accepted and ignored, and `SWITCH_STATUS.busy` covers only the switch
+  frame. Direct writes of the active tables still take effect at once and are
+  meant for the first configuration. A CRC error that hides the control word
+  from one die only can leave the dies with different tables, which the link
+  then reports as a schedule mismatch at training.
 - A cluster that stalls R, B or the coherent answers delays the responses of
   every domain, and a memory that drops its ready signals delays every
   domain's home turns, so both break isolation (see the rules in
