@@ -184,7 +184,7 @@ a test that hangs.
    * - ``apb_timing_bringup``
      - APB transfers on both dies held to 16 cycles while die 1, reset alone with the PHY down, comes up after its sweep and takes die 0's frame, at four reset phases
    * - ``switch_directed``
-     - A debugging test of the table switch, not a plan for it. Under traffic in every domain of both dies: a switch armed on die 0 alone (refused with reason 1, ``SCHEDULE`` fault and interrupt, die 1 untouched), an arm too close (PSLVERR, reason 4), slot 10 moved from domain 2 to domain 3 on both dies, and tracker group 3 moved from domain 1 to domain 2 in two switches with a refused commit while group 4 also changes owner. The link monitor checks every slot's CRC against the model's schedule, which changes in die 0's switch frame, and the traffic must complete without a link down or CRC error
+     - A debugging test of the table switch, not a plan for it. Under traffic in every domain of both dies: a switch armed on die 0 alone (refused with reason 1, ``SCHEDULE`` fault and interrupt, die 1 untouched), an arm too close (PSLVERR, reason 4), slots 0 and 10 moved to domain 3 on both dies, and tracker group 3 moved from domain 1 to domain 2 in two switches with a refused commit while group 4 also changes owner. The link monitor checks every slot's CRC against the model's schedule, which changes in die 0's switch frame, and the traffic must complete without a link down or CRC error
    * - ``write_order``
      - In each domain, 32 pairs of a remote write of a line from die 1 and a local write of the same line from die 0 whose AW is accepted 1 to 80 cycles after the remote write's delivery at the home. Most pairs run behind a burst of local writes, and some also behind a stream of remote writes of the same domain, so that the remote write is still waiting at the home when the local one is accepted. Memory must end with the local write applied over the remote one, checked by reading each line back from both dies and by the final memory comparison
    * - ``perf_crc_slot6``

@@ -750,9 +750,10 @@ package lc_tb_port_tests_pkg;
     endtask
 
     // Arm both dies (or one) for a switch lead frames ahead. The model takes
-    // its new register values in the first cycles of die 0's switch frame,
-    // which lies between the last old and the first new use of slot 10 and of
-    // the tracker groups on both dies.
+    // its new register values in the first cycles of die 0's switch frame.
+    // The link monitor leaves slots built around that moment unchecked, so
+    // the CRC counters of both dies are what show a receive schedule that
+    // switched in the wrong frame.
     task switch_at(bit [1:0] dies, int lead, output bit [31:0] epoch, input bit [15:0] model_addr = 0,
                    input bit [31:0] model_value = 0, input bit [1:0] model_dies = 2'b00);
       bit [31:0] now;
@@ -811,14 +812,15 @@ package lc_tb_port_tests_pkg;
         end
       end
 
-      // Slot 10 from domain 2 to domain 3 on both dies
+      // Slot 0 from domain 0 and slot 10 from domain 2 to domain 3 on both dies.
+      // Slot 0 is decided in the frame before the switch frame.
       for (int die = 0; die < 2; die++)
-        switch_write(die, RegShadow + RegSchedule, 32'h7474_6464, 1'b0, "shadow SCHEDULE");
-      switch_at(2'b11, 20, epoch, RegSchedule, 32'h7474_6464, 2'b11);
+        switch_write(die, RegShadow + RegSchedule, 32'h7474_6467, 1'b0, "shadow SCHEDULE");
+      switch_at(2'b11, 20, epoch, RegSchedule, 32'h7474_6467, 2'b11);
       for (int die = 0; die < 2; die++) begin
         expect_switch_status(die, 32'hFF0F, 32'h0104, "schedule switch done");
-        expect_field(0, die, RegSchedule, '1, 32'h7474_6464, "SCHEDULE after the switch");
-        expect_field(0, die, RegShadow + RegSchedule, '1, 32'h7474_6464, "shadow after the switch");
+        expect_field(0, die, RegSchedule, '1, 32'h7474_6467, "SCHEDULE after the switch");
+        expect_field(0, die, RegShadow + RegSchedule, '1, 32'h7474_6467, "shadow after the switch");
         expect_field(0, die, RegLinkDownCount, '1, down_before, "no link down");
       end
 

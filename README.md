@@ -169,10 +169,6 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   most pairs, but with the mutant applied every port of both dies behaves
   cycle for cycle as without it. It stays out of the CI run until a test or an
   equivalence proof catches it.
-- `apb_timing_bringup` fails: while die 1 holds its calendar to take die 0's
-  frame at bring-up, an APB write on die 1 takes 40 to 71 cycles, against the
-  16 cycles that `doc/interface.rst` gives without exception (the unit page of
-  `lc_cfg` names the hold as an exception).
 - Timing at 533 MHz is met only in synthesis, with ideal clocks and no wire
   parasitics (`make synth`, +129.4 ps worst setup slack at the slow corner).
 - The top-level suite has no semaphore test yet. The semaphore RTL has been
