@@ -75,16 +75,16 @@ module lc_cfg
 
     // Table switch: the armed switch to lc_lctl, its decision, the receive
     // schedule switch, the peer's last control word and the drained status
-    output logic                                  switch_armed_o,
-    output logic             [    EpochWidth-1:0] switch_epoch_o,
-    output logic             [  2*MaxSlots-1:0]   switch_schedule_o,
-    input  logic                                  switch_go_i,
-    input  logic                                  switch_refuse_i,
-    input  logic             [SwitchReasonWidth-1:0] switch_reason_i,
-    input  logic                                  switch_rx_i,
-    input  logic             [  CtlWordWidth-1:0] peer_word_i,
-    input  logic             [     MaxGroups-1:0] group_drained_i,
-    input  logic             [       MaxWays-1:0] sf_drained_i,
+    output logic                         switch_armed_o,
+    output logic [       EpochWidth-1:0] switch_epoch_o,
+    output logic [       2*MaxSlots-1:0] switch_schedule_o,
+    input  logic                         switch_go_i,
+    input  logic                         switch_refuse_i,
+    input  logic [SwitchReasonWidth-1:0] switch_reason_i,
+    input  logic                         switch_rx_i,
+    input  logic [     CtlWordWidth-1:0] peer_word_i,
+    input  logic [        MaxGroups-1:0] group_drained_i,
+    input  logic [          MaxWays-1:0] sf_drained_i,
 
     // Interrupts
     output logic irq_o
@@ -380,7 +380,7 @@ module lc_cfg
   endfunction
 
   assign write_shadow = addr_q[ApbAddrWidth-1-:4] == ShadowPage && shadowed(write_base);
-  assign write_table = write_shadow || shadowed(addr_q) || addr_q == OffsetSwitchEpoch;
+  assign write_table  = write_shadow || shadowed(addr_q) || addr_q == OffsetSwitchEpoch;
 
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -388,7 +388,7 @@ module lc_cfg
   logic [ApbAddrWidth-1:0] read_base;
   logic read_shadow;
 
-  assign read_base = {4'h0, paddr[ApbAddrWidth-5:0]};
+  assign read_base   = {4'h0, paddr[ApbAddrWidth-5:0]};
   assign read_shadow = paddr[ApbAddrWidth-1-:4] == ShadowPage && shadowed(read_base);
 
   always_comb begin
@@ -751,15 +751,15 @@ module lc_cfg
       end
       if (arm_refused) begin
         switch_refused_q <= 1'b1;
-        switch_reason_q <= arm_reason;
+        switch_reason_q  <= arm_reason;
       end
       if (switch_go_i || switch_refuse_i) armed_q <= 1'b0;
       if (switch_refuse_i) begin
         switch_refused_q <= 1'b1;
-        switch_reason_q <= switch_reason_i;
+        switch_reason_q  <= switch_reason_i;
       end
       if (commit) begin
-        switch_done_q <= 1'b1;
+        switch_done_q  <= 1'b1;
         switch_count_q <= switch_count_q + 1'b1;
       end
     end
@@ -827,7 +827,7 @@ module lc_cfg
     source_valid = {write_denied || arm_refused, fault_valid_i};
     source_fault = {cfg_fault, fault_i};
 
-    first_fault = '0;
+    first_fault  = '0;
     fault_events = '0;
     for (int s = NumSources - 1; s >= 0; s--) begin
       if (source_valid[s]) first_fault = source_fault[s];
@@ -1025,22 +1025,34 @@ module lc_cfg
   end
 
   a_active_on_switch :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      tables_q != $past(tables_q) |-> direct_write_q || $past(commit) || $past(reg_write))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tables_q != $past(
+      tables_q
+  ) |-> direct_write_q || $past(
+      commit
+  ) || $past(
+      reg_write
+  ))
   else $error("lc_cfg: active tables changed outside a direct write or a switch");
 
   a_tables_on_switch :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      staged != $past(staged) |-> direct_write_q || $past(staging) || $past(reg_write))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) staged != $past(
+      staged
+  ) |-> direct_write_q || $past(
+      staging
+  ) || $past(
+      reg_write
+  ))
   else $error("lc_cfg: tables changed outside a direct write or a switch");
 
   // A tracker group changes owner through a switch only when drained, so no
   // two domains ever hold trackers of one group
   for (genvar g = 0; g < NumGroups; g++) begin : g_group_check
     a_group_handover :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        staged.group_owner[g] != $past(staged.group_owner[g]) && !direct_write_q |->
-        $past(group_drained_i[g]))
+    assert property (@(posedge clk_i) disable iff (!rst_ni) staged.group_owner[g] != $past(
+        staged.group_owner[g]
+    ) && !direct_write_q |-> $past(
+        group_drained_i[g]
+    ))
     else $error("lc_cfg: tracker group %0d changed owner without draining", g);
   end
 

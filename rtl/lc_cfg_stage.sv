@@ -66,9 +66,11 @@ module lc_cfg_stage
   // The slot decided in the next cycle, and the turn after the next one
   always_comb begin
     slot_ahead = time_i.slot + SlotIndexWidth'(2);
-    if (32'(time_i.slot) + 2 >= NumSlots) slot_ahead = SlotIndexWidth'(32'(time_i.slot) + 2 - NumSlots);
+    if (32'(time_i.slot) + 2 >= NumSlots)
+      slot_ahead = SlotIndexWidth'(32'(time_i.slot) + 2 - NumSlots);
     turn_ahead = time_i.turn + TurnIndexWidth'(2);
-    if (32'(time_i.turn) + 2 >= NumTurns) turn_ahead = TurnIndexWidth'(32'(time_i.turn) + 2 - NumTurns);
+    if (32'(time_i.turn) + 2 >= NumTurns)
+      turn_ahead = TurnIndexWidth'(32'(time_i.turn) + 2 - NumTurns);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -143,8 +145,9 @@ module lc_cfg_stage
   else $error("lc_cfg_stage: switch taken while one is in progress");
 
   a_slots_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $rose(staging_q) |-> slot_new_q == MaxSlots'(1) && turn_new_q == '0 && !group_new_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      staging_q
+  ) |-> slot_new_q == MaxSlots'(1) && turn_new_q == '0 && !group_new_q)
   else $error("lc_cfg_stage: switch started off slot 0");
 
   a_all_new_at_commit :
@@ -154,8 +157,7 @@ module lc_cfg_stage
   else $error("lc_cfg_stage: switch committed with entries still old");
 
   a_tables_still :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !staging_o |-> tables_o == active_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !staging_o |-> tables_o == active_i)
   else $error("lc_cfg_stage: tables staged outside a switch");
 `endif
 

@@ -55,7 +55,7 @@ module lc_lctl
     // from lc_link, and the decision
     input  logic                         switch_armed_i,
     input  logic [       EpochWidth-1:0] switch_epoch_i,
-    input  logic [     2*MaxSlots-1:0]   switch_schedule_i,
+    input  logic [       2*MaxSlots-1:0] switch_schedule_i,
     input  logic                         rx_ctl_valid_i,
     input  logic                         rx_ctl_ok_i,
     input  logic                         rx_ctl_bit_i,

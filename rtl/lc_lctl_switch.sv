@@ -43,11 +43,11 @@ module lc_lctl_switch
     output logic [CtlWordWidth-1:0] ctl_word_o,
 
     // Decision
-    output logic                     go_o,
-    output logic                     refuse_o,
+    output logic                         go_o,
+    output logic                         refuse_o,
     output logic [SwitchReasonWidth-1:0] reason_o,
-    output logic                     rx_switch_o,
-    output logic [CtlWordWidth-1:0]  peer_word_o
+    output logic                         rx_switch_o,
+    output logic [     CtlWordWidth-1:0] peer_word_o
 );
 
   localparam int unsigned NumSlots = Cfg.slots_per_frame;
@@ -128,7 +128,7 @@ module lc_lctl_switch
   logic intact;
 
   assign slot_frame = (rx_ctl_slot_i == LastSlot) ? rx_epoch_i[1:0] - 2'd1 : rx_epoch_i[1:0];
-  assign bit_index = {slot_frame, rx_ctl_slot_i};
+  assign bit_index  = {slot_frame, rx_ctl_slot_i};
   assign period_end = rx_ctl_valid_i && (slot_frame == 2'd3) && (rx_ctl_slot_i == LastSlot);
 
   always_comb begin
@@ -145,15 +145,15 @@ module lc_lctl_switch
       good_q <= 1'b0;
     end else if (!link_up_i) begin
       count_q <= '0;
-      good_q <= 1'b0;
+      good_q  <= 1'b0;
     end else if (rx_ctl_valid_i) begin
       collect_q <= collected;
       if (bit_index == '0) begin
         count_q <= CountWidth'(1);
-        good_q <= rx_ctl_ok_i;
+        good_q  <= rx_ctl_ok_i;
       end else begin
         count_q <= count_q + 1'b1;
-        good_q <= good_q && rx_ctl_ok_i;
+        good_q  <= good_q && rx_ctl_ok_i;
       end
     end
   end
@@ -170,7 +170,7 @@ module lc_lctl_switch
   logic frame_end;
 
   assign peer_word = collected & SentMask;
-  assign own_last = own_last_q;
+  assign own_last  = own_last_q;
   assign frame_end = time_i.run && (time_i.frame_cycle == LastCycle);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -183,7 +183,7 @@ module lc_lctl_switch
       if (frame_end && (verdict_age_q != '1)) verdict_age_q <= verdict_age_q + 1'b1;
       if (period_end && link_up_i) begin
         verdict_age_q <= '0;
-        verdict_ok_q <= intact && (peer_word == own_last);
+        verdict_ok_q  <= intact && (peer_word == own_last);
         if (!intact) verdict_reason_q <= SwitchNoWord;
         else if (peer_word.armed != own_last.armed || peer_word.epoch != own_last.epoch) begin
           verdict_reason_q <= SwitchPeerNotArmed;

@@ -105,33 +105,31 @@ module lc_link
   // Transmit
   // ---------------------------------------------------------------------------
 
-  logic                                tx_enable;
-  logic                                tx_first;
-  logic                                tx_last;
-  logic [ CrcWidth-1:0]                tx_seed;
-  logic [ CrcWidth-1:0]                tx_data_term;
-  logic [ CrcWidth-1:0]                tx_state_term;
-  logic [ CrcWidth-1:0]                tx_crc_d;
-  logic [ CrcWidth-1:0]                tx_carry_q;
-  logic [HeadWidth-1:0]                tx_head_q;
-  logic [ NumBeats-1:1][DataWidth-1:0] tx_tail_q;
-  logic                                tx_build_live_q;
-  logic                                tx_send_live_q;
-  logic [DataWidth-1:0]                tx_data_d;
-  logic [DataWidth-1:0]                tx_data_q;
-  logic [DataWidth-1:0]                tx_beat;
-  logic [ SlotIndexWidth+1:0]          tx_ctl_index;
+  logic                                     tx_enable;
+  logic                                     tx_first;
+  logic                                     tx_last;
+  logic [      CrcWidth-1:0]                tx_seed;
+  logic [      CrcWidth-1:0]                tx_data_term;
+  logic [      CrcWidth-1:0]                tx_state_term;
+  logic [      CrcWidth-1:0]                tx_crc_d;
+  logic [      CrcWidth-1:0]                tx_carry_q;
+  logic [     HeadWidth-1:0]                tx_head_q;
+  logic [      NumBeats-1:1][DataWidth-1:0] tx_tail_q;
+  logic                                     tx_build_live_q;
+  logic                                     tx_send_live_q;
+  logic [     DataWidth-1:0]                tx_data_d;
+  logic [     DataWidth-1:0]                tx_data_q;
+  logic [     DataWidth-1:0]                tx_beat;
+  logic [SlotIndexWidth+1:0]                tx_ctl_index;
 
   assign tx_enable = (link_state_i != LC_LINK_RESET) && (link_state_i != LC_LINK_DESKEW);
-  assign tx_first  = time_i.beat == '0;
-  assign tx_last   = time_i.beat == LastBeat;
-  assign tx_seed   = lc_crc_seed(build_slot_i, build_owner_i, build_train_i);
+  assign tx_first = time_i.beat == '0;
+  assign tx_last = time_i.beat == LastBeat;
+  assign tx_seed = lc_crc_seed(build_slot_i, build_owner_i, build_train_i);
 
   // The control bit of a slot goes into beat 0 here, so lc_sched and the
   // replay buffer never see it. Slot 0 is built in the frame before its own.
-  assign tx_ctl_index = {
-    time_i.epoch[1:0] + ((build_slot_i == '0) ? 2'd1 : 2'd0), build_slot_i
-  };
+  assign tx_ctl_index = {time_i.epoch[1:0] + ((build_slot_i == '0) ? 2'd1 : 2'd0), build_slot_i};
 
   always_comb begin
     tx_beat = build_beat_i;
@@ -288,27 +286,27 @@ module lc_link
 
   // Owner and seed terms of the slot of rx_data_q, registered from the head
   // position
-  domain_t                      owner_q;
-  logic          [CrcWidth-1:0] seed_train_term_q;
-  logic          [CrcWidth-1:0] seed_normal_term_q;
+  domain_t                            owner_q;
+  logic          [      CrcWidth-1:0] seed_train_term_q;
+  logic          [      CrcWidth-1:0] seed_normal_term_q;
 
   // Beat terms of rx_data_q, registered from the PHY input
-  logic          [CrcWidth-1:0] body_term_q;
-  logic          [CrcWidth-1:0] field_term_q;
-  logic          [CrcWidth-1:0] search_term_q;
+  logic          [      CrcWidth-1:0] body_term_q;
+  logic          [      CrcWidth-1:0] field_term_q;
+  logic          [      CrcWidth-1:0] search_term_q;
 
-  logic          [CrcWidth-1:0] rx_carry_q;
-  logic          [CrcWidth-1:0] rx_crc_d;
-  logic          [CrcWidth-1:0] rx_data_term;
-  logic          [CrcWidth-1:0] rx_state_term;
-  logic                         crc_ok;
+  logic          [      CrcWidth-1:0] rx_carry_q;
+  logic          [      CrcWidth-1:0] rx_crc_d;
+  logic          [      CrcWidth-1:0] rx_data_term;
+  logic          [      CrcWidth-1:0] rx_state_term;
+  logic                               crc_ok;
 
   // Beat 0 fields of the slot in progress
-  lc_slot_ctrl_t                cap_ctrl_q;
-  logic                         cap_train_head_q;
-  logic                         cap_slot_match_q;
-  domain_t                      cap_owner_q;
-  logic                         cap_up_q;
+  lc_slot_ctrl_t                      cap_ctrl_q;
+  logic                               cap_train_head_q;
+  logic                               cap_slot_match_q;
+  domain_t                            cap_owner_q;
+  logic                               cap_up_q;
   logic          [SlotIndexWidth-1:0] cap_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
