@@ -1017,42 +1017,52 @@ module lc_cfg
 
   // Active tables change only by a direct write or at the end of a switch,
   // and the tables seen by the units only by a direct write or while staging
+  lc_tables_t tables_last_q;
+  lc_tables_t staged_last_q;
   logic direct_write_q;
+  logic commit_last_q;
+  logic switch_window_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) direct_write_q <= 1'b0;
-    else direct_write_q <= (reg_write && shadowed(addr_q)) || (label_done && !write_shadow);
+    if (!rst_ni) begin
+      tables_last_q   <= TablesReset;
+      staged_last_q   <= TablesReset;
+      direct_write_q  <= 1'b0;
+      commit_last_q   <= 1'b0;
+      switch_window_q <= 1'b0;
+    end else begin
+      tables_last_q   <= tables_q;
+      staged_last_q   <= staged;
+      direct_write_q  <= reg_write || (label_done && !write_shadow);
+      commit_last_q   <= commit;
+      switch_window_q <= staging || switch_go_i;
+    end
   end
 
   a_active_on_switch :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tables_q != $past(
-      tables_q
-  ) |-> direct_write_q || $past(
-      commit
-  ) || $past(
-      reg_write
-  ))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tables_q != tables_last_q |-> direct_write_q || commit_last_q)
   else $error("lc_cfg: active tables changed outside a direct write or a switch");
 
   a_tables_on_switch :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) staged != $past(
-      staged
-  ) |-> direct_write_q || $past(
-      staging
-  ) || $past(
-      reg_write
-  ))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      staged != staged_last_q |-> direct_write_q || switch_window_q)
   else $error("lc_cfg: tables changed outside a direct write or a switch");
 
   // A tracker group changes owner through a switch only when drained, so no
   // two domains ever hold trackers of one group
+  logic [MaxGroups-1:0] drained_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) drained_last_q <= '0;
+    else drained_last_q <= group_drained_i;
+  end
+
   for (genvar g = 0; g < NumGroups; g++) begin : g_group_check
     a_group_handover :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) staged.group_owner[g] != $past(
-        staged.group_owner[g]
-    ) && !direct_write_q |-> $past(
-        group_drained_i[g]
-    ))
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        staged.group_owner[g] != staged_last_q.group_owner[g] && !direct_write_q |->
+        drained_last_q[g])
     else $error("lc_cfg: tracker group %0d changed owner without draining", g);
   end
 

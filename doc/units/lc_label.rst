@@ -62,7 +62,8 @@ domain, partition ID and line offset in cycle t+3.
 
 The home starts checks in turn cycles 0 to 2 only, so the tag port is free in
 turn cycle 3 and the label ports are free in turn cycle 0. The configuration
-port uses exactly those two cycles.
+port uses exactly those two cycles. While the calendar is held no check
+starts, so every held cycle is a reserved cycle too.
 
 Tag store port
 --------------
@@ -74,8 +75,9 @@ of cycle t. A bank's registers load only for an access to that bank, so the
 copies stay distinct in synthesis. The user of cycle t is known in t-1:
 
 * during the sweep, the next word of the sweep,
-* when the next cycle has turn cycle 3 and an accepted ``TAG_WRITE`` or
-  ``TAG_READ`` has finished its reads, that access,
+* when the next cycle is a reserved cycle (turn cycle 3, or held, which
+  ``run_next_i`` tells) and an accepted ``TAG_WRITE`` or ``TAG_READ`` has
+  finished its reads, that access,
 * otherwise the check that ``lc_home`` announces on ``check_ahead_valid_i``
   and ``check_ahead_i``, the check it has prepared for the next cycle.
 
@@ -88,8 +90,8 @@ registered and selects the read data.
 Configuration port
 ------------------
 
-``cfg_req_ready_o`` is high in a cycle with ``time_i.run`` high and turn cycle
-3, after the sweep, when no earlier request is still open. One request is
+``cfg_req_ready_o`` is high in a reserved cycle (turn cycle 3, or
+``time_i.run`` low), after the sweep, when no earlier request is still open. One request is
 served at a time, but the response cycle of a ``CFG_CHECK``, ``LABEL_READ`` or
 ``TAG_WRITE`` also takes the next request. That lets ``lc_cfg`` send the
 second trip of a label write or tag command in the cycle its check answers.
@@ -125,9 +127,9 @@ or entry 0 when the partition entry is not valid. The write rule is applied
 with the configuration label in the place of the page label. ``allow`` is zero
 for every other operation.
 
-A request accepted in cycle c (turn cycle 3) reads the label tables in c+1.
-Its response is a single pulse in the next reserved cycle, which is c+4 while
-the calendar runs. The tag store is read or written in that reserved cycle,
+A request accepted in cycle c (a reserved cycle) reads the label tables in
+c+1. Its response is a single pulse in the first reserved cycle from c+3 on,
+which is c+4 while the calendar runs and c+3 while it is held. The tag store is read or written in that reserved cycle,
 because its address registers are loaded a cycle ahead, and the configuration
 request itself comes from ``lc_cfg`` only in cycle c. A ``TAG_READ`` therefore
 answers in c+5, with the word straight from the tag store. A label write, to
@@ -136,10 +138,11 @@ starts before the response therefore sees the old tag and the old labels, and
 every check that starts after it sees the new ones. ``lc_cfg`` completes its
 APB write in the response cycle, so this is also the APB completion.
 
-When the calendar is held in the reserved cycle of a tag write, the write is
-performed in every held cycle and the response follows in the first reserved
-cycle after the hold. No check can tell the difference, because checks start
-only while the calendar runs.
+A tag write may be repeated in the reserved cycles that follow its response
+while the calendar is held. No check can tell the difference, because checks
+start only while the calendar runs. Taking requests in the hold keeps the APB
+transfers on die 1 inside their 16-cycle bound while it takes die 0's frame
+at bring-up.
 
 Initialization
 --------------
@@ -159,9 +162,8 @@ decided here.
 * A configuration write takes effect at its response, not at acceptance. The
   tag and the label of a write change together for the checks, at a single
   point in time.
-* The configuration port accepts nothing while ``time_i.run`` is low. When the
-  calendar is held between acceptance and response, the response moves to the
-  first reserved cycle after the hold.
+* Every cycle with ``time_i.run`` low is a reserved cycle, because no check
+  starts in it.
 * ``CFG_CHECK`` with an invalid partition entry uses label entry 0, as the
   register interface requires, while a memory check with an invalid entry is
   denied.
