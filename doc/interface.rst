@@ -1062,8 +1062,11 @@ Switch procedure
    ``SCHEDULE`` fault with reason 4 or 5, when E is out of range, the link is
    not up, a switch is already armed or busy, or a tracker group or filter way
    changes owner without having drained.
-#. Wait for ``SWITCH_STATUS.armed`` to clear, or for the interrupt. ``done``
-   reports a switch taken, ``refused`` and ``reason`` a switch refused.
+#. Wait for ``SWITCH_STATUS.done`` or ``refused``, or for the interrupt.
+   ``armed`` clears when the switch is decided, in frame cycle 71 of frame
+   E - 1. A refusal shows at once. A switch taken sets ``busy`` from then to
+   the end of frame E, and ``done``, the switch count and
+   ``IRQ_STATUS.switch_done`` read set from frame cycle 0 of frame E + 1.
 
 When the switch is taken, each die switches at its own frame E:
 
@@ -1084,7 +1087,7 @@ keeps it. After a switch the shadow registers read the same as the active
 ones, so software changes only what it wants to change next time. The label
 table shadow is brought up to date in the configuration cycles of ``lc_label``
 after the switch, which takes at most 1,024 cycles from frame cycle 0 of E,
-and ``SWITCH_STATUS.busy`` is set until it has finished.
+and ``SWITCH_STATUS.busy`` stays set until it has finished.
 
 Writing 1 to ``SWITCH_CTRL.disarm`` cancels an armed switch that has not been
 decided, and changes no table. Writing 1 to ``SWITCH_CTRL.local`` takes the
