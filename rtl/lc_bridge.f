@@ -1,4 +1,5 @@
 rtl/lc_pkg.sv
+rtl/lc_cfg_pkg.sv
 rtl/lc_port_pkg.sv
 rtl/lc_home_pkg.sv
 rtl/ram/lc_ram_1rw.sv

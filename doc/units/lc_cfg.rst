@@ -109,8 +109,8 @@ Shadows and switches
 --------------------
 
 ``shadow_q`` is a second ``lc_tables_t`` with the same reset value. The
-functions ``table_read`` and ``table_write`` serve the table registers of both
-pages, so an address in the shadow page (0x1000 to 0x1FFF) reaches the shadow
+functions ``table_read`` and ``table_write`` of ``lc_cfg_pkg``, which also
+holds the register offsets, serve the table registers of both pages, so an address in the shadow page (0x1000 to 0x1FFF) reaches the shadow
 through the same code as the active one. A direct write of a shadowed register
 changes both copies, a shadow write only the shadow. While ``armed_q`` is set
 or a switch is staging, a write of ``SWITCH_EPOCH`` or of any shadowed
