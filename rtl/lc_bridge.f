@@ -1,4 +1,5 @@
 rtl/lc_pkg.sv
+rtl/lc_cfg_pkg.sv
 rtl/lc_port_pkg.sv
 rtl/lc_home_pkg.sv
 rtl/ram/lc_ram_1rw.sv
@@ -34,6 +35,8 @@ rtl/lc_sched_queue.sv
 rtl/lc_sched.sv
 rtl/lc_rply.sv
 rtl/lc_link.sv
+rtl/lc_lctl_switch.sv
 rtl/lc_lctl.sv
+rtl/lc_cfg_stage.sv
 rtl/lc_cfg.sv
 rtl/lc_bridge.sv

@@ -202,19 +202,30 @@ def run_one(row, build, bench):
     return row["id"], "survived" if passed else "killed", sim.stdout[-300:]
 
 
+def bench_of(test, benches):
+    """The testbench whose test list names the test."""
+    for bench in benches:
+        for line in open(bench[2]):
+            parts = line.split(None, 1)
+            if parts and parts[0] == test:
+                return bench
+    raise SystemExit(f"test {test} is in no test list")
+
+
 def run(args):
     rows = read_table(args.table)
-    benches = {
-        "top": ("tb_top", "dv/tb/tb.f", "dv/tb/tests.txt"),
-        "link": ("tb_link", "dv/link/tb.f", "dv/link/tests.txt"),
-    }
+    benches = [
+        ("tb_top", "dv/tb/tb.f", "dv/tb/tests.txt"),
+        ("tb_link", "dv/link/tb.f", "dv/link/tests.txt"),
+        ("tb_sf", "dv/sf/tb.f", "dv/sf/tests.txt"),
+    ]
     joined = [row for row in rows if row["status"] in ("joined", "waived")]
     os.makedirs(args.build, exist_ok=True)
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {}
         for row in joined:
-            bench = benches["link" if row["test"].startswith("link_") else "top"]
+            bench = bench_of(row["test"], benches)
             futures[pool.submit(run_one, row, args.build, bench)] = row
         for future in concurrent.futures.as_completed(futures):
             ident, outcome, detail = future.result()
