@@ -73,6 +73,21 @@ module tb_sf;
     if (cycle > watchdog) fail($sformatf("watchdog expired at cycle %0d", cycle));
   end
 
+  // The contract leaves the victim fields open without a victim and the new
+  // filter value open without a write, and RAM words that were not read are
+  // X, so the paired comparison clears them
+  function automatic lc_sf_act_t defined_fields(lc_sf_act_t act);
+    lc_sf_act_t result;
+    result = act;
+    if (!act.victim) begin
+      result.victim_line = '0;
+      result.victim_htn = '0;
+      result.victim_snoop = lc_sf_snoop_e'(0);
+    end
+    if (!act.filter_write) result.filter_new = lc_sf_state_e'(0);
+    return result;
+  endfunction
+
   // Paired runs: one domain's outputs in both benches, cycle by cycle
   always @(negedge clk) begin
     if (compare_domain >= 0 && u_main.enabled && u_pair.enabled) begin
@@ -91,7 +106,8 @@ module tb_sf;
         fail($sformatf("%s: cancel_o differs", where));
       if ((u_main.act_valid && u_main.act.domain == d) != (u_pair.act_valid && u_pair.act.domain == d))
         fail($sformatf("%s: act_valid differs", where));
-      if (u_main.act_valid && u_main.act.domain == d && u_main.act !== u_pair.act)
+      if (u_main.act_valid && u_main.act.domain == d && defined_fields(u_main.act) !==
+          defined_fields(u_pair.act))
         fail($sformatf("%s: act_o %p and %p", where, u_main.act, u_pair.act));
       if (u_main.entries[d] !== u_pair.entries[d]) fail($sformatf("%s: entry_o differs", where));
       if (u_main.sweep_busy[d] !== u_pair.sweep_busy[d]) fail($sformatf("%s: sweep_busy_o differs", where));
