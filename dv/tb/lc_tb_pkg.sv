@@ -61,6 +61,11 @@ package lc_tb_pkg;
   localparam bit [15:0] RegTrkDrain = 16'h0D4;
   localparam bit [15:0] RegTrkDrained = 16'h0D8;
   localparam bit [15:0] RegShadow = 16'h1000;
+  localparam bit [15:0] RegPeerWordLo = 16'h0CC;
+  localparam bit [15:0] RegPeerWordHi = 16'h0D0;
+  localparam bit [15:0] RegSfWays = 16'h0DC;
+  localparam bit [15:0] RegSfDrain = 16'h0E0;
+  localparam bit [15:0] RegSfDrained = 16'h0E4;
   localparam bit [15:0] RegIrqStatus = 16'h048;
   localparam bit [15:0] RegIrqEnable = 16'h04C;
   localparam bit [15:0] RegFaultStatus = 16'h050;
@@ -467,6 +472,8 @@ package lc_tb_pkg;
     bit [12:0] tag_index;
     bit [63:0] tag_data;
     bit [31:0] sem_label[32];
+    bit [31:0] shadow[bit [15:0]];
+    bit [15:0] trk_drain;
 
     function new();
       reset();
@@ -492,8 +499,33 @@ package lc_tb_pkg;
       rw_value[RegRspCalHi] = 32'h0000_0085;
       rw_value[RegTrkGroups] = 32'hFEA9_5540;
       rw_value[RegSemIrqEnable] = 32'hF;
+      rw_value[RegSfWays] = 32'hFEA9_5540;
+      trk_drain = '0;
       foreach (sem_label[i]) sem_label[i] = '0;
       decode_calendars();
+      shadow.delete();
+      foreach (rw_value[a]) if (shadowed(a)) shadow[a] = rw_value[a];
+    endfunction
+
+    // Registers with a shadow copy at 0x1000 + offset
+    static function bit shadowed(bit [15:0] addr);
+      if (addr >= RegWindowBaseLo && addr <= RegTrkGroups) return 1'b1;
+      if (addr >= RegPartition && addr < RegPartition + 16'h40) return 1'b1;
+      if (addr >= RegRegionBase && addr < RegRegionBase + 16'h100) return addr[3:0] != 4'hC;
+      if (addr >= RegLabel && addr < RegLabel + 16'h400) return 1'b1;
+      return addr inside {RegTrkDrain, RegSfWays, RegSfDrain};
+    endfunction
+
+    function bit [31:0] shadow_value(bit [15:0] addr);
+      if (shadow.exists(addr)) return shadow[addr];
+      return 32'h0;
+    endfunction
+
+    // A switch taken: every shadow becomes active
+    function void apply_switch();
+      bit [31:0] copy[bit [15:0]];
+      copy = shadow;
+      foreach (copy[a]) write_reg(a, copy[a]);
     endfunction
 
     function void decode_calendars();
@@ -543,6 +575,12 @@ package lc_tb_pkg;
 
     // Apply a permitted register write
     function void write_reg(bit [15:0] addr, bit [31:0] data);
+      if (addr >= RegShadow) begin
+        if (addr < RegShadow + RegShadow && shadowed(addr - RegShadow))
+          shadow[addr-RegShadow] = data & readback_mask(addr - RegShadow);
+        return;
+      end
+      if (shadowed(addr)) shadow[addr] = data & readback_mask(addr);
       if (addr >= RegPartition && addr < RegPartition + 16'h40) begin
         int p = int'((addr - RegPartition) >> 2);
         partition[p].valid = data[31];
@@ -607,7 +645,14 @@ package lc_tb_pkg;
             rw_value[addr] = data & 32'hFF;
             decode_calendars();
           end
-          RegIrqEnable: rw_value[addr] = data & 32'h3F;
+          RegIrqEnable: rw_value[addr] = data & 32'hFF;
+          RegSwitchEpoch: rw_value[addr] = data;
+          RegTrkDrain: begin
+            trk_drain = data[15:0];
+            rw_value[addr] = data & 32'hFFFF;
+          end
+          RegSfWays: rw_value[addr] = data;
+          RegSfDrain: rw_value[addr] = data & 32'hFFFF;
           RegSemIrqEnable: rw_value[addr] = data & 32'hF;
           RegTagIndex: begin
             tag_index = data[12:0];
@@ -644,6 +689,9 @@ package lc_tb_pkg;
       end else if (addr == RegTagDataHi) begin
         value = tag_data[63:32];
         mask  = '1;
+      end else if (addr >= RegShadow && addr < RegShadow + RegShadow && shadowed(addr - RegShadow)) begin
+        value = shadow_value(addr - RegShadow);
+        mask  = readback_mask(addr - RegShadow);
       end else if (rw_value.exists(addr)) begin
         value = rw_value[addr];
         mask  = readback_mask(addr);
@@ -674,7 +722,10 @@ package lc_tb_pkg;
         RegWindowBaseHi, RegMemBaseHi: return 32'hFFFF;
         RegSchedule, RegHomeCalLo, RegRspCalLo, RegTrkGroups: return '1;
         RegHomeCalHi, RegRspCalHi: return 32'hFF;
-        RegIrqEnable: return 32'h3F;
+        RegIrqEnable: return 32'hFF;
+        RegSwitchEpoch: return 32'hFFFF;
+        RegTrkDrain, RegSfDrain: return 32'hFFFF;
+        RegSfWays: return '1;
         RegSemIrqEnable: return 32'hF;
         RegTagIndex: return 32'h1FFF;
         default: return 32'h0;
@@ -683,6 +734,8 @@ package lc_tb_pkg;
 
     static function bit defined_reg(bit [15:0] addr);
       if (addr <= RegReplays + 16'hC) return 1'b1;
+      if (addr >= RegSwitchEpoch && addr <= RegSfDrained) return 1'b1;
+      if (addr >= RegShadow && addr < RegShadow + RegShadow) return shadowed(addr - RegShadow);
       if (addr >= RegPartition && addr < RegPartition + 16'h40) return 1'b1;
       if (addr >= RegRegionBase && addr < RegRegionBase + 16'h100) return addr[3:0] != 4'hC;
       if (addr >= RegTagIndex && addr <= RegTagCmd) return 1'b1;

@@ -8,4 +8,5 @@ dv/tb/lc_tb_system.sv
 dv/tb/lc_tb_tests.sv
 dv/tb/lc_tb_sem_tests.sv
 dv/tb/lc_tb_port_tests.sv
+dv/tb/lc_tb_reconf_tests.sv
 dv/tb/tb_top.sv

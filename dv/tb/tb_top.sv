@@ -5,6 +5,7 @@ module tb_top;
   import lc_tb_tests_pkg::*;
   import lc_tb_port_tests_pkg::*;
   import lc_tb_sem_tests_pkg::*;
+  import lc_tb_reconf_tests_pkg::*;
 
   bit clk;
   lc_tb_trace_t [1:0][3:0] trace_a;
@@ -17,6 +18,7 @@ module tb_top;
   lc_tb_tests tests;
   lc_tb_port_tests port_tests;
   lc_tb_sem_tests sem_tests;
+  lc_tb_reconf_tests reconf_tests;
 
   lc_tb_system #(
       .Sys(0)
@@ -110,13 +112,16 @@ module tb_top;
     void'($urandom(seed));
     port_tests = new(seed);
     sem_tests = new(seed);
+    reconf_tests = new(seed);
     if (sem_tests.owns(test_name)) tests = sem_tests;
+    else if (reconf_tests.owns_reconf(test_name)) tests = reconf_tests;
     else tests = port_tests;
     tests.keep_going = $test$plusargs("keep_going");
     tests.perturb = $test$plusargs("perturb");
 
     fork
-      if (port_tests.owns(test_name)) port_tests.run_port(test_name);
+      if (reconf_tests.owns_reconf(test_name)) reconf_tests.run_reconf(test_name);
+      else if (port_tests.owns(test_name)) port_tests.run_port(test_name);
       else if (sem_tests.owns(test_name)) sem_tests.run_sem(test_name);
       else tests.run(test_name);
       begin
