@@ -228,6 +228,8 @@ a test that hangs.
      - Paired systems with the same traffic in every domain, where only the first system arms: die 0 alone, the two dies for epochs four frames apart, and both dies with different ``SCHEDULE`` shadows. Each armed die must refuse with the reason the model gives (1, 1 and 1, 2 and 2), ``armed`` held until the decision, the ``SCHEDULE`` fault entry, ``FAULT_COUNT``, ``switch_refused`` and ``irq_o``, and unchanged active tables. Every domain of both dies is compared between the systems every cycle
    * - ``handover``
      - Tracker group 3 moved from domain 1 to domain 2 in two switches, in paired systems that differ only in domain 1's traffic (heavy in the first, light in the second). A commit armed while ``TRK_DRAINED`` bit 3 reads 0 must get PSLVERR with reason 5 and its fault entry. The commit on both systems once drained must be taken, group 3 must carry no domain 1 request after it drained and some domain 2 request after frame E2, and domains 0, 2 and 3 are compared every cycle
+   * - ``regs_shadow``
+     - Reset values of the switch, drain and peer word registers and of shadows across the shadow page, then random shadow and direct writes read back from both copies (a shadow write changes only the shadow, a direct write both)
    * - ``faults_all``
      - Each fault kind provoked at the top level: ``DECODE``, ``REGION``, ``LABEL_READ`` and ``LABEL_WRITE`` at the home die, ``CFG_WRITE``, ``SCHEDULE`` with reasons 4 and 1, ``PORT`` on R and ``SEMAPHORE`` at the home die. Each entry is checked for ``FAULT_STATUS``, ``FAULT_LINE``, ``FAULT_COUNT``, ``IRQ_STATUS`` and ``irq_o`` under ``IRQ_ENABLE``, then two faults in a row for ``overflow``, and one corrupted slot of domain 2 for ``CRC_ERRORS`` and ``REPLAYS`` of that domain only
    * - ``write_order``

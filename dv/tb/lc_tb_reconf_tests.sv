@@ -25,7 +25,8 @@ package lc_tb_reconf_tests_pkg;
     endfunction
 
     function bit owns_reconf(string test_name);
-      return test_name inside {"switch_traffic", "switch_one_die", "handover", "faults_all"};
+      return test_name inside {"switch_traffic", "switch_one_die", "handover", "faults_all",
+                               "regs_shadow"};
     endfunction
 
     // Calendar words
@@ -333,6 +334,7 @@ package lc_tb_reconf_tests_pkg;
 
       // Done and the count from frame E + 1, busy until the label shadow is copied
       wait_epoch(epoch + 1, seen_before);
+      wait_cycles(PhyDelay + 24);
       for (int die = 0; die < 2; die++) begin
         expect_field(0, die, RegSwitchStatus, 32'hFF0D, 32'h0104, "switch done");
         expect_field(0, die, RegIrqStatus, 32'h40, 32'h40, "IRQ_STATUS.switch_done");
@@ -456,6 +458,7 @@ package lc_tb_reconf_tests_pkg;
         settle_switch(2'b01, epochs[0], seen, boundary);
         if (round == 1) settle_switch(2'b01, epochs[1], seen, boundary);
         wait_epoch(epochs[1] + 1, seen);
+        wait_cycles(PhyDelay + 24);
         for (int die = 0; die < 2; die++) begin
           if (expect_reason[die] == -2) begin
             expect_field(0, die, RegSwitchStatus, 32'hFFFF, 32'h0, {what, ", peer untouched"});
@@ -527,7 +530,19 @@ package lc_tb_reconf_tests_pkg;
       for (int s = 0; s < 2; s++) begin
         for (int die = 0; die < 2; die++) begin
           for (int d = 0; d < 4; d++) begin
-            if (d == 1 && s == 0) traffic(s, die, d, stream_seed(die, d, 7), 500, 2, 64);
+            if (d == 1 && s == 0) begin
+              lc_tb_gen g;
+              g = make_gen(s, die, d, stream_seed(die, d, 7));
+              g.count = 500;
+              g.gap_max = 2;
+              g.max_beats = 64;
+              g.long_percent = 60;
+              g.write_percent = 20;
+              g.remote_percent = 80;
+              g.pool_lines = 256;
+              g.start = cycle_now;
+              g.run();
+            end
             else if (d == 1) traffic(s, die, d, stream_seed(die, d, 8), 40, 200, 16);
             else if (d == 2) traffic(s, die, d, stream_seed(die, d, 9), 500, 4, 32);
             else traffic(s, die, d, stream_seed(die, d, 10), 200, 40, 32);
@@ -543,14 +558,19 @@ package lc_tb_reconf_tests_pkg;
       for (int die = 0; die < 2; die++) arm(2'b11, die, epoch);
       settle_switch(2'b11, epoch, seen, boundary);
       wait_epoch(epoch + 1, seen);
+      wait_cycles(PhyDelay + 24);
       for (int s = 0; s < 2; s++)
         for (int die = 0; die < 2; die++) begin
           expect_regs(2'(1 << s), 2'(1 << die), RegTrkDrain);
           expect_status(s, die, -1, 1, "drain switch done");
         end
-      wait_cycles(LabelRefreshCycles);
 
-      // Commit before the group drains: refused with reason 5
+      // Commit as soon as busy clears, while domain 1 still holds group 3
+      for (longint deadline = cycle_now + 2 * LabelRefreshCycles; cycle_now < deadline;) begin
+        bit [31:0] status[2][2];
+        read_regs(2'b11, 2'b11, RegSwitchStatus, status);
+        if (!status[0][0][1] && !status[0][1][1] && !status[1][0][1] && !status[1][1][1]) break;
+      end
       shadow_write(2'b11, 2'b11, RegTrkGroups, 32'hFEA9_5580);
       shadow_write(2'b11, 2'b11, RegTrkDrain, 32'h0);
       tried = 0;
@@ -594,6 +614,7 @@ package lc_tb_reconf_tests_pkg;
       settle_switch(2'b11, epoch, seen, boundary);
       switch_two = boundary;
       wait_epoch(epoch + 1, seen);
+      wait_cycles(PhyDelay + 24);
       for (int s = 0; s < 2; s++)
         for (int die = 0; die < 2; die++) begin
           expect_regs(2'(1 << s), 2'(1 << die), RegTrkGroups);
@@ -826,12 +847,59 @@ package lc_tb_reconf_tests_pkg;
         expect_field(0, die, RegFaultStatus, 32'h1, 32'h0, "a CRC error logs no fault");
     endtask
 
+    // Test: the switch registers and the shadow page, reset values and read-back
+    task test_regs_shadow();
+      bit [15:0] addrs[$];
+      bring_up(2'b01);
+      addrs = '{RegSwitchEpoch, RegSwitchStatus, RegTrkDrain, RegTrkDrained, RegSfWays, RegSfDrain,
+                RegSfDrained, RegPeerWordLo, RegPeerWordHi};
+      for (bit [15:0] a = RegWindowBaseLo; a <= RegTrkGroups; a += 4) addrs.push_back(RegShadow + a);
+      addrs.push_back(RegShadow + RegTrkDrain);
+      addrs.push_back(RegShadow + RegSfWays);
+      addrs.push_back(RegShadow + RegSfDrain);
+      for (int i = 0; i < 4; i++) begin
+        addrs.push_back(RegShadow + RegPartition + 16'(4 * $urandom_range(0, 15)));
+        addrs.push_back(RegShadow + RegRegionBase + 16'(16 * $urandom_range(0, 15) + 4 * $urandom_range(0, 2)));
+        addrs.push_back(RegShadow + RegLabel + 16'(4 * $urandom_range(0, 255)));
+      end
+
+      // Reset values: the idle switch registers read zero, shadows as their registers
+      foreach (addrs[i]) expect_regs(2'b01, 2'b11, addrs[i]);
+      for (int die = 0; die < 2; die++) begin
+        expect_field(0, die, RegSwitchStatus, '1, 0, "SWITCH_STATUS at reset");
+        expect_field(0, die, RegTrkDrained, '1, 0, "TRK_DRAINED at reset");
+        expect_field(0, die, RegSfDrained, '1, 0, "SF_DRAINED at reset");
+        expect_field(0, die, RegPeerWordHi, 32'h8000_0000, 0, "PEER_WORD idle");
+      end
+
+      // Shadow writes change the shadow only, direct writes both copies
+      for (int round = 0; round < 3; round++) begin
+        foreach (addrs[i]) begin
+          if (addrs[i] < RegShadow) continue;
+          // A direct write of these would move slots or trackers under a running link
+          if ((addrs[i] - RegShadow) inside {RegSchedule, RegTrkGroups, RegTrkDrain}) begin
+            cfg_write(2'b01, 2'b11, addrs[i], $urandom);
+            continue;
+          end
+          if ($urandom_range(0, 1)) cfg_write(2'b01, 2'b11, addrs[i] - RegShadow, $urandom);
+          cfg_write(2'b01, 2'b11, addrs[i], $urandom);
+        end
+        cfg_write(2'b01, 2'b11, RegSwitchEpoch, $urandom);
+        cfg_write(2'b01, 2'b11, RegSfWays, $urandom);
+        foreach (addrs[i]) begin
+          expect_regs(2'b01, 2'b11, addrs[i]);
+          if (addrs[i] >= RegShadow) expect_regs(2'b01, 2'b11, addrs[i] - RegShadow);
+        end
+      end
+    endtask
+
     task run_reconf(string test_name);
       case (test_name)
         "switch_traffic": test_switch_traffic();
         "switch_one_die": test_switch_one_die();
         "handover": test_handover();
         "faults_all": test_faults_all();
+        "regs_shadow": test_regs_shadow();
         default: tb_error($sformatf("unknown test %s", test_name));
       endcase
     endtask

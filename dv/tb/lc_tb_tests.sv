@@ -563,22 +563,7 @@ package lc_tb_tests_pkg;
           16'h1000,
           16'h7FFC,
           16'hFFFC,
-          16'h10C,
-          RegSwitchEpoch,
-          RegTrkDrain,
-          RegSfWays,
-          RegSfDrain,
-          RegShadow + RegWindowBaseLo,
-          RegShadow + RegSchedule,
-          RegShadow + RegHomeCalHi,
-          RegShadow + RegRspCalLo,
-          RegShadow + RegTrkGroups,
-          RegShadow + RegTrkDrain,
-          RegShadow + RegSfWays,
-          RegShadow + RegSfDrain,
-          RegShadow + RegPartition + 16'h8,
-          RegShadow + RegRegionBase + 16'h28,
-          RegShadow + RegLabel + 16'h10
+          16'h10C
       };
       for (int p = 0; p < 16; p++) addrs.push_back(RegPartition + 16'(4 * p));
       for (int r = 0; r < 16; r++) begin
@@ -616,12 +601,6 @@ package lc_tb_tests_pkg;
           expect_regs(2'b01, 2'b11, a);
         end
         cfg_write(2'b01, 2'b11, 16'h300, $urandom);
-        cfg_write(2'b01, 2'b11, RegSwitchEpoch, $urandom);
-        cfg_write(2'b01, 2'b11, RegShadow + RegSchedule, $urandom);
-        cfg_write(2'b01, 2'b11, RegShadow + RegHomeCalHi, $urandom);
-        cfg_write(2'b01, 2'b11, RegShadow + RegTrkDrain, $urandom);
-        cfg_write(2'b01, 2'b11, RegShadow + RegPartition + 16'h8, $urandom);
-        cfg_write(2'b01, 2'b11, RegShadow + RegLabel + 16'h10, $urandom);
         foreach (addrs[i]) expect_regs(2'b01, 2'b11, addrs[i]);
       end
       cfg_write(2'b01, 2'b11, RegReplayTimeout, 32'd400);

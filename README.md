@@ -154,7 +154,8 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
 - Tables are shadowed and switched at an agreed epoch (`doc/interface.rst`,
   "Reconfiguration at epochs"), except the label table: its shadow registers
   are accepted and ignored, and `SWITCH_STATUS.busy` covers only the switch
-  frame. Direct writes of the active tables still take effect at once and are
+  frame. The test `regs_shadow` fails on this, because a label shadow reads
+  zero after it was written. Direct writes of the active tables still take effect at once and are
   meant for the first configuration. A CRC error that hides the control word
   from one die only can leave the dies with different tables, which the link
   then reports as a schedule mismatch at training.
