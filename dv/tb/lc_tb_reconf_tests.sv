@@ -171,6 +171,10 @@ package lc_tb_reconf_tests_pkg;
       bit [31:0] mask;
       // The reason field keeps the last refusal, so a done switch leaves it out
       mask = reason < 0 ? 32'hFF0D : 32'hFF7D;
+
+      // An arm refused at the APB write is never taken, so done may still
+      // describe the switch before it
+      if (reason >= 4) mask[2] = 1'b0;
       if (reason < 0) expect_value = {16'd0, 8'(count), 8'h04};
       else expect_value = {16'd0, 8'(count), 1'b0, 3'(reason), 4'h8};
       expect_field(sys, die, RegSwitchStatus, mask, expect_value, what);
