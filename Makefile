@@ -7,6 +7,7 @@ JOBS ?= $(shell nproc)
 RTL_F := rtl/lc_bridge.f
 TB_F := dv/tb/tb.f
 LINK_F := dv/link/tb.f
+COH_SMOKE_F := dv/coh_smoke/tb.f
 SF_F := dv/sf/tb.f
 
 VERILATOR ?= verilator
@@ -17,7 +18,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal \
 # The command CI runs
 ci: lint test elab mutants
 
-.PHONY: ci all formal lint test test-top test-link test-sf elab mutants model clean
+.PHONY: ci all formal lint test test-top test-link test-sf test-coh-smoke test-home-coh elab mutants model clean
 
 all: lint test elab
 
@@ -51,7 +52,26 @@ test-sf: $(BUILD)/sf/obj/Vtb_sf
 test-top: $(BUILD)/top/obj/Vtb_top
 	scripts/run_tests.sh $< dv/tb/tests.txt dv/known_issues.txt $(BUILD)/top/logs
 
-test: test-link test-sf test-top
+$(BUILD)/coh_smoke/obj/Vtb_coh_smoke: $(shell cat $(RTL_F) $(COH_SMOKE_F) 2>/dev/null | grep -v '^[-+]')
+	mkdir -p $(BUILD)/coh_smoke/obj
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -f $(RTL_F) -f $(COH_SMOKE_F) --top-module tb_coh_smoke \
+		-Mdir $(BUILD)/coh_smoke/obj
+
+# Directed check of the requester side of coherence against behavioral homes
+test-coh-smoke: $(BUILD)/coh_smoke/obj/Vtb_coh_smoke
+	$< +verilator+rand+reset+2 > $(BUILD)/coh_smoke/run.log 2>&1; tail -n 4 $(BUILD)/coh_smoke/run.log
+	grep -q '^TEST PASSED coh_smoke' $(BUILD)/coh_smoke/run.log
+
+test: test-link test-sf test-top test-coh-smoke test-home-coh
+
+# Directed test of the coherent home alone
+$(BUILD)/home_coh/obj/Vtb_home_coh: $(shell cat $(RTL_F) 2>/dev/null | grep -v '^[-+]') dv/tb/tb_home_coh.sv
+	mkdir -p $(BUILD)/home_coh/obj
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -f $(RTL_F) dv/tb/tb_home_coh.sv --top-module tb_home_coh -Mdir $(BUILD)/home_coh/obj
+
+test-home-coh: $(BUILD)/home_coh/obj/Vtb_home_coh
+	$< +verilator+rand+reset+2 | tee $(BUILD)/home_coh/test.log
+	grep -q '^TEST PASSED home_coh' $(BUILD)/home_coh/test.log
 
 # Elaboration checks: no latch, combinational loop, undriven or multiply driven net
 elab:

@@ -399,11 +399,331 @@ domain 1, partition ID 5) and ``FAULT_LINE`` = 0x8D159. A cluster that drops
 Coherent port
 ~~~~~~~~~~~~~
 
-Coherence is not built yet. Every coherent request is accepted
-under its domain's flag and answered with SLVERR, state I and no data in the
-first response turn of its domain at least four cycles later. The bridge never
-issues a snoop. An AXI access to a coherent region gets SLVERR as
-listed above.
+The coherent port lets the cluster cache 64-byte lines of coherent regions
+under MESI, with the peer die's cluster as the other participant. Every line
+has a home, the die named by its region, and the home orders the coherent
+transactions of the line (see ``coherence.rst``). The cluster sees its own
+requests, their responses and the snoops of its copies. A coherent region
+belongs to one domain, so everything in this section holds per domain and one
+domain's coherent traffic never changes another domain's.
+
+An AXI access to a coherent region gets SLVERR as listed above.
+
+Requests
+^^^^^^^^
+
+.. list-table:: Coherent requests
+   :header-rows: 1
+   :widths: 8 18 18 56
+
+   * - ``op``
+     - Request
+     - Cluster state
+     - Purpose
+   * - 0
+     - read-shared
+     - ``I``
+     - A readable copy
+   * - 1
+     - read-unique
+     - ``I``
+     - An owned copy, to be written
+   * - 2
+     - clean-unique
+     - ``S``
+     - Ownership of a shared copy, without data where possible
+   * - 3
+     - write-back
+     - ``M``
+     - Gives up a dirty line. The line is in ``data``
+   * - 4
+     - evict
+     - ``S`` or ``E``
+     - Gives up a clean line
+   * - 5 to 7
+     - reserved
+     - any
+     - Answered SLVERR by the port
+
+``coh_req_i.addr`` names the line (bits 5:0 are ignored), ``pid`` the
+partition and ``tag`` the request. ``data`` is used by write-backs only. The
+cluster must follow these rules, and the testbench asserts them:
+
+* A domain has at most one request per line outstanding, from acceptance to
+  its response. A write-back or evict is outstanding until its completion.
+* A request is sent only from the cluster state in the table above. A dirty
+  line is given up only with a write-back and a clean line only with an
+  evict, never silently.
+* A store to a line in ``E`` or ``M`` needs no request, and ``E`` becomes
+  ``M`` silently.
+* A tag is not reused in a domain while a request of that domain with the
+  same tag is outstanding.
+* A request is presented only when ``coh_req_can_accept_o`` of its domain is
+  set.
+
+The domain of a request is that of its partition entry, or ``pid[1:0]`` when
+the entry is invalid. ``coh_req_ready_o`` is the flag of that domain.
+
+.. list-table:: ``coh_req_can_accept_o[d]``
+   :header-rows: 1
+   :widths: 100
+
+   * - High when all of these hold
+   * - Initialization has finished
+   * - Fewer than 4 of d's requests wait at the port, counted from acceptance
+       until they are handed to a tracker of d or answered by the port
+   * - No write-back of d waits at the port. A write-back waits from
+       acceptance until it is handed to the home or, for a line homed on the
+       peer, to a tracker
+   * - One of d's 4 local write-back slots is free. A write-back of a line
+       homed here takes a slot from its hand-over until the home's memory
+       write has completed
+
+The flag falls in the cycle after the acceptance that fills the queue or
+takes the last slot. A request passed to a tracker keeps it until its
+response is delivered, so a domain without free trackers stops draining its
+queue and in time lowers its own flag.
+
+Classification
+^^^^^^^^^^^^^^
+
+Each accepted request is classified once, like an AXI burst, and the first
+matching case decides.
+
+.. list-table:: Classification of coherent requests, first match wins
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Case
+     - Response
+   * - ``op`` reserved (5 to 7)
+     - SLVERR
+   * - Address outside the window, or in no region
+     - DECERR
+   * - Partition entry invalid
+     - SLVERR
+   * - Region class not coherent
+     - SLVERR
+   * - Domain not in the region's domain set
+     - SLVERR
+   * - Otherwise
+     - Served at the region's home die, subject to the label check
+
+An error found here sends nothing to any home and writes no fault log entry.
+The port answers it with the request's tag, the error, state ``I``,
+``has_data`` 0 and zero data (see `Coherent response timing`_).
+
+Responses
+^^^^^^^^^
+
+``coh_rsp_o`` carries the request's ``tag``, ``resp``, the granted ``state``,
+``has_data`` and the line in ``data`` (zero when ``has_data`` is 0). The
+cluster takes the granted state when it takes the response.
+
+.. list-table:: Granted states of an OKAY response
+   :header-rows: 1
+   :widths: 18 41 41
+
+   * - Request
+     - Line homed on this die
+     - Line homed on the peer
+   * - read-shared
+     - ``S`` or ``E`` with data, or ``M`` with data when the peer's dirty
+       copy was invalidated and the requester may write
+     - ``S`` with data
+   * - read-unique
+     - ``E`` or ``M`` with data
+     - ``E`` with data
+   * - clean-unique
+     - ``E`` or ``M`` with data
+     - ``E``. Without data when the cluster's copy is still there, with
+       data when a snoop-invalidate took it while the request was
+       outstanding
+   * - write-back, evict
+     - ``I`` without data
+     - ``I`` without data
+
+``E`` and ``M`` are granted only to a requester that passes the write rule of
+the label check at the home. A read-shared that passes only the read rule
+gets ``S``. A read-shared that fails the read rule, and a read-unique or
+clean-unique that fails either rule, is denied with SLVERR, state ``I`` and no
+data. A denied response leaves in exactly the cycle that the allowed
+response would have, and the home writes a fault log entry. The
+response of a write-back or evict is always OKAY after classification. A
+write-back that fails the write rule is dropped at its home, which logs a
+``LABEL_WRITE`` fault.
+
+A response with ``M`` hands the cluster dirty data, so the cluster must
+later write the line back. A data response always holds the line's newest
+value.
+
+Write-backs and evicts
+^^^^^^^^^^^^^^^^^^^^^^
+
+A write-back or evict of a line homed here never leaves the die. The port
+hands a write-back to the home within eight cycles of acceptance and answers
+it at once (see below), and from then on any later request of the line, from
+either die, sees its data. An evict of a line homed here ends at the port,
+because the home keeps no record of its own cluster.
+
+A write-back or evict of a line homed on the peer is sent over the link and
+completes when the peer's home has written the line or taken the evict and
+returned the request's tracker number. Its response then leaves like any
+response that comes back from a home.
+
+Once a write-back or evict has completed, the cluster may request the line
+again.
+
+Coherent response timing
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+A coherent response leaves in the first cycle of a response turn of its
+domain, and at most one leaves per turn. Responses reach the port from two
+places, with these rules:
+
+* The port answers classification errors, write-backs and evicts of lines
+  homed here itself. An error or an evict is answered in the first response
+  turn of its domain whose first cycle is at least four cycles after
+  acceptance, a write-back at least eight cycles. These answers go out in
+  acceptance order within the domain, one per turn, so an answer is pushed
+  to a later turn by an earlier one. A turn that has a port answer gives it
+  precedence.
+* Every other response comes back from a home and leaves in the first cycle
+  of a later response turn of its domain that has no port answer. The order
+  of these responses within a domain is not specified and is not request
+  order, so the cluster matches responses to requests by tag.
+
+Because the port answers come first, their cycles depend only on the
+domain's own coherent requests. A cluster that holds ``coh_rsp_ready_i`` low
+gets the behavior of `Response backpressure`_.
+
+For example, with the default tables domain 0 owns response turns 3, 8, 13
+and 18. A domain 0 evict of a line homed here accepted in frame cycle 9 is
+answered in frame cycle 32 (turn 8), because turn 3 starts in cycle 12, three
+cycles after acceptance. A second one accepted in cycle 10 is answered in
+cycle 52 (turn 13).
+
+Snoops
+^^^^^^
+
+The bridge snoops the cluster for the home on either die. A snoop on
+``coh_snp_o`` carries ``op`` (0 snoop-shared, 1 snoop-invalidate), the line
+address in ``addr`` (``WINDOW_BASE`` plus the line offset, bits 5:0 zero),
+the ``domain`` and an 8-bit ``id``. ``id`` bits 7:6 are the domain and bits
+5:0 count the domain's snoops, so no two outstanding snoops share an ID. A
+snoop of domain d is valid for exactly one cycle, a cycle in which
+``time.turn_cycle`` equals d and the calendar runs, so each domain gets at
+most one snoop every four cycles. The port does not wait for
+``coh_snp_ready_i``, which the cluster must hold high. Snoops of one domain
+from the local home and from the link leave in an order that is not
+specified.
+
+.. list-table:: Snoop answers
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Cluster state
+     - snoop-shared
+     - snoop-invalidate
+     - ``hit``, ``dirty``
+   * - ``I``
+     - miss, stays ``I``
+     - miss, stays ``I``
+     - 0, 0
+   * - ``S``
+     - clean, stays ``S``
+     - clean, to ``I``
+     - 1, 0
+   * - ``E``
+     - clean, to ``S``
+     - clean, to ``I``
+     - 1, 0
+   * - ``M``
+     - dirty with the line, to ``S``
+     - dirty with the line, to ``I``
+     - 1, 1
+
+A request outstanding for the line does not change the answer, which always
+follows the cluster's current state. A line with a read-shared or
+read-unique outstanding is in ``I`` and answers miss. A line with a
+clean-unique outstanding answers from ``S`` and, after a snoop-invalidate,
+keeps the clean-unique outstanding in ``I``. A line with a write-back or
+evict outstanding has been given up and answers miss. ``dirty`` is ignored
+when ``hit`` is 0.
+
+The cluster answers on ``coh_snp_rsp_valid_i`` with the snoop's ``id``, in
+one of the 32 cycles that follow the snoop (the snoop bound,
+``Cfg.snoop_bound``). The port takes the answer at exactly the end of the
+bound, 32 cycles after the snoop, whatever cycle it came in. A snoop with no
+answer by then is taken as a miss, and an answer for an ID that is not
+outstanding is ignored. Both break the protocol, can leave two dies with
+conflicting copies of the line, and are flagged by an assertion.
+
+Probes, which a home sends in place of the snoops of a denied request, never
+reach the cluster. The port answers them itself.
+
+Snoops and responses of one line
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A snoop never overtakes the response of a copy that a home granted before
+it. For a line homed on the peer, a snoop from the link is issued only after
+every coherent response of its domain that arrived before it has left the
+port. For a line homed here, the home keeps the line's transaction open
+until the port has delivered its response, so its next snoop of the line
+comes after the response. A snoop that does reach a line whose request is
+still outstanding was ordered before that request at the home, and the
+response that follows already accounts for the answer.
+
+.. list-table:: Outcomes where coherent requests meet on one line
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Case
+     - Outcome
+   * - Both clusters read-shared the line
+     - Both hold ``S``. A peer owner is downgraded to ``S`` by snoop-shared
+   * - The clusters ask for ownership of the line at the same time
+     - The home serves them one at a time. The first is granted, the
+       second snoops the first owner away and is then granted
+   * - A snoop-invalidate reaches a line with a clean-unique outstanding
+     - The cluster answers clean and goes to ``I``. The response then has
+       data (``E`` or ``M``)
+   * - A snoop reaches a line with a write-back or evict outstanding
+     - The cluster answers miss. The home takes the write-back's data or the
+       evict as the snoop's answer, and the write-back or evict still
+       completes
+   * - A snoop reaches a line with a read outstanding
+     - The cluster answers miss. The read is served after the snoop's
+       transaction, and its data includes any dirty data that the snoop
+       collected
+   * - A coherent request and an AXI access to one line
+     - The AXI access gets SLVERR at classification and never meets it
+   * - Requests of two domains to one line
+     - Only possible for a region that allows several domains, which
+       software must not configure. Coherence is then not kept
+
+Sessions and resets
+^^^^^^^^^^^^^^^^^^^
+
+Coherent traffic survives a link failure and a new session. Coherent
+requests sent to the peer are never completed with SLVERR on a link-down
+timeout. They wait for the link, and packets the peer did not receive are
+sent again in the new session. Only a reset of the peer die ends them early.
+
+When the peer die resets, the surviving die completes each of its domains'
+read-shared, read-unique and clean-unique requests to the peer that has no
+response yet with SLVERR, state ``I`` and no data, in the usual response
+turns. It sends again every write-back and evict whose tracker number the
+peer had not returned, and every snoop-shared answer with dirty data that
+the old home had not confirmed written, as orphaned write-backs. The
+cluster's copies of lines homed on the reset die may then be stale.
+Software cleans and invalidates them (write-backs and evicts), makes no
+coherent read of those lines, and then writes 1 to the domain's bit of
+``COH_RECOVERY`` (see `Registers`_). The port sends the recovery-done
+message once none of the domain's coherent requests to the peer is
+outstanding, and the peer home leaves its recovery mode. Requests for lines homed on the surviving die
+continue as usual through a peer reset, and the home treats the peer's
+copies as gone.
 
 Calendars
 ---------
@@ -841,10 +1161,58 @@ Packets are 84 bits: opcode in bits 83:79, tracker number in bits 78:72 and a
      - ``WR_RSP``
      - header
      - response (2), zero
-   * - 8 to 23, 27 to 30
-     - coherence and control messages
-     - --
-     - Allocated in ``lc_pkg`` and not sent yet
+   * - 8, 9, 10
+     - ``RD_SHARED``, ``RD_UNIQUE``, ``CLEAN_UNIQ``
+     - header
+     - As ``RD``. Coherent requests to the home
+   * - 11
+     - ``WRITE_BACK``
+     - data
+     - As ``WR``. The line is written whole
+   * - 12
+     - ``EVICT``
+     - header
+     - As ``RD``
+   * - 13, 14
+     - ``SNP_SHARED``, ``SNP_INV``
+     - header
+     - line offset (22), zero. The tracker field holds the home transaction number
+   * - 15
+     - ``SNP_RSP``
+     - header
+     - answer (2: 0 miss, 1 clean), zero. Tracker field as the snoop's
+   * - 16
+     - ``SNP_RSP_DAT``
+     - data
+     - answer (2: 2 dirty), zero, and the dirty line. Tracker field as the snoop's
+   * - 17
+     - ``COH_RSP``
+     - header
+     - response (2), grant (2: 0 none, 1 ``S``, 2 ``E``, 3 unique without data), two returned tracker numbers (a valid bit and 7 bits each), zero
+   * - 18
+     - ``COH_RSP_DAT``
+     - data
+     - As ``COH_RSP``, with the line. Zero data when the response is not OKAY
+   * - 19
+     - ``PROBE``
+     - header
+     - zero. Tracker field holds the home transaction number
+   * - 20
+     - ``PROBE_RSP``
+     - header
+     - zero. Tracker field as the probe's
+   * - 21
+     - ``COH_DONE``
+     - header
+     - As ``COH_RSP`` with response OKAY and grant none. Carries returned tracker numbers only
+   * - 22
+     - ``ORPHAN_WB``
+     - data
+     - line offset (22), zero, and the line. Tracker field holds the answer buffer number (0 to ``AnswerBuffers`` - 1) of a kept snoop-shared answer
+   * - 23
+     - ``ANSWER_WRITTEN``
+     - header
+     - zero. Tracker field holds the home transaction number of a snoop-shared whose dirty answer memory has taken
    * - 24
      - ``SEM_OP``
      - header
@@ -857,6 +1225,10 @@ Packets are 84 bits: opcode in bits 83:79, tracker number in bits 78:72 and a
      - ``SEM_NOTIFY``
      - header
      - released (32), zero. Bit i stands for semaphore 32h + i, where h is the sender's die. Tracker number zero
+   * - 30
+     - ``RECOVERED``
+     - header
+     - zero. Recovery done after a home die reset
 
 Each domain's packets in each direction form one ordered stream. The sender
 never reorders a domain's packets, so a header packet queued behind a data
@@ -986,6 +1358,10 @@ session or starts a new one, and die 1 follows.
      - Every request already handed to the transmit queue for the peer, whether or not it reached the wire, completes with SLVERR at once, because the new session will drop the queue. Its tracker number stays out of use until a new session is established. Requests not yet handed over wait in their trackers
    * - New session (peer reset, or after a timeout)
      - Requests to the peer still outstanding complete with SLVERR. The home finishes memory operations already issued for the peer and discards their responses. A peer-reset interrupt is raised when the peer was fresh. Semaphores are treated as described in `Resets and sessions`_
+
+Coherent requests do not follow the timeout and new-session rows of this
+table. They wait for the link, and only a peer die reset ends them early (see
+`Sessions and resets`_).
 
 Note that a write that completes with SLVERR for a lost session may or may not
 have been performed at its home.
@@ -1410,6 +1786,11 @@ at epochs`_.
      - RW
      - 0
      - bit 31 valid, bits 9:8 domain, bits 7:0 label index
+   * - 0x0C0
+     - ``COH_RECOVERY``
+     - WO
+     - 0
+     - bit d: recovery done for domain d after a peer die reset (pulse)
    * - 0x100 + 16r
      - ``REGION_BASE[r]``
      - RW

@@ -230,7 +230,7 @@ Home pipeline
 
 Each home turn of domain d gives d four pipeline cycles: turn cycle 0 starts a
 read, turn cycle 1 starts a write, turn cycle 2 is for operations without memory
-access (none exist before coherence is built), and turn cycle 3 is the
+access (peer evicts), and turn cycle 3 is the
 configuration access cycle of ``lc_label``. Within a domain the home takes
 local and remote requests round-robin, keeping each domain's writes in arrival
 order. A read's AR goes out in the cycle it starts and its label result is
@@ -242,6 +242,133 @@ starts per turn.
 Read data is assembled in the home line buffer, one entry per read ID, written
 beat by beat, so interleaved R data needs no ordering. A read is issued only
 when its response can be stored, which keeps ``m_axi_rready_o`` high.
+
+Coherent channels
+-----------------
+
+Coherence splits each die into a requester side and a home side. The
+requester side (``lc_port`` and ``lc_trk``) serves the local cluster's
+coherent requests for lines homed on either die and answers the peer home's
+snoops of the local cluster. The home side (``lc_home`` with ``lc_sf``)
+serves coherent requests for lines homed here, from either die, snoops the
+local cluster through ``lc_port`` and the peer through the link. The protocol
+is the one of ``doc/coherence.rst``. The channels below are added to those
+of the previous sections, and their structs live in ``lc_pkg``.
+
+.. list-table:: Coherent channels
+   :header-rows: 1
+
+   * - Channel
+     - Producer to consumer
+     - Struct
+     - Calendar
+   * - Coherent requests and link snoop answers
+     - ``lc_port`` to ``lc_trk``
+     - ``lc_coh_line_req_t``
+     - Rotation
+   * - Coherent responses
+     - ``lc_trk`` to ``lc_port``
+     - ``lc_coh_line_rsp_t``
+     - Like read lines: offered in the cycle before a response turn of the
+       item's domain, taken on the port's per-domain ready
+   * - Local coherent requests
+     - ``lc_trk`` to ``lc_home``
+     - ``lc_home_req_t`` with ``coh`` set
+     - Rotation
+   * - Local coherent responses
+     - ``lc_home`` to ``lc_trk``
+     - ``lc_home_rsp_t`` with ``coh`` set
+     - Rotation
+   * - Local response delivered
+     - ``lc_trk`` to ``lc_home``
+     - domain and tracker number
+     - A pulse in the cycle the cluster takes the response
+   * - Local write-backs
+     - ``lc_port`` to ``lc_home``
+     - ``lc_local_wb_t``
+     - Rotation with credits, see below
+   * - Home snoops
+     - ``lc_home`` to ``lc_port``
+     - ``lc_home_snp_t``
+     - Any cycle, no ready, at most one per cycle
+   * - Home snoop answers
+     - ``lc_port`` to ``lc_home``
+     - ``lc_home_snp_rsp_t``
+     - Exactly ``SnoopAnswerDelay`` cycles after the port issued the snoop
+   * - Snoops from the link
+     - ``lc_trk`` to ``lc_port``
+     - ``lc_home_snp_t`` and the count of peer grants that arrived before
+     - The cycle the packet is delivered, no ready
+   * - Coherent response taken by the cluster
+     - ``lc_port`` to ``lc_trk``
+     - none
+     - A pulse in the cycle the cluster takes a response from ``lc_trk``
+
+A coherent request of the cluster holds a tracker of its domain from
+acceptance until its response is delivered, like a line request. A request
+for a line homed here goes to ``lc_home`` on the local request channel, and
+one homed at the peer goes into the domain's transmit queue as a
+``RD_SHARED``, ``RD_UNIQUE``, ``CLEAN_UNIQ`` or ``EVICT`` header packet or a
+``WRITE_BACK`` data packet. A write-back or evict sent to the peer keeps its
+tracker number until the peer home returns it in a grant, error or
+``COH_DONE`` packet, and completes at the cluster when the number comes back.
+This is later than the link acknowledgement that ``doc/coherence.rst``
+allows, and it saves a per-packet acknowledgement path from ``lc_rply``. The
+cluster sees only a longer release, which the protocol model already
+covers, because a snoop meeting a release pending is answered as a miss
+either way.
+
+Local write-backs bypass the trackers. The port hands each one to
+``lc_home`` on the local write-back channel in a rotation cycle of its
+domain, naming one of ``LocalWriteBackSlots`` (4) home line slots of the
+domain. The port accepts a write-back of a line homed here from the cluster
+only while it holds a free slot of the domain, which is part of the domain's
+coherent can-accept flag, so the hand-over always happens within eight
+cycles of acceptance. ``lc_home`` holds the line from the hand-over until
+the memory's B response, then frees the slot with a pulse naming the domain
+and slot. The port completes the write-back at the cluster in the first
+response turn of the domain after the hand-over. A local evict ends at the
+port and goes nowhere, because the home does not track its own cluster.
+
+``lc_home`` sends a snoop of the local cluster in stage 3 of the operation
+that needs it, with the domain, the kind (snoop-shared, snoop-invalidate or
+probe), the line and the home transaction number. The port issues it on
+``coh_snp_*`` in a snoop cycle of its domain and answers it to ``lc_home``
+exactly ``SnoopAnswerDelay`` = ``snoop_bound`` + ``SnoopAnswerSlack`` (8)
+cycles after that issue,
+with miss, clean or dirty and the line. A probe never reaches the cluster.
+The port answers it as a miss at the same cycle. The eight extra cycles cover
+the hand-over of a write-back that the cluster issued before its miss answer,
+so that write-back is always held at the home when the answer is taken. The
+home keeps at most ``LocalSnoopLimit`` (8) local snoops of a domain
+outstanding, and the port queues that many per domain.
+
+On the requester side the port issues a snoop or probe from the link only
+after every grant from the peer of its domain that reached ``lc_trk`` before
+the snoop has been delivered. Local responses and release completions are
+not waited for, because they never carry a line homed at the peer. Its
+answer goes to ``lc_trk`` on the coherent request channel and from there
+into the transmit queue as ``SNP_RSP``, ``SNP_RSP_DAT`` or ``PROBE_RSP``. A
+dirty answer to a snoop-shared is also kept in one of the domain's
+``AnswerBuffers`` (2) answer buffers until ``ANSWER_WRITTEN`` for its home
+transaction number arrives, and the home counts the buffers in use as
+``doc/coherence.rst`` describes. A snoop answer enters the transmit queue
+after every write-back and evict of its domain that the cluster issued
+before it, where an answer counts as issued in the cycle the port takes it,
+so a write-back sent before a miss answer reaches the home first. The port
+counts the domain's write-backs and evicts to the peer, the answer carries
+that count in ``lc_coh_line_req_t.releases``, and ``lc_trk`` holds the answer
+until it has sent that many. Requests are not ordered against answers. The home keeps
+at most ``PeerSnoopLimit`` (16) snoops and probes of a domain outstanding at
+the peer, and the requester side has room for that many per domain, because
+the receiver never pushes back.
+
+``lc_trk`` takes the received ``COH_RSP``, ``COH_RSP_DAT``, ``COH_DONE``,
+``SNP_SHARED``, ``SNP_INV``, ``PROBE`` and ``ANSWER_WRITTEN`` packets. ``lc_home`` takes
+``RD_SHARED``, ``RD_UNIQUE``, ``CLEAN_UNIQ``, ``WRITE_BACK``, ``EVICT``,
+``SNP_RSP``, ``SNP_RSP_DAT``, ``PROBE_RSP``, ``ORPHAN_WB`` and
+``RECOVERED``. ``lc_home`` sends its grants, errors, done packets, snoops, probes and
+``ANSWER_WRITTEN`` as transmit producer 1, and ``lc_trk`` sends the rest as producer 0.
 
 Semaphores
 ----------

@@ -25,7 +25,13 @@ Testbench structure
    * - ``lc_tb_system.sv``
      - One two-die system: both bridges, the PHY, each die's models, the per-domain port trace and the reset checks
    * - ``lc_tb_axi_master.sv``
-     - Cluster model on the AXI4 slave and the coherent port
+     - Cluster model on the AXI4 slave
+   * - ``lc_tb_coh_pkg.sv``
+     - Coherent reference model and the MESI agents of each die and domain
+   * - ``lc_tb_coh_cluster.sv``
+     - Cluster model on the coherent port: requests, responses, snoops and snoop answers
+   * - ``lc_tb_coh_tests.sv``
+     - Coherence tests
    * - ``lc_tb_mem.sv``
      - Memory model on the AXI4 master
    * - ``lc_tb_phy.sv``
@@ -120,6 +126,45 @@ a lost session the lines of a write that answered SLVERR become unknown and
 are not compared again until fully rewritten. At the end of a test the memory
 models are compared with the model.
 
+Coherent cluster and reference model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each die's coherent port is driven by one agent per domain, which keeps a
+MESI cache of the domain's coherent lines. An agent runs either a list of
+directed steps or random traffic over a pool of lines shared with the other
+die's agent of the same domain. A step is one of the five requests or a
+silent store, and a random step is always legal in the line's current state:
+read-shared or read-unique from ``I``, clean-unique or evict from ``S``, a
+store or an evict from ``E``, a store or a write-back from ``M``. An agent
+keeps one request per line, gives up the line when it presents a write-back
+or evict, and frees its tag at the response. Requests are presented under
+the domain's flag, round-robin between domains, or in windowed mode in cycle
+``cycle mod 4`` of their domain. Snoops are answered from the cache as the
+interface table gives, after 1 to 24 cycles drawn from the domain's own
+random stream, one answer per cycle. In windowed mode an answer leaves only in
+a cycle of the same phase as its snoop, so no domain's answer waits for
+another's. Ready is held high on responses and snoops.
+
+The reference model holds, for every line in use, each die's copy state and
+the version it holds, the last written version and the line's initial memory
+contents. A store makes a new version, whose data is a hash of line and
+version. Each copy change (request presented, response, snoop) checks that
+there is one owner or several readers and that every copy holds the last
+version. Every data response must hold the last version, and a clean-unique
+without data is accepted only while the cluster still has its copy.
+Responses are predicted where the interface fixes them: a peer read-shared is
+granted ``S``, a local clean-unique always has data, a write-back or evict ends
+in ``I`` without data, an error carries ``I`` without data and leaves the copy
+alone. Other grants (``S`` or ``E`` for a local read-shared, ``E`` or ``M``)
+are checked against the invariants only, except in the basic tests, which set
+up the other die's copy and expect the values of the home action table in
+``coherence.rst``. Memory is compared with the last version of every line
+with no dirty copy once every agent has been idle for 600 cycles, because a
+write-back completes at the cluster before its memory write. A die reset
+drops the die's copies. A line the reset die held dirty or was writing back,
+or a line homed there whose dirty snoop data had not settled, may then come
+back at any earlier version, and the first data read afterwards sets it.
+
 Semaphores
 ~~~~~~~~~~
 
@@ -156,6 +201,9 @@ Port trace
 
 A domain's port trace in one cycle holds its three can-accept flags, its AR,
 AW, W, coherent request handshakes with their payloads, its R beats and B
+responses, its coherent responses with state and the low word of their data,
+its snoops and snoop answers, and on the memory port its AR, AW, W, R and
+B (memory reads are attributed through the tracker group of ``arid``, writes
 responses, its coherent responses, its ``irq_domain_o`` line, and on the
 memory port its AR, AW, W, R and B (memory reads are attributed through the tracker group of ``arid``, writes
 through ``awid``). Paired runs compare the traces of the selected domains of
@@ -251,6 +299,62 @@ a test that hangs.
    * - ``sem_peer_reset``
      - Die 1 reset while it holds semaphores homed at die 0. The survivor frees them within 40 cycles of the new session and notifies its own subscribers that the label allows, drops die 1's subscriptions, and answers a later release of a semaphore it held at die 1 with SLVERR and a not-owner fault there. Then a link-down timeout with semaphores held and subscribed on both dies, the link falling in the cycle after the home decided a remote try-acquire and a local release. The try-acquire answers SLVERR and its grant stands, the notification of that release is lost, and every other owner and subscription is kept
 
+Coherence tests
+~~~~~~~~~~~~~~~
+
+The coherence tests add eight coherent regions (one per domain and home
+die, 256 pages each from page 0xB000) to the standard tables. Every test
+fails on a broken invariant, a wrong prediction, a step that never completes
+or a cover case that did not occur. Tests built from crossings run the two
+operations on fresh lines at offsets swept over a range of cycles, then read
+each line from both dies.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``coh_basic_read_shared``, ``coh_basic_read_unique``, ``coh_basic_clean_unique``, ``coh_basic_write_back``, ``coh_basic_evict``
+     - One request kind from each die in each domain, home local and remote, with the other die in ``I``, ``S``, ``E`` and ``M`` where the kind allows, against the grants of the home action table. Local evicts and write-backs are answered in their port turns
+   * - ``coh_snoop_meets_peer_wb``, ``coh_local_wb_vs_peer_snoop``
+     - Write-back or evict against a snoop of the same line from the other die, both homes, offsets of -60 to 60 cycles
+   * - ``coh_local_grant_vs_peer_snoop``, ``coh_snoop_overtakes_response``
+     - Grant of one die against a request of the other that snoops it
+   * - ``coh_clean_unique_after_copy_lost``, ``coh_filter_evict_vs_upgrade``
+     - Clean-unique against a read-unique of the other die and against back-invalidations that fill the line's filter set
+   * - ``coh_shared_snoop_meets_evict``, ``coh_stale_shared_entry_miss``
+     - Snoop-shared against the peer's evict, then the peer's read-shared or a local clean-unique on the stale entry
+   * - ``coh_answer_buffers_full``
+     - Six lines owned dirty by the peer, read-shared locally at once. At most ``AnswerBuffers`` copies are downgraded, the rest are invalidated and granted ``M``
+   * - ``coh_shared_answer_write_after_delivery``
+     - Local read-shared of a dirty peer line, then both copies evicted and the line read again 0 to 160 cycles later
+   * - ``coh_snoop_answer_replay_full``
+     - 40 peer requests fill the domain's stream while local read-uniques snoop eight dirty peer lines
+   * - ``coh_wb_tracker_reuse``
+     - Dense read-unique, store and write-back of eight lines by the peer in every domain
+   * - ``coh_filter_back_to_back``, ``coh_victim_busy``
+     - Random traffic on six lines of one filter set per home, and set fills whose victims have open transactions
+   * - ``coh_corrupt_snoop_answer``
+     - A CRC error in the slot carrying a snoop answer, with and without data
+   * - ``coh_tag_change_in_flight``, ``coh_recall_read_unique_wb``
+     - Page tag writes that recall a page with owned and shared lines and with read-uniques in flight. No dirty data may be lost
+   * - ``coh_home_reset_after_shared_snoop``, ``coh_orphan_meets_clean_answer``, ``coh_home_reset_dirty_answer``, ``coh_recovery_done_crosses_snoop``, ``coh_recall_in_recovery``
+     - Home die reset around a dirty snoop answer or a recall, the survivor's clean-up and ``COH_RECOVERY``
+   * - ``coh_peer_reset_answer_written``, ``coh_peer_reset_stale_filter_write``
+     - Peer die reset while a local read-shared snoops it or has read the filter
+   * - ``coh_session_timeout_dirty_answer``
+     - Link down past a 3,000-cycle timeout while a dirty snoop answer is in flight. The read-unique still gets ``M`` with the data
+   * - ``coh_random``, ``coh_random_errors``
+     - Random traffic in every domain on both dies, 24 lines per home, with memory jitter, and with 24 random bit errors
+   * - ``coh_reset_die0``, ``coh_reset_die1``
+     - Random traffic, a reset of one die, requests from both dies waiting from the first cycle after the reset, recovery and more traffic
+   * - ``coh_isolation_d0`` to ``coh_isolation_d3``
+     - Paired systems, the observed domain's coherent and non-coherent traffic identical, the other domains' different, traces with snoops compared every cycle
+   * - ``coh_deny_timing``
+     - Paired systems that differ in one page tag. Read-shared, read-unique and clean-unique from each die, both homes, with and without a copy on the other die. The denied request answers SLVERR in the allowed request's cycle and leaves the other copy unsnooped
+   * - ``coh_perf_throughput``, ``coh_perf_latency``
+     - Read-shared of lines homed on the peer, per domain at its slots, first on lines of distinct filter sets (figure only), then through full filter sets against the target. Domain 0's read latency over 80 arrival phases (remote home, local home, local home with a dirty peer copy)
+
 Calendar conformance
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -338,6 +442,8 @@ by cycle.
      - at least 0.95 k/80
    * - Delay of the affected domain after one CRC error
      - 160 cycles at most, other domains unchanged
+   * - Coherent read-shared lines per cycle of a domain with k slots, with filter evictions
+     - at least 0.95 k/80
 
 Running
 -------

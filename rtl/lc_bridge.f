@@ -13,6 +13,7 @@ rtl/lc_sf_sweep.sv
 rtl/lc_sf.sv
 rtl/lc_port_classify.sv
 rtl/lc_port_coh.sv
+rtl/lc_port_snp.sv
 rtl/lc_port_rdq.sv
 rtl/lc_port_rsp.sv
 rtl/lc_port_wstage.sv
@@ -29,6 +30,7 @@ rtl/lc_home_remote.sv
 rtl/lc_home_rdbuf.sv
 rtl/lc_home_wrpath.sv
 rtl/lc_home_rsp.sv
+rtl/lc_home_coh.sv
 rtl/lc_home.sv
 rtl/lc_label.sv
 rtl/lc_sched_queue.sv

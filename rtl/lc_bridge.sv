@@ -17,7 +17,10 @@ module lc_bridge
     parameter type snp_t = lc_snp_t,
     parameter type snp_rsp_t = lc_snp_rsp_t,
     parameter type sem_req_t = lc_sem_req_t,
-    parameter type sem_rsp_t = lc_sem_rsp_t
+    parameter type sem_rsp_t = lc_sem_rsp_t,
+    parameter type home_snp_t = lc_home_snp_t,
+    parameter type home_snp_rsp_t = lc_home_snp_rsp_t,
+    parameter type local_wb_t = lc_local_wb_t
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -148,6 +151,16 @@ module lc_bridge
 
   // lc_port and lc_trk
   logic port_req_valid;
+  logic coh_line_req_valid;
+  lc_coh_line_req_t coh_line_req;
+  logic coh_line_rsp_valid;
+  lc_coh_line_rsp_t coh_line_rsp;
+  logic [MaxDomains-1:0] coh_line_rsp_ready;
+  logic coh_line_delivered;
+  logic link_snp_valid;
+  lc_home_snp_t link_snp;
+  logic [7:0] link_snp_grants;
+  logic [MaxDomains-1:0][7:0] grants_delivered;
   line_req_t port_req;
   logic [MaxDomains-1:0] port_req_ready;
   logic trk_rd_rsp_valid;
@@ -170,6 +183,21 @@ module lc_bridge
   sem_req_t trk_sem_req;
   logic sem_trk_rsp_valid;
   sem_rsp_t sem_trk_rsp;
+
+  // Coherent home channels: snoops and write-backs with lc_port, delivery
+  // pulses from lc_trk
+  logic home_snp_valid;
+  home_snp_t home_snp;
+  logic home_snp_rsp_valid;
+  home_snp_rsp_t home_snp_rsp;
+  logic local_wb_valid;
+  local_wb_t local_wb;
+  logic local_wb_free_valid;
+  domain_t local_wb_free_domain;
+  logic [$clog2(LocalWriteBackSlots)-1:0] local_wb_free_slot;
+  logic coh_delivered_valid;
+  domain_t coh_delivered_domain;
+  tracker_t coh_delivered_tracker;
 
   // Transmit queue producers: 0 lc_trk requests, 1 lc_home responses,
   // 2 lc_sem answers and notifications
@@ -287,7 +315,10 @@ module lc_bridge
       .coh_req_t (coh_req_t),
       .coh_rsp_t (coh_rsp_t),
       .snp_t     (snp_t),
-      .snp_rsp_t (snp_rsp_t)
+      .snp_rsp_t (snp_rsp_t),
+      .home_snp_t(home_snp_t),
+      .home_snp_rsp_t(home_snp_rsp_t),
+      .local_wb_t(local_wb_t)
   ) u_port (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
@@ -346,6 +377,25 @@ module lc_bridge
       .coh_snp_o            (coh_snp_o),
       .coh_snp_rsp_valid_i  (coh_snp_rsp_valid_i),
       .coh_snp_rsp_i        (coh_snp_rsp_i),
+      .local_wb_valid_o     (local_wb_valid),
+      .local_wb_o           (local_wb),
+      .local_wb_free_valid_i(local_wb_free_valid),
+      .local_wb_free_domain_i(local_wb_free_domain),
+      .local_wb_free_slot_i (local_wb_free_slot),
+      .home_snp_valid_i     (home_snp_valid),
+      .home_snp_i           (home_snp),
+      .home_snp_rsp_valid_o (home_snp_rsp_valid),
+      .home_snp_rsp_o       (home_snp_rsp),
+      .coh_line_req_valid_o (coh_line_req_valid),
+      .coh_line_req_o       (coh_line_req),
+      .coh_line_rsp_valid_i (coh_line_rsp_valid),
+      .coh_line_rsp_i       (coh_line_rsp),
+      .coh_line_rsp_ready_o (coh_line_rsp_ready),
+      .coh_line_delivered_o (coh_line_delivered),
+      .link_snp_valid_i     (link_snp_valid),
+      .link_snp_i           (link_snp),
+      .link_snp_grants_i    (link_snp_grants),
+      .grants_delivered_i   (grants_delivered),
       .req_valid_o          (port_req_valid),
       .req_o                (port_req),
       .req_ready_i          (port_req_ready),
@@ -380,9 +430,23 @@ module lc_bridge
       .link_up_i         (link_up),
       .session_reset_i   (session_reset),
       .session_timeout_i (session_timeout),
+      .peer_fresh_i      (link_status.peer_fresh),
       .req_valid_i       (port_req_valid),
       .req_i             (port_req),
       .req_ready_o       (port_req_ready),
+      .coh_req_valid_i   (coh_line_req_valid),
+      .coh_req_i         (coh_line_req),
+      .coh_rsp_valid_o   (coh_line_rsp_valid),
+      .coh_rsp_o         (coh_line_rsp),
+      .coh_rsp_ready_i   (coh_line_rsp_ready),
+      .coh_delivered_i   (coh_line_delivered),
+      .coh_delivered_valid_o(coh_delivered_valid),
+      .coh_delivered_domain_o(coh_delivered_domain),
+      .coh_delivered_tracker_o(coh_delivered_tracker),
+      .link_snp_valid_o  (link_snp_valid),
+      .link_snp_o        (link_snp),
+      .link_snp_grants_o (link_snp_grants),
+      .grants_delivered_o(grants_delivered),
       .rd_rsp_valid_o    (trk_rd_rsp_valid),
       .rd_rsp_o          (trk_rd_rsp),
       .rd_rsp_room_i     (trk_rd_rsp_room),
@@ -415,7 +479,10 @@ module lc_bridge
       .tx_pkt_t   (tx_pkt_t),
       .rx_pkt_t   (rx_pkt_t),
       .label_req_t(label_req_t),
-      .label_rsp_t(label_rsp_t)
+      .label_rsp_t(label_rsp_t),
+      .home_snp_t (home_snp_t),
+      .home_snp_rsp_t(home_snp_rsp_t),
+      .local_wb_t (local_wb_t)
   ) u_home (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -435,6 +502,18 @@ module lc_bridge
       .tx_valid_o         (tx_valid[1]),
       .tx_pkt_o           (tx_pkt[1]),
       .tx_ready_i         (tx_ready[1]),
+      .home_snp_valid_o   (home_snp_valid),
+      .home_snp_o         (home_snp),
+      .home_snp_rsp_valid_i(home_snp_rsp_valid),
+      .home_snp_rsp_i     (home_snp_rsp),
+      .local_wb_valid_i   (local_wb_valid),
+      .local_wb_i         (local_wb),
+      .local_wb_free_valid_o(local_wb_free_valid),
+      .local_wb_free_domain_o(local_wb_free_domain),
+      .local_wb_free_slot_o(local_wb_free_slot),
+      .coh_delivered_valid_i(coh_delivered_valid),
+      .coh_delivered_domain_i(coh_delivered_domain),
+      .coh_delivered_tracker_i(coh_delivered_tracker),
       .label_req_valid_o  (label_req_valid),
       .label_req_o        (label_req),
       .label_ahead_valid_o(label_ahead_valid),

@@ -1,4 +1,4 @@
-// Home agent, non-coherent part
+// Home agent
 //
 // Local requests from lc_trk and requests from the peer wait in per-domain
 // queues until a home turn of their domain. In the cycle before turn cycle 0
@@ -6,8 +6,10 @@
 // cycle before turn cycle 1 its oldest write. The read's AR and the label
 // check go out in turn cycle 0, the write's check in turn cycle 1 and its AW
 // and W beats three cycles later. The check is announced to lc_label a cycle
-// ahead, from the same candidates the preparation takes. Finished operations
-// wait in per-domain response queues and leave on the rotation channels.
+// ahead, from the same candidates the preparation takes. A coherent read also
+// starts in lc_sf in its read cycle and goes out only if lc_sf takes it.
+// Finished operations wait in per-domain response queues and leave on the
+// rotation channels.
 
 module lc_home
   import lc_pkg::*;
@@ -19,7 +21,10 @@ module lc_home
     parameter type tx_pkt_t = lc_tx_pkt_t,
     parameter type rx_pkt_t = lc_rx_pkt_t,
     parameter type label_req_t = lc_label_req_t,
-    parameter type label_rsp_t = lc_label_rsp_t
+    parameter type label_rsp_t = lc_label_rsp_t,
+    parameter type home_snp_t = lc_home_snp_t,
+    parameter type home_snp_rsp_t = lc_home_snp_rsp_t,
+    parameter type local_wb_t = lc_local_wb_t
 ) (
     input logic       clk_i,
     input logic       rst_ni,
@@ -43,6 +48,24 @@ module lc_home
     output logic                     tx_valid_o,
     output tx_pkt_t                  tx_pkt_o,
     input  logic    [MaxDomains-1:0] tx_ready_i,
+
+    // Snoops of the local cluster, lc_port
+    output logic          home_snp_valid_o,
+    output home_snp_t     home_snp_o,
+    input  logic          home_snp_rsp_valid_i,
+    input  home_snp_rsp_t home_snp_rsp_i,
+
+    // Local write-backs, lc_port
+    input  logic                                        local_wb_valid_i,
+    input  local_wb_t                                   local_wb_i,
+    output logic                                        local_wb_free_valid_o,
+    output domain_t                                     local_wb_free_domain_o,
+    output logic      [$clog2(LocalWriteBackSlots)-1:0] local_wb_free_slot_o,
+
+    // Local coherent response delivered, lc_trk
+    input logic     coh_delivered_valid_i,
+    input domain_t  coh_delivered_domain_i,
+    input tracker_t coh_delivered_tracker_i,
 
     // Label check, and the check that may start in the next cycle
     output logic       label_req_valid_o,
@@ -148,7 +171,7 @@ module lc_home
   order_t rx_order;
   order_t local_order;
 
-  assign rx_write = rx_valid_i && (rx_pkt_i.pkt.opcode == LC_OP_WR) &&
+  assign rx_write = rx_valid_i && (rx_pkt_i.pkt.opcode inside {LC_OP_WR, LC_OP_WRITE_BACK}) &&
       ({1'b0, rx_pkt_i.domain} < (DomainWidth + 1)'(NumDomains));
   assign local_write = req_valid_i && req_i.write && req_ready_o[req_i.domain] &&
       ({1'b0, req_i.domain} < (DomainWidth + 1)'(NumDomains));
@@ -195,14 +218,17 @@ module lc_home
   domain_t read_prep_domain_q;
   logic read_prep_remote_q;
   lc_home_head_t read_prep_head_q;
+  logic read_prep_retry_q;
   logic write_prep_valid_q;
   domain_t write_prep_domain_q;
   logic write_prep_remote_q;
   lc_home_head_t write_prep_head_q;
   // verilator lint_on UNUSEDSIGNAL
   logic [LocalSlotWidth-1:0] write_prep_slot_q;
+  lc_home_wr_kind_e write_prep_kind_q;
 
   logic read_start;
+  logic read_issue;
   logic write_start;
 
   lc_home_local #(
@@ -261,6 +287,11 @@ module lc_home
   logic [NumDomains-1:0][1:0] write_room;
   logic [NumDomains-1:0] outstanding_room;
   logic [LineBufferEntries-1:0] line_busy;
+  logic [NumDomains-1:0] coh_room;
+  logic [(1 << (TrackerWidth + 1))-1:0] coh_dropped;
+  logic [NumDomains-1:0] coh_retry_valid;
+  lc_home_head_t [NumDomains-1:0] coh_retry_head;
+  logic [NumDomains-1:0] read_cand_retry_q;
 
   // Candidates, one read and one write per domain, registered every cycle
   logic [NumDomains-1:0] read_prefer_remote_q;
@@ -271,6 +302,13 @@ module lc_home
   logic [NumDomains-1:0] write_cand_remote_q;
   lc_home_head_t [NumDomains-1:0] write_cand_head_q;
   logic [NumDomains-1:0][LocalSlotWidth-1:0] write_cand_slot_q;
+  lc_home_wr_kind_e [NumDomains-1:0] write_cand_kind_q;
+
+  // Coherent writes that do not come from the queues: local write-backs and
+  // the dirty data of open transactions
+  logic [NumDomains-1:0] coh_write_valid;
+  lc_home_head_t [NumDomains-1:0] coh_write_head;
+  lc_home_wr_kind_e [NumDomains-1:0] coh_write_kind;
 
   for (genvar d = 0; d < NumDomains; d++) begin : g_candidate
     logic local_read_ok;
@@ -280,11 +318,16 @@ module lc_home
     logic remote_write_ok;
     logic write_pick_remote;
     logic write_ok;
+    logic coh_write_ok;
+    logic retry_ok;
 
     assign local_read_ok = local_read_valid[d] && read_room[d][0] &&
-        !line_busy[{1'b0, local_read_head[d].tracker[TrackerIndexWidth-1:0]}];
+        !line_busy[{1'b0, local_read_head[d].tracker[TrackerIndexWidth-1:0]}] &&
+        (!local_read_head[d].coh || coh_room[d]);
     assign remote_read_ok = remote_read_valid[d] && read_room[d][1] && !session_reset_i &&
-        !line_busy[{1'b1, remote_read_head[d].tracker[TrackerIndexWidth-1:0]}];
+        !line_busy[{1'b1, remote_read_head[d].tracker[TrackerIndexWidth-1:0]}] &&
+        !coh_dropped[{1'b1, remote_read_head[d].tracker}] &&
+        (!remote_read_head[d].coh || coh_room[d]);
     assign read_pick_remote = remote_read_ok && (!local_read_ok || read_prefer_remote_q[d]);
 
     // Writes leave in arrival order, so only the older head may go
@@ -295,23 +338,36 @@ module lc_home
     ));
     assign write_ok = (local_write_ok || remote_write_ok) && outstanding_room[d] &&
         (write_pick_remote ? write_room[d][1] : write_room[d][0]);
+    assign coh_write_ok = coh_write_valid[d] && outstanding_room[d];
+
+    // A cancelled peer read goes first. Its AR, line buffer entry and response
+    // place are still its own.
+    assign retry_ok = coh_retry_valid[d] && coh_room[d] && !session_reset_i;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         read_cand_valid_q[d]  <= 1'b0;
         write_cand_valid_q[d] <= 1'b0;
       end else begin
-        read_cand_valid_q[d]  <= init_done_i && (local_read_ok || remote_read_ok);
-        write_cand_valid_q[d] <= init_done_i && write_ok;
+        read_cand_valid_q[d]  <= init_done_i && (local_read_ok || remote_read_ok || retry_ok);
+        write_cand_valid_q[d] <= init_done_i && (write_ok || coh_write_ok);
       end
     end
 
     always_ff @(posedge clk_i) begin
-      read_cand_remote_q[d]  <= read_pick_remote;
-      read_cand_head_q[d]    <= read_pick_remote ? remote_read_head[d] : local_read_head[d];
-      write_cand_remote_q[d] <= write_pick_remote;
-      write_cand_head_q[d]   <= write_pick_remote ? remote_write_head[d] : local_write_head[d];
-      write_cand_slot_q[d]   <= local_write_slot[d];
+      read_cand_remote_q[d] <= read_pick_remote || retry_ok;
+      read_cand_head_q[d]   <= read_pick_remote ? remote_read_head[d] : local_read_head[d];
+      read_cand_retry_q[d]  <= retry_ok;
+      if (retry_ok) read_cand_head_q[d] <= coh_retry_head[d];
+      write_cand_remote_q[d] <= write_pick_remote && !coh_write_ok;
+      write_cand_head_q[d] <= write_pick_remote ? remote_write_head[d] : local_write_head[d];
+      write_cand_slot_q[d] <= local_write_slot[d];
+      write_cand_kind_q[d]   <= (write_pick_remote && remote_write_head[d].coh) ?
+          LC_HOME_WR_PEER_WB : LC_HOME_WR_PLAIN;
+      if (coh_write_ok) begin
+        write_cand_head_q[d] <= coh_write_head[d];
+        write_cand_kind_q[d] <= coh_write_kind[d];
+      end
     end
   end
 
@@ -339,29 +395,49 @@ module lc_home
       read_prep_domain_q <= next_owner;
       read_prep_remote_q <= read_cand_remote_q[next_owner];
       read_prep_head_q   <= read_cand_head_q[next_owner];
+      read_prep_retry_q  <= read_cand_retry_q[next_owner];
     end
     if (next_turn_cycle == TurnCycleWidth'(WriteCycle)) begin
       write_prep_domain_q <= next_owner;
       write_prep_remote_q <= write_cand_remote_q[next_owner];
       write_prep_head_q   <= write_cand_head_q[next_owner];
       write_prep_slot_q   <= write_cand_slot_q[next_owner];
+      write_prep_kind_q   <= write_cand_kind_q[next_owner];
     end
   end
 
   // Start
+  //
+  // A coherent read goes out only if lc_sf starts it, so its AR waits for the
+  // line search of lc_sf in the same cycle.
   logic ar_hold_q;
   logic write_path_ready;
+  logic read_ready;
+  logic coh_offer;
+  logic coh_started;
+  logic write_ready;
+  logic coh_write_offer;
+  logic coh_write_started;
+  logic coh_write_drop;
+  logic plain_write_start;
 
-  assign read_start = read_prep_valid_q && time_i.run &&
+  assign read_ready = read_prep_valid_q && time_i.run &&
       (time_i.turn_cycle == TurnCycleWidth'(ReadCycle)) && !ar_hold_q &&
       !(read_prep_remote_q && session_reset_i);
-  assign write_start = write_prep_valid_q && time_i.run &&
+  assign coh_offer = read_ready && read_prep_head_q.coh;
+  assign read_start = read_ready && (!read_prep_head_q.coh || coh_started);
+  assign read_issue = read_start && !read_prep_retry_q;
+  assign write_ready = write_prep_valid_q && time_i.run &&
       (time_i.turn_cycle == TurnCycleWidth'(WriteCycle)) && write_path_ready &&
       !(write_prep_remote_q && session_reset_i);
+  assign coh_write_offer = write_ready && (write_prep_kind_q != LC_HOME_WR_PLAIN);
+  assign write_start = write_ready &&
+      ((write_prep_kind_q == LC_HOME_WR_PLAIN) || coh_write_started);
+  assign plain_write_start = write_start && (write_prep_kind_q == LC_HOME_WR_PLAIN);
 
-  assign local_read_pop = read_start && !read_prep_remote_q;
-  assign remote_read_pop = read_start && read_prep_remote_q;
-  assign local_write_pop = write_start && !write_prep_remote_q;
+  assign local_read_pop = read_issue && !read_prep_remote_q;
+  assign remote_read_pop = read_issue && read_prep_remote_q;
+  assign local_write_pop = plain_write_start && !write_prep_remote_q;
   assign remote_write_pop = write_start && write_prep_remote_q;
   assign local_line_read = local_write_pop;
   assign remote_line_read = remote_write_pop;
@@ -385,7 +461,7 @@ module lc_home
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_hold_q <= '0;
-    end else if (read_start && !m_axi_arready_i) begin
+    end else if (read_issue && !m_axi_arready_i) begin
       ar_hold_q <= 1'b1;
     end else if (m_axi_arready_i) begin
       ar_hold_q <= 1'b0;
@@ -393,7 +469,7 @@ module lc_home
   end
 
   always_ff @(posedge clk_i) begin
-    if (read_start) begin
+    if (read_issue) begin
       ar_hold_id_q   <= m_axi_arid_o;
       ar_hold_line_q <= read_prep_head_q.line;
       ar_hold_prot_q <= read_prep_head_q.prot;
@@ -401,7 +477,7 @@ module lc_home
   end
 
   assign ar_line = ar_hold_q ? ar_hold_line_q : read_prep_head_q.line;
-  assign m_axi_arvalid_o = read_start || ar_hold_q;
+  assign m_axi_arvalid_o = read_issue || ar_hold_q;
   assign m_axi_arid_o = ar_hold_q ? ar_hold_id_q : {read_prep_remote_q, read_prep_head_q.tracker};
   assign m_axi_araddr_o = {
     tables_i.mem_base[AddrWidth-1:WindowBaseBit],
@@ -450,6 +526,9 @@ module lc_home
   // Operations waiting for their label result
   logic [LabelLatency-1:0] check_valid_q;
   logic [LabelLatency-1:0] check_write_q;
+  logic [LabelLatency-1:0] check_dirty_q;
+  logic [LabelLatency-1:0] check_drop_q;
+  logic [LabelLatency-1:0] check_retry_q;
   domain_t [LabelLatency-1:0] check_domain_q;
   logic [LabelLatency-1:0] check_remote_q;
   tracker_t [LabelLatency-1:0] check_tracker_q;
@@ -464,6 +543,11 @@ module lc_home
 
   always_ff @(posedge clk_i) begin
     check_write_q <= {check_write_q[LabelLatency-2:0], write_start};
+    check_drop_q <= {check_drop_q[LabelLatency-2:0], write_start && coh_write_drop};
+    check_retry_q <= {check_retry_q[LabelLatency-2:0], read_start && read_prep_retry_q};
+    check_dirty_q <= {
+      check_dirty_q[LabelLatency-2:0], write_start && (write_prep_kind_q == LC_HOME_WR_DIRTY)
+    };
     check_domain_q <= {check_domain_q[LabelLatency-2:0], label_req_o.domain};
     check_remote_q <= {
       check_remote_q[LabelLatency-2:0], write_start ? write_prep_remote_q : read_prep_remote_q
@@ -484,6 +568,10 @@ module lc_home
   domain_t read_done_domain;
   logic read_done_remote;
   lc_home_done_t read_done;
+  logic read_push_valid;
+  domain_t read_push_domain;
+  logic read_push_remote;
+  lc_home_done_t read_push;
   logic fetch;
   logic fetch_remote;
   tracker_t fetch_tracker;
@@ -498,11 +586,11 @@ module lc_home
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .session_reset_i  (session_reset_i),
-      .start_i          (read_start),
+      .start_i          (read_issue),
       .start_remote_i   (read_prep_remote_q),
       .start_tracker_i  (read_prep_head_q.tracker),
       .start_domain_i   (read_prep_domain_q),
-      .result_i         (read_result),
+      .result_i         (read_result && !check_retry_q[LabelLatency-1]),
       .result_remote_i  (check_remote_q[LabelLatency-1]),
       .result_tracker_i (check_tracker_q[LabelLatency-1]),
       .result_allow_i   (label_rsp_i.allow),
@@ -530,51 +618,62 @@ module lc_home
   domain_t write_done_domain;
   logic write_done_remote;
   lc_home_done_t write_done;
+  lc_home_wr_kind_e write_done_kind;
+  logic [WriteEntryWidth-1:0] coh_line;
 
   lc_home_wrpath #(
       .Cfg           (Cfg),
       .MaxOutstanding(MaxOutstandingWrites)
   ) u_wrpath (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
       .session_reset_i(session_reset_i),
-      .mem_base_i     (tables_i.mem_base),
-      .start_i        (write_start),
-      .start_domain_i (write_prep_domain_q),
-      .start_remote_i (write_prep_remote_q),
+      .mem_base_i(tables_i.mem_base),
+      .start_i(write_start),
+      .start_domain_i(write_prep_domain_q),
+      .start_remote_i(write_prep_remote_q),
       .start_tracker_i(write_prep_head_q.tracker),
-      .start_line_i   (write_prep_head_q.line),
-      .start_prot_i   (write_prep_head_q.prot),
-      .ready_o        (write_path_ready),
-      .room_o         (outstanding_room),
-      .local_line_i   (local_line),
-      .remote_line_i  (remote_line),
-      .result_i       (write_result),
+      .start_line_i(write_prep_head_q.line),
+      .start_prot_i(write_prep_head_q.prot),
+      .start_kind_i(write_prep_kind_q),
+      .ready_o(write_path_ready),
+      .room_o(outstanding_room),
+      .local_line_i(local_line),
+      .remote_line_i(remote_line),
+      .coh_line_i(coh_line),
+      .result_i(write_result),
       .result_domain_i(check_domain_q[LabelLatency-1]),
-      .result_allow_i (label_rsp_i.allow),
+      .result_allow_i ((label_rsp_i.allow || check_dirty_q[LabelLatency-1]) &&
+                       !check_drop_q[LabelLatency-1]),
       .m_axi_awvalid_o(m_axi_awvalid_o),
       .m_axi_awready_i(m_axi_awready_i),
-      .m_axi_awid_o   (m_axi_awid_o),
-      .m_axi_awaddr_o (m_axi_awaddr_o),
-      .m_axi_awlen_o  (m_axi_awlen_o),
-      .m_axi_awsize_o (m_axi_awsize_o),
+      .m_axi_awid_o(m_axi_awid_o),
+      .m_axi_awaddr_o(m_axi_awaddr_o),
+      .m_axi_awlen_o(m_axi_awlen_o),
+      .m_axi_awsize_o(m_axi_awsize_o),
       .m_axi_awburst_o(m_axi_awburst_o),
-      .m_axi_awprot_o (m_axi_awprot_o),
-      .m_axi_wvalid_o (m_axi_wvalid_o),
-      .m_axi_wready_i (m_axi_wready_i),
-      .m_axi_wdata_o  (m_axi_wdata_o),
-      .m_axi_wstrb_o  (m_axi_wstrb_o),
-      .m_axi_wlast_o  (m_axi_wlast_o),
-      .m_axi_bvalid_i (m_axi_bvalid_i),
-      .m_axi_bid_i    (m_axi_bid_i),
-      .m_axi_bresp_i  (m_axi_bresp_i),
-      .done_valid_o   (write_done_valid),
-      .done_domain_o  (write_done_domain),
-      .done_remote_o  (write_done_remote),
-      .done_o         (write_done)
+      .m_axi_awprot_o(m_axi_awprot_o),
+      .m_axi_wvalid_o(m_axi_wvalid_o),
+      .m_axi_wready_i(m_axi_wready_i),
+      .m_axi_wdata_o(m_axi_wdata_o),
+      .m_axi_wstrb_o(m_axi_wstrb_o),
+      .m_axi_wlast_o(m_axi_wlast_o),
+      .m_axi_bvalid_i(m_axi_bvalid_i),
+      .m_axi_bid_i(m_axi_bid_i),
+      .m_axi_bresp_i(m_axi_bresp_i),
+      .done_valid_o(write_done_valid),
+      .done_domain_o(write_done_domain),
+      .done_remote_o(write_done_remote),
+      .done_o(write_done),
+      .done_kind_o(write_done_kind)
   );
 
   // Response queues and rotation channels
+  logic rsp_tx_valid;
+  tx_pkt_t rsp_tx_pkt;
+  logic coh_fetch_select;
+  line_data_t coh_fetch_line;
+
   lc_home_rsp #(
       .Cfg       (Cfg),
       .home_rsp_t(home_rsp_t),
@@ -588,36 +687,131 @@ module lc_home
       .time_i              (time_i),
       .next_valid_i        (1'b1),
       .next_domain_i       (domain_t'(next_turn_cycle)),
-      .read_start_i        (read_start),
+      .read_start_i        (read_issue),
       .read_start_domain_i (read_prep_domain_q),
       .read_start_remote_i (read_prep_remote_q),
-      .write_start_i       (write_start),
+      .write_start_i       (plain_write_start),
       .write_start_domain_i(write_prep_domain_q),
       .write_start_remote_i(write_prep_remote_q),
       .read_room_o         (read_room),
       .write_room_o        (write_room),
-      .read_done_valid_i   (read_done_valid),
-      .read_done_domain_i  (read_done_domain),
-      .read_done_remote_i  (read_done_remote),
-      .read_done_i         (read_done),
-      .write_done_valid_i  (write_done_valid),
+      .read_done_valid_i   (read_push_valid),
+      .read_done_domain_i  (read_push_domain),
+      .read_done_remote_i  (read_push_remote),
+      .read_done_i         (read_push),
+      .write_done_valid_i  (write_done_valid && (write_done_kind == LC_HOME_WR_PLAIN)),
       .write_done_domain_i (write_done_domain),
       .write_done_remote_i (write_done_remote),
       .write_done_i        (write_done),
       .fetch_o             (fetch),
       .fetch_remote_o      (fetch_remote),
       .fetch_tracker_o     (fetch_tracker),
-      .fetch_line_i        (fetch_line),
+      .fetch_line_i        (coh_fetch_select ? coh_fetch_line : fetch_line),
       .release_o           (release_entry),
       .release_remote_o    (release_remote),
       .release_tracker_o   (release_tracker),
       .rsp_valid_o         (rsp_valid_o),
       .rsp_o               (rsp_o),
       .rsp_ready_i         (rsp_ready_i),
-      .tx_valid_o          (tx_valid_o),
-      .tx_pkt_o            (tx_pkt_o),
+      .tx_valid_o          (rsp_tx_valid),
+      .tx_pkt_o            (rsp_tx_pkt),
       .tx_ready_i          (tx_ready_i)
   );
+
+  // Coherent part
+  logic [NumDomains-1:0] coh_tx_ready;
+  tx_pkt_t [NumDomains-1:0] coh_tx_pkt;
+  logic [NumDomains-1:0] coh_tx_pop;
+
+  lc_home_coh #(
+      .Cfg           (Cfg),
+      .tx_pkt_t      (tx_pkt_t),
+      .rx_pkt_t      (rx_pkt_t),
+      .home_snp_t    (home_snp_t),
+      .home_snp_rsp_t(home_snp_rsp_t),
+      .local_wb_t    (local_wb_t)
+  ) u_coh (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .time_i                 (time_i),
+      .tables_i               (tables_i),
+      .session_reset_i        (session_reset_i),
+      .dropped_o              (coh_dropped),
+      .offer_i                (coh_offer),
+      .offer_domain_i         (read_prep_domain_q),
+      .offer_remote_i         (read_prep_remote_q),
+      .offer_head_i           (read_prep_head_q),
+      .offer_retry_i          (read_prep_retry_q),
+      .retry_valid_o          (coh_retry_valid),
+      .retry_head_o           (coh_retry_head),
+      .started_o              (coh_started),
+      .room_o                 (coh_room),
+      .write_offer_i          (coh_write_offer),
+      .write_domain_i         (write_prep_domain_q),
+      .write_kind_i           (write_prep_kind_q),
+      .write_head_i           (write_prep_head_q),
+      .write_started_o        (coh_write_started),
+      .write_drop_o           (coh_write_drop),
+      .write_valid_o          (coh_write_valid),
+      .write_head_o           (coh_write_head),
+      .write_kind_o           (coh_write_kind),
+      .write_line_o           (coh_line),
+      .write_done_valid_i     (write_done_valid && (write_done_kind != LC_HOME_WR_PLAIN)),
+      .write_done_domain_i    (write_done_domain),
+      .write_done_kind_i      (write_done_kind),
+      .write_done_i           (write_done),
+      .fetch_i                (fetch),
+      .fetch_remote_i         (fetch_remote),
+      .fetch_tracker_i        (fetch_tracker),
+      .fetch_select_o         (coh_fetch_select),
+      .fetch_line_o           (coh_fetch_line),
+      .label_allow_i          (label_rsp_i.allow),
+      .label_write_allow_i    (label_rsp_i.write_allow),
+      .done_valid_i           (read_done_valid),
+      .done_domain_i          (read_done_domain),
+      .done_remote_i          (read_done_remote),
+      .done_i                 (read_done),
+      .push_valid_o           (read_push_valid),
+      .push_domain_o          (read_push_domain),
+      .push_remote_o          (read_push_remote),
+      .push_o                 (read_push),
+      .release_i              (release_entry),
+      .release_remote_i       (release_remote),
+      .release_tracker_i      (release_tracker),
+      .home_snp_valid_o       (home_snp_valid_o),
+      .home_snp_o             (home_snp_o),
+      .home_snp_rsp_valid_i   (home_snp_rsp_valid_i),
+      .home_snp_rsp_i         (home_snp_rsp_i),
+      .local_wb_valid_i       (local_wb_valid_i),
+      .local_wb_i             (local_wb_i),
+      .local_wb_free_valid_o  (local_wb_free_valid_o),
+      .local_wb_free_domain_o (local_wb_free_domain_o),
+      .local_wb_free_slot_o   (local_wb_free_slot_o),
+      .coh_delivered_valid_i  (coh_delivered_valid_i),
+      .coh_delivered_domain_i (coh_delivered_domain_i),
+      .coh_delivered_tracker_i(coh_delivered_tracker_i),
+      .rx_valid_i             (rx_valid_i),
+      .rx_pkt_i               (rx_pkt_i),
+      .tx_ready_o             (coh_tx_ready),
+      .tx_pkt_o               (coh_tx_pkt),
+      .tx_pop_i               (coh_tx_pop)
+  );
+
+  // Peer snoops take the domain's rotation cycle when no response is offered
+  domain_t rotation_domain;
+  logic coh_tx_valid;
+
+  assign rotation_domain = domain_t'(time_i.turn_cycle);
+  assign coh_tx_valid = !rsp_tx_valid && time_i.run &&
+      ({1'b0, rotation_domain} < (DomainWidth + 1)'(NumDomains)) && coh_tx_ready[rotation_domain];
+
+  always_comb begin
+    coh_tx_pop = '0;
+    coh_tx_pop[rotation_domain] = coh_tx_valid && tx_ready_i[rotation_domain];
+  end
+
+  assign tx_valid_o = rsp_tx_valid || coh_tx_valid;
+  assign tx_pkt_o   = rsp_tx_valid ? rsp_tx_pkt : coh_tx_pkt[rotation_domain];
 
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET
@@ -647,7 +841,7 @@ module lc_home
 
   a_ar_with_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      m_axi_arvalid_o && m_axi_arready_i && !ar_hold_q |-> read_start)
+      m_axi_arvalid_o && m_axi_arready_i && !ar_hold_q |-> read_issue)
   else $error("lc_home: AR without a read start");
 
   a_aw_after_write :
@@ -686,7 +880,7 @@ module lc_home
 
   // Outstanding reads fit the line buffer, one per ID
   a_read_outstanding :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_start |-> !line_busy[{
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_issue |-> !line_busy[{
     read_prep_remote_q, read_prep_head_q.tracker[TrackerIndexWidth-1:0]
   }])
   else $error("lc_home: read issued on an ID already outstanding");

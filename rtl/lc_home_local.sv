@@ -63,6 +63,8 @@ module lc_home_local
     incoming.pid     = req_i.pid;
     incoming.prot    = req_i.prot;
     incoming.order   = req_order_i;
+    incoming.coh     = req_i.coh;
+    incoming.op      = req_i.coh_op;
   end
 
   logic [NumDomains-1:0] read_full;

@@ -15,13 +15,30 @@ package lc_home_pkg;
     part_id_t     pid;
     logic [2:0]   prot;
     order_t       order;
+    logic         coh;
+    lc_coh_op_e   op;
   } lc_home_head_t;
 
   // Finished operation waiting for its response slot
+  // A coherent read also carries its grant, and data unless the grant is
+  // unique without data
   typedef struct packed {
-    tracker_t tracker;
-    lc_resp_e resp;
+    tracker_t  tracker;
+    lc_resp_e  resp;
+    logic      coh;
+    lc_grant_e grant;
+    logic      has_data;
+    logic      modified;
   } lc_home_done_t;
+
+  // Memory writes: plain writes and the three coherent kinds. The tracker
+  // field of a coherent write names its local write line or table entry.
+  typedef enum logic [1:0] {
+    LC_HOME_WR_PLAIN    = 2'd0,
+    LC_HOME_WR_PEER_WB  = 2'd1,
+    LC_HOME_WR_LOCAL_WB = 2'd2,
+    LC_HOME_WR_DIRTY    = 2'd3
+  } lc_home_wr_kind_e;
 
   // Write queue entries, byte mask above the line
   localparam int unsigned WriteEntryWidth = LineBytes + LineWidth;

@@ -60,7 +60,10 @@ module lc_home_remote
   // verilator lint_on UNUSEDSIGNAL
   logic domain_ok;
   logic arrive_read;
+  logic arrive_coh;
+  lc_coh_op_e arrive_op;
   logic arrive_write;
+  logic arrive_write_back;
   logic arrive_mask;
   logic arrive;
   index_t arrive_index;
@@ -70,12 +73,24 @@ module lc_home_remote
   assign request_body = lc_req_body_t'(rx_pkt_i.pkt.body);
   assign mask_body = lc_mask_body_t'(rx_pkt_i.pkt.body);
   assign domain_ok = {1'b0, rx_pkt_i.domain} < (DomainWidth + 1)'(NumDomains);
-  assign arrive_read = rx_valid_i && domain_ok && (rx_pkt_i.pkt.opcode == LC_OP_RD);
-  assign arrive_write = rx_valid_i && domain_ok && (rx_pkt_i.pkt.opcode == LC_OP_WR);
+  assign arrive_coh = rx_pkt_i.pkt.opcode inside {LC_OP_RD_SHARED, LC_OP_RD_UNIQUE, LC_OP_CLEAN_UNIQ};
+  assign arrive_read = rx_valid_i && domain_ok && ((rx_pkt_i.pkt.opcode == LC_OP_RD) || arrive_coh);
+  assign arrive_write_back = rx_pkt_i.pkt.opcode == LC_OP_WRITE_BACK;
+  assign arrive_write = rx_valid_i && domain_ok &&
+      ((rx_pkt_i.pkt.opcode == LC_OP_WR) || arrive_write_back);
   assign arrive_mask = rx_valid_i && domain_ok && (rx_pkt_i.pkt.opcode == LC_OP_WMASK);
   assign arrive = arrive_read || arrive_write;
   assign arrive_index = rx_pkt_i.pkt.tracker[TrackerIndexWidth-1:0];
   assign arrive_header = {request_body.line, request_body.pid, request_body.prot};
+
+  always_comb begin
+    unique case (rx_pkt_i.pkt.opcode)
+      LC_OP_WRITE_BACK: arrive_op = LC_COH_WRITE_BACK;
+      LC_OP_RD_UNIQUE: arrive_op = LC_COH_RD_UNIQUE;
+      LC_OP_CLEAN_UNIQ: arrive_op = LC_COH_CLEAN_UNIQUE;
+      default: arrive_op = LC_COH_RD_SHARED;
+    endcase
+  end
   assign arrive_list = {rx_pkt_i.domain[ListIndexWidth-2:0], arrive_write};
 
   lc_home_head_t arrive_head;
@@ -86,6 +101,8 @@ module lc_home_remote
     arrive_head.pid     = request_body.pid;
     arrive_head.prot    = request_body.prot;
     arrive_head.order   = arrive_write ? rx_order_i : '0;
+    arrive_head.coh     = arrive_coh || arrive_write_back;
+    arrive_head.op      = arrive_op;
   end
 
   // Pending write masks, one per domain
@@ -96,7 +113,7 @@ module lc_home_remote
   logic [ListIndexWidth-2:0] rx_domain_index;
 
   assign rx_domain_index = rx_pkt_i.domain[ListIndexWidth-2:0];
-  assign arrive_mask_bits = (mask_valid_q[rx_domain_index] &&
+  assign arrive_mask_bits = (!arrive_write_back && mask_valid_q[rx_domain_index] &&
                              (mask_tracker_q[rx_domain_index] == rx_pkt_i.pkt.tracker)) ?
       mask_q[rx_domain_index] : '1;
 
@@ -122,6 +139,8 @@ module lc_home_remote
   // Entries
   header_t header_q[NumTrackers];
   order_t order_q[NumTrackers];
+  logic coh_q[NumTrackers];
+  lc_coh_op_e op_q[NumTrackers];
   index_t next_q[NumTrackers];
   logic [NumTrackers-1:0] queued_q;
 
@@ -148,6 +167,8 @@ module lc_home_remote
     follow_head.tracker = tracker_t'(follow_index);
     {follow_head.line, follow_head.pid, follow_head.prot} = header_q[follow_index];
     follow_head.order = order_q[follow_index];
+    follow_head.coh = coh_q[follow_index];
+    follow_head.op = op_q[follow_index];
   end
 
   // The arrival links behind the old tail unless its list is empty after this cycle's pop
@@ -191,6 +212,8 @@ module lc_home_remote
     if (arrive) begin
       header_q[arrive_index] <= arrive_header;
       order_q[arrive_index]  <= rx_order_i;
+      coh_q[arrive_index]    <= arrive_coh || arrive_write_back;
+      op_q[arrive_index]     <= arrive_op;
     end
   end
 
@@ -242,7 +265,10 @@ module lc_home_remote
 
   a_domain_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rx_valid_i && (rx_pkt_i.pkt.opcode inside {LC_OP_RD, LC_OP_WR, LC_OP_WMASK}) |-> domain_ok)
+      rx_valid_i && (rx_pkt_i.pkt.opcode inside {
+        LC_OP_RD, LC_OP_WR, LC_OP_WMASK, LC_OP_RD_SHARED, LC_OP_RD_UNIQUE, LC_OP_CLEAN_UNIQ,
+        LC_OP_WRITE_BACK
+      }) |-> domain_ok)
   else $error("lc_home_remote: request of a domain outside the configuration");
 
   a_mask_then_write :

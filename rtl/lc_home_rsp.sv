@@ -75,6 +75,19 @@ module lc_home_rsp
   localparam int unsigned Local = 0;
   localparam int unsigned Remote = 1;
 
+  // Cluster state of a local coherent response, I with an error
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic lc_mesi_e state_of(input lc_home_done_t item);
+    /* verilator lint_on UNUSEDSIGNAL */
+    if (item.resp != LC_RESP_OKAY) return LC_MESI_I;
+    if (item.modified) return LC_MESI_M;
+    unique case (item.grant)
+      LC_GRANT_S: return LC_MESI_S;
+      LC_GRANT_E, LC_GRANT_UNIQUE: return LC_MESI_E;
+      default: return LC_MESI_I;
+    endcase
+  endfunction
+
   // Queue state
   logic [NumDomains-1:0][1:0] read_push;
   logic [NumDomains-1:0][1:0] read_pop;
@@ -266,14 +279,33 @@ module lc_home_rsp
     rsp_o.write   = offer_local_write_q;
     rsp_o.resp    = offer_local_item_q.resp;
     rsp_o.data    = local_line;
+    if (offer_local_item_q.coh && !offer_local_write_q) begin
+      rsp_o.coh      = 1'b1;
+      rsp_o.state    = state_of(offer_local_item_q);
+      rsp_o.has_data = offer_local_item_q.has_data;
+    end
   end
 
   lc_rsp_body_t remote_body;
+  lc_grant_body_t grant_body;
+  logic remote_coh;
+
+  assign remote_coh = offer_remote_item_q.coh && !offer_remote_write_q;
+
+  // A peer grant has no modified state, its dirty data is written to memory
+  logic unused_modified;
+  assign unused_modified = offer_remote_item_q.modified;
+
   always_comb begin
-    remote_body      = '0;
+    remote_body = '0;
     remote_body.resp = offer_remote_item_q.resp;
+    grant_body = '0;
+    grant_body.resp = offer_remote_item_q.resp;
+    grant_body.grant = (offer_remote_item_q.resp == LC_RESP_OKAY) ? offer_remote_item_q.grant :
+        LC_GRANT_NONE;
   end
 
+  // An error has the size of the grant the allowed request would get
   assign tx_valid_o = remote_valid;
   always_comb begin
     tx_pkt_o             = '0;
@@ -283,6 +315,12 @@ module lc_home_rsp
     tx_pkt_o.pkt.body    = remote_body;
     tx_pkt_o.has_data    = !offer_remote_write_q;
     tx_pkt_o.data        = remote_line;
+    if (remote_coh) begin
+      tx_pkt_o.pkt.opcode = offer_remote_item_q.has_data ? LC_OP_COH_RSP_DAT : LC_OP_COH_RSP;
+      tx_pkt_o.pkt.body   = grant_body;
+      tx_pkt_o.has_data   = offer_remote_item_q.has_data;
+      if (!offer_remote_item_q.has_data) tx_pkt_o.data = '0;
+    end
   end
 
   // Pops and line buffer release

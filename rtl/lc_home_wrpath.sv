@@ -27,18 +27,20 @@ module lc_home_wrpath
     // verilator lint_on UNUSEDSIGNAL
 
     // Write started
-    input  logic                          start_i,
-    input  domain_t                       start_domain_i,
-    input  logic                          start_remote_i,
-    input  tracker_t                      start_tracker_i,
-    input  line_offset_t                  start_line_i,
-    input  logic         [           2:0] start_prot_i,
-    output logic                          ready_o,
-    output logic         [NumDomains-1:0] room_o,
+    input  logic                              start_i,
+    input  domain_t                           start_domain_i,
+    input  logic                              start_remote_i,
+    input  tracker_t                          start_tracker_i,
+    input  line_offset_t                      start_line_i,
+    input  logic             [           2:0] start_prot_i,
+    input  lc_home_wr_kind_e                  start_kind_i,
+    output logic                              ready_o,
+    output logic             [NumDomains-1:0] room_o,
 
     // Line and mask, valid only in the cycle after the start
     input logic [WriteEntryWidth-1:0] local_line_i,
     input logic [WriteEntryWidth-1:0] remote_line_i,
+    input logic [WriteEntryWidth-1:0] coh_line_i,
 
     // Label result of a write
     input logic    result_i,
@@ -64,10 +66,11 @@ module lc_home_wrpath
     input  logic [           1:0] m_axi_bresp_i,
 
     // Completed writes
-    output logic          done_valid_o,
-    output domain_t       done_domain_o,
-    output logic          done_remote_o,
-    output lc_home_done_t done_o
+    output logic             done_valid_o,
+    output domain_t          done_domain_o,
+    output logic             done_remote_o,
+    output lc_home_done_t    done_o,
+    output lc_home_wr_kind_e done_kind_o
 );
 
   localparam int unsigned EntryIndexWidth = $clog2(MaxOutstanding);
@@ -83,6 +86,7 @@ module lc_home_wrpath
   domain_t stage1_domain_q;
   domain_t stage2_domain_q;
   logic stage1_remote_q;
+  lc_home_wr_kind_e stage1_kind_q;
   line_offset_t stage1_line_q;
   line_offset_t stage2_line_q;
   logic [2:0] stage1_prot_q;
@@ -169,12 +173,17 @@ module lc_home_wrpath
       stage1_remote_q <= start_remote_i;
       stage1_line_q   <= start_line_i;
       stage1_prot_q   <= start_prot_i;
+      stage1_kind_q   <= start_kind_i;
     end
     if (stage1_valid_q) begin
       stage2_domain_q <= stage1_domain_q;
       stage2_line_q   <= stage1_line_q;
       stage2_prot_q   <= stage1_prot_q;
-      stage2_entry_q  <= stage1_remote_q ? remote_line_i : local_line_i;
+      if (stage1_kind_q inside {LC_HOME_WR_LOCAL_WB, LC_HOME_WR_DIRTY}) begin
+        stage2_entry_q <= coh_line_i;
+      end else begin
+        stage2_entry_q <= stage1_remote_q ? remote_line_i : local_line_i;
+      end
     end
     if (issue) begin
       aw_domain_q <= stage2_domain_q;
@@ -212,6 +221,8 @@ module lc_home_wrpath
   logic [NumDomains-1:0][MaxOutstanding-1:0] entry_allow_q;
   logic [NumDomains-1:0][MaxOutstanding-1:0] entry_stale_q;
   tracker_t [NumDomains-1:0][MaxOutstanding-1:0] entry_tracker_q;
+  lc_home_wr_kind_e [NumDomains-1:0][MaxOutstanding-1:0] entry_kind_q;
+  logic [NumDomains-1:0][MaxOutstanding-1:0] entry_plain_remote;
   logic [NumDomains-1:0][EntryIndexWidth-1:0] head_q;
   logic [NumDomains-1:0][EntryIndexWidth-1:0] tail_q;
   logic [NumDomains-1:0][CountWidth-1:0] count_q;
@@ -244,7 +255,17 @@ module lc_home_wrpath
   assign b_domain = b_id_q[DomainWidth-1:0];
   assign b_slot = head_q[b_domain];
   assign b_remote = entry_remote_q[b_domain][b_slot];
-  assign b_stale = entry_stale_q[b_domain][b_slot] || (b_remote && session_reset_i);
+  assign b_stale = entry_stale_q[b_domain][b_slot] ||
+      (entry_plain_remote[b_domain][b_slot] && session_reset_i);
+
+  // Coherent writes survive a new session
+  always_comb begin
+    for (int d = 0; d < NumDomains; d++) begin
+      for (int e = 0; e < MaxOutstanding; e++) begin
+        entry_plain_remote[d][e] = entry_remote_q[d][e] && (entry_kind_q[d][e] == LC_HOME_WR_PLAIN);
+      end
+    end
+  end
   assign result_slot = tail_q[result_domain_i] - 1'b1;
 
   logic [NumDomains-1:0] domain_push;
@@ -266,7 +287,7 @@ module lc_home_wrpath
       entry_allow_q <= '0;
     end else begin
       for (int d = 0; d < NumDomains; d++) begin
-        if (session_reset_i) entry_stale_q[d] <= entry_stale_q[d] | entry_remote_q[d];
+        if (session_reset_i) entry_stale_q[d] <= entry_stale_q[d] | entry_plain_remote[d];
         if (domain_push[d]) begin
           tail_q[d] <= tail_q[d] + 1'b1;
           entry_stale_q[d][tail_q[d]] <= 1'b0;
@@ -283,6 +304,7 @@ module lc_home_wrpath
     if (start_i) begin
       entry_remote_q[start_domain_i][tail_q[start_domain_i]]  <= start_remote_i;
       entry_tracker_q[start_domain_i][tail_q[start_domain_i]] <= start_tracker_i;
+      entry_kind_q[start_domain_i][tail_q[start_domain_i]]    <= start_kind_i;
     end
   end
 
@@ -294,6 +316,7 @@ module lc_home_wrpath
   assign done_valid_o  = b_valid_q && !b_stale;
   assign done_domain_o = b_domain;
   assign done_remote_o = b_remote;
+  assign done_kind_o   = entry_kind_q[b_domain][b_slot];
   always_comb begin
     done_o = '0;
     done_o.tracker = entry_tracker_q[b_domain][b_slot];

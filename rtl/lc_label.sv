@@ -180,6 +180,7 @@ module lc_label
 
   logic         result_valid_q;
   logic         result_allow_q;
+  logic         result_write_allow_q;
   logic         result_write_q;
   domain_t      result_domain_q;
   part_id_t     result_pid_q;
@@ -189,9 +190,13 @@ module lc_label
     if (!rst_ni) begin
       result_valid_q <= 1'b0;
       result_allow_q <= 1'b0;
+      result_write_allow_q <= 1'b0;
     end else begin
       result_valid_q <= stage2_valid_q;
       result_allow_q <= stage2_valid_q && stage2_allow;
+      result_write_allow_q <= stage2_valid_q && stage2_partition_valid_q && write_rule(
+          page_label, requester_label
+      );
     end
   end
 
@@ -207,6 +212,7 @@ module lc_label
   always_comb begin
     result_o = '0;
     result_o.allow = result_allow_q;
+    result_o.write_allow = result_write_allow_q;
   end
   assign result_valid_o = result_valid_q;
 

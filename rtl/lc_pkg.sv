@@ -168,6 +168,11 @@ package lc_pkg;
     LC_OP_SNP_RSP_DAT = 5'd16,
     LC_OP_COH_RSP     = 5'd17,
     LC_OP_COH_RSP_DAT = 5'd18,
+    LC_OP_PROBE       = 5'd19,
+    LC_OP_PROBE_RSP   = 5'd20,
+    LC_OP_COH_DONE    = 5'd21,
+    LC_OP_ORPHAN_WB   = 5'd22,
+    LC_OP_ANSWER_WRITTEN = 5'd23,
     LC_OP_SEM_OP      = 5'd24,
     LC_OP_SEM_RSP     = 5'd25,
     LC_OP_SEM_NOTIFY  = 5'd26,
@@ -263,111 +268,6 @@ package lc_pkg;
     logic [23:0]                               linkdown_timeout;
   } lc_tables_t;
 
-  // Internal request and response structs (defaults of the type parameters)
-
-  // lc_port to lc_trk, one per 64-byte line
-  typedef struct packed {
-    domain_t              domain;
-    logic                 write;
-    logic [AxiIdWidth-1:0] axi_id;
-    line_offset_t         line;
-    part_id_t             pid;
-    logic [2:0]           prot;
-    logic                 remote;
-    lc_resp_e             err;
-    logic                 burst_last;
-    logic [2:0]           beats;
-    logic [3:0][1:0]      lane;
-    line_mask_t           mask;
-    line_data_t           data;
-    logic                 sem;
-  } lc_line_req_t;
-
-  // lc_trk to lc_port, read line or write burst completion
-  typedef struct packed {
-    domain_t              domain;
-    logic [AxiIdWidth-1:0] axi_id;
-    line_offset_t         line;
-    part_id_t             pid;
-    lc_resp_e             resp;
-    logic                 burst_last;
-    logic [2:0]           beats;
-    logic [3:0][1:0]      lane;
-    line_data_t           data;
-  } lc_line_rsp_t;
-
-  // lc_trk to lc_home, local requests
-  typedef struct packed {
-    domain_t              domain;
-    tracker_t             tracker;
-    logic                 write;
-    line_offset_t         line;
-    part_id_t             pid;
-    logic [2:0]           prot;
-    line_mask_t           mask;
-    line_data_t           data;
-  } lc_home_req_t;
-
-  // lc_home to lc_trk, local responses
-  typedef struct packed {
-    domain_t              domain;
-    tracker_t             tracker;
-    logic                 write;
-    lc_resp_e             resp;
-    line_data_t           data;
-  } lc_home_rsp_t;
-
-  // Producers to the lc_sched transmit queues
-  typedef struct packed {
-    domain_t              domain;
-    lc_pkt_t              pkt;
-    logic                 has_data;
-    line_data_t           data;
-  } lc_tx_pkt_t;
-
-  // lc_link receive delivery
-  typedef struct packed {
-    domain_t              domain;
-    lc_pkt_t              pkt;
-    line_data_t           data;
-  } lc_rx_pkt_t;
-
-  // Label check
-  typedef struct packed {
-    domain_t              domain;
-    logic                 write;
-    line_offset_t         line;
-    part_id_t             pid;
-  } lc_label_req_t;
-
-  typedef struct packed {
-    logic                 allow;
-  } lc_label_rsp_t;
-
-  // Link state, driven by lc_lctl
-  typedef enum logic [2:0] {
-    LC_LINK_RESET  = 3'd0,
-    LC_LINK_DESKEW = 3'd1,
-    LC_LINK_TRAIN  = 3'd2,
-    LC_LINK_UP     = 3'd3,
-    LC_LINK_DOWN   = 3'd4
-  } lc_link_state_e;
-
-  // Configuration access to lc_label
-  typedef enum logic [2:0] {
-    LC_LBL_TAG_READ    = 3'd0,
-    LC_LBL_TAG_WRITE   = 3'd1,
-    LC_LBL_LABEL_READ  = 3'd2,
-    LC_LBL_LABEL_WRITE = 3'd3,
-    LC_LBL_CFG_CHECK   = 3'd4
-  } lc_lbl_op_e;
-
-  typedef struct packed {
-    lc_lbl_op_e                   op;
-    logic [TagWordIndexWidth-1:0] index;
-    logic [63:0]                  wdata;
-  } lc_lbl_cfg_req_t;
-
   // Coherent port
   typedef enum logic [2:0] {
     LC_COH_RD_SHARED    = 3'd0,
@@ -420,6 +320,235 @@ package lc_pkg;
     logic                    dirty;
     line_data_t              data;
   } lc_snp_rsp_t;
+
+  // Coherent messages on the link
+  //
+  // Snoops, probes and their answers carry the home transaction number in
+  // the tracker field of the packet.
+  localparam int unsigned HtnWidth = TrackerWidth;
+  localparam int unsigned ReturnedTrackers = 2;
+  localparam int unsigned PeerSnoopLimit = 16;
+  localparam int unsigned LocalWriteBackSlots = 4;
+  localparam int unsigned LocalSnoopLimit = 8;
+  // Used by the port's snoop answer delay
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int unsigned SnoopAnswerSlack = 8;
+  /* verilator lint_on UNUSEDPARAM */
+  localparam int unsigned AnswerBuffers = 2;
+
+  typedef logic [HtnWidth-1:0] htn_field_t;
+
+  typedef enum logic [1:0] {
+    LC_GRANT_NONE   = 2'd0,
+    LC_GRANT_S      = 2'd1,
+    LC_GRANT_E      = 2'd2,
+    LC_GRANT_UNIQUE = 2'd3
+  } lc_grant_e;
+
+  typedef enum logic [1:0] {
+    LC_ANSWER_MISS  = 2'd0,
+    LC_ANSWER_CLEAN = 2'd1,
+    LC_ANSWER_DIRTY = 2'd2
+  } lc_answer_e;
+
+  typedef enum logic [1:0] {
+    LC_HOME_SNP_SHARED = 2'd0,
+    LC_HOME_SNP_INV    = 2'd1,
+    LC_HOME_SNP_PROBE  = 2'd2
+  } lc_home_snp_op_e;
+
+  typedef struct packed {
+    logic     valid;
+    tracker_t tracker;
+  } lc_returned_t;
+
+  // Requests, write-backs and evicts use lc_req_body_t
+  typedef struct packed {
+    line_offset_t line;
+    logic [49:0]  reserved;
+  } lc_snp_body_t;
+
+  typedef struct packed {
+    lc_answer_e  answer;
+    logic [69:0] reserved;
+  } lc_answer_body_t;
+
+  typedef struct packed {
+    lc_resp_e                            resp;
+    lc_grant_e                           grant;
+    lc_returned_t [ReturnedTrackers-1:0] returned;
+    logic [51:0]                         reserved;
+  } lc_grant_body_t;
+
+  // lc_port to lc_trk, coherent requests and answers to snoops from the link.
+  // An answer's releases field counts the domain's write-backs and evicts to
+  // the peer that the cluster issued before it, modulo 256.
+  typedef struct packed {
+    domain_t                domain;
+    logic                   answer;
+    logic [7:0]             releases;
+    lc_coh_op_e             op;
+    logic [CohTagWidth-1:0] tag;
+    line_offset_t           line;
+    part_id_t               pid;
+    logic                   remote;
+    lc_resp_e               err;
+    htn_field_t             htn;
+    lc_answer_e             answer_kind;
+    logic                   probe;
+    line_data_t             data;
+  } lc_coh_line_req_t;
+
+  // lc_trk to lc_port, coherent responses. Line and partition are kept for
+  // the stall report only.
+  typedef struct packed {
+    domain_t                domain;
+    logic [CohTagWidth-1:0] tag;
+    line_offset_t           line;
+    part_id_t               pid;
+    lc_resp_e               resp;
+    lc_mesi_e               state;
+    logic                   has_data;
+    line_data_t             data;
+  } lc_coh_line_rsp_t;
+
+  // lc_home to lc_port, snoops of the local cluster for lines homed here
+  typedef struct packed {
+    domain_t         domain;
+    lc_home_snp_op_e op;
+    line_offset_t    line;
+    htn_field_t      htn;
+  } lc_home_snp_t;
+
+  // lc_port to lc_home, their answers at the snoop bound
+  typedef struct packed {
+    domain_t    domain;
+    htn_field_t htn;
+    lc_answer_e answer;
+    line_data_t data;
+  } lc_home_snp_rsp_t;
+
+  // lc_port to lc_home, local write-backs of lines homed here
+  typedef struct packed {
+    domain_t                                domain;
+    logic [$clog2(LocalWriteBackSlots)-1:0] slot;
+    line_offset_t                           line;
+    part_id_t                               pid;
+    line_data_t                             data;
+  } lc_local_wb_t;
+
+  // Internal request and response structs (defaults of the type parameters)
+
+  // lc_port to lc_trk, one per 64-byte line
+  typedef struct packed {
+    domain_t              domain;
+    logic                 write;
+    logic [AxiIdWidth-1:0] axi_id;
+    line_offset_t         line;
+    part_id_t             pid;
+    logic [2:0]           prot;
+    logic                 remote;
+    lc_resp_e             err;
+    logic                 burst_last;
+    logic [2:0]           beats;
+    logic [3:0][1:0]      lane;
+    line_mask_t           mask;
+    line_data_t           data;
+    logic                 sem;
+  } lc_line_req_t;
+
+  // lc_trk to lc_port, read line or write burst completion
+  typedef struct packed {
+    domain_t              domain;
+    logic [AxiIdWidth-1:0] axi_id;
+    line_offset_t         line;
+    part_id_t             pid;
+    lc_resp_e             resp;
+    logic                 burst_last;
+    logic [2:0]           beats;
+    logic [3:0][1:0]      lane;
+    line_data_t           data;
+  } lc_line_rsp_t;
+
+  // lc_trk to lc_home, local requests
+  typedef struct packed {
+    domain_t              domain;
+    tracker_t             tracker;
+    logic                 write;
+    logic                 coh;
+    lc_coh_op_e           coh_op;
+    line_offset_t         line;
+    part_id_t             pid;
+    logic [2:0]           prot;
+    line_mask_t           mask;
+    line_data_t           data;
+  } lc_home_req_t;
+
+  // lc_home to lc_trk, local responses
+  typedef struct packed {
+    domain_t              domain;
+    tracker_t             tracker;
+    logic                 write;
+    lc_resp_e             resp;
+    logic                 coh;
+    lc_mesi_e             state;
+    logic                 has_data;
+    line_data_t           data;
+  } lc_home_rsp_t;
+
+  // Producers to the lc_sched transmit queues
+  typedef struct packed {
+    domain_t              domain;
+    lc_pkt_t              pkt;
+    logic                 has_data;
+    line_data_t           data;
+  } lc_tx_pkt_t;
+
+  // lc_link receive delivery
+  typedef struct packed {
+    domain_t              domain;
+    lc_pkt_t              pkt;
+    line_data_t           data;
+  } lc_rx_pkt_t;
+
+  // Label check
+  typedef struct packed {
+    domain_t              domain;
+    logic                 write;
+    line_offset_t         line;
+    part_id_t             pid;
+  } lc_label_req_t;
+
+  // A read check also reports whether a write would be allowed, which a
+  // coherent read needs for its grant
+  typedef struct packed {
+    logic                 allow;
+    logic                 write_allow;
+  } lc_label_rsp_t;
+
+  // Link state, driven by lc_lctl
+  typedef enum logic [2:0] {
+    LC_LINK_RESET  = 3'd0,
+    LC_LINK_DESKEW = 3'd1,
+    LC_LINK_TRAIN  = 3'd2,
+    LC_LINK_UP     = 3'd3,
+    LC_LINK_DOWN   = 3'd4
+  } lc_link_state_e;
+
+  // Configuration access to lc_label
+  typedef enum logic [2:0] {
+    LC_LBL_TAG_READ    = 3'd0,
+    LC_LBL_TAG_WRITE   = 3'd1,
+    LC_LBL_LABEL_READ  = 3'd2,
+    LC_LBL_LABEL_WRITE = 3'd3,
+    LC_LBL_CFG_CHECK   = 3'd4
+  } lc_lbl_op_e;
+
+  typedef struct packed {
+    lc_lbl_op_e                   op;
+    logic [TagWordIndexWidth-1:0] index;
+    logic [63:0]                  wdata;
+  } lc_lbl_cfg_req_t;
 
   // Link status and counters, lc_link and lc_lctl to lc_cfg
   typedef struct packed {

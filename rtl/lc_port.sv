@@ -16,7 +16,12 @@ module lc_port
     parameter type coh_req_t = lc_coh_req_t,
     parameter type coh_rsp_t = lc_coh_rsp_t,
     parameter type snp_t = lc_snp_t,
-    parameter type snp_rsp_t = lc_snp_rsp_t
+    parameter type snp_rsp_t = lc_snp_rsp_t,
+    parameter type home_snp_t = lc_home_snp_t,
+    parameter type home_snp_rsp_t = lc_home_snp_rsp_t,
+    parameter type local_wb_t = lc_local_wb_t,
+    parameter type coh_line_req_t = lc_coh_line_req_t,
+    parameter type coh_line_rsp_t = lc_coh_line_rsp_t
 ) (
     input logic       clk_i,
     // The reset also disables the assertions, which Verilator counts as a synchronous use
@@ -83,20 +88,41 @@ module lc_port
     input  logic                      coh_rsp_ready_i,
     output coh_rsp_t                  coh_rsp_o,
     output logic                      coh_snp_valid_o,
-    // No snoop is issued before coherence is built
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                      coh_snp_ready_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output snp_t                      coh_snp_o,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                      coh_snp_rsp_valid_i,
     input  snp_rsp_t                  coh_snp_rsp_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Local home: write-backs of lines homed here, snoops and their answers
+    output logic                                            local_wb_valid_o,
+    output local_wb_t                                       local_wb_o,
+    input  logic                                            local_wb_free_valid_i,
+    input  domain_t                                         local_wb_free_domain_i,
+    input  logic          [$clog2(LocalWriteBackSlots)-1:0] local_wb_free_slot_i,
+    input  logic                                            home_snp_valid_i,
+    input  home_snp_t                                       home_snp_i,
+    output logic                                            home_snp_rsp_valid_o,
+    output home_snp_rsp_t                                   home_snp_rsp_o,
 
     // Line requests to lc_trk
     output logic                       req_valid_o,
     output line_req_t                  req_o,
     input  logic      [MaxDomains-1:0] req_ready_i,
+
+    // Coherent requests to lc_trk, on the line request's ready, and their
+    // responses
+    output logic                           coh_line_req_valid_o,
+    output coh_line_req_t                  coh_line_req_o,
+    input  logic                           coh_line_rsp_valid_i,
+    input  coh_line_rsp_t                  coh_line_rsp_i,
+    output logic          [MaxDomains-1:0] coh_line_rsp_ready_o,
+    output logic                           coh_line_delivered_o,
+
+    // Snoops from the link and the grants the cluster has taken, from lc_trk
+    input logic                            link_snp_valid_i,
+    input home_snp_t                       link_snp_i,
+    input logic      [           7:0]      link_snp_grants_i,
+    input logic      [MaxDomains-1:0][7:0] grants_delivered_i,
 
     // Read lines and write completions from lc_trk
     input  logic      rd_rsp_valid_i,
@@ -244,23 +270,40 @@ module lc_port
       .cand_data_o   (write_data)
   );
 
-  // Rotation offer, reads and writes of the domain in turn
+  // Rotation offer, reads and writes of the domain in turn, and coherent
+  // requests in turn with both. A snoop answer goes first, because the peer's
+  // home may be waiting for it while the domain's requests wait for trackers.
+  logic [MaxDomains-1:0] answer_cand;
+  logic offer_answer;
+  coh_line_req_t answer_req;
+  coh_line_req_t tracked_req;
   domain_t offer_domain;
   logic offer_read;
   logic offer_write;
+  logic offer_coh;
   logic pick_write;
+  logic pick_coh;
   logic take;
+  logic coh_take;
   line_head_t offer;
   logic [MaxDomains-1:0] prefer_write_q;
+  logic [MaxDomains-1:0] prefer_coh_q;
+  logic [MaxDomains-1:0] coh_cand;
 
   assign offer_domain = time_i.turn_cycle;
   assign offer_read = time_i.run && read_valid[offer_domain];
   assign offer_write = time_i.run && write_valid[offer_domain];
+  assign offer_answer = time_i.run && answer_cand[offer_domain];
+  assign offer_coh = time_i.run && coh_cand[offer_domain] && !offer_answer;
   assign pick_write = offer_write && (!offer_read || prefer_write_q[offer_domain]);
+  assign pick_coh = offer_coh && (!(offer_read || offer_write) || prefer_coh_q[offer_domain]);
   assign offer = pick_write ? write_head[offer_domain] : read_head[offer_domain];
 
-  assign req_valid_o = offer_read || offer_write;
+  assign req_valid_o = (offer_read || offer_write) && !pick_coh && !offer_answer;
   assign take = req_valid_o && req_ready_i[offer_domain];
+  assign coh_line_req_valid_o = pick_coh || offer_answer;
+  assign coh_line_req_o = offer_answer ? answer_req : tracked_req;
+  assign coh_take = pick_coh && req_ready_i[offer_domain];
 
   always_comb begin
     req_o = '0;
@@ -290,6 +333,11 @@ module lc_port
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) prefer_write_q <= '0;
     else if (take) prefer_write_q[offer_domain] <= !pick_write;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) prefer_coh_q <= '0;
+    else if (take || coh_take) prefer_coh_q[offer_domain] <= !pick_coh;
   end
 
   // One fault per failed burst, when its first line leaves
@@ -338,30 +386,77 @@ module lc_port
   );
 
   // Coherent port
+  logic [MaxDomains-1:0][7:0] release_count;
+
   lc_port_coh #(
-      .Cfg      (Cfg),
-      .coh_req_t(coh_req_t),
-      .coh_rsp_t(coh_rsp_t),
-      .Depth    (CohQueueDepth)
+      .Cfg           (Cfg),
+      .coh_req_t     (coh_req_t),
+      .coh_rsp_t     (coh_rsp_t),
+      .local_wb_t    (local_wb_t),
+      .coh_line_req_t(coh_line_req_t),
+      .coh_line_rsp_t(coh_line_rsp_t),
+      .Depth         (CohQueueDepth)
   ) u_coh (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .die_id_i              (die_id_i),
+      .time_i                (time_i),
+      .tables_i              (tables_i),
+      .init_done_i           (init_done_i),
+      .coh_req_valid_i       (coh_req_valid_i),
+      .coh_req_ready_o       (coh_req_ready_o),
+      .coh_req_i             (coh_req_i),
+      .coh_req_can_accept_o  (coh_req_can_accept_o),
+      .coh_rsp_valid_o       (coh_rsp_valid_o),
+      .coh_rsp_ready_i       (coh_rsp_ready_i),
+      .coh_rsp_o             (coh_rsp_o),
+      .local_wb_valid_o      (local_wb_valid_o),
+      .local_wb_o            (local_wb_o),
+      .local_wb_free_valid_i (local_wb_free_valid_i),
+      .local_wb_free_domain_i(local_wb_free_domain_i),
+      .local_wb_free_slot_i  (local_wb_free_slot_i),
+      .trk_cand_o            (coh_cand),
+      .trk_take_i            (coh_take),
+      .trk_req_o             (tracked_req),
+      .trk_rsp_valid_i       (coh_line_rsp_valid_i),
+      .trk_rsp_i             (coh_line_rsp_i),
+      .trk_rsp_ready_o       (coh_line_rsp_ready_o),
+      .trk_delivered_o       (coh_line_delivered_o),
+      .release_count_o       (release_count),
+      .fault_valid_o         (stall_fault_valid_o[2]),
+      .fault_o               (stall_fault_o[2])
+  );
+
+  lc_port_snp #(
+      .Cfg           (Cfg),
+      .coh_line_req_t(coh_line_req_t),
+      .snp_t         (snp_t),
+      .snp_rsp_t     (snp_rsp_t),
+      .home_snp_t    (home_snp_t),
+      .home_snp_rsp_t(home_snp_rsp_t)
+  ) u_snp (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .time_i              (time_i),
       .tables_i            (tables_i),
-      .init_done_i         (init_done_i),
-      .coh_req_valid_i     (coh_req_valid_i),
-      .coh_req_ready_o     (coh_req_ready_o),
-      .coh_req_i           (coh_req_i),
-      .coh_req_can_accept_o(coh_req_can_accept_o),
-      .coh_rsp_valid_o     (coh_rsp_valid_o),
-      .coh_rsp_ready_i     (coh_rsp_ready_i),
-      .coh_rsp_o           (coh_rsp_o),
-      .fault_valid_o       (stall_fault_valid_o[2]),
-      .fault_o             (stall_fault_o[2])
+      .home_snp_valid_i    (home_snp_valid_i),
+      .home_snp_i          (home_snp_i),
+      .home_snp_rsp_valid_o(home_snp_rsp_valid_o),
+      .home_snp_rsp_o      (home_snp_rsp_o),
+      .link_snp_valid_i    (link_snp_valid_i),
+      .link_snp_i          (link_snp_i),
+      .link_snp_grants_i   (link_snp_grants_i),
+      .grants_delivered_i  (grants_delivered_i),
+      .release_count_i     (release_count),
+      .answer_cand_o       (answer_cand),
+      .answer_take_i       (offer_answer),
+      .answer_o            (answer_req),
+      .coh_snp_valid_o     (coh_snp_valid_o),
+      .coh_snp_ready_i     (coh_snp_ready_i),
+      .coh_snp_o           (coh_snp_o),
+      .coh_snp_rsp_valid_i (coh_snp_rsp_valid_i),
+      .coh_snp_rsp_i       (coh_snp_rsp_i)
   );
-
-  assign coh_snp_valid_o = 1'b0;
-  assign coh_snp_o = '0;
 
 `ifndef SYNTHESIS
   a_rotation :
@@ -376,6 +471,12 @@ module lc_port
       !s_axi_wready_o)
   else $error("lc_port: request flag raised before initialization");
 
+  a_coh_rotation :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      coh_line_req_valid_o |-> !req_valid_o && time_i.run &&
+      time_i.turn_cycle == coh_line_req_o.domain)
+  else $error("lc_port: coherent request outside its rotation cycle or beside a line request");
+
   a_line_beats :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       req_valid_o |-> req_o.beats != '0 && req_o.beats <= 3'(LineBeats))
@@ -385,10 +486,6 @@ module lc_port
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       req_valid_o && req_o.err != LC_RESP_OKAY |-> !req_o.remote)
   else $error("lc_port: failed line marked remote");
-
-  a_no_snoop :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !coh_snp_valid_o)
-  else $error("lc_port: snoop issued");
 `endif
 
 endmodule

@@ -1,10 +1,10 @@
-// Coherent request port while coherence is not built
+// Coherent requests of the cluster
 //
-// Every accepted request is queued in its domain and answered with SLVERR,
-// state I and no data. The answer goes out in the first cycle of a response
-// turn of the domain, once the request has waited four cycles, oldest first
-// and at most one per turn. While the cluster holds an answer, the next ones
-// stay queued and wait for a later turn of their domain.
+// Every accepted request is classified in a fixed two-cycle pipeline shared by
+// all domains. The port answers errors, evicts and write-backs of lines homed
+// here itself, handing each such write-back to lc_home, and queues the rest for
+// lc_trk. One answer leaves per response turn, the port's own first, then a
+// response from lc_trk.
 
 module lc_port_coh
   import lc_pkg::*;
@@ -13,6 +13,9 @@ module lc_port_coh
     parameter lc_cfg_t Cfg = LcDefaultCfg,
     parameter type coh_req_t = lc_coh_req_t,
     parameter type coh_rsp_t = lc_coh_rsp_t,
+    parameter type local_wb_t = lc_local_wb_t,
+    parameter type coh_line_req_t = lc_coh_line_req_t,
+    parameter type coh_line_rsp_t = lc_coh_line_rsp_t,
     parameter int unsigned Depth = 4
 ) (
     input logic clk_i,
@@ -20,9 +23,10 @@ module lc_port_coh
     /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
+    input logic die_id_i,
 
-    // Only the turn, its cycle and run are read, and of the tables only the
-    // partitions and the response calendar
+    // Only the turn, its cycle and run are read, and of the tables the
+    // window, regions, partitions and the response calendar
     /* verilator lint_off UNUSEDSIGNAL */
     input lc_time_t time_i,
     input lc_tables_t tables_i,
@@ -31,14 +35,33 @@ module lc_port_coh
 
     input  logic                      coh_req_valid_i,
     output logic                      coh_req_ready_o,
-    // Only the partition ID, the tag and the line matter until coherence is built
-    /* verilator lint_off UNUSEDSIGNAL */
     input  coh_req_t                  coh_req_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic     [MaxDomains-1:0] coh_req_can_accept_o,
     output logic                      coh_rsp_valid_o,
     input  logic                      coh_rsp_ready_i,
     output coh_rsp_t                  coh_rsp_o,
+
+    // Write-backs of lines homed here, to lc_home
+    output logic                                        local_wb_valid_o,
+    output local_wb_t                                   local_wb_o,
+    input  logic                                        local_wb_free_valid_i,
+    input  domain_t                                     local_wb_free_domain_i,
+    input  logic      [$clog2(LocalWriteBackSlots)-1:0] local_wb_free_slot_i,
+
+    // Requests to lc_trk, offered in the domain's rotation cycle when lc_port
+    // does not offer a line request there
+    output logic          [MaxDomains-1:0] trk_cand_o,
+    input  logic                           trk_take_i,
+    output coh_line_req_t                  trk_req_o,
+
+    // Responses from lc_trk, presented in the cycle before a response turn
+    input  logic                           trk_rsp_valid_i,
+    input  coh_line_rsp_t                  trk_rsp_i,
+    output logic          [MaxDomains-1:0] trk_rsp_ready_o,
+    output logic                           trk_delivered_o,
+
+    // Write-backs and evicts to the peer classified so far, per domain
+    output logic [MaxDomains-1:0][7:0] release_count_o,
 
     // Stall report
     output logic      fault_valid_o,
@@ -46,14 +69,58 @@ module lc_port_coh
 );
 
   localparam int unsigned NumDomains = Cfg.num_domains;
+  localparam int unsigned NumRegions = Cfg.region_entries;
   localparam int unsigned PtrWidth = (Depth > 1) ? $clog2(Depth) : 1;
   localparam int unsigned CountWidth = $clog2(Depth + 1);
+  localparam int unsigned WbSlotWidth = $clog2(LocalWriteBackSlots);
   localparam logic [PtrWidth-1:0] LastPtr = PtrWidth'(Depth - 1);
 
-  // A request may be answered in the cycle after its age reaches this value
-  localparam logic [1:0] MinAge = 2'd3;
+  // An answer may be issued in the cycle in which its age reaches its minimum.
+  // Ages count from acceptance, so these give answers four and eight cycles on.
+  localparam logic [2:0] MinAge = 3'd3;
+  localparam logic [2:0] MinAgeWriteBack = 3'd7;
+  localparam logic [2:0] AgeAtClassify = 3'd3;
 
   typedef logic [CohTagWidth-1:0] tag_t;
+  typedef logic [WbSlotWidth-1:0] wb_slot_t;
+
+  typedef struct packed {
+    lc_coh_op_e           op;
+    tag_t                 tag;
+    logic [AddrWidth-1:0] addr;
+    part_id_t             pid;
+    domain_t              domain;
+  } request_t;
+
+  typedef struct packed {
+    lc_coh_op_e            op;
+    tag_t                  tag;
+    line_offset_t          line;
+    part_id_t              pid;
+    domain_t               domain;
+    logic                  in_window;
+    logic                  partition_ok;
+    logic [NumRegions-1:0] hit;
+    logic [NumRegions-1:0] coherent;
+    logic [NumRegions-1:0] allowed;
+    logic [NumRegions-1:0] remote;
+  } match_t;
+
+  typedef struct packed {
+    tag_t         tag;
+    part_id_t     pid;
+    line_offset_t line;
+    lc_resp_e     resp;
+    logic         write_back;
+  } answer_t;
+
+  typedef struct packed {
+    lc_coh_op_e   op;
+    tag_t         tag;
+    line_offset_t line;
+    part_id_t     pid;
+    logic         remote;
+  } tracked_t;
 
   domain_t request_domain_now;
   logic accept;
@@ -61,6 +128,113 @@ module lc_port_coh
   assign request_domain_now = request_domain(tables_i, coh_req_i.pid, Cfg.partition_entries);
   assign coh_req_ready_o = coh_req_can_accept_o[request_domain_now];
   assign accept = coh_req_valid_i && coh_req_ready_o;
+
+  // Request capture
+  logic request_valid_q;
+  request_t request_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      request_valid_q <= 1'b0;
+      request_q       <= '0;
+    end else begin
+      request_valid_q <= accept;
+      if (accept) begin
+        request_q.op     <= coh_req_i.op;
+        request_q.tag    <= coh_req_i.tag;
+        request_q.addr   <= coh_req_i.addr;
+        request_q.pid    <= coh_req_i.pid;
+        request_q.domain <= request_domain_now;
+      end
+    end
+  end
+
+  // Region compare
+  match_t match_d;
+  match_t match_q;
+  logic match_valid_q;
+  logic [PageWidth-1:0] page;
+
+  assign page = request_q.addr[WindowOffsetWidth-1-:PageWidth];
+
+  always_comb begin
+    match_d.op = request_q.op;
+    match_d.tag = request_q.tag;
+    match_d.line = request_q.addr[WindowOffsetWidth-1-:LineOffsetWidth];
+    match_d.pid = request_q.pid;
+    match_d.domain = request_q.domain;
+    match_d.in_window = request_q.addr[AddrWidth-1:WindowOffsetWidth] ==
+        tables_i.window_base[AddrWidth-1:WindowOffsetWidth];
+    match_d.partition_ok = partition_valid(tables_i, request_q.pid, Cfg.partition_entries);
+    for (int r = 0; r < NumRegions; r++) begin
+      match_d.hit[r] = tables_i.region[r].valid && page >= tables_i.region[r].base_page &&
+          page <= tables_i.region[r].limit_page;
+      match_d.coherent[r] = tables_i.region[r].cls == LC_CLASS_COHERENT;
+      match_d.allowed[r] = tables_i.region[r].domain_mask[request_q.domain];
+      match_d.remote[r] = tables_i.region[r].home_die != die_id_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      match_valid_q <= 1'b0;
+      match_q       <= '0;
+    end else begin
+      match_valid_q <= request_valid_q;
+      if (request_valid_q) match_q <= match_d;
+    end
+  end
+
+  // Priority pick and the port's answer
+  logic [NumRegions-1:0] select;
+  logic op_known;
+  logic local_home;
+  logic class_write_back;
+  logic class_port;
+  lc_resp_e class_err;
+  answer_t class_answer;
+  tracked_t class_tracked;
+
+  always_comb begin
+    logic lower;
+    lower = 1'b0;
+    for (int r = 0; r < NumRegions; r++) begin
+      select[r] = match_q.hit[r] && !lower;
+      lower = lower || match_q.hit[r];
+    end
+  end
+
+  assign op_known = match_q.op inside {LC_COH_RD_SHARED, LC_COH_RD_UNIQUE, LC_COH_CLEAN_UNIQUE,
+                                       LC_COH_WRITE_BACK, LC_COH_EVICT};
+  assign local_home = !(|(select & match_q.remote));
+
+  always_comb begin
+    if (!op_known) class_err = LC_RESP_SLVERR;
+    else if (!match_q.in_window || !(|match_q.hit)) class_err = LC_RESP_DECERR;
+    else if (!match_q.partition_ok || !(|(select & match_q.coherent)) ||
+             !(|(select & match_q.allowed)))
+      class_err = LC_RESP_SLVERR;
+    else class_err = LC_RESP_OKAY;
+  end
+
+  // Write-backs and evicts of lines homed here end at the port
+  assign class_write_back = class_err == LC_RESP_OKAY && local_home &&
+      match_q.op == LC_COH_WRITE_BACK;
+  assign class_port = class_err != LC_RESP_OKAY ||
+      (local_home && match_q.op inside {LC_COH_WRITE_BACK, LC_COH_EVICT});
+
+  always_comb begin
+    class_answer.tag = match_q.tag;
+    class_answer.pid = match_q.pid;
+    class_answer.line = match_q.line;
+    class_answer.write_back = class_write_back;
+    class_answer.resp = class_err;
+    class_tracked.op = match_q.op;
+    class_tracked.tag = match_q.tag;
+    class_tracked.line = match_q.line;
+    class_tracked.pid = match_q.pid;
+    class_tracked.remote = !local_home;
+  end
 
   // Decision in the last cycle before each response turn
   logic [TurnIndexWidth-1:0] next_turn;
@@ -73,71 +247,242 @@ module lc_port_coh
   assign decide = time_i.run && time_i.turn_cycle == 2'd3;
   assign out_free = !coh_rsp_valid_o || coh_rsp_ready_i;
 
-  tag_t [MaxDomains-1:0] head_tag;
-  part_id_t [MaxDomains-1:0] head_pid;
-  line_offset_t [MaxDomains-1:0] head_line;
+  domain_t rotation_domain;
+
+  assign rotation_domain = time_i.turn_cycle;
+
+  answer_t [MaxDomains-1:0] head;
+  tracked_t [MaxDomains-1:0] trk_head;
+  logic [MaxDomains-1:0] trk_take;
   logic [MaxDomains-1:0] issue;
+  logic [MaxDomains-1:0] handover;
+  wb_slot_t [MaxDomains-1:0] handover_slot;
+  line_offset_t [MaxDomains-1:0] wb_line;
+  part_id_t [MaxDomains-1:0] wb_pid;
+  line_data_t [MaxDomains-1:0] wb_data;
 
   for (genvar d = 0; d < MaxDomains; d++) begin : g_domain
     if (d < NumDomains) begin : g_used
-      tag_t tag_q[Depth];
-      part_id_t pid_q[Depth];
-      line_offset_t line_q[Depth];
-      logic [1:0] age_q[Depth];
+      answer_t answer_q[Depth];
+      logic [2:0] age_q[Depth];
+      logic handed_q[Depth];
       logic [PtrWidth-1:0] write_q;
       logic [PtrWidth-1:0] read_q;
+      logic [CountWidth-1:0] queued_q;
       logic [CountWidth-1:0] fill_q;
       logic push;
+      logic enqueue;
       logic head_ready;
+      logic [2:0] head_min_age;
+
+      // Requests for lc_trk
+      tracked_t tracked_q[Depth];
+      logic [PtrWidth-1:0] trk_write_q;
+      logic [PtrWidth-1:0] trk_read_q;
+      logic [CountWidth-1:0] trk_fill_q;
+      logic trk_enqueue;
+      logic [7:0] release_count_q;
+
+      // Write-back line held from acceptance to hand-over, and the home's slots
+      logic wb_busy_q;
+      logic wb_pending_q;
+      logic [PtrWidth-1:0] wb_index_q;
+      line_offset_t wb_line_q;
+      part_id_t wb_pid_q;
+      line_data_t wb_data_q;
+      logic [LocalWriteBackSlots-1:0] slot_busy_q;
+      logic wb_accept;
+      logic slot_free;
 
       assign push = accept && request_domain_now == domain_t'(d);
+      assign enqueue = match_valid_q && match_q.domain == domain_t'(d) && class_port;
+      assign trk_enqueue = match_valid_q && match_q.domain == domain_t'(d) && !class_port;
+      assign wb_accept = push && coh_req_i.op == LC_COH_WRITE_BACK;
+      assign slot_free = slot_busy_q != '1;
+
+      assign head_min_age = answer_q[read_q].write_back ? MinAgeWriteBack : MinAge;
+      assign head_ready = (queued_q != '0) && (age_q[read_q] >= head_min_age) &&
+          (!answer_q[read_q].write_back || handed_q[read_q]);
       assign issue[d] = decide && next_owner == domain_t'(d) && head_ready && out_free;
-      assign head_ready = (fill_q != '0) && (age_q[read_q] >= MinAge);
-      assign head_tag[d] = tag_q[read_q];
-      assign head_pid[d] = pid_q[read_q];
-      assign head_line[d] = line_q[read_q];
-      assign coh_req_can_accept_o[d] = init_done_i && (fill_q < CountWidth'(Depth));
+      assign head[d] = answer_q[read_q];
+      assign coh_req_can_accept_o[d] = init_done_i && (fill_q < CountWidth'(Depth)) &&
+          !wb_busy_q && slot_free;
+
+      assign trk_cand_o[d] = trk_fill_q != '0;
+      assign release_count_o[d] = release_count_q;
+      assign trk_head[d] = tracked_q[trk_read_q];
+      assign trk_take[d] = trk_take_i && rotation_domain == domain_t'(d);
+
+      assign handover[d] = time_i.run && time_i.turn_cycle == domain_t'(d) && wb_pending_q;
+      assign wb_line[d] = wb_line_q;
+      assign wb_pid[d] = wb_pid_q;
+      assign wb_data[d] = wb_data_q;
+
+      always_comb begin
+        handover_slot[d] = '0;
+        for (int s = LocalWriteBackSlots - 1; s >= 0; s--)
+        if (!slot_busy_q[s]) handover_slot[d] = wb_slot_t'(s);
+      end
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           for (int i = 0; i < Depth; i++) begin
-            tag_q[i]  <= '0;
-            pid_q[i]  <= '0;
-            line_q[i] <= '0;
-            age_q[i]  <= '0;
+            answer_q[i] <= '0;
+            age_q[i] <= '0;
+            handed_q[i] <= 1'b0;
+            tracked_q[i] <= '0;
           end
-          write_q <= '0;
-          read_q  <= '0;
-          fill_q  <= '0;
+          write_q         <= '0;
+          read_q          <= '0;
+          queued_q        <= '0;
+          fill_q          <= '0;
+          trk_write_q     <= '0;
+          trk_read_q      <= '0;
+          trk_fill_q      <= '0;
+          release_count_q <= '0;
         end else begin
           for (int i = 0; i < Depth; i++) begin
-            if (push && write_q == PtrWidth'(i)) age_q[i] <= 2'd1;
-            else if (age_q[i] != MinAge) age_q[i] <= age_q[i] + 1'b1;
+            if (enqueue && write_q == PtrWidth'(i)) age_q[i] <= AgeAtClassify;
+            else if (age_q[i] != MinAgeWriteBack) age_q[i] <= age_q[i] + 1'b1;
           end
-          if (push) begin
-            tag_q[write_q] <= coh_req_i.tag;
-            pid_q[write_q] <= coh_req_i.pid;
-            line_q[write_q] <= coh_req_i.addr[WindowOffsetWidth-1-:LineOffsetWidth];
+          if (enqueue) begin
+            answer_q[write_q] <= class_answer;
+            handed_q[write_q] <= 1'b0;
             write_q <= (write_q == LastPtr) ? '0 : write_q + 1'b1;
           end
+          if (handover[d]) handed_q[wb_index_q] <= 1'b1;
           if (issue[d]) read_q <= (read_q == LastPtr) ? '0 : read_q + 1'b1;
-          if (push && !issue[d]) fill_q <= fill_q + 1'b1;
-          else if (!push && issue[d]) fill_q <= fill_q - 1'b1;
+          if (enqueue && !issue[d]) queued_q <= queued_q + 1'b1;
+          else if (!enqueue && issue[d]) queued_q <= queued_q - 1'b1;
+
+          if (trk_enqueue && match_q.op inside {LC_COH_WRITE_BACK, LC_COH_EVICT})
+            release_count_q <= release_count_q + 1'b1;
+          if (trk_enqueue) begin
+            tracked_q[trk_write_q] <= class_tracked;
+            trk_write_q <= (trk_write_q == LastPtr) ? '0 : trk_write_q + 1'b1;
+          end
+          if (trk_take[d]) trk_read_q <= (trk_read_q == LastPtr) ? '0 : trk_read_q + 1'b1;
+          if (trk_enqueue && !trk_take[d]) trk_fill_q <= trk_fill_q + 1'b1;
+          else if (!trk_enqueue && trk_take[d]) trk_fill_q <= trk_fill_q - 1'b1;
+
+          // A request leaves the count when answered here or taken by lc_trk
+          fill_q <= fill_q + CountWidth'(push) - CountWidth'(issue[d]) - CountWidth'(trk_take[d]);
         end
       end
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          wb_busy_q    <= 1'b0;
+          wb_pending_q <= 1'b0;
+          wb_index_q   <= '0;
+          wb_line_q    <= '0;
+          wb_pid_q     <= '0;
+          wb_data_q    <= '0;
+          slot_busy_q  <= '0;
+        end else begin
+          if (wb_accept) begin
+            wb_busy_q <= 1'b1;
+            wb_line_q <= coh_req_i.addr[WindowOffsetWidth-1-:LineOffsetWidth];
+            wb_pid_q  <= coh_req_i.pid;
+            wb_data_q <= coh_req_i.data;
+          end
+          if (enqueue && match_q.op == LC_COH_WRITE_BACK) begin
+            if (class_write_back) begin
+              wb_pending_q <= 1'b1;
+              wb_index_q   <= write_q;
+            end else begin
+              wb_busy_q <= 1'b0;
+            end
+          end
+          if (handover[d]) begin
+            wb_busy_q <= 1'b0;
+            wb_pending_q <= 1'b0;
+          end
+          if (trk_take[d] && trk_head[d].op == LC_COH_WRITE_BACK) wb_busy_q <= 1'b0;
+          for (int s = 0; s < LocalWriteBackSlots; s++) begin
+            if (handover[d] && handover_slot[d] == wb_slot_t'(s)) slot_busy_q[s] <= 1'b1;
+            else if (local_wb_free_valid_i && local_wb_free_domain_i == domain_t'(d) &&
+                     local_wb_free_slot_i == wb_slot_t'(s))
+              slot_busy_q[s] <= 1'b0;
+          end
+        end
+      end
+
+`ifndef SYNTHESIS
+      a_slot_free_known :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          local_wb_free_valid_i && local_wb_free_domain_i == domain_t'(d) |->
+          slot_busy_q[local_wb_free_slot_i])
+      else $error("lc_port_coh: home freed a write-back slot that was not in use");
+
+      a_handover_slot :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) handover[d] |-> slot_free)
+      else $error("lc_port_coh: write-back handed over without a free slot");
+
+      a_queue_bound :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) queued_q + trk_fill_q <= fill_q)
+      else $error("lc_port_coh: more requests queued than accepted");
+
+      a_take_queued :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) trk_take[d] |-> trk_fill_q != '0)
+      else $error("lc_port_coh: lc_trk took a request from an empty queue");
+`endif
     end else begin : g_unused
       assign issue[d] = 1'b0;
-      assign head_tag[d] = '0;
-      assign head_pid[d] = '0;
-      assign head_line[d] = '0;
+      assign head[d] = '0;
+      assign trk_cand_o[d] = 1'b0;
+      assign release_count_o[d] = '0;
+      assign trk_head[d] = '0;
+      assign trk_take[d] = 1'b0;
+      assign handover[d] = 1'b0;
+      assign handover_slot[d] = '0;
+      assign wb_line[d] = '0;
+      assign wb_pid[d] = '0;
+      assign wb_data[d] = '0;
       assign coh_req_can_accept_o[d] = 1'b0;
     end
   end
 
-  // Response register and the request behind it
+  // Request to lc_trk in the domain's rotation cycle
+  always_comb begin
+    trk_req_o = '0;
+    trk_req_o.domain = rotation_domain;
+    trk_req_o.op = trk_head[rotation_domain].op;
+    trk_req_o.tag = trk_head[rotation_domain].tag;
+    trk_req_o.line = trk_head[rotation_domain].line;
+    trk_req_o.pid = trk_head[rotation_domain].pid;
+    trk_req_o.remote = trk_head[rotation_domain].remote;
+    trk_req_o.err = LC_RESP_OKAY;
+    if (trk_head[rotation_domain].op == LC_COH_WRITE_BACK)
+      trk_req_o.data = wb_data[rotation_domain];
+  end
+
+  // Write-back hand-over in the domain's rotation cycle
+  assign local_wb_valid_o = handover[rotation_domain];
+
+  always_comb begin
+    local_wb_o = '0;
+    local_wb_o.domain = rotation_domain;
+    local_wb_o.slot = handover_slot[rotation_domain];
+    local_wb_o.line = wb_line[rotation_domain];
+    local_wb_o.pid = wb_pid[rotation_domain];
+    local_wb_o.data = wb_data[rotation_domain];
+  end
+
+  // Response register and the request behind it. lc_trk may fill a turn that
+  // has no answer of the port's own.
   domain_t rsp_domain_q;
   part_id_t rsp_pid_q;
   line_offset_t rsp_line_q;
+  logic rsp_from_trk_q;
+  logic trk_load;
+
+  for (genvar d = 0; d < MaxDomains; d++) begin : g_trk_ready
+    assign trk_rsp_ready_o[d] = decide && next_owner == domain_t'(d) && out_free && !issue[d];
+  end
+
+  assign trk_load = trk_rsp_valid_i && trk_rsp_ready_o[trk_rsp_i.domain];
+  assign trk_delivered_o = coh_rsp_valid_o && coh_rsp_ready_i && rsp_from_trk_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -146,16 +491,30 @@ module lc_port_coh
       rsp_domain_q    <= '0;
       rsp_pid_q       <= '0;
       rsp_line_q      <= '0;
+      rsp_from_trk_q  <= 1'b0;
     end else if (|issue) begin
       coh_rsp_valid_o    <= 1'b1;
       coh_rsp_o          <= '0;
-      coh_rsp_o.tag      <= head_tag[next_owner];
-      coh_rsp_o.resp     <= LC_RESP_SLVERR;
+      coh_rsp_o.tag      <= head[next_owner].tag;
+      coh_rsp_o.resp     <= head[next_owner].resp;
       coh_rsp_o.state    <= LC_MESI_I;
       coh_rsp_o.has_data <= 1'b0;
       rsp_domain_q       <= next_owner;
-      rsp_pid_q          <= head_pid[next_owner];
-      rsp_line_q         <= head_line[next_owner];
+      rsp_pid_q          <= head[next_owner].pid;
+      rsp_line_q         <= head[next_owner].line;
+      rsp_from_trk_q     <= 1'b0;
+    end else if (trk_load) begin
+      coh_rsp_valid_o    <= 1'b1;
+      coh_rsp_o          <= '0;
+      coh_rsp_o.tag      <= trk_rsp_i.tag;
+      coh_rsp_o.resp     <= trk_rsp_i.resp;
+      coh_rsp_o.state    <= trk_rsp_i.state;
+      coh_rsp_o.has_data <= trk_rsp_i.has_data;
+      coh_rsp_o.data     <= trk_rsp_i.data;
+      rsp_domain_q       <= trk_rsp_i.domain;
+      rsp_pid_q          <= trk_rsp_i.pid;
+      rsp_line_q         <= trk_rsp_i.line;
+      rsp_from_trk_q     <= 1'b1;
     end else if (coh_rsp_ready_i) begin
       coh_rsp_valid_o <= 1'b0;
     end
@@ -216,6 +575,21 @@ module lc_port_coh
   a_ready_after_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni) coh_req_ready_o |-> init_done_i)
   else $error("lc_port_coh: request accepted before initialization");
+
+  a_trk_rsp_turn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      trk_rsp_valid_i |-> decide && trk_rsp_i.domain == next_owner)
+  else $error("lc_port_coh: lc_trk response outside the cycle before its response turn");
+
+  a_trk_rsp_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      trk_rsp_valid_i && !trk_rsp_i.has_data |-> trk_rsp_i.data == '0)
+  else $error("lc_port_coh: lc_trk response without data carries data");
+
+  a_wb_rotation :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      local_wb_valid_o |-> time_i.run && time_i.turn_cycle == local_wb_o.domain)
+  else $error("lc_port_coh: write-back handed over outside its domain's rotation cycle");
 `endif
 
 endmodule

@@ -16,7 +16,9 @@ module lc_sf
     parameter int unsigned HoldSlots = SfHoldSlots,
     parameter int unsigned Queries = 2,
     parameter int unsigned EventPorts = 4,
+    /* verilator lint_off VARHIDDEN */
     parameter int unsigned AnswerBuffers = 2,
+    /* verilator lint_on VARHIDDEN */
     parameter type req_t = lc_sf_req_t,
     parameter type start_t = lc_sf_start_t,
     parameter type cancel_t = lc_sf_cancel_t,
@@ -659,7 +661,7 @@ module lc_sf
   else $error("lc_sf: victim way not owned");
 
   a_ways_fit_groups :
-  assert property (@(posedge clk_i) Ways <= MaxGroups && Entries <= (1 << HtnWidth) &&
+  assert property (@(posedge clk_i) Ways <= MaxGroups && Entries <= (1 << lc_sf_pkg::HtnWidth) &&
       HoldSlots <= (1 << HoldSlotWidth))
   else $error("lc_sf: configuration does not fit the fixed widths");
 `endif

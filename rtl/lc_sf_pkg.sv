@@ -6,7 +6,10 @@ package lc_sf_pkg;
 
   // Home transaction table entries per domain
   localparam int unsigned SfEntries = 64;
+  // The table's own HTN width, narrower than the packet field of lc_pkg
+  /* verilator lint_off VARHIDDEN */
   localparam int unsigned HtnWidth = $clog2(SfEntries);
+  /* verilator lint_on VARHIDDEN */
 
   // Holders of a write-back or evict: one per tracker number, then four local
   // write lines and four orphan buffers per domain

@@ -16,7 +16,9 @@ module lc_sf_table
     parameter int unsigned Queries = 2,
     parameter int unsigned EventPorts = 4,
     parameter int unsigned HoldPorts = 2,
+    /* verilator lint_off VARHIDDEN */
     parameter int unsigned AnswerBuffers = 2,
+    /* verilator lint_on VARHIDDEN */
     parameter type event_t = lc_sf_event_t,
     parameter type hold_t = lc_sf_hold_t,
     parameter type query_t = lc_sf_query_t,

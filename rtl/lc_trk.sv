@@ -19,7 +19,9 @@ module lc_trk
     parameter type tx_pkt_t = lc_tx_pkt_t,
     parameter type rx_pkt_t = lc_rx_pkt_t,
     parameter type sem_req_t = lc_sem_req_t,
-    parameter type sem_rsp_t = lc_sem_rsp_t
+    parameter type sem_rsp_t = lc_sem_rsp_t,
+    parameter type coh_line_req_t = lc_coh_line_req_t,
+    parameter type coh_line_rsp_t = lc_coh_line_rsp_t
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -32,11 +34,39 @@ module lc_trk
     input logic link_up_i,
     input logic session_reset_i,
     input logic session_timeout_i,
+    // The peer was fresh at the last new session, valid with session_reset_i
+    input logic peer_fresh_i,
 
     // Line requests from lc_port
     input  logic                       req_valid_i,
     input  line_req_t                  req_i,
     output logic      [MaxDomains-1:0] req_ready_o,
+
+    // Coherent requests from lc_port, taken on req_ready_o like line requests,
+    // and answers to the peer's snoops, always taken
+    input logic          coh_req_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input coh_line_req_t coh_req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Snoops and probes from the peer, to lc_port, with the number of the
+    // domain's grants from the peer that arrived before them, and the number
+    // delivered so far (both modulo 256)
+    output logic                               link_snp_valid_o,
+    output lc_home_snp_t                       link_snp_o,
+    output logic         [           7:0]      link_snp_grants_o,
+    output logic         [MaxDomains-1:0][7:0] grants_delivered_o,
+
+    // Coherent responses to lc_port and their delivery to the cluster
+    output logic                           coh_rsp_valid_o,
+    output coh_line_rsp_t                  coh_rsp_o,
+    input  logic          [MaxDomains-1:0] coh_rsp_ready_i,
+    input  logic                           coh_delivered_i,
+
+    // Local coherent response delivered, to lc_home
+    output logic     coh_delivered_valid_o,
+    output domain_t  coh_delivered_domain_o,
+    output tracker_t coh_delivered_tracker_o,
 
     // Read lines and write completions to lc_port, selected only with room
     output logic      rd_rsp_valid_o,
@@ -51,7 +81,10 @@ module lc_trk
     output home_req_t                  home_req_o,
     input  logic      [MaxDomains-1:0] home_req_ready_i,
     input  logic                       home_rsp_valid_i,
+    // The coherent fields are for the requester side, which does not take them yet
+    /* verilator lint_off UNUSEDSIGNAL */
     input  home_rsp_t                  home_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic      [MaxDomains-1:0] home_rsp_ready_o,
 
     // Semaphore operations homed here, lc_sem answers each exactly once
@@ -91,14 +124,16 @@ module lc_trk
   typedef logic [PairListWidth-1:0] pair_list_t;
   typedef logic [DomainListWidth-1:0] domain_list_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     TRK_FREE,
     TRK_QUEUED,
     TRK_HOME,
     TRK_PEER,
     TRK_LANDING,
     TRK_DONE,
-    TRK_QUARANTINE
+    TRK_QUARANTINE,
+    TRK_PORT,
+    TRK_RESEND
   } trk_state_e;
 
   // Dispatch lists are (domain, remote) and order lists (domain, write)
@@ -158,6 +193,16 @@ module lc_trk
   logic [2:0] beats_q[NumTrackers];
   logic [3:0][1:0] lane_q[NumTrackers];
 
+  // Coherent requests: kind, tag, destination and the granted state
+  logic [NumTrackers-1:0] coh_q;
+  logic [NumTrackers-1:0] coh_local_q;
+  logic [NumTrackers-1:0] coh_has_data_q;
+  logic [NumTrackers-1:0] coh_has_data_d;
+  lc_coh_op_e coh_op_q[NumTrackers];
+  logic [CohTagWidth-1:0] coh_tag_q[NumTrackers];
+  lc_mesi_e coh_state_q[NumTrackers];
+  lc_mesi_e coh_state_d[NumTrackers];
+
   // List outputs
   logic [PairLists-1:0] dispatch_nonempty;
   index_t [PairLists-1:0] dispatch_head;
@@ -199,15 +244,52 @@ module lc_trk
     end
   end
 
+  // lc_port offers a line request or a coherent request in a rotation cycle,
+  // never both
   logic alloc;
   domain_t alloc_domain;
   index_t alloc_index;
   logic alloc_ok;
+  logic alloc_coh;
+  logic alloc_write;
+  logic alloc_remote;
+  lc_resp_e alloc_err;
+  line_offset_t alloc_line;
+  part_id_t alloc_pid;
+  logic [2:0] alloc_prot;
+  line_mask_t alloc_mask;
+  line_data_t alloc_data;
 
-  assign alloc_domain = req_i.domain;
-  assign alloc = req_valid_i && req_ready_o[alloc_domain];
+  logic coh_answer;
+
+  assign coh_answer = coh_req_valid_i && coh_req_i.answer;
+  assign alloc_coh = coh_req_valid_i && !coh_req_i.answer;
+  assign alloc_domain = alloc_coh ? coh_req_i.domain : req_i.domain;
+  assign alloc = (req_valid_i || alloc_coh) && req_ready_o[alloc_domain];
   assign alloc_index = pick_index_q[domain_list_t'(alloc_domain)];
-  assign alloc_ok = (req_i.err == LC_RESP_OKAY);
+  assign alloc_ok = (alloc_err == LC_RESP_OKAY);
+
+  always_comb begin
+    if (alloc_coh) begin
+      alloc_write = coh_req_i.op == LC_COH_WRITE_BACK;
+      alloc_remote = coh_req_i.remote;
+      alloc_err = coh_req_i.err;
+      alloc_line = coh_req_i.line;
+      alloc_pid = coh_req_i.pid;
+      alloc_prot = '0;
+      alloc_mask = alloc_write ? '1 : '0;
+      alloc_data = coh_req_i.data;
+    end else begin
+      alloc_write = req_i.write;
+      alloc_remote = req_i.remote;
+      alloc_err = req_i.err;
+      alloc_line = req_i.line;
+      alloc_pid = req_i.pid;
+      alloc_prot = req_i.prot;
+      alloc_mask = req_i.mask;
+      alloc_data = req_i.data;
+    end
+  end
 
   // Semaphore operation from the direction and the lane of the single beat
   lc_sem_op_e alloc_sem_op;
@@ -260,9 +342,26 @@ module lc_trk
       last_q  <= '0;
       sem_q   <= '0;
     end else if (alloc) begin
-      write_q[alloc_index] <= req_i.write;
-      last_q[alloc_index]  <= req_i.burst_last;
-      sem_q[alloc_index]   <= req_i.sem;
+      write_q[alloc_index] <= alloc_write;
+      last_q[alloc_index]  <= !alloc_coh && req_i.burst_last;
+      sem_q[alloc_index]   <= !alloc_coh && req_i.sem;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coh_q <= '0;
+      coh_local_q <= '0;
+    end else if (alloc) begin
+      coh_q[alloc_index] <= alloc_coh;
+      coh_local_q[alloc_index] <= alloc_coh && !coh_req_i.remote;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc && alloc_coh) begin
+      coh_op_q[alloc_index]  <= coh_req_i.op;
+      coh_tag_q[alloc_index] <= coh_req_i.tag;
     end
   end
 
@@ -292,46 +391,99 @@ module lc_trk
     for (int t = 0; t < NumTrackers; t++) peer_wait[t] = (state_q[t] == TRK_PEER);
   end
 
+  // After a reset of the peer die, write-backs and evicts that the peer had
+  // not returned are sent again. They wait in RESEND, and a pick finds one
+  // for the domain whose decision comes next, two cycles before its rotation
+  // cycle, so the registered result is ready for the decision.
+  domain_t resend_domain;
+  logic [NumTrackers-1:0] resend_request;
+  logic resend_found;
+  index_t resend_index;
+  logic [NumDomains-1:0] resend_valid_q;
+  index_t [NumDomains-1:0] resend_index_q;
+  domain_t decide_domain;
+  logic tx_resend;
+
+  assign resend_domain = domain_t'(time_i.turn_cycle + 2'd2);
+  assign decide_domain = domain_t'(time_i.turn_cycle + 2'd1);
+
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      resend_request[t] = (state_q[t] == TRK_RESEND) && (tracker_domain[t] == resend_domain);
+    end
+  end
+
+  lc_trk_pick #(
+      .Width(NumTrackers)
+  ) u_resend_pick (
+      .request_i(resend_request),
+      .valid_o  (resend_found),
+      .index_o  (resend_index)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resend_valid_q <= '0;
+      resend_index_q <= '0;
+    end else if (time_i.run && domain_live(resend_domain)) begin
+      resend_valid_q[domain_list_t'(resend_domain)] <= resend_found;
+      resend_index_q[domain_list_t'(resend_domain)] <= resend_index;
+    end
+  end
+
   lc_trk_dispatch #(
       .Cfg       (Cfg),
       .home_req_t(home_req_t),
       .tx_pkt_t  (tx_pkt_t)
   ) u_dispatch (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .time_i          (time_i),
-      .link_up_i       (link_up_i),
-      .session_event_i (session_event),
-      .alloc_i         (alloc),
-      .alloc_index_i   (alloc_index),
-      .alloc_line_i    (req_i.line),
-      .alloc_pid_i     (req_i.pid),
-      .alloc_prot_i    (req_i.prot),
-      .alloc_write_i   (req_i.write),
-      .alloc_mask_i    (req_i.mask),
-      .alloc_data_i    (req_i.data),
-      .alloc_sem_i     (req_i.sem),
-      .alloc_sem_op_i  (alloc_sem_op),
-      .line_o          (tracker_line),
-      .pid_o           (tracker_pid),
-      .write_i         (write_q),
-      .peer_wait_i     (peer_wait),
-      .list_nonempty_i (dispatch_nonempty),
-      .list_head_i     (dispatch_head),
-      .home_xfer_o     (home_xfer),
-      .home_domain_o   (home_domain),
-      .home_tracker_o  (home_tracker),
-      .tx_first_o      (tx_first),
-      .tx_domain_o     (tx_domain),
-      .tx_tracker_o    (tx_tracker),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .time_i(time_i),
+      .link_up_i(link_up_i),
+      .session_event_i(session_event),
+      .session_reset_i(session_reset_i),
+      .answer_valid_i(coh_answer),
+      .answer_domain_i(coh_req_i.domain),
+      .answer_htn_i(coh_req_i.htn),
+      .answer_kind_i(coh_req_i.answer_kind),
+      .answer_probe_i(coh_req_i.probe),
+      .answer_releases_i(coh_req_i.releases),
+      .answer_data_i(coh_req_i.data),
+      .alloc_i(alloc),
+      .alloc_index_i(alloc_index),
+      .alloc_line_i(alloc_line),
+      .alloc_pid_i(alloc_pid),
+      .alloc_prot_i(alloc_prot),
+      .alloc_write_i(alloc_write),
+      .alloc_mask_i(alloc_mask),
+      .alloc_data_i(alloc_data),
+      .alloc_sem_i(!alloc_coh && req_i.sem),
+      .alloc_sem_op_i(alloc_sem_op),
+      .line_o(tracker_line),
+      .pid_o(tracker_pid),
+      .resend_valid_i(domain_live(decide_domain) && resend_valid_q[domain_list_t'(decide_domain)]),
+      .resend_index_i(resend_index_q[domain_list_t'(decide_domain)]),
+      .tx_resend_o(tx_resend),
+      .write_i(write_q),
+      .coh_i(coh_q),
+      .coh_op_i(coh_op_q),
+      .peer_wait_i(peer_wait),
+      .list_nonempty_i(dispatch_nonempty),
+      .list_head_i(dispatch_head),
+      .home_xfer_o(home_xfer),
+      .home_domain_o(home_domain),
+      .home_tracker_o(home_tracker),
+      .tx_first_o(tx_first),
+      .tx_domain_o(tx_domain),
+      .tx_tracker_o(tx_tracker),
       .home_req_valid_o(home_req_valid_o),
-      .home_req_o      (home_req_o),
+      .home_req_o(home_req_o),
       .home_req_ready_i(home_req_ready_i),
-      .sem_req_valid_o (sem_req_valid_o),
-      .sem_req_o       (sem_req_o),
-      .tx_valid_o      (tx_valid_o),
-      .tx_pkt_o        (tx_pkt_o),
-      .tx_ready_i      (tx_ready_i)
+      .sem_req_valid_o(sem_req_valid_o),
+      .sem_req_o(sem_req_o),
+      .tx_valid_o(tx_valid_o),
+      .tx_pkt_o(tx_pkt_o),
+      .tx_ready_i(tx_ready_i)
   );
 
   // ---------------------------------------------------------------------------
@@ -365,8 +517,10 @@ module lc_trk
   assign local_index = index_t'(home_rsp_i.tracker);
   assign local_hit = local_take && (int'(home_rsp_i.tracker) < int'(NumTrackers)) &&
       (state_q[local_index] == TRK_HOME) && (tracker_domain[local_index] == home_rsp_i.domain) &&
-      (write_q[local_index] == home_rsp_i.write) && !sem_q[local_index];
-  assign local_data = local_hit && !home_rsp_i.write;
+      (write_q[local_index] == home_rsp_i.write) && !sem_q[local_index] &&
+      (coh_q[local_index] == home_rsp_i.coh);
+  assign local_data = local_hit && !home_rsp_i.write &&
+      (!home_rsp_i.coh || (home_rsp_i.has_data && home_rsp_i.resp == LC_RESP_OKAY));
 
   // Semaphore answers from lc_sem, which has no ready
   index_t sem_index;
@@ -399,7 +553,7 @@ module lc_trk
   assign rx_sem_body = lc_sem_rsp_body_t'(rx_pkt_i.pkt.body);
   assign rx_hit = rx_response && !session_event &&
       (int'(rx_pkt_i.pkt.tracker) < int'(NumTrackers)) && (state_q[rx_index] == TRK_PEER) &&
-      (tracker_domain[rx_index] == rx_pkt_i.domain) &&
+      (tracker_domain[rx_index] == rx_pkt_i.domain) && !coh_q[rx_index] &&
       (rx_is_sem ? sem_q[rx_index] : (!sem_q[rx_index] && (write_q[rx_index] == rx_is_write)));
   assign rx_data = rx_hit && !rx_is_write && !rx_is_sem;
 
@@ -412,6 +566,78 @@ module lc_trk
     end
   end
 
+  // Grants to coherent requests, and the write-back and evict trackers the
+  // home returns in grants and done packets
+  logic rx_grant;
+  logic rx_grant_hit;
+  logic rx_grant_data;
+  logic rx_carries_returns;
+  logic rx_line;
+  // The body's spare bits are not defined
+  /* verilator lint_off UNUSEDSIGNAL */
+  lc_grant_body_t grant_body;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [ReturnedTrackers-1:0] returned_hit;
+  index_t [ReturnedTrackers-1:0] returned_index;
+
+  assign grant_body = lc_grant_body_t'(rx_pkt_i.pkt.body);
+  assign rx_grant = rx_valid_i &&
+      ((rx_pkt_i.pkt.opcode == LC_OP_COH_RSP) || (rx_pkt_i.pkt.opcode == LC_OP_COH_RSP_DAT));
+  assign rx_carries_returns = rx_grant || (rx_valid_i && rx_pkt_i.pkt.opcode == LC_OP_COH_DONE);
+  assign rx_grant_hit = rx_grant && !session_event &&
+      (int'(rx_pkt_i.pkt.tracker) < int'(NumTrackers)) && (state_q[rx_index] == TRK_PEER) &&
+      coh_q[rx_index] && (tracker_domain[rx_index] == rx_pkt_i.domain) &&
+      !(coh_op_q[rx_index] inside {LC_COH_WRITE_BACK, LC_COH_EVICT});
+  assign rx_grant_data = rx_grant_hit && (rx_pkt_i.pkt.opcode == LC_OP_COH_RSP_DAT) &&
+      (grant_body.resp == LC_RESP_OKAY);
+  assign rx_line = rx_data || rx_grant_data;
+
+  for (genvar r = 0; r < ReturnedTrackers; r++) begin : g_returned
+    assign returned_index[r] = index_t'(grant_body.returned[r].tracker);
+    assign returned_hit[r] = rx_carries_returns && !session_event &&
+        grant_body.returned[r].valid &&
+        (int'(grant_body.returned[r].tracker) < int'(NumTrackers)) &&
+        (state_q[returned_index[r]] == TRK_PEER) && coh_q[returned_index[r]] &&
+        (tracker_domain[returned_index[r]] == rx_pkt_i.domain) &&
+        (coh_op_q[returned_index[r]] inside {LC_COH_WRITE_BACK, LC_COH_EVICT});
+  end
+
+  // Snoops and probes from the peer go to lc_port with the count of the
+  // domain's grants that arrived before them
+  logic [NumDomains-1:0][7:0] grants_arrived_q;
+  logic [NumDomains-1:0][7:0] grants_delivered_q;
+  // Only the line of a snoop body is defined
+  /* verilator lint_off UNUSEDSIGNAL */
+  lc_snp_body_t snp_body;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign snp_body = lc_snp_body_t'(rx_pkt_i.pkt.body);
+  assign link_snp_valid_o = rx_valid_i && !session_event &&
+      (rx_pkt_i.pkt.opcode inside {LC_OP_SNP_SHARED, LC_OP_SNP_INV, LC_OP_PROBE});
+
+  always_comb begin
+    link_snp_o = '0;
+    link_snp_o.domain = rx_pkt_i.domain;
+    link_snp_o.htn = rx_pkt_i.pkt.tracker;
+    unique case (rx_pkt_i.pkt.opcode)
+      LC_OP_SNP_SHARED: link_snp_o.op = LC_HOME_SNP_SHARED;
+      LC_OP_SNP_INV: link_snp_o.op = LC_HOME_SNP_INV;
+      default: link_snp_o.op = LC_HOME_SNP_PROBE;
+    endcase
+    if (rx_pkt_i.pkt.opcode != LC_OP_PROBE) link_snp_o.line = snp_body.line;
+    link_snp_grants_o  = grants_arrived_q[domain_list_t'(rx_pkt_i.domain)];
+    grants_delivered_o = '0;
+    for (int d = 0; d < NumDomains; d++) grants_delivered_o[d] = grants_delivered_q[d];
+  end
+
+  function automatic lc_mesi_e granted_state(lc_grant_e grant);
+    unique case (grant)
+      LC_GRANT_S: return LC_MESI_S;
+      LC_GRANT_E, LC_GRANT_UNIQUE: return LC_MESI_E;
+      default: return LC_MESI_I;
+    endcase
+  endfunction
+
   // Inbound buffer write port: received lines first, then the held local
   // line, then a new local line
   logic hold_valid_q;
@@ -422,13 +648,13 @@ module lc_trk
   index_t inbound_waddr;
   line_data_t inbound_wdata;
 
-  assign hold_load = local_data && (rx_data || hold_valid_q);
+  assign hold_load = local_data && (rx_line || hold_valid_q);
 
   always_comb begin
     inbound_we = 1'b0;
     inbound_waddr = '0;
     inbound_wdata = '0;
-    if (rx_data) begin
+    if (rx_line) begin
       inbound_we = 1'b1;
       inbound_waddr = rx_index;
       inbound_wdata = rx_pkt_i.data;
@@ -450,7 +676,7 @@ module lc_trk
     end else if (hold_load) begin
       hold_valid_q <= 1'b1;
       hold_index_q <= local_index;
-    end else if (!rx_data) begin
+    end else if (!rx_line) begin
       hold_valid_q <= 1'b0;
     end
   end
@@ -527,6 +753,10 @@ module lc_trk
   line_offset_t wr_line_q;
   part_id_t wr_pid_q;
 
+  // Coherent line read, see below
+  logic coh_read;
+  index_t coh_choice_index;
+
   // Read data, by tracker. A picked line is read again while run is low.
   lc_ram_1r1w #(
       .Depth(NumTrackers),
@@ -536,8 +766,8 @@ module lc_trk
       .we_i   (inbound_we),
       .waddr_i(inbound_waddr),
       .wdata_i(inbound_wdata),
-      .re_i   (read_pick || (rd_sel_q && !time_i.run)),
-      .raddr_i(read_pick ? read_head : rd_index_q),
+      .re_i   (read_pick || coh_read || (rd_sel_q && !time_i.run)),
+      .raddr_i(coh_read ? coh_choice_index : (read_pick ? read_head : rd_index_q)),
       .rdata_o(inbound_rdata)
   );
 
@@ -613,6 +843,144 @@ module lc_trk
     wr_rsp_o.burst_last = 1'b1;
   end
 
+  // Coherent responses. Grants from the peer leave in arrival order, because
+  // a snoop from the peer waits for the grants that arrived before it. Local
+  // grants and completed write-backs and evicts need no order and are found
+  // by a pick of the lowest number. In turn cycle 1 before a response turn of
+  // s we choose between the two, alternating when both have a response, and
+  // read its line, in turn cycle 3 we offer it, and the tracker waits for the
+  // cluster to take it once the port has. The inbound buffer's read port is
+  // free in turn cycle 1.
+  logic coh_select_cycle;
+  logic [NumTrackers-1:0] coh_pick_request;
+  logic coh_found;
+  index_t coh_found_index;
+  logic [NumDomains-1:0] grant_nonempty;
+  index_t [NumDomains-1:0] grant_head;
+  logic [NumTrackers-1:0] coh_listed_q;
+  logic [NumDomains-1:0] prefer_list_q;
+  logic list_ready;
+  logic use_list;
+  logic coh_from_list_q;
+  logic port_listed_q;
+  logic coh_pick;
+  logic coh_read_q;
+  logic coh_sel_q;
+  index_t coh_index_q;
+  domain_t coh_domain_q;
+  line_data_t coh_line_q;
+  logic coh_take;
+  logic port_valid_q;
+  index_t port_index_q;
+
+  assign coh_select_cycle = time_i.run && (time_i.turn_cycle == SelectCycle - 1'b1);
+
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      coh_pick_request[t] = (state_q[t] == TRK_DONE) && coh_q[t] &&
+          (tracker_domain[t] == select_domain_q) && !coh_listed_q[t];
+    end
+  end
+
+  lc_trk_pick #(
+      .Width(NumTrackers)
+  ) u_coh_pick (
+      .request_i(coh_pick_request),
+      .valid_o  (coh_found),
+      .index_o  (coh_found_index)
+  );
+
+  assign list_ready = grant_nonempty[domain_list_t'(select_domain_q)] &&
+      (state_q[grant_head[domain_list_t'(select_domain_q)]] == TRK_DONE);
+  assign use_list = list_ready && (!coh_found || prefer_list_q[domain_list_t'(select_domain_q)]);
+  assign coh_choice_index = use_list ? grant_head[domain_list_t'(select_domain_q)] :
+      coh_found_index;
+  assign coh_pick = coh_select_cycle && domain_live(select_domain_q) && (list_ready || coh_found);
+  assign coh_read = coh_pick && coh_has_data_q[coh_choice_index];
+  assign coh_rsp_valid_o = coh_sel_q && present_cycle;
+  assign coh_take = coh_rsp_valid_o && coh_rsp_ready_i[coh_domain_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coh_read_q   <= 1'b0;
+      coh_sel_q    <= 1'b0;
+      coh_index_q  <= '0;
+      coh_domain_q <= '0;
+      port_valid_q <= 1'b0;
+      port_index_q <= '0;
+      coh_from_list_q <= 1'b0;
+      port_listed_q <= 1'b0;
+      prefer_list_q <= '0;
+      coh_listed_q <= '0;
+      grants_arrived_q <= '0;
+      grants_delivered_q <= '0;
+    end else begin
+      coh_read_q <= coh_read;
+      if (coh_pick) begin
+        coh_sel_q    <= 1'b1;
+        coh_index_q  <= coh_choice_index;
+        coh_domain_q <= select_domain_q;
+        coh_from_list_q <= use_list;
+        if (list_ready && coh_found) prefer_list_q[domain_list_t'(select_domain_q)] <= !use_list;
+      end else if (present_cycle) begin
+        coh_sel_q <= 1'b0;
+      end
+      if (coh_take) begin
+        port_valid_q  <= 1'b1;
+        port_index_q  <= coh_index_q;
+        port_listed_q <= coh_from_list_q;
+      end else if (coh_delivered_i) begin
+        port_valid_q <= 1'b0;
+      end
+      if (coh_delivered_i && port_listed_q)
+        grants_delivered_q[domain_list_t'(tracker_domain[port_index_q])] <=
+            grants_delivered_q[domain_list_t'(tracker_domain[port_index_q])] + 1'b1;
+      if (rx_grant_hit) begin
+        coh_listed_q[rx_index] <= 1'b1;
+        grants_arrived_q[domain_list_t'(rx_pkt_i.domain)] <=
+            grants_arrived_q[domain_list_t'(rx_pkt_i.domain)] + 1'b1;
+      end
+      if (alloc) coh_listed_q[alloc_index] <= 1'b0;
+    end
+  end
+
+  // Grants from the peer in arrival order, per domain
+  lc_trk_list #(
+      .NumLists  (NumDomains),
+      .NumEntries(NumTrackers),
+      .NumPops   (1)
+  ) u_grant_list (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(rx_grant_hit),
+      .push_list_i (domain_list_t'(rx_pkt_i.domain)),
+      .push_entry_i(rx_index),
+      .pop_valid_i (coh_take && coh_from_list_q),
+      .pop_list_i  (domain_list_t'(coh_domain_q)),
+      .nonempty_o  (grant_nonempty),
+      .head_o      (grant_head)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (coh_read_q) coh_line_q <= inbound_rdata;
+  end
+
+  always_comb begin
+    coh_rsp_o = '0;
+    coh_rsp_o.domain = coh_domain_q;
+    coh_rsp_o.tag = coh_tag_q[coh_index_q];
+    coh_rsp_o.line = tracker_line[coh_index_q];
+    coh_rsp_o.pid = tracker_pid[coh_index_q];
+    coh_rsp_o.resp = resp_q[coh_index_q];
+    coh_rsp_o.state = coh_state_q[coh_index_q];
+    coh_rsp_o.has_data = coh_has_data_q[coh_index_q];
+    if (coh_has_data_q[coh_index_q]) coh_rsp_o.data = coh_line_q;
+  end
+
+  assign coh_delivered_valid_o   = coh_delivered_i && port_valid_q && coh_local_q[port_index_q];
+  assign coh_delivered_domain_o  = tracker_domain[port_index_q];
+  assign coh_delivered_tracker_o = tracker_t'(port_index_q);
+
   // ---------------------------------------------------------------------------
   // Tracker state
   // ---------------------------------------------------------------------------
@@ -625,12 +993,16 @@ module lc_trk
       state_d[t] = state_q[t];
       resp_d[t] = resp_q[t];
       quarantine_d[t] = quarantine_q[t] && !session_reset_i;
+      coh_state_d[t] = coh_state_q[t];
+      coh_has_data_d[t] = coh_has_data_q[t];
 
       unique case (state_q[t])
         TRK_FREE: begin
           if (alloc && (alloc_index == index_t'(t))) begin
             state_d[t] = alloc_ok ? TRK_QUEUED : TRK_DONE;
-            resp_d[t]  = req_i.err;
+            resp_d[t] = alloc_err;
+            coh_state_d[t] = LC_MESI_I;
+            coh_has_data_d[t] = 1'b0;
           end
         end
         TRK_QUEUED: begin
@@ -644,19 +1016,37 @@ module lc_trk
           if (local_hit && (local_index == index_t'(t))) begin
             state_d[t] = TRK_LANDING;
             resp_d[t]  = home_rsp_i.resp;
+            if (home_rsp_i.coh && home_rsp_i.resp == LC_RESP_OKAY) begin
+              coh_state_d[t] = home_rsp_i.state;
+              coh_has_data_d[t] = home_rsp_i.has_data;
+            end
           end else if (sem_hit && (sem_index == index_t'(t))) begin
             state_d[t] = TRK_LANDING;
             resp_d[t]  = sem_rsp_i.resp;
           end
         end
         TRK_PEER: begin
-          if (session_event) begin
+          if (session_reset_i && peer_fresh_i && coh_q[t] &&
+              (coh_op_q[t] inside {LC_COH_WRITE_BACK, LC_COH_EVICT})) begin
+            state_d[t] = TRK_RESEND;
+          end else if (session_event) begin
             state_d[t] = TRK_DONE;
             resp_d[t] = LC_RESP_SLVERR;
             quarantine_d[t] = !session_reset_i;
           end else if (rx_hit && (rx_index == index_t'(t))) begin
             state_d[t] = TRK_LANDING;
             resp_d[t]  = rx_body.resp;
+          end else if (rx_grant_hit && (rx_index == index_t'(t))) begin
+            state_d[t] = TRK_LANDING;
+            resp_d[t]  = grant_body.resp;
+            if (grant_body.resp == LC_RESP_OKAY) coh_state_d[t] = granted_state(grant_body.grant);
+            coh_has_data_d[t] = rx_grant_data;
+          end
+          for (int r = 0; r < ReturnedTrackers; r++) begin
+            if (returned_hit[r] && (returned_index[r] == index_t'(t))) begin
+              state_d[t] = TRK_LANDING;
+              resp_d[t]  = LC_RESP_OKAY;
+            end
           end
         end
         TRK_LANDING: begin
@@ -671,9 +1061,16 @@ module lc_trk
               (burst_pick && (burst_pick_head == index_t'(t)))) begin
             state_d[t] = freed;
           end
+          if (coh_take && (coh_index_q == index_t'(t))) state_d[t] = TRK_PORT;
+        end
+        TRK_PORT: begin
+          if (coh_delivered_i && port_valid_q && (port_index_q == index_t'(t))) state_d[t] = freed;
         end
         TRK_QUARANTINE: begin
           if (session_reset_i) state_d[t] = TRK_FREE;
+        end
+        TRK_RESEND: begin
+          if (tx_first && (tx_tracker == index_t'(t))) state_d[t] = TRK_PEER;
         end
         default: begin
           state_d[t] = TRK_FREE;
@@ -686,13 +1083,17 @@ module lc_trk
     if (!rst_ni) begin
       for (int t = 0; t < NumTrackers; t++) begin
         state_q[t] <= TRK_FREE;
-        resp_q[t]  <= LC_RESP_OKAY;
+        resp_q[t] <= LC_RESP_OKAY;
+        coh_state_q[t] <= LC_MESI_I;
       end
-      quarantine_q <= '0;
+      quarantine_q   <= '0;
+      coh_has_data_q <= '0;
     end else begin
       state_q <= state_d;
       resp_q <= resp_d;
       quarantine_q <= quarantine_d;
+      coh_state_q <= coh_state_d;
+      coh_has_data_q <= coh_has_data_d;
     end
   end
 
@@ -709,9 +1110,9 @@ module lc_trk
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_valid_i(alloc && alloc_ok),
-      .push_list_i (pair_list(alloc_domain, req_i.remote)),
+      .push_list_i (pair_list(alloc_domain, alloc_remote)),
       .push_entry_i(alloc_index),
-      .pop_valid_i ({tx_first, home_xfer}),
+      .pop_valid_i ({tx_first && !tx_resend, home_xfer}),
       .pop_list_i  ({pair_list(tx_domain, 1'b1), pair_list(home_domain, 1'b0)}),
       .nonempty_o  (dispatch_nonempty),
       .head_o      (dispatch_head)
@@ -725,7 +1126,7 @@ module lc_trk
   ) u_order_list (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(alloc),
+      .push_valid_i(alloc && !alloc_coh),
       .push_list_i (pair_list(alloc_domain, req_i.write)),
       .push_entry_i(alloc_index),
       .pop_valid_i ({retire, read_pick}),
@@ -797,7 +1198,7 @@ module lc_trk
 
   a_tx_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      tx_first |-> state_q[tx_tracker] == TRK_QUEUED)
+      tx_first |-> state_q[tx_tracker] == (tx_resend ? TRK_RESEND : TRK_QUEUED))
   else $error("lc_trk: request to the peer from a tracker that is not queued");
 
   // Responses only for waiting trackers
@@ -818,8 +1219,33 @@ module lc_trk
   assert property (@(posedge clk_i) disable iff (!rst_ni) rx_response && !session_event |-> rx_hit)
   else $error("lc_trk: peer response for a tracker that is not waiting on the peer");
 
+  a_grant_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_grant && !session_event |-> rx_grant_hit)
+  else $error("lc_trk: grant for a tracker that is not waiting on the peer");
+
+  for (genvar r = 0; r < ReturnedTrackers; r++) begin : g_returned_check
+    a_returned_waiting :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rx_carries_returns && !session_event && grant_body.returned[r].valid |-> returned_hit[r])
+    else $error("lc_trk: returned tracker number that no write-back or evict holds");
+  end
+
+  a_coh_single_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(req_valid_i && coh_req_valid_i))
+  else $error("lc_trk: line request and coherent request in one cycle");
+
+  a_coh_delivered_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) coh_delivered_i |-> port_valid_q)
+  else $error("lc_trk: coherent response delivered that lc_trk did not hand over");
+
+  a_coh_rsp_turn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      coh_rsp_valid_o |-> time_i.run && time_i.turn_cycle == LastCycle &&
+          tables_i.rsp_owner[turn_next] == coh_rsp_o.domain)
+  else $error("lc_trk: coherent response outside the cycle before its response turn");
+
   a_hold_drained :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_data |-> !hold_valid_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_line |-> !hold_valid_q)
   else $error("lc_trk: received line while a local line is still held");
 
   // Responses only before the domain's response turn
@@ -889,13 +1315,14 @@ module lc_trk
     a_state_legal :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         state_q[t] inside {TRK_FREE, TRK_QUEUED, TRK_HOME, TRK_PEER, TRK_LANDING, TRK_DONE,
-                           TRK_QUARANTINE})
+                           TRK_QUARANTINE, TRK_PORT, TRK_RESEND})
     else $error("lc_trk: illegal tracker state");
 
     // A read waiting for room keeps its tracker until it is selected
     a_read_kept :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        state_q[t] == TRK_DONE && !write_q[t] && !(read_pick && read_head == index_t'(t)) |=>
+        state_q[t] == TRK_DONE && !write_q[t] && !coh_q[t] &&
+            !(read_pick && read_head == index_t'(t)) |=>
             state_q[t] == TRK_DONE)
     else $error("lc_trk: read line released without being selected");
 

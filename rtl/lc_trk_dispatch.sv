@@ -6,7 +6,9 @@
 // request and the packet in the rotation cycle. A partial write to the peer
 // goes out as WMASK and then WR in the next transfer of the domain's channel.
 // A semaphore operation goes to lc_sem, which always takes it, or to the peer
-// as one SEM_OP header packet.
+// as one SEM_OP header packet. Answers to the peer's snoops wait in a queue
+// per domain without a tracker and go ahead of the remote list once every
+// write-back and evict that the cluster issued before them has been sent.
 
 module lc_trk_dispatch
   import lc_pkg::*;
@@ -27,6 +29,7 @@ module lc_trk_dispatch
     /* verilator lint_on UNUSEDSIGNAL */
     input logic link_up_i,
     input logic session_event_i,
+    input logic session_reset_i,
 
     // Request fields, taken at every allocation, failed lines included
     input logic                          alloc_i,
@@ -40,13 +43,30 @@ module lc_trk_dispatch
     input logic                          alloc_sem_i,
     input lc_sem_op_e                    alloc_sem_op_i,
 
+    // Snoop answers from lc_port, taken in the domain's rotation cycle
+    input logic             answer_valid_i,
+    input domain_t          answer_domain_i,
+    input htn_field_t       answer_htn_i,
+    input lc_answer_e       answer_kind_i,
+    input logic             answer_probe_i,
+    input logic       [7:0] answer_releases_i,
+    input line_data_t       answer_data_i,
+
     // Line and partition of every tracker, for the response side
     output line_offset_t [NumTrackers-1:0] line_o,
     output part_id_t     [NumTrackers-1:0] pid_o,
 
     // Tracker state seen by the decision
-    input logic [NumTrackers-1:0] write_i,
-    input logic [NumTrackers-1:0] peer_wait_i,
+    // A write-back or evict to send again after a peer reset, for the
+    // domain of the decision
+    input  logic                  resend_valid_i,
+    input  logic [IndexWidth-1:0] resend_index_i,
+    output logic                  tx_resend_o,
+
+    input logic       [NumTrackers-1:0] write_i,
+    input logic       [NumTrackers-1:0] coh_i,
+    input lc_coh_op_e                   coh_op_i   [NumTrackers],
+    input logic       [NumTrackers-1:0] peer_wait_i,
 
     // Dispatch lists, (domain, remote)
     input logic [PairLists-1:0]                 list_nonempty_i,
@@ -85,15 +105,26 @@ module lc_trk_dispatch
   typedef logic [PairListWidth-1:0] pair_list_t;
   typedef logic [DomainListWidth-1:0] domain_list_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     TX_RD,
     TX_WMASK,
     TX_WR,
-    TX_SEM
+    TX_SEM,
+    TX_ANSWER
   } tx_kind_e;
 
   function automatic pair_list_t pair_list(domain_t domain, logic remote);
     return pair_list_t'({domain, remote});
+  endfunction
+
+  function automatic lc_opcode_e coh_opcode(lc_coh_op_e op);
+    unique case (op)
+      LC_COH_RD_UNIQUE: return LC_OP_RD_UNIQUE;
+      LC_COH_CLEAN_UNIQUE: return LC_OP_CLEAN_UNIQ;
+      LC_COH_WRITE_BACK: return LC_OP_WRITE_BACK;
+      LC_COH_EVICT: return LC_OP_EVICT;
+      default: return LC_OP_RD_SHARED;
+    endcase
   endfunction
 
   // Decision for the domain whose rotation cycle comes next
@@ -137,6 +168,28 @@ module lc_trk_dispatch
     end
   end
 
+  // Snoop answers, per domain in arrival order. The home keeps at most
+  // PeerSnoopLimit snoops of a domain outstanding, so the queue never fills.
+  localparam int unsigned AnswerDepth = PeerSnoopLimit;
+  localparam int unsigned AnswerPtrWidth = $clog2(AnswerDepth);
+  localparam int unsigned AnswerCountWidth = $clog2(AnswerDepth + 1);
+
+  typedef logic [AnswerPtrWidth-1:0] answer_ptr_t;
+
+  typedef struct packed {
+    htn_field_t htn;
+    lc_answer_e kind;
+    logic       probe;
+    logic [7:0] releases;
+  } answer_t;
+
+  logic [NumDomains-1:0] answer_ready;
+  answer_t [NumDomains-1:0] answer_head;
+  answer_ptr_t [NumDomains-1:0] answer_head_ptr;
+  answer_ptr_t [NumDomains-1:0] answer_tail_ptr;
+  logic answer_pop;
+  logic release_sent;
+
   // Heads and what they need. The outbound buffer has one read port, so a
   // local write and a remote write or mask of one domain take turns, except
   // that the WR of a started pair always wins.
@@ -158,6 +211,8 @@ module lc_trk_dispatch
   logic tx_gets_ram;
   logic tx_offer;
   logic ram_contention;
+  logic answer_go;
+  logic resend_go;
 
   always_comb begin
     home_head = list_head_i[pair_list(domain, 1'b0)];
@@ -165,11 +220,20 @@ module lc_trk_dispatch
     remote_head = list_head_i[pair_list(domain, 1'b1)];
     pair_have = pair_valid_q[domain_list_t'(domain)] &&
         peer_wait_i[pair_tracker_q[domain_list_t'(domain)]];
-    tx_have = pair_have || (list_nonempty_i[pair_list(domain, 1'b1)] && link_up_i);
+    answer_go = answer_ready[domain_list_t'(domain)] && link_up_i && !pair_have;
+    resend_go = resend_valid_i && link_up_i && !pair_have && !answer_go;
+    tx_have = pair_have || answer_go || resend_go ||
+        (list_nonempty_i[pair_list(domain, 1'b1)] && link_up_i);
 
     if (pair_have) begin
       tx_tracker = pair_tracker_q[domain_list_t'(domain)];
       tx_kind = TX_WR;
+    end else if (answer_go) begin
+      tx_tracker = remote_head;
+      tx_kind = TX_ANSWER;
+    end else if (resend_go) begin
+      tx_tracker = resend_index_i;
+      tx_kind = write_i[resend_index_i] ? TX_WR : TX_RD;
     end else begin
       tx_tracker = remote_head;
       if (sem_q[remote_head]) tx_kind = TX_SEM;
@@ -240,6 +304,8 @@ module lc_trk_dispatch
   line_offset_t home_line_q;
   part_id_t home_pid_q;
   logic [2:0] home_prot_q;
+  logic home_coh_q;
+  lc_coh_op_e home_op_q;
   logic tx_offer_q;
   domain_t tx_domain_q;
   index_t tx_tracker_q;
@@ -249,6 +315,13 @@ module lc_trk_dispatch
   line_offset_t tx_line_q;
   part_id_t tx_pid_q;
   logic [2:0] tx_prot_q;
+  logic tx_coh_q;
+  lc_coh_op_e tx_op_q;
+  logic tx_resend_q;
+  // The release count only matters to the decision
+  /* verilator lint_off UNUSEDSIGNAL */
+  answer_t tx_answer_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -263,6 +336,7 @@ module lc_trk_dispatch
       tx_kind_q <= TX_RD;
       tx_pair_q <= 1'b0;
       tx_first_q <= '0;
+      tx_resend_q <= 1'b0;
     end else begin
       if (decide) begin
         home_offer_q   <= home_offer;
@@ -288,6 +362,7 @@ module lc_trk_dispatch
         tx_tracker_q <= tx_tracker;
         tx_kind_q <= tx_kind;
         tx_pair_q <= pair_have;
+        tx_resend_q <= resend_go;
       end
 
       if (decide && ram_contention) begin
@@ -298,16 +373,115 @@ module lc_trk_dispatch
 
   always_ff @(posedge clk_i) begin
     if (decide) begin
-      home_line_q <= line_q[home_head];
-      home_pid_q  <= pid_q[home_head];
-      home_prot_q <= prot_q[home_head];
+      home_line_q   <= line_q[home_head];
+      home_pid_q    <= pid_q[home_head];
+      home_prot_q   <= prot_q[home_head];
       home_sem_op_q <= sem_op_q[home_head];
-      tx_line_q   <= line_q[tx_tracker];
-      tx_sem_op_q <= sem_op_q[tx_tracker];
-      tx_pid_q    <= pid_q[tx_tracker];
-      tx_prot_q   <= prot_q[tx_tracker];
+      home_coh_q    <= coh_i[home_head];
+      home_op_q     <= coh_op_i[home_head];
+      tx_line_q     <= line_q[tx_tracker];
+      tx_sem_op_q   <= sem_op_q[tx_tracker];
+      tx_pid_q      <= pid_q[tx_tracker];
+      tx_prot_q     <= prot_q[tx_tracker];
+      tx_coh_q      <= coh_i[tx_tracker];
+      tx_op_q       <= coh_op_i[tx_tracker];
+      tx_answer_q   <= answer_head[domain_list_t'(domain)];
     end
   end
+
+  // Answer queues
+  for (genvar d = 0; d < NumDomains; d++) begin : g_answer
+    answer_t queue_q[AnswerDepth];
+    answer_ptr_t write_q;
+    answer_ptr_t read_q;
+    logic [AnswerCountWidth-1:0] fill_q;
+    logic [7:0] sent_q;
+    logic push;
+    logic pop;
+    logic [7:0] behind;
+
+    assign push = answer_valid_i && answer_domain_i == domain_t'(d);
+    assign pop = answer_pop && tx_domain_q == domain_t'(d);
+    assign answer_head[d] = queue_q[read_q];
+    assign answer_head_ptr[d] = read_q;
+    assign answer_tail_ptr[d] = write_q;
+
+    // The head may go once the releases counted before it have all been sent
+    assign behind = queue_q[read_q].releases - sent_q;
+    assign answer_ready[d] = fill_q != '0 && (behind == '0 || behind[7]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        for (int i = 0; i < AnswerDepth; i++) queue_q[i] <= '0;
+        write_q <= '0;
+        read_q  <= '0;
+        fill_q  <= '0;
+        sent_q  <= '0;
+      end else begin
+        if (session_reset_i) begin
+          write_q <= '0;
+          read_q  <= '0;
+          fill_q  <= '0;
+        end else begin
+          if (push) begin
+            queue_q[write_q] <= '{
+                htn: answer_htn_i,
+                kind: answer_kind_i,
+                probe: answer_probe_i,
+                releases: answer_releases_i
+            };
+            write_q <= write_q + 1'b1;
+          end
+          if (pop) read_q <= read_q + 1'b1;
+          if (push && !pop) fill_q <= fill_q + 1'b1;
+          else if (!push && pop) fill_q <= fill_q - 1'b1;
+        end
+        if (release_sent && tx_domain_q == domain_t'(d)) sent_q <= sent_q + 1'b1;
+      end
+    end
+
+`ifndef SYNTHESIS
+    a_answer_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        push |-> fill_q < AnswerCountWidth'(AnswerDepth) || pop)
+    else $error("lc_trk_dispatch: more than PeerSnoopLimit snoop answers queued in a domain");
+`endif
+  end
+
+  // Dirty lines of the queued answers, by domain and queue entry. As for the
+  // outbound buffer, the line is read again in every held cycle.
+  logic answer_re;
+  logic answer_read_q;
+  logic [DomainWidth+AnswerPtrWidth-1:0] answer_raddr;
+  logic [DomainWidth+AnswerPtrWidth-1:0] answer_raddr_q;
+  line_data_t answer_rdata;
+
+  assign answer_re = decide && answer_go &&
+      answer_head[domain_list_t'(domain)].kind == LC_ANSWER_DIRTY;
+  assign answer_raddr = {domain, answer_head_ptr[domain_list_t'(domain)]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answer_read_q  <= 1'b0;
+      answer_raddr_q <= '0;
+    end else if (time_i.run) begin
+      answer_read_q  <= answer_re;
+      answer_raddr_q <= answer_raddr;
+    end
+  end
+
+  lc_ram_1r1w #(
+      .Depth(MaxDomains * AnswerDepth),
+      .Width(LineWidth)
+  ) u_answer_lines (
+      .clk_i  (clk_i),
+      .we_i   (answer_valid_i && answer_kind_i == LC_ANSWER_DIRTY && !answer_probe_i),
+      .waddr_i({answer_domain_i, answer_tail_ptr[domain_list_t'(answer_domain_i)]}),
+      .wdata_i(answer_data_i),
+      .re_i   (answer_re || (answer_read_q && !time_i.run)),
+      .raddr_i(time_i.run ? answer_raddr : answer_raddr_q),
+      .rdata_o(answer_rdata)
+  );
 
   // Local requests
   assign home_req_valid_o = home_offer_q && time_i.run && (time_i.turn_cycle == home_domain_q) &&
@@ -326,6 +500,8 @@ module lc_trk_dispatch
     home_req_o.line = home_line_q;
     home_req_o.pid = home_pid_q;
     home_req_o.prot = home_prot_q;
+    home_req_o.coh = home_coh_q;
+    if (home_coh_q) home_req_o.coh_op = home_op_q;
     if (home_write_q) begin
       home_req_o.mask = outbound_mask;
       home_req_o.data = outbound_data;
@@ -345,11 +521,15 @@ module lc_trk_dispatch
   lc_req_body_t tx_req_body;
   lc_mask_body_t tx_mask_body;
   lc_sem_body_t tx_sem_body;
+  lc_answer_body_t tx_answer_body;
 
   assign tx_valid_o = tx_offer_q && time_i.run && (time_i.turn_cycle == tx_domain_q) &&
       !session_event_i;
   assign tx_xfer = tx_valid_o && tx_ready_i[tx_domain_q];
-  assign tx_first_o = tx_xfer && !tx_pair_q;
+  assign tx_first_o = tx_xfer && !tx_pair_q && (tx_kind_q != TX_ANSWER);
+  assign tx_resend_o = tx_resend_q;
+  assign answer_pop = tx_xfer && (tx_kind_q == TX_ANSWER);
+  assign release_sent = tx_first_o && tx_coh_q && (tx_op_q inside {LC_COH_WRITE_BACK, LC_COH_EVICT});
   assign tx_domain_o = tx_domain_q;
   assign tx_tracker_o = tx_tracker_q;
 
@@ -364,6 +544,8 @@ module lc_trk_dispatch
     tx_sem_body.sem = tx_line_q[SemWidth-1:0];
     tx_sem_body.pid = tx_pid_q;
     tx_sem_body.op = tx_sem_op_q;
+    tx_answer_body = '0;
+    tx_answer_body.answer = tx_answer_q.kind;
 
     tx_pkt_o = '0;
     tx_pkt_o.domain = tx_domain_q;
@@ -373,8 +555,22 @@ module lc_trk_dispatch
         tx_pkt_o.pkt.opcode = LC_OP_WMASK;
         tx_pkt_o.pkt.body   = tx_mask_body;
       end
+      TX_ANSWER: begin
+        tx_pkt_o.pkt.tracker = tx_answer_q.htn;
+        if (tx_answer_q.probe) begin
+          tx_pkt_o.pkt.opcode = LC_OP_PROBE_RSP;
+        end else if (tx_answer_q.kind == LC_ANSWER_DIRTY) begin
+          tx_pkt_o.pkt.opcode = LC_OP_SNP_RSP_DAT;
+          tx_pkt_o.pkt.body = tx_answer_body;
+          tx_pkt_o.has_data = 1'b1;
+          tx_pkt_o.data = answer_rdata;
+        end else begin
+          tx_pkt_o.pkt.opcode = LC_OP_SNP_RSP;
+          tx_pkt_o.pkt.body   = tx_answer_body;
+        end
+      end
       TX_WR: begin
-        tx_pkt_o.pkt.opcode = LC_OP_WR;
+        tx_pkt_o.pkt.opcode = tx_coh_q ? LC_OP_WRITE_BACK : LC_OP_WR;
         tx_pkt_o.pkt.body = tx_req_body;
         tx_pkt_o.has_data = 1'b1;
         tx_pkt_o.data = outbound_data;
@@ -384,7 +580,7 @@ module lc_trk_dispatch
         tx_pkt_o.pkt.body   = tx_sem_body;
       end
       default: begin
-        tx_pkt_o.pkt.opcode = LC_OP_RD;
+        tx_pkt_o.pkt.opcode = tx_coh_q ? coh_opcode(tx_op_q) : LC_OP_RD;
         tx_pkt_o.pkt.body   = tx_req_body;
       end
     endcase

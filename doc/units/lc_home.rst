@@ -2,9 +2,9 @@ lc_home
 =======
 
 ``lc_home`` serves every access to the memory of this die, from the local
-cluster (through ``lc_trk``) and from the peer (through the link). Requests of
-each domain wait in that domain's own queues and are started only in the
-domain's home turns. A turn gives its owner one read start in turn cycle 0 and
+cluster (through ``lc_trk``) and from the peer (through the link), and is the
+home of the coherent lines this die holds. Requests of each domain wait in that
+domain's own queues and are started only in the domain's home turns. A turn gives its owner one read start in turn cycle 0 and
 one write start in turn cycle 1. Every start sends a label check to
 ``lc_label``. A read's AR goes out in the start cycle and its label result is
 applied when the data is complete. A write's AW and W beats go out three cycles
@@ -12,7 +12,7 @@ after the start, when its label result arrives, so a denied write is sent with
 every strobe low. Finished operations wait in per-domain response queues and
 leave on the rotation channels to ``lc_trk`` and to the transmit queues.
 
-The unit is split into a top level and six children.
+The unit is split into a top level and seven children.
 
 .. list-table::
    :header-rows: 1
@@ -31,6 +31,8 @@ The unit is split into a top level and six children.
      - Write pipeline, AW and W, outstanding writes, B
    * - ``lc_home_rsp``
      - Response queues, reservations, rotation offers
+   * - ``lc_home_coh``
+     - Coherent part: ``lc_sf``, snoops, coherent writes, response hold-back
    * - ``lc_home_fifo``
      - Small flop FIFO
 
@@ -151,6 +153,160 @@ The data of a read answered with SLVERR is zero. A remote read is answered with
 an ``RD_RSP`` data packet and a remote write with a ``WR_RSP`` header packet,
 both carrying the requester's tracker number and ``lc_rsp_body_t``.
 
+Coherent requests
+-----------------
+
+Coherent lines of this die go through the same queues, turns and memory port
+as any other access, and ``lc_home_coh`` adds the snoop filter unit ``lc_sf``
+and everything around it. The protocol is the one of the Coherence document
+and ``lc_sf`` decides every snoop and grant. This section says how the home
+feeds it and carries out its actions.
+
+.. list-table:: Coherent channels of the home
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Port
+     - Dir
+     - Use
+   * - ``home_snp_valid_o``, ``home_snp_o``
+     - out
+     - Local snoop or probe, sent in stage 3 of the operation
+   * - ``home_snp_rsp_valid_i``, ``home_snp_rsp_i``
+     - in
+     - Its answer, taken in the cycle the port delivers it
+   * - ``local_wb_valid_i``, ``local_wb_i``
+     - in
+     - Local write-back handed over in a rotation cycle of its domain
+   * - ``local_wb_free_valid_o``, ``local_wb_free_domain_o``, ``local_wb_free_slot_o``
+     - out
+     - Pulse when a local write-back's B has come back
+   * - ``coh_delivered_valid_i``, ``coh_delivered_domain_i``, ``coh_delivered_tracker_i``
+     - in
+     - Pulse when the cluster has taken a local coherent response
+
+Starts
+~~~~~~
+
+A local coherent request (``coh`` set) waits in its domain's local read queue,
+and a peer ``RD_SHARED``, ``RD_UNIQUE`` or ``CLEAN_UNIQ`` in its domain's remote
+read list, each in arrival order with the plain reads around it. A peer
+``WRITE_BACK`` is kept like a ``WR`` (line RAM at its tracker number, remote
+write list, arrival number) and written whole. A peer ``EVICT`` goes to a queue
+of its domain in ``lc_home_coh``, and local write-backs to a queue of four per
+domain with their line in a RAM of 16 lines.
+
+Every home turn cycle offers ``lc_sf`` at most one operation of the turn's
+owner.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Cycle
+     - Coherent use
+   * - 0
+     - The prepared read, if it is coherent. Its AR, label check and line
+       buffer entry go out only if ``lc_sf`` starts it in the same cycle
+   * - 1
+     - The prepared write: the dirty write of an open transaction first, then
+       the oldest local write-back, then the write heads as before (a peer
+       write-back among them). It goes out only if ``lc_sf`` starts it
+   * - 2
+     - The oldest peer evict of the owner
+   * - 3
+     - Left to ``lc_label`` and the filter sweep
+
+A request that ``lc_sf`` refuses (line busy, table full, sweep) stays at the
+head of its queue and is offered again in a later turn. It holds back only
+its own domain's queue. A coherent read is prepared only while its domain has
+fewer than ``LocalSnoopLimit`` local snoops and ``PeerSnoopLimit`` peer snoops
+outstanding. One read starts per turn and its snoop is counted in stage 3,
+before the domain's next read cycle, so one free place is enough.
+
+A peer read that ``lc_sf`` cancels in stage 1, because its victim is busy,
+has already sent its AR and taken its line buffer entry and response place.
+It waits in a retry queue of its domain and is offered again, ahead of the
+queue heads, in a later read cycle of the domain, with a new label check and
+no new AR. Its data, if back already, waits in the line buffer until the new
+attempt's snoop is answered, and the response is SLVERR if either label check
+denied it. The second result goes only to ``lc_home_coh``, because the line
+buffer takes a label result only while the read is in memory.
+
+Note that a coherent AR waits for the line search of ``lc_sf`` in its start
+cycle. The plain read's AR still leaves from flops and its timing is
+unchanged.
+
+Coherent reads use the line buffer entry and the response queue place of
+their ARID like plain reads. A dirty write uses a label check only to keep the
+write pipeline uniform, and its strobes are never cleared.
+
+Snoops and answers
+~~~~~~~~~~~~~~~~~~
+
+The local snoop leaves on ``home_snp_o`` in stage 3 with the home transaction
+number (HTN). Peer snoops, probes and back-invalidations go into a queue of 16
+per domain and take the domain's rotation cycle on the transmit channel when
+``lc_home_rsp`` offers nothing there. The same channel carries, in this
+order, ``ANSWER_WRITTEN`` packets, snoops and ``COH_DONE`` packets.
+
+A local answer is taken in the cycle the port delivers it and a peer answer in
+the cycle the link delivers it. Both go to ``lc_sf`` as table events. A dirty
+answer's line is kept in the answer store, one line per table entry and
+source. The store has two copies of each source, because a response read and
+a dirty write read can fall in the same cycle for different domains.
+
+Responses
+~~~~~~~~~
+
+A finished coherent read is pushed into its response queue only once every
+snoop of its transaction has been answered. If the data comes back first, its
+line buffer entry waits and is pushed later, one per cycle, in cycles where the
+line buffer pushes nothing. The response carries the grant of stage 3 and, if
+a snoop answer was dirty, the line of the answer store in place of the memory
+data. A local read gets ``M`` when ``lc_sf`` takes dirty peer data as modified
+(write permission and no snoop-shared). A denied read gets SLVERR with zero
+data and state ``I``, and a denied peer read an error of the grant's size.
+
+The table entry of a local read closes after the delivered pulse, and that of
+a peer read when its grant is taken by the transmit queue. Both also wait for
+the dirty write and, after a kept snoop-shared answer, for ``ANSWER_WRITTEN``
+to be in the transmit queue, so every later packet of the line follows it.
+
+Writes and releases
+~~~~~~~~~~~~~~~~~~~
+
+A peer write-back or evict is held in ``lc_sf`` from its arrival, and a local
+write-back from its hand-over. At a write-back's B the hold is released, the
+table entry closes and the peer's tracker number (or the local line slot, by a
+pulse on ``local_wb_free_*``) is returned. An evict releases its hold and
+returns its number in stage 3. Returned numbers wait in two queues per domain,
+one for write-backs and one for evicts, and leave two at a time in
+``COH_DONE`` packets. Coherent writes reserve no response queue place and are
+not dropped by a new session.
+
+Crossing write-backs
+~~~~~~~~~~~~~~~~~~~~
+
+A snoop that misses because the cluster has just given the line up finds the
+write-back held at the home. A local miss is looked up among the holds of its
+domain in the cycle it arrives, and a local write-back found there is read
+from a second copy of the local write line RAM. A peer miss finds a peer
+write-back the same way, read from a copy of the write-back lines kept by
+tracker number. A peer evict found by a miss leaves the answer a plain miss.
+The line read is queued until the answer store's write port is free and then
+goes to ``lc_sf`` as a dirty answer (with ``miss`` set for a peer answer, so an
+answer buffer comes back). The response of the transaction then carries the
+write-back's data like any dirty answer.
+
+The write-back itself stays held and queued. It starts once the transaction
+has closed, goes through the write path with every strobe low, and at its B
+releases its hold and returns its number as usual. For example, a peer
+read-unique of line L snoops the local cluster, the cluster writes L back and
+answers miss, and the port hands the write-back over before the answer. The
+miss takes the line, the grant carries it, the dirty write puts it in memory,
+and the write-back then leaves memory unchanged and frees its line slot.
+
 Sessions
 --------
 
@@ -163,6 +319,14 @@ number whose old read is still in memory waits until that read has returned,
 because both use the same ARID and line buffer entry. While it waits, the
 domain's later remote reads wait behind it, and local reads go ahead. No remote
 response is offered in the cycle of ``session_reset_i``.
+
+A coherent peer read that has started keeps its table entry through the new
+session. Its snoops are still answered and its dirty data is still written,
+but its grant is dropped, and a done event closes the entry once it has left
+the ``lc_sf`` pipeline, one entry per cycle. Until then no read of the new
+session starts on its tracker number. A cancelled peer read waiting for its
+retry holds no entry and is simply forgotten. Peer write-backs and evicts
+already started finish normally, and coherent writes are never marked stale.
 
 Initialization
 --------------
@@ -182,6 +346,29 @@ the AR, AW or W beat until it is taken and loses nothing. No read starts while
 an AR is held, and no write starts while an earlier write still waits between
 its start and its AW. Home turns of every domain are then delayed, so
 isolation is lost, as the interface specification states.
+
+Not built
+---------
+
+The following parts of the coherent home are not built. Each one that a
+test can reach fires an assertion in ``lc_home_coh`` rather than being
+handled silently.
+
+* The error for an untracked request outside recovery (``act.untracked``) and
+  for a peer miss on a ``U`` entry with nothing held. The home acts as
+  ``lc_sf`` decides.
+* Returned tracker numbers riding in grants and errors. They leave only in
+  ``COH_DONE`` packets.
+* Sessions (rule 11 of the Coherence document): coherent requests that have
+  not started, and their responses, are flushed by ``session_reset_i`` like
+  plain ones. A peer write-back flushed from the remote write list keeps its
+  hold, so its line stays blocked. The link layer does not resend coherent
+  packets across a new session either.
+* Peer die reset: the home drops nothing, answers no snoop as a miss and does
+  not start the ``lc_sf`` clearing sweep (rule 12).
+* Home die reset recovery: no recovery mode, no ``ORPHAN_WB`` or
+  ``RECOVERED`` handling (rule 13).
+* The page-tag recall (rules 9 and 10), and the recall entries of ``lc_sf``.
 
 Decisions
 ---------
@@ -203,6 +390,17 @@ decided here.
 * The queue depths are four local reads and four local writes per domain, and
   32, 32, 16 and 16 responses per domain for the four response queues.
 * Faults are reported by ``lc_label`` only. The home adds none.
+* A coherent read's AR and label check leave only if ``lc_sf`` starts it in
+  the same cycle, which puts the line search of ``lc_sf`` in front of the AR.
+* The label check of a read also returns whether a write would be allowed
+  (``write_allow``), which ``lc_sf`` needs for ``E`` and ``M``.
+* A dirty write sends a label check like any write and ignores its result.
+* A merged write-back is written with every strobe low instead of being taken
+  out of its queue, so its release and returned number use the normal path.
+* ``lc_home_coh`` is not split yet. It holds about 1,000 lines of logic,
+  above the 600 that one module should hold. The answer store with the merge
+  path, the write-back and evict queues and the packet queues are the parts
+  to move out.
 
 Checks
 ------
@@ -218,4 +416,10 @@ free, a ``WMASK`` followed by the ``WR`` of its tracker, R data only for reads
 in memory with ``RLAST`` on the fourth beat, B only for outstanding writes,
 responses pushed only into reserved places and offered only in the domain's
 rotation cycle, and never two read responses on the line buffer port in one
-cycle.
+cycle. The coherent part asserts at most ``LocalSnoopLimit`` local and
+``PeerSnoopLimit`` peer snoops outstanding per domain, answers only for
+entries with that snoop outstanding, no filter write and no snoop other than a
+probe in a denied operation, one coherent read per line buffer entry, one
+filter request per cycle, delivery pulses only for open local reads, local
+write-backs only on free slots, each held write-back taken by at most one
+miss, and cancels only of peer reads, within the retry queue.

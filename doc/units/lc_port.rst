@@ -6,9 +6,11 @@ coherent requests under per-domain flags, classifies every AXI burst against
 the window, the partition table and the region table, splits it into line
 requests and hands those to ``lc_trk`` on the rotation channel. On the way
 back it formats read lines into R beats and drives B and coherent answers in
-the response turns of their domain. Each domain has its own read queue, its
-own write staging area and its own coherent queue, so nothing one domain does
-changes the flags, the offers or the response cycles of another.
+the response turns of their domain. It also snoops the cluster for the local
+home and for the peer's home. Each domain has its own read queue, its own
+write staging area, its own coherent queues and its own snoop queues, so
+nothing one domain does changes the flags, the offers or the response cycles
+of another.
 
 .. list-table:: Modules
    :header-rows: 1
@@ -26,7 +28,9 @@ changes the flags, the offers or the response cycles of another.
    * - ``lc_port_rsp``
      - R and B output registers, the queues behind them, room for lc_trk and stall reports
    * - ``lc_port_coh``
-     - Coherent request queues, their SLVERR answers and stall reports
+     - Coherent request classification, the port's own answers, local write-backs, the queue to ``lc_trk``, the coherent response register and stall reports
+   * - ``lc_port_snp``
+     - Snoop queues of the local home and the link, snoop entries, answers to ``lc_home`` and link answers to ``lc_trk``
    * - ``lc_port_pkg``
      - Internal records and the burst walking functions
 
@@ -49,7 +53,7 @@ table lookup and a 4-way select. Every flag is low until ``init_done_i``.
    * - ``s_axi_aw_can_accept_o[d]``
      - No staging line of d is reserved, which means d has no write burst in progress
    * - ``coh_req_can_accept_o[d]``
-     - Fewer than 4 of d's coherent requests wait for their answer
+     - Fewer than 4 of d's coherent requests wait at the port, no write-back of d waits at the port, and one of d's 4 local write-back slots is free
 
 Because an AW is only accepted into an empty staging area, a domain holds at
 most one write burst at a time. Its AW flag falls in the cycle after
@@ -216,16 +220,102 @@ for turn 14, waits and leaves in turn 15. The room flag is low when lc_trk
 selects for turn 15, so a read of domain 1 for turn 15 stays in its tracker,
 and the line selected for turn 16 leaves on the calendar.
 
-Coherent requests are answered with SLVERR, state I, no data and the request's
-tag, in the first cycle of a response turn of their domain. The decision is
-taken in the cycle before the turn, and a request qualifies when it was
-accepted at least four cycles before the turn's first cycle. Requests of one
-domain are answered oldest first, one per turn, so a request that arrives
-while an older one is waiting is answered in a later turn than the first
-qualifying one. An answer is issued only when the response register is free
-or its answer is being taken in that cycle. A held answer therefore delays
-later answers of every domain to later turns of their own domain, and they
-stay in their queues meanwhile. ``coh_snp_valid_o`` is always low.
+Coherent requests
+-----------------
+
+A coherent request is classified like an AXI burst, in two registered stages
+shared by all domains: the region compare in the cycle after acceptance, the
+lowest-numbered match in the next. The first matching row of the interface's
+classification table gives the error, and a reserved ``op`` (5 to 7) gives
+SLVERR before anything else. In that second cycle the request goes to one of
+two queues of its domain, each of 4 entries:
+
+* The answer queue holds what the port answers itself: classification errors,
+  evicts of lines homed here and write-backs of lines homed here.
+* The tracker queue holds everything else. Its head is offered to ``lc_trk``
+  on the coherent request channel in the domain's rotation cycle and taken on
+  the line request's ready, because both need a free tracker. When the domain
+  also has a line request to offer, the two alternate.
+
+``coh_req_can_accept_o[d]`` counts a request from acceptance until it is
+answered here or taken by ``lc_trk``, so the two queues never hold more than
+4 together. A write-back's line is kept in one register per domain from
+acceptance until it is handed to ``lc_home`` or taken by ``lc_trk``, and the
+flag stays low meanwhile. A domain therefore holds one write-back at the port
+at a time, which keeps 2,048 bits of flops instead of a RAM.
+
+A write-back of a line homed here is handed to ``lc_home`` on the local
+write-back channel in the first rotation cycle of its domain after
+classification, naming the lowest free slot of the domain. The slot stays
+taken until ``lc_home`` frees it, and the flag is low while all 4 slots of the
+domain are taken. The slot is never waited for after acceptance, because the
+flag already required a free one.
+
+The port's answers leave oldest first, at most one per response turn of the
+domain, in the turn's first cycle. The decision is taken in the cycle before
+the turn, for the head of the domain's answer queue. An error or an evict
+qualifies once it was accepted four cycles before the turn, and a write-back
+eight cycles before and only after its hand-over, which the rotation
+guarantees by then while the calendar runs.
+
+A turn without a port answer is offered to ``lc_trk``: ``coh_line_rsp_ready_o[d]``
+is high in turn cycle 3 before a response turn of d when the response
+register is free (or being emptied) and the answer queue issues nothing in
+that turn. A response taken from ``lc_trk`` is loaded into the same register
+and goes out in the turn's first cycle. When the cluster takes it, the port
+pulses ``coh_line_delivered_o``, which ``lc_trk`` turns into the delivery
+pulse to ``lc_home``. A held response keeps the register, so later answers of
+every domain wait in their queues and ``lc_trk`` keeps its responses, as for
+R and B.
+
+For example, with the default tables domain 0 owns response turns 3, 8, 13
+and 18. An evict of a line homed here accepted in frame cycle 9 is classified
+in cycle 11, qualifies for turn 8 (cycle 32) and leaves then, and a read-shared
+accepted in the same cycle goes to ``lc_trk`` in frame cycle 12 at the
+earliest.
+
+Snoops
+------
+
+``lc_port_snp`` keeps two snoop queues per domain: 8 entries for ``lc_home``
+(``LocalSnoopLimit``) and 16 for the link (``PeerSnoopLimit``). In each cycle
+with ``time_i.run`` high, the domain whose rotation cycle it is may issue one
+item. A home snoop is always ready. A link snoop is ready once the cluster has
+taken every grant of the domain from the peer that reached ``lc_trk`` before
+the snoop. ``lc_trk`` gives each link snoop the count of such grants and
+counts the grants taken, both modulo 256, and the snoop waits while the first
+count is ahead. When both queues have a ready item they alternate.
+
+An issued item takes the domain's next 6-bit serial number, which is also bits
+5:0 of the snoop ``id`` (bits 7:6 are the domain), and the entry of its
+domain's table named by the serial's low 4 bits. A probe takes a serial and an
+entry but is not driven on ``coh_snp_o``. The cluster's answer is matched by
+``id`` while the entry is open, from the cycle after issue to the end of the
+snoop bound (issue + 32), and the entry closes then. An answer that matches
+nothing is ignored and flagged by an assertion, and a missing one reads as a
+miss. Dirty lines are written into one of two RAMs of 64 lines (domain and
+entry), one for home snoops and one for link snoops, so the two answer paths
+never need the same read port.
+
+The answer to ``lc_home`` leaves exactly ``SnoopAnswerDelay`` (40) cycles after
+issue. Its line is read in the cycle before from the home RAM, and the entry
+is freed.
+
+A link answer is built three cycles after the bound, when any request the
+cluster issued up to the bound has been classified. It waits in a queue of 4
+per domain with the count of the domain's write-backs and evicts to the peer
+classified so far, and leaves on the coherent request channel in the domain's
+next rotation cycle, ahead of any coherent or line request, because a request
+may be waiting for a tracker while the peer's home waits for the answer. Its
+line is read from the link RAM in the cycle before, and the entry is freed
+when ``lc_trk`` takes the answer. ``lc_trk`` holds the answer back until it has
+sent that many write-backs and evicts of the domain, so a write-back that the
+cluster issued before a miss answer reaches the home first.
+
+For example, a link snoop of domain 1 issued in frame cycle 5 closes in cycle
+37 and is built into the answer queue in cycle 40. Its line could not be read
+in cycle 40 for turn cycle 1 of cycle 41, so it leaves for ``lc_trk`` in cycle
+45.
 
 Stall reports
 -------------
@@ -235,8 +325,9 @@ answers raises one of ``stall_fault_valid_o[2:0]`` (0 R, 1 B, 2 coherent) in
 the cycle after the run's first cycle. The report has kind ``PORT`` and the
 domain, partition ID and line of the request whose response was held in that
 first cycle. lc_trk carries the partition ID and line of every read line and
-write completion in ``lc_line_rsp_t``, and the coherent queue keeps them for
-each request (address bits 27:6). We keep a copy of these fields next to each
+write completion in ``lc_line_rsp_t``, the coherent answer queue keeps them
+for each request (address bits 27:6), and ``lc_trk`` carries them in
+``lc_coh_line_rsp_t``. We keep a copy of these fields next to each
 output register, loaded with it, so the report needs no lookup. ``lc_bridge``
 wires the three reports to fault sources 2 to 4 of ``lc_cfg``, after the
 failed-burst report of source 0 and ``lc_label``.
@@ -254,6 +345,15 @@ presented must go onto the port at once, which checks that a stall ends and
 that the channel returns to the calendar. ``lc_port_coh`` checks that no
 answer is issued over a held one. The turn checks of both modules stop after
 the first stall.
+
+``lc_port_coh`` also checks that ``lc_home`` frees only slots in use, that a
+hand-over always finds a free slot and that ``lc_trk`` presents a coherent
+response only in the cycle before a response turn of its domain.
+``lc_port_snp`` checks that the home and link queues never overflow, that an
+entry is never reused while busy, that every snoop is answered once within
+the bound, that a snoop leaves only in its domain's rotation cycle and with
+``coh_snp_ready_i`` high, and that link answers never pile up (which only a
+calendar hold with link answers in flight could cause).
 
 Timing
 ------
@@ -273,7 +373,11 @@ Decisions
 These points are not fixed by the interface specification.
 
 * A write staging area has 65 entries, for the 65-line burst described above.
-* The read queue holds 4 bursts per domain and the coherent queue 4 requests per domain.
+* The read queue holds 4 bursts per domain, and the two coherent queues hold 4 requests per domain together.
+* A domain holds one coherent write-back at the port at a time.
+* Coherent classification errors write no fault log entry.
+* A snoop answer that matches no open entry is ignored, and a snoop with no answer at the bound counts as a miss. ``coh_snp_ready_i`` is not looked at.
+* Home and link snoops of a domain alternate when both are ready.
 * A fault is reported when the failed burst's first line leaves for lc_trk.
 * Region class 3 gives SLVERR.
 * A semaphore burst of any other shape is a classification error, so a fault is logged once per burst like the other region errors.
@@ -282,3 +386,16 @@ These points are not fixed by the interface specification.
 * Bytes outside the mask of a write line request are zero, and read line requests carry zero mask and data.
 * The R queue holds two lines, the line being sent and one more, and the B queue one completion. These are the least that keep the room flags high at the calendar's pace, because the line being sent still counts in turn cycle 2.
 * A stall is reported once per run of stall cycles and channel, not once per late response.
+
+Not built
+---------
+
+These parts of the coherent port are not built yet.
+
+* Answer buffers. A dirty answer to a snoop-shared from the link is sent once
+  and not kept, and ``ANSWER_WRITTEN`` is not taken. The home side counts its
+  buffers by itself, so normal operation does not need them, but nothing is
+  left to resend after a home die reset.
+* Kept answers resent as ``ORPHAN_WB`` after a peer die reset, and
+  ``COH_RECOVERY`` with the ``RECOVERED`` message. The register is not
+  decoded by ``lc_cfg``. ``lc_trk`` resends write-backs and evicts.

@@ -50,13 +50,19 @@ have two requests outstanding.
      - Local response or semaphore answer (``LANDING``)
    * - ``PEER``
      - Waiting for the peer
-     - ``RD_RSP``, ``WR_RSP`` or ``SEM_RSP`` (``LANDING``), session event (``DONE`` with SLVERR)
+     - ``RD_RSP``, ``WR_RSP``, ``SEM_RSP``, a grant or a returned tracker number (``LANDING``), session event (``DONE`` with SLVERR, or ``RESEND`` for a coherent release after a peer die reset)
    * - ``LANDING``
      - Response taken, read data being written
      - Always the next cycle (``DONE``)
    * - ``DONE``
      - Complete, waiting for its turn in the response order
-     - Presentation of a read or of a B, or retirement of a write line that is not the last of its burst
+     - Presentation of a read or of a B, or retirement of a write line that is not the last of its burst. A coherent tracker leaves when the port takes its response (``PORT``)
+   * - ``PORT``
+     - Coherent response held by the port
+     - The cluster takes it (``FREE``, or ``QUARANTINE``)
+   * - ``RESEND``
+     - Coherent write-back or evict to send again after a peer die reset
+     - Its packet to ``lc_sched`` (``PEER``)
    * - ``QUARANTINE``
      - Answered after a link-down timeout, number kept out of use
      - ``session_reset_i`` (``FREE``)
@@ -77,6 +83,8 @@ counted modulo 4 and every action needs ``time_i.run``, except the pick).
      - Line request transfer, local request and packet transfers, local response transfer, write line retirement
    * - d + 1
      - Free tracker pick for the next rotation
+   * - 1, when d owns the next response turn
+     - Choice of the next coherent response, inbound buffer read
    * - 2, when d owns the next response turn
      - Selection of the next read line and B when the port has room, inbound buffer read
    * - 3, when d owns the next response turn
@@ -233,6 +241,78 @@ turn cycle 3 with ``burst_last`` set and zero ``beats``, ``lane`` and ``data``.
 Its ``line`` and ``pid`` are those of the burst's last line. A B that finds no
 room stays at the head of the B list for the next response turn of s.
 
+Coherent requests
+-----------------
+
+Coherent requests come from ``lc_port`` on their own rotation channel
+(``lc_coh_line_req_t``) and take a tracker of their domain on the same
+``req_ready_o`` as line requests. The port never offers both in one cycle. A
+coherent tracker keeps its kind, tag and destination in flops, goes into its
+domain's local or remote dispatch list like a read, and never enters the read
+and write order lists.
+
+.. list-table:: Coherent requests after dispatch
+   :header-rows: 1
+
+   * - Request
+     - Sent as
+     - Completed by
+   * - Read-shared, read-unique, clean-unique of a line homed here
+     - ``home_req_o`` with ``coh`` set and ``coh_op``, no data
+     - The local coherent response (state, ``has_data``, line)
+   * - Read-shared, read-unique, clean-unique to the peer
+     - ``RD_SHARED``, ``RD_UNIQUE``, ``CLEAN_UNIQ`` header packet
+     - ``COH_RSP`` or ``COH_RSP_DAT`` for the tracker
+   * - Write-back to the peer
+     - ``WRITE_BACK`` data packet, the line from the outbound buffer
+     - Its number returned in a grant, error or ``COH_DONE``
+   * - Evict to the peer
+     - ``EVICT`` header packet
+     - Its number returned in a grant, error or ``COH_DONE``
+
+A grant sets the response state: ``S`` for grant ``S``, ``E`` for ``E`` and
+for unique without data, and ``I`` with ``has_data`` 0 when the response is
+not OKAY. ``has_data`` is set only for ``COH_RSP_DAT`` with OKAY, whose line
+goes into the inbound buffer like an ``RD_RSP``. A returned number completes a
+write-back or evict with OKAY and state ``I``. Both returned numbers of a
+packet and its grant are taken in the same cycle.
+
+Responses to the port are chosen in turn cycle 1 before a response turn of
+s, one per turn. Grants from the peer of s wait in a list in arrival order,
+because a snoop from the peer must not reach the cluster before a grant that
+arrived ahead of it. Local responses and completed write-backs and evicts
+need no order and are found by a lowest-number pick, like the free tracker
+pick. When both have a response ready they alternate. The line is read from
+the inbound buffer in turn cycle 1, when its read port is otherwise idle, and
+kept in a register. In turn cycle 3 the response is offered on
+``coh_rsp_valid_o``, and the tracker goes to ``PORT`` if
+``coh_rsp_ready_i[s]`` is high. Otherwise it stays ``DONE`` and is chosen
+again for a later turn. When the port reports with ``coh_delivered_i`` that
+the cluster took it, the tracker is freed, and for a local request
+``coh_delivered_valid_o`` names the domain and tracker to ``lc_home`` in the
+same cycle. The port holds at most one of our responses, so one register
+remembers which tracker it is.
+
+Snoops from the peer
+--------------------
+
+``SNP_SHARED``, ``SNP_INV`` and ``PROBE`` go to the port on ``link_snp_o`` in
+the cycle they are delivered, with the number of grants of their domain from
+the peer that have arrived so far (``link_snp_grants_o``). The port compares
+it with ``grants_delivered_o``, the number of those grants the cluster has
+taken. Both count modulo 256, which is enough because a domain never has more
+than 128 grants waiting.
+
+Answers come back on the coherent request channel with ``answer`` set and
+need no tracker. They wait in a queue of 16 per domain (``PeerSnoopLimit``),
+and a dirty line goes into a RAM of 64 lines. Dispatch offers the queue's head
+ahead of the remote list once the number of write-backs and evicts of the
+domain sent to the peer has reached the count the answer carries, never
+between a ``WMASK`` and its ``WR``, and only while the link is up. The packet
+is ``SNP_RSP`` with the answer, ``SNP_RSP_DAT`` with the line, or
+``PROBE_RSP``, with the home transaction number in the tracker field. A new
+session empties the answer queues.
+
 Sessions
 --------
 
@@ -244,6 +324,17 @@ number and clears the marks of those not yet released. A tracker counts as
 sent to the peer from its first packet, so a ``WMASK`` without its ``WR`` is
 completed too, and the ``WR`` is abandoned. Trackers in ``QUEUED`` are not
 touched and are dispatched once the link is up.
+
+A new session with ``peer_fresh_i`` set, which means the peer die was reset,
+sends coherent write-backs and evicts in ``PEER`` again instead of completing
+them. They go to ``RESEND``, and in every rotation a pick registered two cycles
+before the domain's rotation cycle offers the lowest-numbered one of the
+domain to dispatch, after the snoop answers and ahead of the remote list. A
+write-back's line is still in the outbound buffer. The resent packet returns
+the tracker to ``PEER``, where the returned number completes it as usual.
+Other coherent trackers follow the rules above, so a link-down timeout
+completes a coherent request sent to the peer with SLVERR. This is a departure from the
+interface specification, see `Not built`_.
 
 ``tx_valid_o`` is held low in a cycle with either session input high, so no
 packet enters a transmit queue in the cycle it is emptied. A peer response
@@ -271,9 +362,15 @@ Storage
    * - State, response, flags
      - trackers x 9 bits
      - Flops with reset
-   * - List links (dispatch, order, B)
-     - 3 x trackers x 7 bits
+   * - List links (dispatch, order, B, peer grants)
+     - 4 x trackers x 7 bits
      - Flops, written before they are followed
+   * - Coherent fields (kind, tag, state, flags)
+     - trackers x 17 bits
+     - Flops
+   * - Snoop answer lines
+     - 4 domains x 16 x 512 bits
+     - ``lc_ram_1r1w``, written when the port hands an answer over, read in turn cycle d - 1
 
 Decisions
 ---------
@@ -298,6 +395,17 @@ decided here.
 * Write completions carry zero ``beats``, ``lane`` and ``data``.
 * A response without room waits in its tracker rather than in a buffer of its
   own, so the space for waiting responses is the domain's trackers.
+* Coherent responses of a domain are not in request order. Peer grants keep
+  their arrival order, and the rest are taken lowest number first.
+* A snoop from the peer waits only for the grants from the peer, not for
+  local responses or release completions, because only a grant can hand the
+  cluster a copy of a line homed at the peer.
+* A snoop answer waits only for the write-backs and evicts issued before it,
+  not for earlier reads. Note that it also waits while such a release has no
+  tracker yet. A domain whose trackers are all held by reads that the peer's
+  home holds back (a recall does) could then deadlock.
+* Coherent requests to the peer carry zero AXI protection bits, because the
+  coherent port has none.
 
 Checks
 ------
@@ -312,3 +420,22 @@ domain's response turn. Every read line and write completion is numbered per
 domain at allocation, and the selection must follow those numbers without a
 gap, which checks that a response waiting for room is neither lost nor
 overtaken, and a ``DONE`` read keeps its tracker until it is selected.
+
+The coherent checks add grants and returned numbers only for coherent
+trackers waiting on the peer, no line and coherent request in one cycle, a
+delivery report only for a response the port holds, coherent responses only
+before their domain's response turn, and a snoop answer queue that never
+overflows.
+
+Not built
+---------
+
+* Coherent requests are completed with SLVERR by a link-down timeout and by
+  a new session, like any request to the peer. The interface requires them
+  to survive a timeout. That needs the link layer to keep each domain's
+  transmit queue and replay buffer across a new session and to resume from
+  the expected sequence numbers in the training exchange, which ``lc_sched``,
+  ``lc_rply`` and ``lc_lctl`` do not do.
+* After a peer die reset, nothing is sent as ``ORPHAN_WB`` or
+  ``RECOVERED``, and the recovery register is not decoded.
+* ``ANSWER_WRITTEN`` is received and ignored.

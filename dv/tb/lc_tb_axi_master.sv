@@ -1,4 +1,4 @@
-// Cluster model: per-domain request queues on the AXI4 and coherent ports
+// Cluster model: per-domain request queues on the AXI4 port
 
 module lc_tb_axi_master
   import lc_pkg::*;
@@ -46,23 +46,10 @@ module lc_tb_axi_master
     input  logic [  3:0] ar_can_accept_i,
     input  logic [  3:0] aw_can_accept_i,
 
-    output logic        coh_req_valid_o,
-    input  logic        coh_req_ready_i,
-    output lc_coh_req_t coh_req_o,
-    input  logic [ 3:0] coh_req_can_accept_i,
-    input  logic        coh_rsp_valid_i,
-    output logic        coh_rsp_ready_o,
-    input  lc_coh_rsp_t coh_rsp_i,
-    input  logic        coh_snp_valid_i,
-    output logic        coh_snp_ready_o,
-    output logic        coh_snp_rsp_valid_o,
-    output lc_snp_rsp_t coh_snp_rsp_o,
-
     // Domain of each presented transfer, for the port trace
     output logic [1:0] ar_domain_o,
     output logic [1:0] aw_domain_o,
-    output logic [1:0] w_domain_o,
-    output logic [1:0] coh_domain_o
+    output logic [1:0] w_domain_o
 );
 
   typedef struct {
@@ -74,11 +61,9 @@ module lc_tb_axi_master
   bit       aw_forced;
   lc_tb_txn ar_current;
   lc_tb_txn aw_current;
-  lc_tb_txn coh_current;
   wbeat_t   wbeats[$];
   int       ar_turn;
   int       aw_turn;
-  int       coh_turn;
   bit       was_reset;
   int       reported;
   bit       aw_early;
@@ -103,22 +88,14 @@ module lc_tb_axi_master
     reported++;
   endfunction
 
-  // Coherent responses and snoops are always taken at once
-  assign coh_rsp_ready_o = 1'b1;
-  assign coh_snp_ready_o = 1'b1;
-  assign coh_snp_rsp_valid_o = 1'b0;
-  assign coh_snp_rsp_o = '0;
-
   initial begin
     reported = 0;
     ar_turn = 0;
     aw_turn = 0;
-    coh_turn = 0;
     was_reset = 1'b0;
     arvalid_o = 1'b0;
     awvalid_o = 1'b0;
     wvalid_o = 1'b0;
-    coh_req_valid_o = 1'b0;
     rready_o = 1'b1;
     bready_o = 1'b1;
     stalls_on = 1'b0;
@@ -237,13 +214,10 @@ module lc_tb_axi_master
       arvalid_o = 1'b0;
       awvalid_o = 1'b0;
       wvalid_o = 1'b0;
-      coh_req_valid_o = 1'b0;
       if (ar_current != null) env().release_lines(ar_current);
       if (aw_current != null) env().release_lines(aw_current);
-      if (coh_current != null) env().release_lines(coh_current);
       ar_current = null;
       aw_current = null;
-      coh_current = null;
       wbeats.delete();
       aw_early = 1'b0;
       w_early_beat = 1'b0;
@@ -332,20 +306,6 @@ module lc_tb_axi_master
         wlast_o = aw_current.beats() == 1;
         w_domain_o = 2'(aw_current.domain);
       end
-
-      if (coh_current == null) begin
-        coh_current = choose(2, coh_req_can_accept_i, coh_turn);
-        if (coh_current != null) coh_current.present_cycle = cycle_now;
-      end
-      coh_req_valid_o = coh_current != null;
-      if (coh_current != null) begin
-        coh_req_o.op = lc_coh_op_e'(coh_current.coh_op);
-        coh_req_o.tag = coh_current.tag;
-        coh_req_o.addr = coh_current.addr;
-        coh_req_o.pid = coh_current.pid;
-        coh_req_o.data = '0;
-        coh_domain_o = 2'(coh_current.domain);
-      end
     end
   end
 
@@ -411,17 +371,6 @@ module lc_tb_axi_master
         end
       end
 
-      if (coh_req_valid_o && coh_current != null) begin
-        if (coh_req_ready_i != coh_req_can_accept_i[coh_current.domain])
-          complain($sformatf("coh_req_ready %0d differs from coh_req_can_accept[%0d]",
-                             coh_req_ready_i, coh_current.domain));
-        if (coh_req_ready_i) begin
-          void'(env().coh_q[Die][coh_current.domain].pop_front());
-          env().on_accept(coh_current, c);
-          coh_current = null;
-        end
-      end
-
       // A stalled response holds its valid and payload until it is taken
       if (r_waiting && !(rvalid_i && {rid_i, rdata_i, rresp_i} == r_held))
         complain($sformatf("R beat id %02h withdrawn or changed while RREADY was low", r_held[137:130]));
@@ -446,18 +395,13 @@ module lc_tb_axi_master
 
       if (rvalid_i && rready_o) env().on_r(Die, rid_i, rdata_i, rresp_i, rlast_i, c);
       if (bvalid_i && bready_o) env().on_b(Die, bid_i, bresp_i, c);
-      if (coh_rsp_valid_i)
-        env().on_coh_rsp(Die, coh_rsp_i.tag, coh_rsp_i.resp, coh_rsp_i.state,
-                         coh_rsp_i.has_data, c);
-      if (coh_snp_valid_i) complain("snoop issued although coherence is not built");
     end
   end
 
 `ifndef SYNTHESIS
   // Rules of the cluster side
   responses_taken :
-  assert property (@(posedge clk_i) (stalls_on || (rready_o && bready_o)) && coh_rsp_ready_o &&
-                   coh_snp_ready_o)
+  assert property (@(posedge clk_i) stalls_on || (rready_o && bready_o))
   else tb_error($sformatf("sys%0d cluster%0d: a response ready dropped", Sys, Die));
 
   ar_under_flag :
@@ -469,11 +413,6 @@ module lc_tb_axi_master
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    awvalid_o && !aw_forced |-> aw_can_accept_i[aw_domain_o])
   else tb_error($sformatf("sys%0d cluster%0d: AW presented without its flag", Sys, Die));
-
-  coh_under_flag :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   coh_req_valid_o |-> coh_req_can_accept_i[coh_domain_o])
-  else tb_error($sformatf("sys%0d cluster%0d: coherent request presented without its flag", Sys, Die));
 
   ar_id_names_domain :
   assert property (@(posedge clk_i) disable iff (!rst_ni) arvalid_o |-> arid_o[7:6] == ar_domain_o)

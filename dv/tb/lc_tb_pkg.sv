@@ -130,6 +130,12 @@ package lc_tb_pkg;
     logic         coh_rsp;
     logic [7:0]   coh_tag;
     logic [1:0]   coh_resp;
+    logic [1:0]   coh_state;
+    logic [63:0]  coh_data;
+    logic         coh_snp;
+    logic         coh_snp_op;
+    logic [47:0]  coh_snp_addr;
+    logic         coh_answer;
     logic         m_ar;
     logic [7:0]   m_ar_id;
     logic [47:0]  m_ar_addr;
@@ -856,6 +862,35 @@ package lc_tb_pkg;
       return result;
     endfunction
 
+    // Response code of a coherent request that the requesting die's port
+    // answers itself: classification errors, and write-backs and evicts of
+    // lines homed on that die. A write-back's first response turn starts at
+    // least eight cycles after acceptance. Requests served by a home return
+    // -1, because this model has no coherent reference.
+    function int coh_expect(int die, bit [47:0] addr, bit [3:0] pid, bit [2:0] op,
+                            output int min_delay);
+      lc_tb_die_cfg c;
+      bit [15:0] page;
+      int hit;
+      c = cfg[die];
+      min_delay = 4;
+      if (op > 3'd4) return int'(RespSlverr);
+      if (addr < c.window_base || longint'(addr - c.window_base) >= WindowBytes)
+        return int'(RespDecerr);
+      page = 16'((addr - c.window_base) >> 12);
+      hit = -1;
+      for (int r = 0; r < 16; r++)
+        if (hit < 0 && c.region[r].valid && c.region[r].base <= page && page <= c.region[r].limit)
+          hit = r;
+      if (hit < 0) return int'(RespDecerr);
+      if (!c.partition[pid].valid || c.region[hit].cls != ClassCoherent ||
+          !c.region[hit].domains[c.partition[pid].domain])
+        return int'(RespSlverr);
+      if (int'(c.region[hit].home) != die || op < 3'd3) return -1;
+      if (op == 3'd3) min_delay = 8;
+      return int'(RespOkay);
+    endfunction
+
     function bit label_allows(int home, bit [3:0] pid, bit [15:0] page, bit write,
                               input lc_tb_die_cfg use_cfg = null);
       lc_tb_die_cfg c;
@@ -1436,6 +1471,8 @@ package lc_tb_pkg;
                              longint cycle);
       lc_tb_txn t;
       int d;
+      int min_delay;
+      int expected;
       d = int'(rtag[7:6]);
       record_rsp(die, d, cycle, 0, 2);
       if (coh_out[die][d].size() == 0) begin
@@ -1447,18 +1484,25 @@ package lc_tb_pkg;
       if (rtag != t.tag)
         tb_error($sformatf(
                  "%s die%0d: coherent response tag %02h, expected %02h", tag(), die, rtag, t.tag));
-      if (resp != RespSlverr || state != 2'd0 || has_data)
+      expected = model.coh_expect(die, t.addr, t.pid, t.coh_op, min_delay);
+      if (expected < 0)
+        tb_error($sformatf("%s die%0d: coherent response tag %02h to a request this testbench cannot predict",
+                           tag(), die, rtag));
+      else if (resp != 2'(expected) || state != 2'd0 || has_data)
         tb_error($sformatf(
-                 "%s die%0d: coherent response resp %s state %0d data %0d, expected SLVERR, I, no data",
+                 "%s die%0d: coherent response resp %s state %0d data %0d, expected %s, I, no data",
                  tag(),
                  die,
                  resp_name(
                      resp
                  ),
                  state,
-                 has_data
+                 has_data,
+                 resp_name(
+                     2'(expected)
+                 )
                  ));
-      if (cycle - t.accept_cycle < 4)
+      if (cycle - t.accept_cycle < min_delay)
         tb_error($sformatf(
                  "%s die%0d: coherent response %0d cycles after the request",
                  tag(),

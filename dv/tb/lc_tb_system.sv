@@ -143,6 +143,7 @@ module lc_tb_system
     logic [             1:0] aw_domain;
     logic [             1:0] w_domain;
     logic [             1:0] coh_domain;
+    logic [             1:0] coh_answer_domain;
 
     lc_bridge u_bridge (
         .clk_i                (clk_i),
@@ -291,6 +292,17 @@ module lc_tb_system
         .rlast_i             (s_rlast),
         .ar_can_accept_i     (ar_can_accept),
         .aw_can_accept_i     (aw_can_accept),
+        .ar_domain_o         (ar_domain),
+        .aw_domain_o         (aw_domain),
+        .w_domain_o          (w_domain)
+    );
+
+    lc_tb_coh_cluster #(
+        .Sys(Sys),
+        .Die(die)
+    ) u_coh_cluster (
+        .clk_i               (clk_i),
+        .rst_ni              (rst_n[die]),
         .coh_req_valid_o     (coh_req_valid),
         .coh_req_ready_i     (coh_req_ready),
         .coh_req_o           (coh_req),
@@ -300,12 +312,11 @@ module lc_tb_system
         .coh_rsp_i           (coh_rsp),
         .coh_snp_valid_i     (coh_snp_valid),
         .coh_snp_ready_o     (coh_snp_ready),
+        .coh_snp_i           (coh_snp),
         .coh_snp_rsp_valid_o (coh_snp_rsp_valid),
         .coh_snp_rsp_o       (coh_snp_rsp),
-        .ar_domain_o         (ar_domain),
-        .aw_domain_o         (aw_domain),
-        .w_domain_o          (w_domain),
-        .coh_domain_o        (coh_domain)
+        .coh_domain_o        (coh_domain),
+        .answer_domain_o     (coh_answer_domain)
     );
 
     lc_tb_mem #(
@@ -430,6 +441,18 @@ module lc_tb_system
         t[d].coh_rsp = 1'b1;
         t[d].coh_tag = coh_rsp.tag;
         t[d].coh_resp = coh_rsp.resp;
+        t[d].coh_state = coh_rsp.state;
+        t[d].coh_data = coh_rsp.has_data ? coh_rsp.data[63:0] : '0;
+      end
+      if (coh_snp_valid) begin
+        d = int'(coh_snp.domain);
+        t[d].coh_snp = 1'b1;
+        t[d].coh_snp_op = coh_snp.op;
+        t[d].coh_snp_addr = coh_snp.addr;
+      end
+      if (coh_snp_rsp_valid) begin
+        d = int'(coh_answer_domain);
+        t[d].coh_answer = 1'b1;
       end
       if (m_arvalid && m_arready) begin
         d = int'(cfg.group_owner[m_arid[6:3]]);

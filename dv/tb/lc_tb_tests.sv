@@ -975,13 +975,21 @@ package lc_tb_tests_pkg;
       foreach (list[i]) envs[0].push(list[i]);
       wait_txns(list, 20000, "memory errors");
 
-      // Coherent requests are answered SLVERR, state I, without data
+      // Coherent requests that the port answers itself: every kind from the
+      // domains the region does not allow, reserved kinds, and write-backs and
+      // evicts of lines homed on the requesting die
       list.delete();
-      for (int die = 0; die < 2; die++)
-        for (int d = 0; d < 4; d++)
+      for (int die = 0; die < 2; die++) begin
+        for (int d = 1; d < 4; d++)
           for (int op = 0; op < 5; op++)
             list.push_back(make_coh(
                            0, die, window_addr(0, die, PageCoherent, 64 * op), 4'(d), 3'(op)));
+        for (int op = 5; op < 8; op++)
+          list.push_back(make_coh(
+                         0, die, window_addr(0, die, PageCoherent, 64 * op), 4'd0, 3'(op)));
+      end
+      list.push_back(make_coh(0, 0, window_addr(0, 0, PageCoherent, 64 * 8), 4'd0, 3'd3));
+      list.push_back(make_coh(0, 0, window_addr(0, 0, PageCoherent, 64 * 9), 4'd0, 3'd4));
       foreach (list[i]) envs[0].push(list[i]);
       wait_txns(list, 20000, "coherent requests");
       check_cal = 1'b1;

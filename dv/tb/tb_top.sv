@@ -4,6 +4,7 @@ module tb_top;
   import lc_tb_pkg::*;
   import lc_tb_tests_pkg::*;
   import lc_tb_port_tests_pkg::*;
+  import lc_tb_coh_tests_pkg::*;
   import lc_tb_sem_tests_pkg::*;
   import lc_tb_reconf_tests_pkg::*;
 
@@ -17,6 +18,7 @@ module tb_top;
   longint max_cycles;
   lc_tb_tests tests;
   lc_tb_port_tests port_tests;
+  lc_tb_coh_tests coh_tests;
   lc_tb_sem_tests sem_tests;
   lc_tb_reconf_tests reconf_tests;
 
@@ -62,7 +64,12 @@ module tb_top;
       };
     if (a.b != b.b || a.b_id != b.b_id || a.b_resp != b.b_resp)
       s = {s, $sformatf(" b %0d/%0d id %02h/%02h", a.b, b.b, a.b_id, b.b_id)};
-    if (a.coh_req != b.coh_req || a.coh_rsp != b.coh_rsp || a.coh_tag != b.coh_tag) s = {s, " coh"};
+    if (a.coh_req != b.coh_req || a.coh_rsp != b.coh_rsp || a.coh_tag != b.coh_tag ||
+        a.coh_resp != b.coh_resp || a.coh_state != b.coh_state || a.coh_data != b.coh_data)
+      s = {s, $sformatf(" coh req %0d/%0d rsp %0d/%0d", a.coh_req, b.coh_req, a.coh_rsp, b.coh_rsp)};
+    if (a.coh_snp != b.coh_snp || a.coh_snp_op != b.coh_snp_op || a.coh_snp_addr != b.coh_snp_addr ||
+        a.coh_answer != b.coh_answer)
+      s = {s, $sformatf(" snoop %0d/%0d answer %0d/%0d", a.coh_snp, b.coh_snp, a.coh_answer, b.coh_answer)};
     if (a.m_ar != b.m_ar || a.m_ar_id != b.m_ar_id || a.m_ar_addr != b.m_ar_addr)
       s = {s, $sformatf(" m_ar %0d/%0d", a.m_ar, b.m_ar)};
     if (a.m_aw != b.m_aw || a.m_aw_addr != b.m_aw_addr)
@@ -110,17 +117,19 @@ module tb_top;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
     verbose = $test$plusargs("verbose");
     void'($urandom(seed));
-    port_tests = new(seed);
+    coh_tests = new(seed);
+    port_tests = coh_tests;
     sem_tests = new(seed);
     reconf_tests = new(seed);
     if (sem_tests.owns(test_name)) tests = sem_tests;
     else if (reconf_tests.owns_reconf(test_name)) tests = reconf_tests;
-    else tests = port_tests;
+    else tests = coh_tests;
     tests.keep_going = $test$plusargs("keep_going");
     tests.perturb = $test$plusargs("perturb");
 
     fork
       if (reconf_tests.owns_reconf(test_name)) reconf_tests.run_reconf(test_name);
+      else if (coh_tests.owns_coh(test_name)) coh_tests.run_coh(test_name);
       else if (port_tests.owns(test_name)) port_tests.run_port(test_name);
       else if (sem_tests.owns(test_name)) sem_tests.run_sem(test_name);
       else tests.run(test_name);

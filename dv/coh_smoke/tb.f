@@ -1,0 +1,1 @@
+dv/coh_smoke/tb_coh_smoke.sv

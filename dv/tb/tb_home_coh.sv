@@ -1,0 +1,869 @@
+// Directed test of the coherent home on its own: lc_home with a label model,
+// a memory, a snoop-answering port and a scripted peer
+
+module tb_home_coh;
+  import lc_pkg::*;
+
+  localparam lc_cfg_t Cfg = LcDefaultCfg;
+  localparam int unsigned SnoopDelay = Cfg.snoop_bound + SnoopAnswerSlack;
+  localparam int unsigned MemLatency = 24;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  // Calendar
+  lc_time_t now;
+  int unsigned frame_cycle;
+  longint unsigned cycle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_cycle <= 0;
+      cycle <= 0;
+    end else begin
+      frame_cycle <= (frame_cycle == FrameCycles - 1) ? 0 : frame_cycle + 1;
+      cycle <= cycle + 1;
+    end
+  end
+
+  always_comb begin
+    now = '0;
+    now.run = rst_n;
+    now.frame_cycle = FrameCycleWidth'(frame_cycle);
+    now.slot = SlotIndexWidth'(frame_cycle / 5);
+    now.beat = BeatIndexWidth'(frame_cycle % 5);
+    now.turn = TurnIndexWidth'(frame_cycle / 4);
+    now.turn_cycle = TurnCycleWidth'(frame_cycle % 4);
+  end
+
+  lc_tables_t tables;
+  logic session_reset = 1'b0;
+  initial tables = lc_default_tables();
+
+  // Home
+  logic req_valid;
+  lc_home_req_t req;
+  logic [MaxDomains-1:0] req_ready;
+  logic rsp_valid;
+  lc_home_rsp_t rsp;
+  logic rx_valid;
+  lc_rx_pkt_t rx_pkt;
+  logic tx_valid;
+  lc_tx_pkt_t tx_pkt;
+  logic label_req_valid;
+  lc_label_req_t label_req;
+  logic label_ahead_valid;
+  lc_label_req_t label_ahead;
+  logic label_rsp_valid;
+  lc_label_rsp_t label_rsp;
+  logic home_snp_valid;
+  lc_home_snp_t home_snp;
+  logic home_snp_rsp_valid;
+  lc_home_snp_rsp_t home_snp_rsp;
+  logic local_wb_valid;
+  lc_local_wb_t local_wb;
+  logic local_wb_free_valid;
+  domain_t local_wb_free_domain;
+  logic [1:0] local_wb_free_slot;
+  logic delivered_valid;
+  domain_t delivered_domain;
+  tracker_t delivered_tracker;
+
+  logic awvalid, wvalid, wlast, bvalid, arvalid, rvalid, rlast;
+  logic [7:0] awid, bid, arid, rid, awlen, arlen;
+  logic [47:0] awaddr, araddr;
+  logic [2:0] awsize, arsize, awprot, arprot;
+  logic [1:0] awburst, arburst, bresp, rresp;
+  logic [127:0] wdata, rdata;
+  logic [15:0] wstrb;
+  logic rready, bready;
+
+  lc_home #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i                  (clk),
+      .rst_ni                 (rst_n),
+      .die_id_i               (1'b0),
+      .time_i                 (now),
+      .tables_i               (tables),
+      .session_reset_i        (session_reset),
+      .init_done_i            (cycle > 20),
+      .req_valid_i            (req_valid),
+      .req_i                  (req),
+      .req_ready_o            (req_ready),
+      .rsp_valid_o            (rsp_valid),
+      .rsp_o                  (rsp),
+      .rsp_ready_i            ('1),
+      .rx_valid_i             (rx_valid),
+      .rx_pkt_i               (rx_pkt),
+      .tx_valid_o             (tx_valid),
+      .tx_pkt_o               (tx_pkt),
+      .tx_ready_i             ('1),
+      .home_snp_valid_o       (home_snp_valid),
+      .home_snp_o             (home_snp),
+      .home_snp_rsp_valid_i   (home_snp_rsp_valid),
+      .home_snp_rsp_i         (home_snp_rsp),
+      .local_wb_valid_i       (local_wb_valid),
+      .local_wb_i             (local_wb),
+      .local_wb_free_valid_o  (local_wb_free_valid),
+      .local_wb_free_domain_o (local_wb_free_domain),
+      .local_wb_free_slot_o   (local_wb_free_slot),
+      .coh_delivered_valid_i  (delivered_valid),
+      .coh_delivered_domain_i (delivered_domain),
+      .coh_delivered_tracker_i(delivered_tracker),
+      .label_req_valid_o      (label_req_valid),
+      .label_req_o            (label_req),
+      .label_ahead_valid_o    (label_ahead_valid),
+      .label_ahead_o          (label_ahead),
+      .label_rsp_valid_i      (label_rsp_valid),
+      .label_rsp_i            (label_rsp),
+      .m_axi_awvalid_o        (awvalid),
+      .m_axi_awready_i        (1'b1),
+      .m_axi_awid_o           (awid),
+      .m_axi_awaddr_o         (awaddr),
+      .m_axi_awlen_o          (awlen),
+      .m_axi_awsize_o         (awsize),
+      .m_axi_awburst_o        (awburst),
+      .m_axi_awprot_o         (awprot),
+      .m_axi_wvalid_o         (wvalid),
+      .m_axi_wready_i         (1'b1),
+      .m_axi_wdata_o          (wdata),
+      .m_axi_wstrb_o          (wstrb),
+      .m_axi_wlast_o          (wlast),
+      .m_axi_bvalid_i         (bvalid),
+      .m_axi_bready_o         (bready),
+      .m_axi_bid_i            (bid),
+      .m_axi_bresp_i          (bresp),
+      .m_axi_arvalid_o        (arvalid),
+      .m_axi_arready_i        (1'b1),
+      .m_axi_arid_o           (arid),
+      .m_axi_araddr_o         (araddr),
+      .m_axi_arlen_o          (arlen),
+      .m_axi_arsize_o         (arsize),
+      .m_axi_arburst_o        (arburst),
+      .m_axi_arprot_o         (arprot),
+      .m_axi_rvalid_i         (rvalid),
+      .m_axi_rready_o         (rready),
+      .m_axi_rid_i            (rid),
+      .m_axi_rdata_i          (rdata),
+      .m_axi_rresp_i          (rresp),
+      .m_axi_rlast_i          (rlast)
+  );
+
+  // Memory content is a function of the line, so every read is predictable
+  function automatic line_data_t memory_line(input line_offset_t line);
+    line_data_t data;
+    for (int w = 0; w < 16; w++) data[w*32+:32] = {10'(w), line};
+    return data;
+  endfunction
+
+  // Memory: reads only, each AR answered after a fixed latency
+  typedef struct {
+    longint unsigned due;
+    logic [7:0] id;
+    line_offset_t line;
+  } mem_read_t;
+  mem_read_t reads[$];
+  int beat;
+
+  // Writes are taken at their last W beat and answered a few cycles later
+  line_data_t memory[line_offset_t];
+  line_offset_t write_line;
+  int write_beat;
+  line_data_t write_data;
+  typedef struct {
+    longint unsigned due;
+    logic [7:0] id;
+  } mem_b_t;
+  mem_b_t bs[$];
+  line_offset_t written[$];
+
+  function automatic line_data_t memory_read(input line_offset_t line);
+    return memory.exists(line) ? memory[line] : memory_line(line);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bvalid <= 1'b0;
+      write_beat <= 0;
+    end else begin
+      bvalid <= 1'b0;
+      if (awvalid) begin
+        write_line <= awaddr[27:6];
+        write_data = memory_read(awaddr[27:6]);
+        bs.push_back('{cycle + 64'(12), awid});
+      end
+      if (wvalid) begin
+        for (int b = 0; b < 16; b++) begin
+          if (wstrb[b]) write_data[write_beat*128+b*8+:8] = wdata[b*8+:8];
+        end
+        write_beat <= (write_beat + 1) % 4;
+        if (wlast) begin
+          memory[awvalid?awaddr[27:6] : write_line] = write_data;
+          written.push_back(awvalid ? awaddr[27:6] : write_line);
+        end
+      end
+      if (bs.size() != 0 && bs[0].due <= cycle) begin
+        bvalid <= 1'b1;
+        bid <= bs[0].id;
+        bresp <= LC_RESP_OKAY;
+        void'(bs.pop_front());
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rvalid <= 1'b0;
+      beat   <= 0;
+    end else begin
+      if (arvalid) reads.push_back('{cycle + 64'(MemLatency), arid, araddr[27:6]});
+      rvalid <= 1'b0;
+      if (reads.size() != 0 && reads[0].due <= cycle) begin
+        line_data_t data;
+        data = memory_read(reads[0].line);
+        rvalid <= 1'b1;
+        rid    <= reads[0].id;
+        rdata  <= data[beat*128+:128];
+        rresp  <= LC_RESP_OKAY;
+        rlast  <= (beat == 3);
+        if (beat == 3) begin
+          beat <= 0;
+          void'(reads.pop_front());
+        end else begin
+          beat <= beat + 1;
+        end
+      end
+    end
+  end
+
+  // Label model: lines listed in deny_lines are denied, writes allowed
+  // unless listed in read_only_lines
+  bit deny_lines[line_offset_t];
+  bit read_only_lines[line_offset_t];
+  logic [LabelLatency-1:0] check_valid_q;
+  line_offset_t check_line_q[LabelLatency];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_valid_q <= '0;
+    end else begin
+      check_valid_q   <= {check_valid_q[LabelLatency-2:0], label_req_valid};
+      check_line_q[0] <= label_req.line;
+      for (int i = 1; i < LabelLatency; i++) check_line_q[i] <= check_line_q[i-1];
+    end
+  end
+
+  assign label_rsp_valid = check_valid_q[LabelLatency-1];
+  always_comb begin
+    label_rsp = '0;
+    label_rsp.allow = !deny_lines.exists(check_line_q[LabelLatency-1]);
+    label_rsp.write_allow = label_rsp.allow &&
+        !read_only_lines.exists(check_line_q[LabelLatency-1]);
+  end
+
+  // Port model: every local snoop is answered after the fixed delay with the
+  // answer the script set for its line (clean unless told)
+  lc_answer_e local_answer_of [line_offset_t];
+  line_data_t local_dirty_data[line_offset_t];
+  typedef struct {
+    longint unsigned due;
+    lc_home_snp_t snoop;
+  } snoop_t;
+  snoop_t local_snoops[$];
+  lc_home_snp_t seen_local[$];
+
+  always_ff @(posedge clk) begin
+    if (rst_n && home_snp_valid) begin
+      local_snoops.push_back('{cycle + 64'(SnoopDelay), home_snp});
+      seen_local.push_back(home_snp);
+    end
+    if (local_snoops.size() != 0 && local_snoops[0].due == cycle) void'(local_snoops.pop_front());
+  end
+
+  always_comb begin
+    home_snp_rsp_valid = 1'b0;
+    home_snp_rsp = '0;
+    if (local_snoops.size() != 0 && local_snoops[0].due == cycle) begin
+      home_snp_rsp_valid = 1'b1;
+      home_snp_rsp.domain = local_snoops[0].snoop.domain;
+      home_snp_rsp.htn = local_snoops[0].snoop.htn;
+      home_snp_rsp.answer = (local_snoops[0].snoop.op == LC_HOME_SNP_PROBE) ? LC_ANSWER_MISS :
+          (local_answer_of.exists(local_snoops[0].snoop.line) ?
+          local_answer_of[local_snoops[0].snoop.line] : LC_ANSWER_CLEAN);
+      if (local_dirty_data.exists(local_snoops[0].snoop.line)) begin
+        home_snp_rsp.data = local_dirty_data[local_snoops[0].snoop.line];
+      end
+    end
+  end
+
+
+  // Responses and delivery, one cycle after the response is taken
+  lc_home_rsp_t local_rsps[$];
+  lc_tx_pkt_t tx_pkts[$];
+  logic [3:0] freed[$];
+
+  always_ff @(posedge clk) begin
+    if (rst_n && local_wb_free_valid) freed.push_back({local_wb_free_domain, local_wb_free_slot});
+  end
+
+  // Deliveries follow the response by a cycle unless the script holds them
+  bit hold_delivery = 1'b0;
+  logic [8:0] deliveries[$];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delivered_valid <= 1'b0;
+    end else begin
+      if (rsp_valid && rsp.coh) deliveries.push_back({rsp.domain, rsp.tracker});
+      delivered_valid <= 1'b0;
+      if (!hold_delivery && deliveries.size() != 0) begin
+        delivered_valid <= 1'b1;
+        {delivered_domain, delivered_tracker} <= deliveries.pop_front();
+      end
+      if (rsp_valid) local_rsps.push_back(rsp);
+      if (tx_valid) tx_pkts.push_back(tx_pkt);
+    end
+  end
+
+  // Cancels of the snoop filter, seen from outside to check the retry path ran
+  int cancels = 0;
+  always_ff @(posedge clk) begin
+    if (rst_n && dut.u_coh.sf_cancel_valid) cancels <= cancels + 1;
+  end
+
+  // Stimulus
+  int errors = 0;
+
+  task automatic fail(input string what);
+    $display("TEST FAILED home_coh: %s (cycle %0d)", what, cycle);
+    errors++;
+  endtask
+
+  task automatic send_local(input domain_t domain, input tracker_t tracker, input lc_coh_op_e op,
+                            input line_offset_t line);
+    @(negedge clk);
+    while (!(now.turn_cycle == domain && req_ready[domain])) @(negedge clk);
+    req_valid = 1'b1;
+    req = '0;
+    req.domain = domain;
+    req.tracker = tracker;
+    req.coh = 1'b1;
+    req.coh_op = op;
+    req.line = line;
+    @(negedge clk);
+    req_valid = 1'b0;
+  endtask
+
+  task automatic send_peer(input domain_t domain, input lc_opcode_e opcode, input tracker_t tracker,
+                           input lc_pkt_t body_pkt, input line_data_t data = '0);
+    @(negedge clk);
+    rx_valid = 1'b1;
+    rx_pkt = '0;
+    rx_pkt.domain = domain;
+    rx_pkt.pkt = body_pkt;
+    rx_pkt.pkt.opcode = opcode;
+    rx_pkt.pkt.tracker = tracker;
+    rx_pkt.data = data;
+    @(negedge clk);
+    rx_valid = 1'b0;
+  endtask
+
+  task automatic peer_request(input domain_t domain, input lc_opcode_e opcode,
+                              input tracker_t tracker, input line_offset_t line);
+    lc_req_body_t body;
+    lc_pkt_t pkt;
+    body = '0;
+    body.line = line;
+    pkt = '0;
+    pkt.body = body;
+    send_peer(domain, opcode, tracker, pkt);
+  endtask
+
+  task automatic peer_answer(input domain_t domain, input tracker_t htn, input lc_opcode_e opcode,
+                             input lc_answer_e answer, input line_data_t data = '0);
+    lc_answer_body_t body;
+    lc_pkt_t pkt;
+    body = '0;
+    body.answer = answer;
+    pkt = '0;
+    pkt.body = body;
+    send_peer(domain, opcode, htn, pkt, data);
+  endtask
+
+  task automatic peer_write_back(input domain_t domain, input lc_opcode_e opcode,
+                                 input tracker_t tracker, input line_offset_t line,
+                                 input line_data_t data);
+    lc_req_body_t body;
+    lc_pkt_t pkt;
+    body = '0;
+    body.line = line;
+    pkt = '0;
+    pkt.body = body;
+    send_peer(domain, opcode, tracker, pkt, data);
+  endtask
+
+  task automatic local_write_back(input domain_t domain, input logic [1:0] slot,
+                                  input line_offset_t line, input line_data_t data);
+    @(negedge clk);
+    while (now.turn_cycle != domain) @(negedge clk);
+    local_wb_valid = 1'b1;
+    local_wb = '0;
+    local_wb.domain = domain;
+    local_wb.slot = slot;
+    local_wb.line = line;
+    local_wb.data = data;
+    @(negedge clk);
+    local_wb_valid = 1'b0;
+  endtask
+
+  task automatic expect_written(input string step, input line_offset_t line,
+                                input line_data_t data);
+    int unsigned limit = 2000;
+    while (written.size() == 0 && limit != 0) begin
+      @(negedge clk);
+      limit--;
+    end
+    if (written.size() == 0) begin
+      fail($sformatf("%s: no memory write", step));
+    end else begin
+      line_offset_t got;
+      got = written.pop_front();
+      if (got != line || memory[line] != data) begin
+        fail($sformatf("%s: memory write of line %h, data ok %0b", step, got, memory[got] == data));
+      end
+    end
+  endtask
+
+  task automatic expect_done(input string step, input domain_t domain, input lc_returned_t first,
+                             input lc_returned_t second);
+    lc_tx_pkt_t got;
+    lc_grant_body_t body;
+    wait_tx(got);
+    body = lc_grant_body_t'(got.pkt.body);
+    if (got.domain != domain || got.pkt.opcode != LC_OP_COH_DONE || got.has_data ||
+        body.returned[0] != first || body.returned[1] != second) begin
+      fail($sformatf(
+           "%s: done packet opcode %0d returned %h %h",
+           step,
+           got.pkt.opcode,
+           body.returned[0],
+           body.returned[1]
+           ));
+    end
+  endtask
+
+  task automatic expect_answer_written(input string step, input domain_t domain,
+                                       input tracker_t htn);
+    lc_tx_pkt_t got;
+    wait_tx(got);
+    if (got.domain != domain || got.pkt.opcode != LC_OP_ANSWER_WRITTEN || got.pkt.tracker != htn) begin
+      fail($sformatf("%s: answer written opcode %0d htn %0d", step, got.pkt.opcode, got.pkt.tracker
+           ));
+    end
+  endtask
+
+  task automatic wait_local_rsp(output lc_home_rsp_t got);
+    int unsigned limit = 2000;
+    while (local_rsps.size() == 0 && limit != 0) begin
+      @(negedge clk);
+      limit--;
+    end
+    if (local_rsps.size() == 0) begin
+      fail("no local response");
+      got = '0;
+    end else begin
+      got = local_rsps.pop_front();
+    end
+  endtask
+
+  task automatic wait_tx(output lc_tx_pkt_t got);
+    int unsigned limit = 2000;
+    while (tx_pkts.size() == 0 && limit != 0) begin
+      @(negedge clk);
+      limit--;
+    end
+    if (tx_pkts.size() == 0) begin
+      fail("no packet to the peer");
+      got = '0;
+    end else begin
+      got = tx_pkts.pop_front();
+    end
+  endtask
+
+  task automatic expect_local(input string step, input tracker_t tracker, input lc_resp_e resp,
+                              input lc_mesi_e state, input line_data_t data);
+    lc_home_rsp_t got;
+    wait_local_rsp(got);
+    if (!got.coh || got.write || got.tracker != tracker || got.resp != resp ||
+        got.state != state || !got.has_data || got.data != data) begin
+      fail($sformatf(
+           "%s: local response tracker %0d resp %0d state %0d data ok %0b",
+           step,
+           got.tracker,
+           got.resp,
+           got.state,
+           got.data == data
+           ));
+    end
+  endtask
+
+  task automatic expect_grant(input string step, input domain_t domain, input tracker_t tracker,
+                              input lc_resp_e resp, input lc_grant_e grant, input logic has_data,
+                              input line_data_t data);
+    lc_tx_pkt_t got;
+    lc_grant_body_t body;
+    wait_tx(got);
+    body = lc_grant_body_t'(got.pkt.body);
+    if (got.domain != domain || got.pkt.tracker != tracker || body.resp != resp ||
+        body.grant != grant || got.has_data != has_data ||
+        got.pkt.opcode != (has_data ? LC_OP_COH_RSP_DAT : LC_OP_COH_RSP) ||
+        (has_data && got.data != data)) begin
+      fail($sformatf(
+           "%s: grant opcode %0d tracker %0d resp %0d grant %0d data ok %0b",
+           step,
+           got.pkt.opcode,
+           got.pkt.tracker,
+           body.resp,
+           body.grant,
+           got.data == data
+           ));
+    end
+  endtask
+
+  task automatic expect_peer_snoop(input string step, input domain_t domain, input lc_opcode_e op,
+                                   input line_offset_t line, output tracker_t htn);
+    lc_tx_pkt_t   got;
+    lc_snp_body_t body;
+    wait_tx(got);
+    body = lc_snp_body_t'(got.pkt.body);
+    htn  = got.pkt.tracker;
+    if (got.domain != domain || got.pkt.opcode != op || got.has_data ||
+        (op != LC_OP_PROBE && body.line != line) || (op == LC_OP_PROBE && body != 0)) begin
+      fail($sformatf("%s: peer snoop opcode %0d line %h", step, got.pkt.opcode, body.line));
+    end
+  endtask
+
+  task automatic expect_local_snoop(input string step, input lc_home_snp_op_e op,
+                                    input line_offset_t line);
+    if (seen_local.size() == 0) begin
+      fail($sformatf("%s: no local snoop", step));
+    end else begin
+      lc_home_snp_t got;
+      got = seen_local.pop_front();
+      if (got.op != op || got.line != line) begin
+        fail($sformatf("%s: local snoop op %0d line %h", step, got.op, got.line));
+      end
+    end
+  endtask
+
+  task automatic expect_quiet(input string step);
+    repeat (200) @(negedge clk);
+    if (seen_local.size() != 0) fail($sformatf("%s: unexpected local snoop", step));
+    if (tx_pkts.size() != 0) fail($sformatf("%s: unexpected packet to the peer", step));
+    if (local_rsps.size() != 0) fail($sformatf("%s: unexpected local response", step));
+    if (written.size() != 0) fail($sformatf("%s: unexpected memory write", step));
+    if (freed.size() != 0) fail($sformatf("%s: unexpected local write line freed", step));
+  endtask
+
+  // Lines of the script, each in its own filter set
+  localparam line_offset_t LineA = 22'h01234;
+  localparam line_offset_t LineB = 22'h05678;
+  localparam line_offset_t LineC = 22'h0abcd;
+  localparam line_offset_t LineD = 22'h00042;
+  localparam line_offset_t LineE = 22'h10111;
+  localparam line_offset_t LineF = 22'h10222;
+  localparam line_offset_t LineG = 22'h10333;
+  localparam line_offset_t LineH = 22'h10044;
+  localparam line_offset_t LineJ = 22'h10155;
+  localparam line_offset_t LineK = 22'h10266;
+  localparam line_offset_t LineL = 22'h10377;
+  localparam line_offset_t LineM = 22'h10088;
+  localparam line_offset_t LineQ = 22'h10199;
+  localparam line_offset_t LineR = 22'h102aa;
+  localparam line_offset_t LineP1 = 22'h005ab;
+  localparam line_offset_t LineP2 = 22'h009ab;
+  localparam line_offset_t LineP3 = 22'h00dab;
+  localparam line_offset_t LineP4 = 22'h011ab;
+  localparam line_data_t DataT = {16{32'h5a5a_0006}};
+  localparam line_data_t DataU = {16{32'h5a5a_0007}};
+  localparam line_data_t DataV = {16{32'h5a5a_0001}};
+  localparam line_data_t DataW = {16{32'h5a5a_0002}};
+  localparam line_data_t DataX = {16{32'h5a5a_0003}};
+  localparam line_data_t DataY = {16{32'h5a5a_0004}};
+  localparam line_data_t DataZ = {16{32'h5a5a_0005}};
+
+  initial begin
+    tracker_t htn;
+    req_valid = 1'b0;
+    req = '0;
+    rx_valid = 1'b0;
+    rx_pkt = '0;
+    local_wb_valid = 1'b0;
+    local_wb = '0;
+    read_only_lines[LineC] = 1'b1;
+    deny_lines[LineD] = 1'b1;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    // The filter's initialization sweep takes 4,096 cycles
+    repeat (4200) @(negedge clk);
+
+    // Local read-unique, no peer copy: E with memory data
+    send_local(2'd0, 7'd3, LC_COH_RD_UNIQUE, LineA);
+    expect_local("local read-unique", 7'd3, LC_RESP_OKAY, LC_MESI_E, memory_line(LineA));
+    expect_quiet("local read-unique");
+
+    // Peer read-shared: local snoop-shared, grant S, filter S
+    peer_request(2'd0, LC_OP_RD_SHARED, 7'd5, LineA);
+    expect_grant("peer read-shared", 2'd0, 7'd5, LC_RESP_OKAY, LC_GRANT_S, 1'b1, memory_line(LineA
+                 ));
+    expect_local_snoop("peer read-shared", LC_HOME_SNP_SHARED, LineA);
+    expect_quiet("peer read-shared");
+
+    // Local read-shared with the filter S: S, no snoop
+    send_local(2'd0, 7'd3, LC_COH_RD_SHARED, LineA);
+    expect_local("local read-shared of S", 7'd3, LC_RESP_OKAY, LC_MESI_S, memory_line(LineA));
+    expect_quiet("local read-shared of S");
+
+    // Local read-unique with the filter S: peer snoop-invalidate, E after a clean answer
+    send_local(2'd0, 7'd4, LC_COH_RD_UNIQUE, LineA);
+    expect_peer_snoop("local read-unique of S", 2'd0, LC_OP_SNP_INV, LineA, htn);
+    repeat (100) @(negedge clk);
+    if (local_rsps.size() != 0) fail("local read-unique of S: response before the peer answer");
+    peer_answer(2'd0, htn, LC_OP_SNP_RSP, LC_ANSWER_CLEAN);
+    expect_local("local read-unique of S", 7'd4, LC_RESP_OKAY, LC_MESI_E, memory_line(LineA));
+    expect_quiet("local read-unique of S");
+
+    // Filter now I: a local read-shared gets E
+    send_local(2'd0, 7'd4, LC_COH_RD_SHARED, LineA);
+    expect_local("local read-shared of I", 7'd4, LC_RESP_OKAY, LC_MESI_E, memory_line(LineA));
+    expect_quiet("local read-shared of I");
+
+    // Peer read-unique of domain 1: local snoop-invalidate, E, filter U
+    peer_request(2'd1, LC_OP_RD_UNIQUE, 7'd9, LineB);
+    expect_grant("peer read-unique", 2'd1, 7'd9, LC_RESP_OKAY, LC_GRANT_E, 1'b1, memory_line(LineB
+                 ));
+    expect_local_snoop("peer read-unique", LC_HOME_SNP_INV, LineB);
+    expect_quiet("peer read-unique");
+
+    // Local read-shared with the filter U: snoop-shared to the peer, S
+    send_local(2'd1, 7'd12, LC_COH_RD_SHARED, LineB);
+    expect_peer_snoop("local read-shared of U", 2'd1, LC_OP_SNP_SHARED, LineB, htn);
+    peer_answer(2'd1, htn, LC_OP_SNP_RSP, LC_ANSWER_CLEAN);
+    expect_local("local read-shared of U", 7'd12, LC_RESP_OKAY, LC_MESI_S, memory_line(LineB));
+    expect_quiet("local read-shared of U");
+
+    // Peer clean-unique with the filter S: unique without data
+    peer_request(2'd1, LC_OP_CLEAN_UNIQ, 7'd9, LineB);
+    expect_grant("peer clean-unique of S", 2'd1, 7'd9, LC_RESP_OKAY, LC_GRANT_UNIQUE, 1'b0, '0);
+    expect_local_snoop("peer clean-unique of S", LC_HOME_SNP_INV, LineB);
+    expect_quiet("peer clean-unique of S");
+
+    // Denied local read-unique with the filter U: peer probe, SLVERR, filter
+    // still U, so a later allowed read snoops the peer again
+    deny_lines[LineB] = 1'b1;
+    send_local(2'd1, 7'd13, LC_COH_RD_UNIQUE, LineB);
+    expect_peer_snoop("denied local read of U", 2'd1, LC_OP_PROBE, LineB, htn);
+    peer_answer(2'd1, htn, LC_OP_PROBE_RSP, LC_ANSWER_MISS);
+    expect_local("denied local read of U", 7'd13, LC_RESP_SLVERR, LC_MESI_I, '0);
+    expect_quiet("denied local read of U");
+    deny_lines.delete(LineB);
+    send_local(2'd1, 7'd13, LC_COH_RD_UNIQUE, LineB);
+    expect_peer_snoop("local read of U after denial", 2'd1, LC_OP_SNP_INV, LineB, htn);
+    peer_answer(2'd1, htn, LC_OP_SNP_RSP, LC_ANSWER_CLEAN);
+    expect_local("local read of U after denial", 7'd13, LC_RESP_OKAY, LC_MESI_E, memory_line(LineB
+                 ));
+    expect_quiet("local read of U after denial");
+
+    // A local read-shared without write permission gets S where E would do
+    send_local(2'd0, 7'd6, LC_COH_RD_SHARED, LineC);
+    expect_local("read-only local read-shared", 7'd6, LC_RESP_OKAY, LC_MESI_S, memory_line(LineC));
+    expect_quiet("read-only local read-shared");
+
+    // Denied local read: SLVERR, zero data, no state
+    send_local(2'd0, 7'd7, LC_COH_RD_UNIQUE, LineD);
+    expect_local("denied local read", 7'd7, LC_RESP_SLVERR, LC_MESI_I, '0);
+    expect_quiet("denied local read");
+
+    // Denied peer read-unique: local probe, error with zero data
+    peer_request(2'd0, LC_OP_RD_UNIQUE, 7'd2, LineD);
+    expect_grant("denied peer read", 2'd0, 7'd2, LC_RESP_SLVERR, LC_GRANT_NONE, 1'b1, '0);
+    expect_local_snoop("denied peer read", LC_HOME_SNP_PROBE, LineD);
+    expect_quiet("denied peer read");
+
+    // The denied read left the filter I: a local read-unique snoops nothing
+    deny_lines.delete(LineD);
+    send_local(2'd0, 7'd7, LC_COH_RD_UNIQUE, LineD);
+    expect_local("after denied peer read", 7'd7, LC_RESP_OKAY, LC_MESI_E, memory_line(LineD));
+    expect_quiet("after denied peer read");
+
+    // Peer write-back of an owned line: memory write, tracker number returned
+    peer_request(2'd0, LC_OP_RD_UNIQUE, 7'd20, LineE);
+    expect_grant("peer read-unique before write-back", 2'd0, 7'd20, LC_RESP_OKAY, LC_GRANT_E, 1'b1,
+                 memory_line(LineE));
+    expect_local_snoop("peer read-unique before write-back", LC_HOME_SNP_INV, LineE);
+    expect_quiet("peer read-unique before write-back");
+    peer_write_back(2'd0, LC_OP_WRITE_BACK, 7'd20, LineE, DataX);
+    expect_written("peer write-back", LineE, DataX);
+    expect_done("peer write-back", 2'd0, '{valid: 1'b1, tracker: 7'd20}, '0);
+    expect_quiet("peer write-back");
+    send_local(2'd0, 7'd8, LC_COH_RD_SHARED, LineE);
+    expect_local("read after peer write-back", 7'd8, LC_RESP_OKAY, LC_MESI_E, DataX);
+    expect_quiet("read after peer write-back");
+
+    // Peer evict of a shared line: tracker number returned, filter I
+    peer_request(2'd0, LC_OP_RD_SHARED, 7'd21, LineF);
+    expect_grant("peer read-shared before evict", 2'd0, 7'd21, LC_RESP_OKAY, LC_GRANT_S, 1'b1,
+                 memory_line(LineF));
+    expect_local_snoop("peer read-shared before evict", LC_HOME_SNP_SHARED, LineF);
+    expect_quiet("peer read-shared before evict");
+    peer_write_back(2'd0, LC_OP_EVICT, 7'd21, LineF, '0);
+    expect_done("peer evict", 2'd0, '0, '{valid: 1'b1, tracker: 7'd21});
+    expect_quiet("peer evict");
+    send_local(2'd0, 7'd8, LC_COH_RD_UNIQUE, LineF);
+    expect_local("read after peer evict", 7'd8, LC_RESP_OKAY, LC_MESI_E, memory_line(LineF));
+    expect_quiet("read after peer evict");
+
+    // Dirty peer answer to a local read-unique: M with the peer's data
+    peer_request(2'd0, LC_OP_RD_UNIQUE, 7'd22, LineG);
+    expect_grant("peer read-unique before dirty", 2'd0, 7'd22, LC_RESP_OKAY, LC_GRANT_E, 1'b1,
+                 memory_line(LineG));
+    expect_local_snoop("peer read-unique before dirty", LC_HOME_SNP_INV, LineG);
+    expect_quiet("peer read-unique before dirty");
+    send_local(2'd0, 7'd9, LC_COH_RD_UNIQUE, LineG);
+    expect_peer_snoop("local read-unique of dirty U", 2'd0, LC_OP_SNP_INV, LineG, htn);
+    peer_answer(2'd0, htn, LC_OP_SNP_RSP_DAT, LC_ANSWER_DIRTY, DataY);
+    expect_local("local read-unique of dirty U", 7'd9, LC_RESP_OKAY, LC_MESI_M, DataY);
+    expect_quiet("local read-unique of dirty U");
+
+    // Dirty snoop-shared answer: S with the data, memory write, answer written
+    peer_request(2'd0, LC_OP_RD_UNIQUE, 7'd23, LineH);
+    expect_grant("peer read-unique before shared", 2'd0, 7'd23, LC_RESP_OKAY, LC_GRANT_E, 1'b1,
+                 memory_line(LineH));
+    expect_local_snoop("peer read-unique before shared", LC_HOME_SNP_INV, LineH);
+    expect_quiet("peer read-unique before shared");
+    send_local(2'd0, 7'd10, LC_COH_RD_SHARED, LineH);
+    expect_peer_snoop("local read-shared of dirty U", 2'd0, LC_OP_SNP_SHARED, LineH, htn);
+    peer_answer(2'd0, htn, LC_OP_SNP_RSP_DAT, LC_ANSWER_DIRTY, DataZ);
+    expect_local("local read-shared of dirty U", 7'd10, LC_RESP_OKAY, LC_MESI_S, DataZ);
+    expect_written("local read-shared of dirty U", LineH, DataZ);
+    expect_answer_written("local read-shared of dirty U", 2'd0, htn);
+    expect_quiet("local read-shared of dirty U");
+
+    // Dirty local answer to a peer read: grant with the data, memory write
+    local_answer_of[LineJ]  = LC_ANSWER_DIRTY;
+    local_dirty_data[LineJ] = DataW;
+    peer_request(2'd0, LC_OP_RD_SHARED, 7'd24, LineJ);
+    expect_grant("peer read-shared of local dirty", 2'd0, 7'd24, LC_RESP_OKAY, LC_GRANT_S, 1'b1,
+                 DataW);
+    expect_local_snoop("peer read-shared of local dirty", LC_HOME_SNP_SHARED, LineJ);
+    expect_written("peer read-shared of local dirty", LineJ, DataW);
+    expect_quiet("peer read-shared of local dirty");
+
+    // Local write-back: memory write, then its line slot is freed
+    local_write_back(2'd0, 2'd1, LineK, DataV);
+    expect_written("local write-back", LineK, DataV);
+    repeat (40) @(negedge clk);
+    if (freed.size() != 1) fail("local write-back: slot not freed once");
+    else if (freed.pop_front() != {2'd0, 2'd1}) fail("local write-back: wrong slot freed");
+    expect_quiet("local write-back");
+    send_local(2'd0, 7'd11, LC_COH_RD_UNIQUE, LineK);
+    expect_local("read after local write-back", 7'd11, LC_RESP_OKAY, LC_MESI_E, DataV);
+    expect_quiet("read after local write-back");
+
+    // A local write-back staged after a peer read started: the local miss
+    // takes its data, the grant carries it and memory is written, and the
+    // write-back itself then goes out with every strobe low
+    local_answer_of[LineL] = LC_ANSWER_MISS;
+    peer_request(2'd0, LC_OP_RD_UNIQUE, 7'd25, LineL);
+    while (seen_local.size() == 0) @(negedge clk);
+    local_write_back(2'd0, 2'd2, LineL, DataU);
+    expect_grant("local write-back crossing a peer read", 2'd0, 7'd25, LC_RESP_OKAY, LC_GRANT_E,
+                 1'b1, DataU);
+    expect_local_snoop("local write-back crossing a peer read", LC_HOME_SNP_INV, LineL);
+    expect_written("local write-back crossing a peer read", LineL, DataU);
+    expect_written("merged local write-back", LineL, DataU);
+    repeat (40) @(negedge clk);
+    if (freed.size() != 1) fail("merged local write-back: slot not freed once");
+    else if (freed.pop_front() != {2'd0, 2'd2}) fail("merged local write-back: wrong slot freed");
+    expect_quiet("merged local write-back");
+
+    // A peer write-back crossing a local read's snoop: the miss takes its
+    // data as M, and the write-back returns its number without writing
+    peer_request(2'd0, LC_OP_RD_UNIQUE, 7'd26, LineM);
+    expect_grant("peer read-unique before crossing", 2'd0, 7'd26, LC_RESP_OKAY, LC_GRANT_E, 1'b1,
+                 memory_line(LineM));
+    expect_local_snoop("peer read-unique before crossing", LC_HOME_SNP_INV, LineM);
+    expect_quiet("peer read-unique before crossing");
+    send_local(2'd0, 7'd14, LC_COH_RD_UNIQUE, LineM);
+    expect_peer_snoop("peer write-back crossing a local read", 2'd0, LC_OP_SNP_INV, LineM, htn);
+    peer_write_back(2'd0, LC_OP_WRITE_BACK, 7'd26, LineM, DataT);
+    peer_answer(2'd0, htn, LC_OP_SNP_RSP, LC_ANSWER_MISS);
+    expect_local("peer write-back crossing a local read", 7'd14, LC_RESP_OKAY, LC_MESI_M, DataT);
+    expect_written("merged peer write-back", LineM, memory_line(LineM));
+    expect_done("merged peer write-back", 2'd0, '{valid: 1'b1, tracker: 7'd26}, '0);
+    expect_quiet("merged peer write-back");
+
+    // Domain 0 owns three ways. With a set full of peer copies and the first
+    // victim busy under a local read, a fourth peer read is cancelled, tried
+    // again in a later turn and then back-invalidates the next way
+    peer_request(2'd0, LC_OP_RD_SHARED, 7'd30, LineP1);
+    expect_grant("fill way 0", 2'd0, 7'd30, LC_RESP_OKAY, LC_GRANT_S, 1'b1, memory_line(LineP1));
+    expect_local_snoop("fill way 0", LC_HOME_SNP_SHARED, LineP1);
+    peer_request(2'd0, LC_OP_RD_SHARED, 7'd31, LineP2);
+    expect_grant("fill way 1", 2'd0, 7'd31, LC_RESP_OKAY, LC_GRANT_S, 1'b1, memory_line(LineP2));
+    expect_local_snoop("fill way 1", LC_HOME_SNP_SHARED, LineP2);
+    peer_request(2'd0, LC_OP_RD_SHARED, 7'd32, LineP3);
+    expect_grant("fill way 2", 2'd0, 7'd32, LC_RESP_OKAY, LC_GRANT_S, 1'b1, memory_line(LineP3));
+    expect_local_snoop("fill way 2", LC_HOME_SNP_SHARED, LineP3);
+    expect_quiet("fill the set");
+    hold_delivery = 1'b1;
+    send_local(2'd0, 7'd15, LC_COH_RD_SHARED, LineP1);
+    expect_local("local read of the busy victim", 7'd15, LC_RESP_OKAY, LC_MESI_S, memory_line(LineP1
+                 ));
+    peer_request(2'd0, LC_OP_RD_SHARED, 7'd33, LineP4);
+    begin
+      tracker_t victim_htn;
+      expect_peer_snoop("back-invalidation after retry", 2'd0, LC_OP_SNP_INV, LineP2, victim_htn);
+      expect_grant("peer read after retry", 2'd0, 7'd33, LC_RESP_OKAY, LC_GRANT_S, 1'b1,
+                   memory_line(LineP4));
+      expect_local_snoop("peer read after retry", LC_HOME_SNP_SHARED, LineP4);
+      if (cancels == 0) fail("victim busy: no cancel");
+      peer_answer(2'd0, victim_htn, LC_OP_SNP_RSP, LC_ANSWER_CLEAN);
+    end
+    hold_delivery = 1'b0;
+    expect_quiet("victim busy");
+
+    // A new session while a peer read waits for its local snoop: the grant is
+    // dropped and the entry closes, so the line and the tracker number serve
+    // again. The filter keeps the U written at the start.
+    peer_request(2'd0, LC_OP_RD_UNIQUE, 7'd40, LineQ);
+    while (seen_local.size() == 0) @(negedge clk);
+    session_reset = 1'b1;
+    @(negedge clk);
+    session_reset = 1'b0;
+    expect_local_snoop("session during a peer read", LC_HOME_SNP_INV, LineQ);
+    expect_quiet("session during a peer read");
+    peer_request(2'd0, LC_OP_RD_SHARED, 7'd40, LineR);
+    expect_grant("tracker number after a session", 2'd0, 7'd40, LC_RESP_OKAY, LC_GRANT_S, 1'b1,
+                 memory_line(LineR));
+    expect_local_snoop("tracker number after a session", LC_HOME_SNP_SHARED, LineR);
+    expect_quiet("tracker number after a session");
+    send_local(2'd0, 7'd16, LC_COH_RD_UNIQUE, LineQ);
+    expect_peer_snoop("line after a session", 2'd0, LC_OP_SNP_INV, LineQ, htn);
+    peer_answer(2'd0, htn, LC_OP_SNP_RSP, LC_ANSWER_MISS);
+    expect_local("line after a session", 7'd16, LC_RESP_OKAY, LC_MESI_E, memory_line(LineQ));
+    expect_quiet("line after a session");
+
+    if (errors == 0) $display("TEST PASSED home_coh");
+    $finish;
+  end
+
+  initial begin
+    #2000000;
+    $display("TEST FAILED home_coh: timeout");
+    $finish;
+  end
+
+endmodule

@@ -68,6 +68,8 @@ command is `make ci`, which `.ci/run` calls.
 | `make ci` | `lint`, `test`, `elab` and `mutants`, as run by CI |
 | `make lint` | Verilator `-Wall` and slang on the full-size design, and on `lc_sf` as its own top |
 | `make test` | The link-layer testbench (`dv/link`), the snoop filter testbench (`dv/sf`) and the top-level two-die testbench (`dv/tb`), every listed test |
+| `make test-coh-smoke` | A directed check of the coherent requester side (`lc_port` and `lc_trk`) against behavioral homes (`dv/coh_smoke`), outside CI |
+| `make test-home-coh` | A directed check of the coherent home (`lc_home` with `lc_sf`) against a scripted port, peer, label check and memory (`dv/tb/tb_home_coh.sv`), outside CI |
 | `make elab` | Yosys elaboration of the full design and of `lc_sf` as its own top, with checks for latches, loops, undriven and multiply driven nets |
 | `make mutants` | The planted faults that have joined, each applied to a copy of the RTL and run against its test |
 | `make formal` | SymbiYosys noninterference and safety proofs on two copies of `lc_sched`, `lc_rply` and `lc_trk` at 2 domains, 4 slots and 4 trackers, and the same properties as SVA in Verilator, outside CI |
@@ -106,6 +108,8 @@ With the PHY model at 16 cycles each way and memory at 100 cycles.
 | Error in domain 2's slot 6, measured write in slot 10 | at most 160 cycles | both writes move by 80 cycles | `test-top` (`perf_crc_slot6`) |
 | Added packet delay from one CRC error, link layer alone, domains 0 to 3 | at most 160 cycles | 80, 70, 120 and 160 cycles | `test-link` (`link_crc_penalty`) |
 | Other domains' timing under one CRC error | unchanged | unchanged, cycle for cycle | `test-top` (`perf_crc_*`), `test-link` (`link_crc_penalty`) |
+| Domain 0 coherent read-shared from die 0, request accepted to response | | 211 to 230 cycles with the home on die 1, 131 to 150 with the home on die 0, 191 to 210 when die 1 holds the line dirty, over 80 arrival phases | `test-top` (`coh_perf_latency`) |
+| Coherent read-shared throughput from die 0, home on die 1, with filter evictions | 95% of k/80 lines per cycle | 53%, 53%, 76% and 73% of k/80 in domains 0 to 3, against 100% in every domain without evictions | `test-top` (`coh_perf_throughput`, failing) |
 | Isolation: each domain's port trace against paired runs with other traffic | identical | identical for every domain, with and without link errors | `test-top` (`isolation_*`, `max_burst`), `test-link` (`link_isolation`) |
 
 Synthesis of the full-size design with the stock OpenROAD flow on ASAP7
@@ -135,22 +139,15 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
 
 ## Known issues
 
-- Coherence is not built.
-  Coherent requests are answered with SLVERR and AXI accesses to coherent
-  regions get SLVERR. The coherence
-  protocol is specified and model-checked (`doc/coherence.rst`). These named
-  top-level tests come from its counterexamples and wait for the coherence RTL:
-  `coh_snoop_overtakes_response`, `coh_snoop_meets_peer_wb`,
-  `coh_snoop_answer_replay_full`, `coh_victim_busy`, `coh_filter_back_to_back`,
-  `coh_clean_unique_after_copy_lost`, `coh_wb_tracker_reuse`,
-  `coh_local_grant_vs_peer_snoop`, `coh_local_wb_vs_peer_snoop`,
-  `coh_recall_read_unique_wb`, `coh_recall_in_recovery`,
-  `coh_recovery_done_crosses_snoop`, `coh_home_reset_after_shared_snoop`,
-  `coh_orphan_meets_clean_answer`, `coh_peer_reset_answer_written`,
-  `coh_answer_buffers_full`, `coh_shared_snoop_meets_evict`,
-  `coh_stale_shared_entry_miss`, `coh_shared_answer_write_after_delivery`,
-  `coh_home_reset_dirty_answer`, `coh_peer_reset_stale_filter_write` and
-  `coh_session_timeout_dirty_answer`.
+- Parts of coherence are not built (answer buffers and orphaned write-backs,
+  home recovery mode, everything after a peer die reset, the page-tag recall,
+  and coherent traffic across a new session), and their tests fail.
+  `dv/known_issues.txt` lists every failing coherence test with its reason,
+  among them two design failures: a read-unique whose requester fails only the
+  write rule is granted `E` (`coh_deny_timing`), and `lc_trk` fires
+  `a_read_order` under mixed coherent and non-coherent traffic
+  (`coh_isolation_d0` to `coh_isolation_d3`). Coherent read-shared throughput
+  with filter evictions stays below its target (`coh_perf_throughput`).
 - Tables are shadowed and switched at an agreed epoch (`doc/interface.rst`,
   "Reconfiguration at epochs"), except the label table: its shadow registers
   are accepted and ignored, and `SWITCH_STATUS.busy` covers only the switch
