@@ -77,7 +77,6 @@ test-home-coh: $(BUILD)/home_coh/obj/Vtb_home_coh
 elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
-	yosys -q -l $(BUILD)/elab/yosys_sf.log -s syn/elab_sf.ys
 
 # Planted faults, each applied to a copy of the RTL
 mutants:

@@ -26,7 +26,7 @@ Ordinary operation
    * - A snoop from the peer reaches the cluster before the data response it should follow, so the cluster answers "not present" and the peer reads stale memory
      - High
      - Coherent responses are tagged and never held for ID order, and a snoop from the link is issued only after every earlier coherent response of its domain has been delivered
-     - Not yet covered (coherence not built). Protocol rule checked in the Murphi protocol model
+     - ``coh_snoop_overtakes_response`` at the top level, and the same rule in the Murphi protocol model
    * - The memory holds ``ARREADY`` low in one domain's turn and the next domain's AR leaves late
      - Medium
      - The memory must hold its ready signals high, the outstanding bound is stated, and each line's AW and W beats leave inside one window
@@ -38,7 +38,7 @@ Ordinary operation
    * - A denied coherent request answers at memory time while an allowed one waits for a snoop
      - Medium
      - Every snoop answer is used at a fixed bound, and a denied request runs the same path with its state changes suppressed and probes instead of snoops
-     - Not yet covered (coherence not built). Non-coherent denial timing: ``label``
+     - ``coh_deny_timing`` (paired runs, allowed against denied, each coherent request kind, with and without a peer copy). It fails for a read-unique whose requester fails only the write rule, which is granted ``E`` (known issue). Non-coherent denial timing: ``label``
 
 Limits, errors and mode changes
 -------------------------------
@@ -58,7 +58,7 @@ Limits, errors and mode changes
    * - After a peer reset the survivor keeps copies of the reset die's lines that nobody tracks
      - High
      - Unacknowledged write-backs are resent in the new session, and the reset die snoops the survivor on every coherent access until software reports recovery
-     - Not yet covered (coherence not built)
+     - ``coh_reset_die0``, ``coh_reset_die1``. Both fail, because peer die reset handling is not built (known issue)
    * - A link-down timeout frees a tracker number while its old transaction is still alive, and the old response later completes a new request
      - High
      - A timeout forces a new session on both sides, timed-out numbers stay out of use until it is established, and the home drops old-session responses
@@ -66,11 +66,11 @@ Limits, errors and mode changes
    * - Handing trackers or filter ways to another domain "once empty" leaks the loser's traffic and may never finish
      - High
      - Two-step handover at two epochs, with a drained status and a refused commit when not drained. Built for tracker groups. Snoop filter ways have their registers and table fields, and wait for the filter
-     - ``switch_directed`` (a directed test, without paired runs yet)
+     - ``handover`` (commit refused while the group is in use, taken once drained, and the gaining domain's port trace compared in paired runs that differ only in the losing domain's traffic), ``switch_directed``. The snoop filter way handover is not built
    * - A write-back denied after a page tag change drops the last copy of a dirty line
      - High
      - A tag write to a coherent page recalls its lines before the new tag applies
-     - Not yet covered (coherence not built)
+     - ``coh_recall_read_unique_wb``, ``coh_tag_change_in_flight``. Both fail, because the recall is not built (known issue)
    * - Two dies with different schedules keep passing the CRC and deliver slots to the wrong domain
      - Medium
      - The CRC seed includes the slot's owner, and training carries the schedule
@@ -94,7 +94,7 @@ Budgets
    * - Coherent reads from the peer need two non-memory home cycles per line against one per turn, capping domain 0 at about 2 lines per frame
      - High
      - The local snoop answer is part of the read's own pipeline, and evicts complete on link acknowledgement
-     - Not yet covered (coherence not built)
+     - ``coh_perf_throughput``. It fails: with filter evictions domains 0 to 3 reach 53%, 53%, 76% and 73% of k/80 (known issue)
    * - Semaphore latency measured from the home turn hides up to 40 cycles of turn wait for domain 3
      - Medium
      - Latency is given at the port as a function of arrival phase
@@ -117,12 +117,12 @@ Second review of the plan
      - Covered by
    * - A write-back frees its tracker on link acknowledgement, the home falls behind, and a reused tracker number overwrites a line the home has not yet written
      - High
-     - Not built yet. Non-coherent writes hold their tracker until the home's answer, which comes after the memory's B response, so the case cannot arise for them. The rule for write-backs and evicts goes into the coherence specification
-     - Not yet covered (coherence not built)
+     - Non-coherent writes hold their tracker until the home's answer, which comes after the memory's B response. A write-back or evict keeps its tracker number until the home returns it, after the write or merge
+     - ``coh_wb_tracker_reuse``. Write-back and evict tracker numbers are held until the home returns them in ``COH_DONE``
    * - On the home die, a snoop for a peer request misses a line whose grant to the local cluster is still waiting for its response turn, giving two writers
      - High
-     - Not built yet. The home keeps a line's transaction open until the local response is delivered and holds requests for a line with a local write-back in flight
-     - Not yet covered (coherence not built)
+     - The home keeps a line's transaction open until the local response is delivered, and a local write-back blocks its line from hand-over until its B
+     - ``coh_local_grant_vs_peer_snoop``, ``coh_local_wb_vs_peer_snoop``
    * - ``WREADY`` is always high, so W beats sent before their AW is accepted land nowhere
      - High
      - ``WREADY`` is high only while an accepted AW still has beats to come
@@ -130,12 +130,12 @@ Second review of the plan
    * - A coherent request for an already recalled line of a page is granted under the old tag during the recall, and its later write-back is denied
      - High
      - Not built yet. New coherent requests to a page are held from the start of its recall until the new tag applies
-     - Not yet covered (coherence not built)
+     - Not yet covered. The recall is not built, and ``coh_recall_read_unique_wb`` fails (known issue)
    * - A tag write that waits for a recall makes the APB latency depend on another domain's traffic and can hang while the link is down
      - High
      - Tag writes complete in a fixed time (at most 16 cycles). The recall, once built, runs in the background with a status bit, and further tag writes are refused until it ends
-     - ``apb_timing`` measures every APB transfer against the bound in paired runs with and without traffic and in each link state. ``apb_timing_bringup`` fails (known issue): die 1's calendar hold at bring-up stretches a write. The recall is not built yet
+     - ``apb_timing`` measures every APB transfer against the bound in paired runs with and without traffic and in each link state. ``apb_timing_bringup`` measures them while die 1 comes up alone. The recall is not built yet
    * - A new session drops dirty data that is still in a replay buffer as a snoop response
      - High
      - Not built yet. Dirty snoop data and write-backs are kept until acknowledged and resent as write-backs in any new session
-     - Not yet covered (coherence not built)
+     - ``coh_session_timeout_dirty_answer``. It fails, because coherent traffic is not kept across a new session (known issue)

@@ -67,10 +67,10 @@ command is `make ci`, which `.ci/run` calls.
 |---|---|
 | `make ci` | `lint`, `test`, `elab` and `mutants`, as run by CI |
 | `make lint` | Verilator `-Wall` and slang on the full-size design, and on `lc_sf` as its own top |
-| `make test` | The link-layer testbench (`dv/link`), the snoop filter testbench (`dv/sf`) and the top-level two-die testbench (`dv/tb`), every listed test |
-| `make test-coh-smoke` | A directed check of the coherent requester side (`lc_port` and `lc_trk`) against behavioral homes (`dv/coh_smoke`), outside CI |
-| `make test-home-coh` | A directed check of the coherent home (`lc_home` with `lc_sf`) against a scripted port, peer, label check and memory (`dv/tb/tb_home_coh.sv`), outside CI |
-| `make elab` | Yosys elaboration of the full design and of `lc_sf` as its own top, with checks for latches, loops, undriven and multiply driven nets |
+| `make test` | The link-layer testbench (`dv/link`), the snoop filter testbench (`dv/sf`), the top-level two-die testbench (`dv/tb`), every listed test, and the two directed coherence checks below |
+| `make test-coh-smoke` | A directed check of the coherent requester side (`lc_port` and `lc_trk`) against behavioral homes (`dv/coh_smoke`) |
+| `make test-home-coh` | A directed check of the coherent home (`lc_home` with `lc_sf`) against a scripted port, peer, label check and memory (`dv/tb/tb_home_coh.sv`) |
+| `make elab` | Yosys elaboration of the full design with checks for latches, loops, undriven and multiply driven nets |
 | `make mutants` | The planted faults that have joined, each applied to a copy of the RTL and run against its test |
 | `make formal` | SymbiYosys noninterference and safety proofs on two copies of `lc_sched`, `lc_rply` and `lc_trk` at 2 domains, 4 slots and 4 trackers, and the same properties as SVA in Verilator, outside CI |
 | `make model` | The Murphi models of the coherence protocol (`dv/murphi`, needs the `rumur` package), outside CI |
@@ -83,7 +83,8 @@ filter). Tests that fail and stay in the suite
 are listed in `dv/known_issues.txt` and below. The mutant table
 `dv/mutants/table.tsv` lists deliberate test faults: each row is a one-line
 change to a copy of the RTL, never to the product, and the test that must catch
-it. Two rows are waived as equivalent, with the reason in the table.
+it. Two rows are waived as equivalent, with the reason in the table, and one
+row left the run because its line is gone.
 
 `make model` checks the cross-die protocol model of one domain (two dies, one
 home, the per-domain ordered link with loss and go-back-N replay) in four
@@ -161,13 +162,22 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   domain's home turns, so both break isolation (see the rules in
   `doc/interface.rst`). No response is lost, and each stall of the cluster is
   logged as a `PORT` fault.
+- Coherence hazards found by reading the design and not yet covered by a
+  test: after a new session a flushed peer write-back keeps its hold at the
+  home, so its line stays blocked, and on the requester side a snoop answer
+  waits behind an earlier write-back that has no tracker yet, which can lock
+  a domain whose trackers are all held. Returned tracker numbers travel only
+  in `COH_DONE`, and the home raises no error for an untracked peer request.
+- `lc_home_coh` holds about 1,000 lines of logic in one module and should be
+  split.
 - Mutant 13 of `dv/mutants/table.tsv` (the arrival-order count of remote
-  writes in `lc_home`) survives every top-level test. `write_order` now makes
-  the order of a remote write against a later local write of the same line and
-  domain visible in memory, with the remote write still waiting at the home in
-  most pairs, but with the mutant applied every port of both dies behaves
-  cycle for cycle as without it. It stays out of the CI run until a test or an
-  equivalence proof catches it.
+  writes in `lc_home`) survives every top-level test, `write_order` included,
+  which makes the order of a remote and a later local write of one line
+  visible in memory. Read against the design, the count only breaks ties
+  between a remote write and the next local write, which the remote write
+  wins in either case, so the mutant looks equivalent. No equivalence proof
+  has been run, and removing the count is the likely fix. The row stays out
+  of the CI run until then.
 - Timing at 533 MHz is met only in synthesis, with ideal clocks and no wire
   parasitics (`make synth`, +129.4 ps worst setup slack at the slow corner).
 - `make formal` is not part of CI yet, and there is no layout target.
