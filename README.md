@@ -168,6 +168,10 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   waits behind an earlier write-back that has no tracker yet, which can lock
   a domain whose trackers are all held. Returned tracker numbers travel only
   in `COH_DONE`, and the home raises no error for an untracked peer request.
+- `make test-coh-smoke` runs from zero initial state. From a random initial
+  state (`+verilator+rand+reset+2`) the assertion `a_answer_known` of
+  `lc_port_snp` fires at cycle 135, and the cause has not been found. The
+  top-level tests, which run from a random initial state, do not show it.
 - `lc_home_coh` holds about 1,000 lines of logic in one module and should be
   split.
 - Mutant 13 of `dv/mutants/table.tsv` (the arrival-order count of remote
@@ -178,6 +182,10 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   wins in either case, so the mutant looks equivalent. No equivalence proof
   has been run, and removing the count is the likely fix. The row stays out
   of the CI run until then.
+- Mutants 37 (`lc_home_coh`, a cancelled peer read marked for retry) and 39
+  (`lc_port_coh`, a tie-off in the generate branch for unused domains)
+  survive their tests and stay out of the CI run. The second cannot act at
+  the full size, and neither has an equivalence proof or a catching test yet.
 - Timing at 533 MHz is met only in synthesis, with ideal clocks and no wire
   parasitics (`make synth`, +129.4 ps worst setup slack at the slow corner).
 - `make formal` is not part of CI yet, and there is no layout target.
