@@ -243,10 +243,11 @@ checked cycles and on fewer than 500 same-address reads.
 Results
 -------
 
-Measured with ``make synth`` on the full-size design, before the wrappers lost
-their hold flops and before the transmit queues were merged into one RAM per
-bank. The flop and macro counts and the areas below are therefore those of the
-earlier design, which had 234 macros and 10,172 hold flops.
+The last run of ``make synth`` covers the full-size design with semaphores
+and live reconfiguration, before the coherent home, the coherent port and
+the snoop filter were joined to it. The coherent design has not been
+synthesized yet, so its snoop filter macros (128 ``fakeregfile_128x64``) and
+its coherent logic are missing from these figures.
 
 .. list-table::
    :header-rows: 1
@@ -254,70 +255,53 @@ earlier design, which had 234 macros and 10,172 hold flops.
    * - Figure
      - Value
    * - Cells, macros included
-     - 296,907
+     - 347,356
    * - Flops
-     - 46,767
+     - 44,783
    * - Macros
-     - 234
+     - 156
    * - Standard cell area
-     - 40,011.4 um2
+     - 44,372.3 um2
    * - Macro area
-     - 59,562.7 um2
+     - 51,595.5 um2
    * - Worst setup slack at WC
-     - +129.4 ps
+     - -56.1 ps
    * - Total negative setup slack at WC
-     - 0 ps
+     - -729.1 ps
    * - Failing setup endpoints at WC
-     - 0
+     - 13
+   * - Worst setup slack at WC after ``repair_design``
+     - +131.4 ps, no failing endpoint
    * - Worst hold slack at BC
      - +2.4 ps
    * - Failing hold endpoints at BC
      - 0
 
 The areas are LEF footprints. Yosys, which uses the liberty areas, reports
-96,298.1 um2 for the whole chip. In that run the hold flops of the RAM wrappers
-accounted for 10,344 of the flops. They have since been removed, and the home
-write path now adds 576 flops for its copy of the write line.
+94,230.8 um2 for the whole chip.
 
-Yosys leaves high-fanout nets on small drivers, which the flow resizes and
-buffers later anyway. The script therefore also reports timing after
-``repair_design``, which only resizes here because there is no placement yet.
-After it the worst setup slack is +174.6 ps. The worst hold slack, +2.4 ps,
-is a flop in ``lc_link`` that drives a ``fakeregfile_128x64`` data pin of the
-home's remote line RAM through a single cell against the macro's 50 ps hold
-time, which hold repair after CTS will take care of.
+The earlier runs give the history of the repair. With only the parallel CRC
+in place the worst slack was -241.9 ps at 182 endpoints of the page tag store.
+After the link and label changes it was +129.4 ps, and the same design
+without the hold flops and with the merged transmit queues gave +52.4 ps
+(260,554 cells, 37,704 flops, 156 macros). Semaphores added a third transmit
+producer and live reconfiguration added the staged tables, which together
+give the paths below.
 
 Failing paths
 -------------
 
-No setup path fails at WC. The closest ones are listed below, grouped by
-their start and end points (depth in logic levels, not counting the two
-flops). No path of ``lc_link``, ``lc_label`` or ``lc_cfg`` is among the 50
-worst, which end at +230.9 ps.
+All 13 failing endpoints are the write enables of the macros of one
+transmit queue RAM in ``lc_sched``, reached from ``u_lctl.turn_cycle_q`` in
+21 logic levels. The enable is the OR of the four domains' push decisions,
+which now include the lane merge of the third producer, and it drives 13
+macros from one net. Resizing alone (``repair_design``) closes it with
++131.4 ps, but the fix belongs in the RTL: the enable and address should
+leave a flop, duplicated per column, one cycle after the push decision.
 
-.. list-table:: Worst setup paths at WC
-   :header-rows: 1
-
-   * - Start point
-     - End point
-     - Slack
-     - Depth
-   * - ``u_lctl.slot_q[0]``
-     - ``read_ptr_q`` of the transmit queues in ``u_sched``
-     - +129.4 ps
-     - 12 to 13
-   * - ``u_lctl.turn_cycle_q[0]``
-     - ``tail_q`` of transmit queue 0 in ``u_sched``
-     - +187.7 ps
-     - 19
-   * - ``s_axi_awuser_i[0]``
-     - ``s_axi_awready_o``
-     - +208.8 ps
-     - 14
-   * - ``u_lctl.turn_cycle_q[0]``
-     - Read address pins of the home read buffer macros (``u_home.u_rdbuf``)
-     - +230.9 ps
-     - 18
+The closest passing paths of the run before (+52.4 ps) ran from the same
+flop into the read address of the home read buffer (``u_home.u_rdbuf``) in
+22 levels.
 
 The earlier runs failed in ``lc_link`` and at the page tag store. These are
 the changes that closed them.

@@ -113,21 +113,21 @@ With the PHY model at 16 cycles each way and memory at 100 cycles.
 | Coherent read-shared throughput from die 0, home on die 1, with filter evictions | 95% of k/80 lines per cycle | 53%, 53%, 76% and 73% of k/80 in domains 0 to 3, against 100% in every domain without evictions | `test-top` (`coh_perf_throughput`, failing) |
 | Isolation: each domain's port trace against paired runs with other traffic | identical | identical for every domain, with and without link errors | `test-top` (`isolation_*`, `max_burst`), `test-link` (`link_isolation`) |
 
-Synthesis of the full-size design with the stock OpenROAD flow on ASAP7
-(`make synth`, timing of the synthesized netlist before placement, ideal
-clocks, no wire parasitics):
+Synthesis with the stock OpenROAD flow on ASAP7 (`make synth`, timing of the
+synthesized netlist before placement, ideal clocks, no wire parasitics). The
+last run covers the full-size design with semaphores and live
+reconfiguration, before the coherent units were joined; the coherent design
+has not been synthesized.
 
 | Figure | Target | Measured |
 |---|---|---|
-| Setup slack at the slow corner, 1.876 ns clock | no negative slack | +129.4 ps worst, no failing endpoint |
+| Setup slack at the slow corner, 1.876 ns clock | no negative slack | -56.1 ps worst, 13 failing endpoints (missed); +131.4 ps after `repair_design` resizing |
 | Hold slack at the fast corner | no negative slack | +2.4 ps worst |
-| Cells, flops and macros | | 296,907 cells, 46,767 flops, 234 RAM macros |
-| Area | | 40,011 um2 of standard cells, 59,563 um2 of macros |
+| Cells, flops and macros | | 347,356 cells, 44,783 flops, 156 RAM macros |
+| Area | | 44,372 um2 of standard cells, 51,596 um2 of macros |
 
-`doc/synthesis.rst` gives the macro mapping and the paths closest to failing. The run
-predates the removal of the RAM wrappers' hold flops (10,172) and the merged
-transmit queue RAMs, with which the wrappers pick 156 macros instead of 234.
-Layout has not been run, and there is no layout target yet.
+`doc/synthesis.rst` gives the macro mapping, the failing paths and the runs
+before this one. Layout has not been run, and there is no layout target yet.
 
 `make formal` proves, at 2 domains, 4 slots and 4 trackers, that domain 0's
 outputs of two copies of `lc_sched` with `lc_rply` are equal when only domain 1's
@@ -186,6 +186,9 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   (`lc_port_coh`, a tie-off in the generate branch for unused domains)
   survive their tests and stay out of the CI run. The second cannot act at
   the full size, and neither has an equivalence proof or a catching test yet.
-- Timing at 533 MHz is met only in synthesis, with ideal clocks and no wire
-  parasitics (`make synth`, +129.4 ps worst setup slack at the slow corner).
+- Timing at 533 MHz is missed by 56.1 ps in synthesis (`make synth`) on the
+  write enables of one transmit queue RAM, which one net drives into 13
+  macros. Resizing closes it, but the enable should be registered and
+  duplicated. The coherent design has not been synthesized, and no run has
+  wire parasitics or placed clocks.
 - `make formal` is not part of CI yet, and there is no layout target.
