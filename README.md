@@ -191,4 +191,7 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   macros. Resizing closes it, but the enable should be registered and
   duplicated. The coherent design has not been synthesized, and no run has
   wire parasitics or placed clocks.
+- `.ci/run` took 44 minutes on a clean clone of this tree, well over the
+  ten-minute aim. Most of it is the 37 mutant builds, about 90 top-level tests
+  and the Yosys elaboration of the whole design.
 - `make formal` is not part of CI yet, and there is no layout target.
