@@ -46,6 +46,12 @@ die against per-page information-flow labels.
 - Link bring-up with PHY deskew, training, frame alignment of die 1 to die 0,
   sessions that survive a short link loss and restart after a peer reset or a
   timeout.
+- Cross-die MESI coherence for coherent regions, partly built: the cluster's
+  coherent port with snoops answered at a fixed bound, coherent trackers, a
+  coherent home with a 16,384-line snoop filter (1,024 sets of 16 ways split
+  by domain) and a home transaction table per domain, snoop-shared to the
+  peer, and denied requests that answer at the allowed time. Recall, resets
+  and recovery are not built yet (see the known issues).
 - 64 hardware semaphores, 32 homed on each die, reached by single-beat AXI
   accesses to a semaphore region: try-acquire answered at a fixed latency,
   release by the owner, label checks at the home and release notifications
