@@ -462,3 +462,23 @@ runs a test to its end after the first error, to see every figure and
 failure. ``+perturb`` changes the compared domain's traffic in the second
 system of an isolation test, which must then fail. It shows that the
 comparison can catch a difference.
+
+Planted faults
+--------------
+
+``make mutants`` checks that the tests catch real faults. Each row of
+``dv/mutants/table.tsv`` is a deliberate test bug: one RTL line, its faulty
+replacement and the test that must fail on it. ``scripts/mutants.py draw``
+picks lines with ``shuf`` from a fixed seed, half of them in control logic,
+and takes each fault from a fixed list of operators. ``scripts/mutants.py
+run`` copies ``rtl/`` for each row, applies the fault to the copy and runs
+the named test against it. The product is never changed.
+
+The table keeps the line number and which occurrence of the old text it is
+(``2/3`` is the second of three identical lines in that file). When edits
+move a line, the run follows its text if it is unique, or the same
+occurrence while the file still holds that many copies. Otherwise the row
+counts as not killed, so a run never quietly tests the wrong line. Rows are
+only added by later draws. A row leaves the run only when it does not build
+or its line is gone, and a survivor is either caught by a new test or shown
+equivalent, with at most two waived and the reason written in the row.

@@ -35,7 +35,7 @@ CONTROL_WORDS = re.compile(
 
 CONDITIONS = re.compile(r"\bif\b|\bcase\b|==|!=|&&|\|\||\?")
 
-FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test", "status", "reason"]
+FIELDS = ["id", "unit", "file", "line", "occurrence", "class", "old", "new", "test", "status", "reason"]
 
 
 def read_table(path):
@@ -99,6 +99,12 @@ def shuf_pick(items, seed, count):
     return [items[int(i)] for i in output]
 
 
+def occurrence_of(lines, index, old):
+    """Which of the lines holding the old text the line at index is, as k/n."""
+    matches = [i for i, text in enumerate(lines) if text.strip() == old]
+    return f"{matches.index(index) + 1}/{len(matches)}" if index in matches else ""
+
+
 def draw(args):
     rows = read_table(args.table)
     taken = {(row["file"], row["line"]) for row in rows}
@@ -115,12 +121,13 @@ def draw(args):
         picks = shuf_pick(control, args.seed + next_id, int(control_count))
         picks += shuf_pick(data, args.seed + next_id + 1, int(data_count))
         for path, number, text, ops, cls in picks:
+            lines = open(path).read().split("\n")
             op_index = ops[(args.seed + number) % len(ops)]
             pattern, replacement, _ = OPERATORS[op_index]
             new = re.sub(pattern, replacement, text, count=1)
             rows.append({
                 "id": str(next_id), "unit": unit, "file": path, "line": str(number),
-                "class": cls, "old": text.strip(), "new": new.strip(), "test": test, "status": "drawn",
+                "occurrence": occurrence_of(lines, number - 1, text.strip()), "class": cls, "old": text.strip(), "new": new.strip(), "test": test, "status": "drawn",
                 "reason": "",
             })
             next_id += 1
@@ -135,11 +142,16 @@ def apply_mutant(row, workdir):
     lines = open(path).read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        # Edits above the line move it, so we follow its text when it is unique
+        # Edits above the line move it, so we follow its text: the only line
+        # holding it, or the same occurrence while the file holds as many
         matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
+        position, _, count = row.get("occurrence", "").partition("/")
+        if len(matches) == 1:
+            index = matches[0]
+        elif count and len(matches) == int(count):
+            index = matches[int(position) - 1]
+        else:
             return False
-        index = matches[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     open(path, "w").write("\n".join(lines))
