@@ -18,7 +18,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal \
 # The command CI runs
 ci: lint test elab mutants
 
-.PHONY: ci all formal lint test test-top test-link test-sf test-coh-smoke test-home-coh elab mutants model clean
+.PHONY: ci all formal lint test test-top test-link test-sf test-coh-smoke test-home-coh elab mutants model coverage clean
 
 all: lint test elab
 
@@ -77,6 +77,33 @@ test-home-coh: $(BUILD)/home_coh/obj/Vtb_home_coh
 elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+
+# Line and branch coverage of the RTL over the test lists, outside CI
+COV := $(BUILD)/cov
+COV_FLAGS := $(VERILATOR_SIM_FLAGS) --coverage-line
+
+$(COV)/top/obj/Vtb_top: $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+]')
+	mkdir -p $(COV)/top/obj
+	$(VERILATOR) $(COV_FLAGS) -f $(RTL_F) -f $(TB_F) --top-module tb_top -Mdir $(COV)/top/obj
+
+$(COV)/link/obj/Vtb_link: $(shell cat $(RTL_F) $(LINK_F) 2>/dev/null | grep -v '^[-+]')
+	mkdir -p $(COV)/link/obj
+	$(VERILATOR) $(COV_FLAGS) -f $(RTL_F) -f $(LINK_F) --top-module tb_link -Mdir $(COV)/link/obj
+
+$(COV)/sf/obj/Vtb_sf: $(shell cat $(RTL_F) $(SF_F) 2>/dev/null | grep -v '^[-+]')
+	mkdir -p $(COV)/sf/obj
+	$(VERILATOR) $(COV_FLAGS) -f $(RTL_F) -f $(SF_F) --top-module tb_sf -Mdir $(COV)/sf/obj
+
+coverage: $(COV)/top/obj/Vtb_top $(COV)/link/obj/Vtb_link $(COV)/sf/obj/Vtb_sf
+	rm -rf $(COV)/data && mkdir -p $(COV)/data
+	COVERAGE_DIR=$(abspath $(COV)/data) scripts/run_tests.sh $(COV)/link/obj/Vtb_link \
+		dv/link/tests.txt dv/known_issues.txt $(COV)/link/logs
+	COVERAGE_DIR=$(abspath $(COV)/data) scripts/run_tests.sh $(COV)/sf/obj/Vtb_sf \
+		dv/sf/tests.txt dv/known_issues.txt $(COV)/sf/logs
+	COVERAGE_DIR=$(abspath $(COV)/data) scripts/run_tests.sh $(COV)/top/obj/Vtb_top \
+		dv/tb/tests.txt dv/known_issues.txt $(COV)/top/logs
+	set -o pipefail; python3 scripts/coverage.py --min 90 \
+		--info $(COV)/merged.info $(COV)/data/*.dat | tee $(COV)/summary.txt
 
 # Planted faults, each applied to a copy of the RTL
 mutants:

@@ -7,6 +7,8 @@ list=$2
 known=$3
 logdir=$4
 jobs=${JOBS:-4}
+# With COVERAGE_DIR set, each test writes its coverage data there
+coverage_dir=${COVERAGE_DIR:-}
 
 mkdir -p "$logdir"
 rm -f "$logdir"/*.log "$logdir"/*.status
@@ -16,7 +18,11 @@ grep -v -e '^#' -e '^[[:space:]]*$' "$list" | while read -r name args; do
   echo "$name $args"
 done | xargs -P "$jobs" -L 1 bash -c '
   name=$0
-  timeout 600 '"$binary"' "$@" +verilator+rand+reset+2 >'"$logdir"'/$name.log 2>&1
+  coverage=()
+  if [ -n "'"$coverage_dir"'" ]; then
+    coverage=(+verilator+coverage+file+'"$coverage_dir"'/$name.dat)
+  fi
+  timeout 600 '"$binary"' "$@" "${coverage[@]}" +verilator+rand+reset+2 >'"$logdir"'/$name.log 2>&1
   echo $? >'"$logdir"'/$name.status
 '
 
