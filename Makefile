@@ -40,17 +40,17 @@ $(BUILD)/link/obj/Vtb_link: $(shell cat $(RTL_F) $(LINK_F) 2>/dev/null | grep -v
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -f $(RTL_F) -f $(LINK_F) --top-module tb_link -Mdir $(BUILD)/link/obj
 
 test-link: $(BUILD)/link/obj/Vtb_link
-	scripts/run_tests.sh $< dv/link/tests.txt dv/known_issues.txt $(BUILD)/link/logs
+	JOBS=$(JOBS) scripts/run_tests.sh $< dv/link/tests.txt dv/known_issues.txt $(BUILD)/link/logs
 
 $(BUILD)/sf/obj/Vtb_sf: $(shell cat $(RTL_F) $(SF_F) 2>/dev/null | grep -v '^[-+]')
 	mkdir -p $(BUILD)/sf/obj
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -f $(RTL_F) -f $(SF_F) --top-module tb_sf -Mdir $(BUILD)/sf/obj
 
 test-sf: $(BUILD)/sf/obj/Vtb_sf
-	scripts/run_tests.sh $< dv/sf/tests.txt dv/known_issues.txt $(BUILD)/sf/logs
+	JOBS=$(JOBS) scripts/run_tests.sh $< dv/sf/tests.txt dv/known_issues.txt $(BUILD)/sf/logs
 
 test-top: $(BUILD)/top/obj/Vtb_top
-	scripts/run_tests.sh $< dv/tb/tests.txt dv/known_issues.txt $(BUILD)/top/logs
+	JOBS=$(JOBS) scripts/run_tests.sh $< dv/tb/tests.txt dv/known_issues.txt $(BUILD)/top/logs
 
 $(BUILD)/coh_smoke/obj/Vtb_coh_smoke: $(shell cat $(RTL_F) $(COH_SMOKE_F) 2>/dev/null | grep -v '^[-+]')
 	mkdir -p $(BUILD)/coh_smoke/obj
@@ -96,18 +96,18 @@ $(COV)/sf/obj/Vtb_sf: $(shell cat $(RTL_F) $(SF_F) 2>/dev/null | grep -v '^[-+]'
 
 coverage: $(COV)/top/obj/Vtb_top $(COV)/link/obj/Vtb_link $(COV)/sf/obj/Vtb_sf
 	rm -rf $(COV)/data && mkdir -p $(COV)/data
-	COVERAGE_DIR=$(abspath $(COV)/data) scripts/run_tests.sh $(COV)/link/obj/Vtb_link \
+	JOBS=$(JOBS) COVERAGE_DIR=$(abspath $(COV)/data) scripts/run_tests.sh $(COV)/link/obj/Vtb_link \
 		dv/link/tests.txt dv/known_issues.txt $(COV)/link/logs
-	COVERAGE_DIR=$(abspath $(COV)/data) scripts/run_tests.sh $(COV)/sf/obj/Vtb_sf \
+	JOBS=$(JOBS) COVERAGE_DIR=$(abspath $(COV)/data) scripts/run_tests.sh $(COV)/sf/obj/Vtb_sf \
 		dv/sf/tests.txt dv/known_issues.txt $(COV)/sf/logs
-	COVERAGE_DIR=$(abspath $(COV)/data) scripts/run_tests.sh $(COV)/top/obj/Vtb_top \
+	JOBS=$(JOBS) COVERAGE_DIR=$(abspath $(COV)/data) scripts/run_tests.sh $(COV)/top/obj/Vtb_top \
 		dv/tb/tests.txt dv/known_issues.txt $(COV)/top/logs
 	set -o pipefail; python3 scripts/coverage.py --min 90 \
 		--info $(COV)/merged.info $(COV)/data/*.dat | tee $(COV)/summary.txt
 
 # Planted faults, each applied to a copy of the RTL
 mutants:
-	python3 scripts/mutants.py run --table dv/mutants/table.tsv --build $(BUILD)/mutants
+	python3 scripts/mutants.py run --table dv/mutants/table.tsv --build $(BUILD)/mutants --jobs $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 
 # Noninterference and safety proofs at the small configuration, outside CI
 formal:
