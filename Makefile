@@ -16,7 +16,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal \
 	--output-split 20000 --output-split-cfuncs 500 -CFLAGS -O1
 
 # The command CI runs
-ci: lint test elab mutants
+ci: lint test elab formal mutants
 
 .PHONY: ci all formal lint test test-top test-link test-sf test-coh-smoke test-home-coh elab mutants model coverage clean
 
@@ -109,7 +109,7 @@ coverage: $(COV)/top/obj/Vtb_top $(COV)/link/obj/Vtb_link $(COV)/sf/obj/Vtb_sf
 mutants:
 	python3 scripts/mutants.py run --table dv/mutants/table.tsv --build $(BUILD)/mutants --jobs $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 
-# Noninterference and safety proofs at the small configuration, outside CI
+# Noninterference and safety proofs at the small configuration
 formal:
 	mkdir -p $(BUILD)/formal/sim
 	sby -f --prefix $(BUILD)/formal/lc_ni -j 2 formal/lc_ni.sby
