@@ -15,8 +15,13 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal \
 	--x-assign unique --x-initial unique \
 	--output-split 20000 --output-split-cfuncs 500 -CFLAGS -O1
 
+# The three test lists run on builds with line coverage, and make coverage
+# merges what they wrote
+TEST_FLAGS := $(VERILATOR_SIM_FLAGS) --coverage-line
+COV := $(BUILD)/cov
+
 # The command CI runs
-ci: lint test elab formal mutants
+ci: lint test coverage elab formal mutants
 
 .PHONY: ci all formal lint test test-top test-link test-sf test-coh-smoke test-home-coh elab mutants model coverage clean
 
@@ -33,24 +38,30 @@ lint:
 $(BUILD)/top/obj/Vtb_top: $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+]')
 	@# Verilator's parallel writer does not create the output folder itself
 	mkdir -p $(BUILD)/top/obj
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -f $(RTL_F) -f $(TB_F) --top-module tb_top -Mdir $(BUILD)/top/obj
+	$(VERILATOR) $(TEST_FLAGS) -f $(RTL_F) -f $(TB_F) --top-module tb_top -Mdir $(BUILD)/top/obj
 
 $(BUILD)/link/obj/Vtb_link: $(shell cat $(RTL_F) $(LINK_F) 2>/dev/null | grep -v '^[-+]')
 	mkdir -p $(BUILD)/link/obj
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -f $(RTL_F) -f $(LINK_F) --top-module tb_link -Mdir $(BUILD)/link/obj
+	$(VERILATOR) $(TEST_FLAGS) -f $(RTL_F) -f $(LINK_F) --top-module tb_link -Mdir $(BUILD)/link/obj
 
 test-link: $(BUILD)/link/obj/Vtb_link
-	JOBS=$(JOBS) scripts/run_tests.sh $< dv/link/tests.txt dv/known_issues.txt $(BUILD)/link/logs
+	rm -rf $(COV)/link && mkdir -p $(COV)/link
+	JOBS=$(JOBS) COVERAGE_DIR=$(abspath $(COV)/link) scripts/run_tests.sh $< dv/link/tests.txt \
+		dv/known_issues.txt $(BUILD)/link/logs
 
 $(BUILD)/sf/obj/Vtb_sf: $(shell cat $(RTL_F) $(SF_F) 2>/dev/null | grep -v '^[-+]')
 	mkdir -p $(BUILD)/sf/obj
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -f $(RTL_F) -f $(SF_F) --top-module tb_sf -Mdir $(BUILD)/sf/obj
+	$(VERILATOR) $(TEST_FLAGS) -f $(RTL_F) -f $(SF_F) --top-module tb_sf -Mdir $(BUILD)/sf/obj
 
 test-sf: $(BUILD)/sf/obj/Vtb_sf
-	JOBS=$(JOBS) scripts/run_tests.sh $< dv/sf/tests.txt dv/known_issues.txt $(BUILD)/sf/logs
+	rm -rf $(COV)/sf && mkdir -p $(COV)/sf
+	JOBS=$(JOBS) COVERAGE_DIR=$(abspath $(COV)/sf) scripts/run_tests.sh $< dv/sf/tests.txt \
+		dv/known_issues.txt $(BUILD)/sf/logs
 
 test-top: $(BUILD)/top/obj/Vtb_top
-	JOBS=$(JOBS) scripts/run_tests.sh $< dv/tb/tests.txt dv/known_issues.txt $(BUILD)/top/logs
+	rm -rf $(COV)/top && mkdir -p $(COV)/top
+	JOBS=$(JOBS) COVERAGE_DIR=$(abspath $(COV)/top) scripts/run_tests.sh $< dv/tb/tests.txt \
+		dv/known_issues.txt $(BUILD)/top/logs
 
 $(BUILD)/coh_smoke/obj/Vtb_coh_smoke: $(shell cat $(RTL_F) $(COH_SMOKE_F) 2>/dev/null | grep -v '^[-+]')
 	mkdir -p $(BUILD)/coh_smoke/obj
@@ -78,32 +89,11 @@ elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
-# Line and branch coverage of the RTL over the test lists, outside CI
-COV := $(BUILD)/cov
-COV_FLAGS := $(VERILATOR_SIM_FLAGS) --coverage-line
-
-$(COV)/top/obj/Vtb_top: $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+]')
-	mkdir -p $(COV)/top/obj
-	$(VERILATOR) $(COV_FLAGS) -f $(RTL_F) -f $(TB_F) --top-module tb_top -Mdir $(COV)/top/obj
-
-$(COV)/link/obj/Vtb_link: $(shell cat $(RTL_F) $(LINK_F) 2>/dev/null | grep -v '^[-+]')
-	mkdir -p $(COV)/link/obj
-	$(VERILATOR) $(COV_FLAGS) -f $(RTL_F) -f $(LINK_F) --top-module tb_link -Mdir $(COV)/link/obj
-
-$(COV)/sf/obj/Vtb_sf: $(shell cat $(RTL_F) $(SF_F) 2>/dev/null | grep -v '^[-+]')
-	mkdir -p $(COV)/sf/obj
-	$(VERILATOR) $(COV_FLAGS) -f $(RTL_F) -f $(SF_F) --top-module tb_sf -Mdir $(COV)/sf/obj
-
-coverage: $(COV)/top/obj/Vtb_top $(COV)/link/obj/Vtb_link $(COV)/sf/obj/Vtb_sf
-	rm -rf $(COV)/data && mkdir -p $(COV)/data
-	JOBS=$(JOBS) COVERAGE_DIR=$(abspath $(COV)/data) scripts/run_tests.sh $(COV)/link/obj/Vtb_link \
-		dv/link/tests.txt dv/known_issues.txt $(COV)/link/logs
-	JOBS=$(JOBS) COVERAGE_DIR=$(abspath $(COV)/data) scripts/run_tests.sh $(COV)/sf/obj/Vtb_sf \
-		dv/sf/tests.txt dv/known_issues.txt $(COV)/sf/logs
-	JOBS=$(JOBS) COVERAGE_DIR=$(abspath $(COV)/data) scripts/run_tests.sh $(COV)/top/obj/Vtb_top \
-		dv/tb/tests.txt dv/known_issues.txt $(COV)/top/logs
-	set -o pipefail; python3 scripts/coverage.py --min 90 \
-		--info $(COV)/merged.info $(COV)/data/*.dat | tee $(COV)/summary.txt
+# Line and branch coverage of the RTL over the runs of the three test lists
+coverage:
+	set -o pipefail; python3 scripts/coverage.py --min 90 --info $(COV)/merged.info \
+		$(wildcard $(COV)/top/*.dat) $(wildcard $(COV)/link/*.dat) $(wildcard $(COV)/sf/*.dat) \
+		| tee $(COV)/summary.txt
 
 # Planted faults, each applied to a copy of the RTL
 mutants:

@@ -482,3 +482,16 @@ counts as not killed, so a run never quietly tests the wrong line. Rows are
 only added by later draws. A row leaves the run only when it does not build
 or its line is gone, and a survivor is either caught by a new test or shown
 equivalent, with at most two waived and the reason written in the row.
+
+Coverage
+--------
+
+The link, snoop filter and top-level test lists run on Verilator builds with
+``--coverage-line``, so every ``make test`` leaves one coverage file per test.
+``make coverage`` merges the files of the last run and reports line and
+branch coverage per RTL file against 90% each. The macro selection functions
+of the RAM wrappers run only at elaboration and are left out with Verilator's
+``coverage_off`` comment, which carries the reason beside it. The macro
+branches of the wrappers are not built in simulation and do not count. The
+cover points of the test plan are checked by the tests themselves, as the
+section above says.

@@ -22,7 +22,7 @@ done | xargs -P "$jobs" -L 1 bash -c '
   if [ -n "'"$coverage_dir"'" ]; then
     coverage=(+verilator+coverage+file+'"$coverage_dir"'/$name.dat)
   fi
-  timeout 600 '"$binary"' "$@" "${coverage[@]}" +verilator+rand+reset+2 >'"$logdir"'/$name.log 2>&1
+  timeout 1200 '"$binary"' "$@" "${coverage[@]}" +verilator+rand+reset+2 >'"$logdir"'/$name.log 2>&1
   echo $? >'"$logdir"'/$name.status
 '
 

@@ -29,6 +29,8 @@ module lc_ram_1r1w #(
     int unsigned footprint;
   } macro_t;
 
+  // Macro selection runs at elaboration only, so its lines never count as run
+  // verilator coverage_off
   // Candidate macros, footprint in 0.01 um2 with a 2 um halo on every side
   function automatic macro_t macro_shape(int unsigned index);
     case (index)
@@ -62,6 +64,7 @@ module lc_ram_1r1w #(
     end
     return best;
   endfunction
+  // verilator coverage_on
 
 `ifdef SYNTHESIS
   localparam bit Synthesis = 1'b1;

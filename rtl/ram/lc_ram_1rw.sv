@@ -28,6 +28,8 @@ module lc_ram_1rw #(
     int unsigned footprint;
   } macro_t;
 
+  // Macro selection runs at elaboration only, so its lines never count as run
+  // verilator coverage_off
   // Candidate macros, footprint in 0.01 um2 with a 2 um halo on every side
   function automatic macro_t macro_shape(int unsigned index);
     case (index)
@@ -71,6 +73,7 @@ module lc_ram_1rw #(
     end
     return best;
   endfunction
+  // verilator coverage_on
 
 `ifdef SYNTHESIS
   localparam bit Synthesis = 1'b1;

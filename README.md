@@ -71,7 +71,7 @@ command is `make ci`, which `.ci/run` calls.
 
 | Command | What it does |
 |---|---|
-| `make ci` | `lint`, `test`, `elab`, `formal` and `mutants`, as run by CI |
+| `make ci` | `lint`, `test`, `coverage`, `elab`, `formal` and `mutants`, as run by CI |
 | `make lint` | Verilator `-Wall` and slang on the full-size design, and on `lc_sf` as its own top |
 | `make test` | The link-layer testbench (`dv/link`), the snoop filter testbench (`dv/sf`), the top-level two-die testbench (`dv/tb`), every listed test, and the two directed coherence checks below |
 | `make test-coh-smoke` | A directed check of the coherent requester side (`lc_port` and `lc_trk`) against behavioral homes (`dv/coh_smoke`) |
@@ -79,7 +79,7 @@ command is `make ci`, which `.ci/run` calls.
 | `make elab` | Yosys elaboration of the full design with checks for latches, loops, undriven and multiply driven nets |
 | `make mutants` | The planted faults that have joined, each applied to a copy of the RTL and run against its test |
 | `make formal` | SymbiYosys noninterference and safety proofs on two copies of `lc_sched`, `lc_rply` and `lc_trk` at 2 domains, 4 slots and 4 trackers, and the same properties as SVA in Verilator |
-| `make coverage` | Line and branch coverage of the RTL over the three test lists, against 90% each, outside CI |
+| `make coverage` | Line and branch coverage of the RTL (Verilator `--coverage-line`) merged over the last runs of the three test lists, against 90% each |
 | `make model` | The Murphi models of the coherence protocol (`dv/murphi`, needs the `rumur` package), outside CI |
 | `make synth` | Synthesis and timing of the full-size design with the OpenROAD flow on ASAP7 (`FLOW_HOME` set), outside CI |
 | `make ram-equiv` | The macro-mapped RAM wrappers against the behavioral ones, outside CI |
@@ -201,5 +201,4 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
 - `.ci/run` took 44 minutes on a clean clone of this tree, well over the
   ten-minute aim. Most of it is the 37 mutant builds, about 90 top-level tests
   and the Yosys elaboration of the whole design.
-- There is no layout target (`make pnr`), and `make coverage` is not part of
-  CI (see its figure below).
+- There is no layout target (`make pnr`).
