@@ -1087,6 +1087,22 @@ module lc_home_coh
   logic pending_push;
   assign pending_push = pending_any && !done_valid_i;
 
+  // A dirty peer answer that arrives in the cycle the read's data completes
+  // clears the wait and pushes the response at once, so its M is taken from
+  // the answer and not from modified_q, which it sets only in the next cycle
+  logic peer_answer_modified;
+  logic peer_merge_modified;
+  logic done_modified;
+
+  assign peer_answer_modified = entries[peer_answer_domain][peer_answer_htn].writable &&
+      !entries[peer_answer_domain][peer_answer_htn].snoop_shared;
+  assign peer_merge_modified = entries[peer_merge_head.domain][peer_merge_head.htn].writable &&
+      !entries[peer_merge_head.domain][peer_merge_head.htn].snoop_shared;
+  assign done_modified = modified_q[done_id] ||
+      (peer_answer_read && peer_answer_dirty && (peer_answer_id == done_id) &&
+       peer_answer_modified) ||
+      (peer_merge_read && (peer_merge_id == done_id) && peer_merge_modified);
+
   always_comb begin
     push_valid_o  = 1'b0;
     push_domain_o = done_domain_i;
@@ -1099,7 +1115,7 @@ module lc_home_coh
         if (denied_q[done_id]) push_o.resp = LC_RESP_SLVERR;
         push_o.grant    = grant_q[done_id];
         push_o.has_data = has_data_q[done_id];
-        push_o.modified = modified_q[done_id];
+        push_o.modified = done_modified;
       end
     end else if (pending_push) begin
       push_valid_o    = 1'b1;
@@ -1172,13 +1188,11 @@ module lc_home_coh
       if (local_merge_read) dirty_q[local_merge_id] <= 1'b1;
       if (peer_merge_read) begin
         dirty_q[peer_merge_id] <= 1'b1;
-        modified_q[peer_merge_id] <= entries[peer_merge_head.domain][peer_merge_head.htn].writable &&
-            !entries[peer_merge_head.domain][peer_merge_head.htn].snoop_shared;
+        modified_q[peer_merge_id] <= peer_merge_modified;
       end
       if (peer_answer_read && peer_answer_dirty) begin
         dirty_q[peer_answer_id] <= 1'b1;
-        modified_q[peer_answer_id] <= entries[peer_answer_domain][peer_answer_htn].writable &&
-            !entries[peer_answer_domain][peer_answer_htn].snoop_shared;
+        modified_q[peer_answer_id] <= peer_answer_modified;
       end
     end
   end
