@@ -83,6 +83,13 @@ domain. If the domain's ways in the set are full, the victim's way moves to
 the new line at once and the victim is back-invalidated under its own table
 entry, so the new request does not wait for the back-invalidation.
 
+The victim is often a line the peer read a moment ago, whose grant has not
+left yet. We then let the new request go on and put the back-invalidation
+behind that peer read, in the same table entry. The entry turns into the
+victim's back-invalidation when the read has nothing left outstanding, and
+only then is the snoop-invalidate queued. It therefore follows the grant in
+the domain's stream, and the line still has one transaction at a time.
+
 The home acts on a local snoop answer at the fixed snoop bound and waits for
 a peer snoop answer for as long as the link takes. It sends a local request's
 response to the port and keeps the line's table entry open until the port
@@ -229,7 +236,9 @@ States
    * - peer read
      - local snoop or probe outstanding (answered at the bound), then grant
        sent. Stays open for the memory write of dirty local data or for a
-       denied request's victim probe
+       denied request's victim probe. When a later peer read has taken the
+       line's way, it becomes the line's back-invalidation instead of
+       closing
    * - back-invalidation
      - peer snoop outstanding, then a memory write if the answer was dirty
    * - recall
@@ -269,7 +278,7 @@ write-back's data (or the evict) as its snoop answer instead.
      - peer copy being invalidated. A peer write-back or evict crossing the
        snoop is taken when the miss arrives
    * - ``I`` (way moved)
-     - back-invalidation
+     - back-invalidation, or a peer read with a back-invalidation behind it
      - victim being invalidated, its way already holds the new line
    * - any
      - held write-back or evict
@@ -327,8 +336,9 @@ transaction is always eligible in the write cycle.
    * - 1
      - filter data, forwarded from the write in stage 2 and from the write
        completed in the previous cycle, newest first. Decision, victim
-       check and victim entry allocation, or cancel. The victim check sees
-       an allocation made in stage 0 in the same cycle
+       check and victim entry allocation (or a mark on the victim's open
+       peer read), or cancel. The victim check sees an allocation made in
+       stage 0 in the same cycle
    * - 2
      - filter write, memory read or write issued, snoops issued
 
@@ -465,8 +475,11 @@ The protocol rests on the rules below, each given with its reason.
    accepted, because ``S`` may outlive the copy (test
    ``coh_stale_shared_entry_miss``).
 #. A back-invalidation victim must have no open transaction and no held
-   write-back. If it has one, the request is cancelled in its pipeline and
-   retried in a later turn.
+   write-back, or else an open peer read that has passed its pipeline. In
+   the second case the back-invalidation waits in the read's entry until the
+   read has nothing outstanding, which keeps one transaction per line and
+   puts the snoop behind the grant. In every other case the request is
+   cancelled in its pipeline and retried in a later turn.
 #. A recall holds new coherent requests to the page from its start until
    the new tag applies. Held write-backs are written under the old tag
    first. In recovery mode the recall snoops the peer for every line.
@@ -674,7 +687,9 @@ always finds an answer buffer free and leaves out answer written, which
 matter only to the buffer count and to a home die reset. It uses one write
 per line, four read requests in all, a snoop bound of two cycles and memory
 that answers in one cycle. Table switch handovers, semaphores, non-coherent
-traffic and partial writes are outside both models.
+traffic and partial writes are outside both models. Neither model has the
+back-invalidation that waits behind the victim's own peer read, and the
+models were not run again after it was added.
 
 Tests from the models
 ---------------------

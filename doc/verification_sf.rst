@@ -80,7 +80,8 @@ out, and a write done for ``write_busy``. An entry gives at most one dirty
 answer, and a peer answer to a snoop (not a probe) has ``miss`` set one time
 in three. ``write_needed`` queues a dirty write of the entry. A held
 write-back is released with its write done, and a held evict after its
-action.
+action. A back-invalidation that ``back_inv_o`` offers is taken in about
+half of the cycles it is ready, from a generator of its own.
 
 Each domain draws from its own random generator, so a domain's stimulus is a
 function of the seed and of that domain's own results only. The paired runs
@@ -108,10 +109,12 @@ The scoreboard compares in every cycle:
      - ``started`` always, ``busy`` and ``full`` where the contract gives them, ``htn`` of a start
    * - ``cancel_valid_o``, ``cancel_o``
      - Every cycle, every field
+   * - ``back_inv_valid_o``, ``back_inv_o``
+     - Every cycle, every field of a valid one
    * - ``act_valid_o``, ``act_o``
      - Every field, except ``filter_old`` of an operation without filter access, ``filter_new`` without a write and the victim fields without a victim
    * - ``entry_o``
-     - ``valid`` of every entry. For a valid entry the line, kind and all flags, and for entries other than back-invalidations also operation, source and recovery, with ``denied`` and ``writable`` after stage 3
+     - ``valid`` of every entry. For a valid entry the line, kind and all flags (the back-invalidation marks among them), and for entries other than back-invalidations also operation, source and recovery, with ``denied`` and ``writable`` after stage 3
    * - ``query_o``
      - Two random lookups per cycle, aimed at lines in the table and the holds
    * - ``init_done_o``, ``sweep_busy_o``

@@ -671,6 +671,7 @@ module lc_home
   // Response queues and rotation channels
   logic rsp_tx_valid;
   tx_pkt_t rsp_tx_pkt;
+  logic [MaxDomains-1:0] rsp_tx_ready;
   logic coh_fetch_select;
   line_data_t coh_fetch_line;
 
@@ -715,13 +716,14 @@ module lc_home
       .rsp_ready_i         (rsp_ready_i),
       .tx_valid_o          (rsp_tx_valid),
       .tx_pkt_o            (rsp_tx_pkt),
-      .tx_ready_i          (tx_ready_i)
+      .tx_ready_i          (rsp_tx_ready)
   );
 
   // Coherent part
   logic [NumDomains-1:0] coh_tx_ready;
   tx_pkt_t [NumDomains-1:0] coh_tx_pkt;
   logic [NumDomains-1:0] coh_tx_pop;
+  logic [NumDomains-1:0] coh_tx_first;
 
   lc_home_coh #(
       .Cfg           (Cfg),
@@ -794,15 +796,30 @@ module lc_home
       .rx_pkt_i               (rx_pkt_i),
       .tx_ready_o             (coh_tx_ready),
       .tx_pkt_o               (coh_tx_pkt),
-      .tx_pop_i               (coh_tx_pop)
+      .tx_pop_i               (coh_tx_pop),
+      .tx_first_o             (coh_tx_first)
   );
 
-  // Peer snoops take the domain's rotation cycle when no response is offered
+  // Peer snoops take the domain's rotation cycle when no response is offered,
+  // or ahead of the response during a run of snoops. A response held back
+  // that way is offered again in a later rotation cycle.
   domain_t rotation_domain;
   logic coh_tx_valid;
+  logic coh_tx_first_now;
+  logic rsp_tx_send;
 
   assign rotation_domain = domain_t'(time_i.turn_cycle);
-  assign coh_tx_valid = !rsp_tx_valid && time_i.run &&
+  assign coh_tx_first_now = time_i.run &&
+      ({1'b0, rotation_domain} < (DomainWidth + 1)'(NumDomains)) &&
+      coh_tx_first[rotation_domain] && coh_tx_ready[rotation_domain];
+  assign rsp_tx_send = rsp_tx_valid && !coh_tx_first_now;
+
+  always_comb begin
+    rsp_tx_ready = tx_ready_i;
+    if (coh_tx_first_now) rsp_tx_ready[rotation_domain] = 1'b0;
+  end
+
+  assign coh_tx_valid = !rsp_tx_send && time_i.run &&
       ({1'b0, rotation_domain} < (DomainWidth + 1)'(NumDomains)) && coh_tx_ready[rotation_domain];
 
   always_comb begin
@@ -810,8 +827,8 @@ module lc_home
     coh_tx_pop[rotation_domain] = coh_tx_valid && tx_ready_i[rotation_domain];
   end
 
-  assign tx_valid_o = rsp_tx_valid || coh_tx_valid;
-  assign tx_pkt_o   = rsp_tx_valid ? rsp_tx_pkt : coh_tx_pkt[rotation_domain];
+  assign tx_valid_o = rsp_tx_send || coh_tx_valid;
+  assign tx_pkt_o   = rsp_tx_send ? rsp_tx_pkt : coh_tx_pkt[rotation_domain];
 
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET

@@ -22,6 +22,7 @@ module lc_home_coh
   import lc_sf_pkg::lc_sf_hold_t;
   import lc_sf_pkg::lc_sf_query_t;
   import lc_sf_pkg::lc_sf_entry_t;
+  import lc_sf_pkg::lc_sf_back_inv_t;
   import lc_sf_pkg::hold_slot_t;
   import lc_sf_pkg::htn_t;
   import lc_sf_pkg::SfEntries;
@@ -124,7 +125,8 @@ module lc_home_coh
     input  rx_pkt_t                  rx_pkt_i,
     output logic    [NumDomains-1:0] tx_ready_o,
     output tx_pkt_t [NumDomains-1:0] tx_pkt_o,
-    input  logic    [NumDomains-1:0] tx_pop_i
+    input  logic    [NumDomains-1:0] tx_pop_i,
+    output logic    [NumDomains-1:0] tx_first_o
 );
 
   localparam int unsigned Ids = 1 << IdWidth;
@@ -138,6 +140,9 @@ module lc_home_coh
   localparam int unsigned LocalHoldBase = 128;
   localparam int unsigned NoMemoryCycle = 2;
   localparam int unsigned EventPorts = 9;
+  // Header packets in one link slot
+  localparam int unsigned SlotHeaders = 5;
+  localparam int unsigned SnoopCountWidth = $clog2(PeerSnoopLimit + 1);
   localparam int unsigned MergeDepth = 4;
   localparam int unsigned RetryDepth = 8;
 
@@ -279,6 +284,9 @@ module lc_home_coh
   line_offset_t [1:0] query_line;
   lc_sf_query_t [1:0] query;
   lc_sf_entry_t [MaxDomains-1:0][SfEntries-1:0] entries;
+  logic [MaxDomains-1:0] back_inv_valid;
+  lc_sf_back_inv_t [MaxDomains-1:0] back_inv;
+  logic [MaxDomains-1:0] back_inv_take;
   logic sf_init_done;
   logic [MaxDomains-1:0] sweep_busy;
 
@@ -321,32 +329,35 @@ module lc_home_coh
       .EventPorts   (EventPorts),
       .AnswerBuffers(AnswerBuffers)
   ) u_sf (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .time_i         (time_i),
-      .tables_i       (tables_i),
-      .recovery_i     ('0),
-      .init_done_o    (sf_init_done),
-      .sweep_start_i  ('0),
-      .sweep_busy_o   (sweep_busy),
-      .req_valid_i    (offer_i || write_offer_i || evict_offer),
-      .req_i          (sf_req),
-      .start_o        (sf_start),
-      .cancel_valid_o (sf_cancel_valid),
-      .cancel_o       (sf_cancel),
-      .label_i        (sf_label),
-      .act_valid_o    (act_valid),
-      .act_o          (act),
-      .event_valid_i  (event_valid),
-      .event_i        (events),
-      .hold_valid_i   (hold_valid),
-      .hold_i         (holds),
-      .release_valid_i(release_valid),
-      .release_slot_i (release_slots),
-      .query_domain_i (query_domain),
-      .query_line_i   (query_line),
-      .query_o        (query),
-      .entry_o        (entries)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .time_i          (time_i),
+      .tables_i        (tables_i),
+      .recovery_i      ('0),
+      .init_done_o     (sf_init_done),
+      .sweep_start_i   ('0),
+      .sweep_busy_o    (sweep_busy),
+      .req_valid_i     (offer_i || write_offer_i || evict_offer),
+      .req_i           (sf_req),
+      .start_o         (sf_start),
+      .cancel_valid_o  (sf_cancel_valid),
+      .cancel_o        (sf_cancel),
+      .label_i         (sf_label),
+      .act_valid_o     (act_valid),
+      .act_o           (act),
+      .back_inv_valid_o(back_inv_valid),
+      .back_inv_o      (back_inv),
+      .back_inv_take_i (back_inv_take),
+      .event_valid_i   (event_valid),
+      .event_i         (events),
+      .hold_valid_i    (hold_valid),
+      .hold_i          (holds),
+      .release_valid_i (release_valid),
+      .release_slot_i  (release_slots),
+      .query_domain_i  (query_domain),
+      .query_line_i    (query_line),
+      .query_o         (query),
+      .entry_o         (entries)
   );
 
   assign started_o = sf_start.started;
@@ -403,6 +414,25 @@ module lc_home_coh
       peer_snoop.tracker   = tracker_t'(act.htn);
     end
     if (peer_snoop.opcode != LC_OP_PROBE) peer_snoop.body = peer_snoop_body;
+  end
+
+  // Back-invalidations behind a peer read, under that read's entry
+  lc_pkt_t [NumDomains-1:0] back_inv_snoop;
+  lc_snp_body_t [NumDomains-1:0] back_inv_body;
+
+  always_comb begin
+    for (int d = 0; d < NumDomains; d++) begin
+      back_inv_body[d] = '0;
+      back_inv_body[d].line = back_inv[d].line;
+      back_inv_snoop[d] = '0;
+      back_inv_snoop[d].tracker = tracker_t'(back_inv[d].htn);
+      if (back_inv[d].probe) begin
+        back_inv_snoop[d].opcode = LC_OP_PROBE;
+      end else begin
+        back_inv_snoop[d].opcode = LC_OP_SNP_INV;
+        back_inv_snoop[d].body   = back_inv_body[d];
+      end
+    end
   end
 
   // Answers
@@ -558,18 +588,35 @@ module lc_home_coh
             LocalCountWidth'(act_local_snoop && (act.domain == domain_t'(d))) -
             LocalCountWidth'(local_answer && (local_answer_domain == domain_t'(d)));
         peer_count_q[d] <= peer_count_q[d] +
-            PeerCountWidth'(act_peer_snoop && (act.domain == domain_t'(d))) -
+            PeerCountWidth'(act_peer_snoop && (act.domain == domain_t'(d))) +
+            PeerCountWidth'(back_inv_take[d]) -
             PeerCountWidth'(peer_answer && (peer_answer_domain == domain_t'(d)));
       end
     end
   end
 
-  // A read of a domain starts at most once per turn and its snoop is counted
-  // in stage 3, before the domain's next read cycle, so one free place is
-  // enough to start
+  // The home decides on a read two cycles before its start, and its snoop is
+  // counted after stage 3. With two turns of a domain back to back, two of its
+  // reads can be past that decision and not yet counted, so a read needs two
+  // free places.
   for (genvar d = 0; d < NumDomains; d++) begin : g_room
-    assign room_o[d] = (local_count_q[d] != LocalCountWidth'(LocalSnoopLimit)) &&
-        (peer_count_q[d] != PeerCountWidth'(PeerSnoopLimit));
+    assign room_o[d] = ({1'b0, local_count_q[d]} + (LocalCountWidth + 1)'(2) <=
+                        (LocalCountWidth + 1)'(LocalSnoopLimit)) &&
+        ({1'b0, peer_count_q[d]} + (PeerCountWidth + 1)'(2) <=
+         (PeerCountWidth + 1)'(PeerSnoopLimit));
+  end
+
+  // A back-invalidation that waited for its line's peer read leaves when no
+  // stage 3 snoop of the domain is queued in the same cycle, and keeps the two
+  // places of the reads that may not be counted yet.
+  for (genvar d = 0; d < MaxDomains; d++) begin : g_back_inv_take
+    if (d < NumDomains) begin : g_domain
+      assign back_inv_take[d] = back_inv_valid[d] &&
+          !(act_peer_snoop && (act.domain == domain_t'(d))) &&
+          ({1'b0, peer_count_q[d]} + (PeerCountWidth + 1)'(2) < (PeerCountWidth + 1)'(PeerSnoopLimit));
+    end else begin : g_none
+      assign back_inv_take[d] = 1'b0;
+    end
   end
 
   // Dirty answer lines, one place per table entry. Each source has two copies,
@@ -867,7 +914,7 @@ module lc_home_coh
     logic [3:0] unused_full;
     lc_grant_body_t done_body;
 
-    assign snoop_push = act_peer_snoop && (act.domain == domain_t'(d));
+    assign snoop_push = (act_peer_snoop && (act.domain == domain_t'(d))) || back_inv_take[d];
     assign written_push = answer_written && (write_done_domain_i == domain_t'(d));
     assign wb_return_push = peer_wb_done && (write_done_domain_i == domain_t'(d));
     assign evict_return_push = act_evict && (act.domain == domain_t'(d));
@@ -880,7 +927,7 @@ module lc_home_coh
         .rst_ni     (rst_ni),
         .flush_i    (1'b0),
         .push_i     (snoop_push),
-        .push_data_i(peer_snoop),
+        .push_data_i(back_inv_take[d] ? back_inv_snoop[d] : peer_snoop),
         .pop_i      (snoop_pop),
         .head_o     (snoop_head),
         .empty_o    (snoop_empty),
@@ -935,6 +982,31 @@ module lc_home_coh
     assign written_pop[d] = tx_pop_i[d] && !written_empty;
     assign written_sent[d] = written_pop[d];
     assign snoop_pop = tx_pop_i[d] && written_empty && !snoop_empty;
+
+    // Snoops leave in runs of a full header slot. Once SlotHeaders of them
+    // wait, they go ahead of the domain's responses until the run is queued,
+    // so a back-invalidation does not take a slot of its own between two
+    // grants.
+    logic [SnoopCountWidth-1:0] snoop_count_q;
+    logic [SnoopCountWidth-1:0] run_left_q;
+    logic run_start;
+
+    assign run_start = snoop_count_q >= SnoopCountWidth'(SlotHeaders);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        snoop_count_q <= '0;
+        run_left_q <= '0;
+      end else begin
+        snoop_count_q <= snoop_count_q + SnoopCountWidth'(snoop_push) - SnoopCountWidth'(snoop_pop);
+        if (snoop_pop) begin
+          if (run_left_q != '0) run_left_q <= run_left_q - 1'b1;
+          else if (run_start) run_left_q <= SnoopCountWidth'(SlotHeaders - 1);
+        end
+      end
+    end
+
+    assign tx_first_o[d] = (run_left_q != '0) || run_start;
     assign done_pop = tx_pop_i[d] && written_empty && snoop_empty;
 
     always_comb begin

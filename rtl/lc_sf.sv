@@ -28,6 +28,7 @@ module lc_sf
     parameter type hold_t = lc_sf_hold_t,
     parameter type query_t = lc_sf_query_t,
     parameter type entry_t = lc_sf_entry_t,
+    parameter type back_inv_t = lc_sf_back_inv_t,
     localparam int unsigned HoldPorts = 2
 ) (
     input logic clk_i,
@@ -58,6 +59,11 @@ module lc_sf
     input  label_t label_i,
     output logic   act_valid_o,
     output act_t   act_o,
+
+    // Back-invalidations that waited for their line's peer read
+    output logic      [MaxDomains-1:0] back_inv_valid_o,
+    output back_inv_t [MaxDomains-1:0] back_inv_o,
+    input  logic      [MaxDomains-1:0] back_inv_take_i,
 
     // Table events
     input logic   [EventPorts-1:0] event_valid_i,
@@ -135,6 +141,7 @@ module lc_sf
     way_mask_t             mask;
     filter_entry_t         value;
     logic                  victim;
+    logic                  victim_behind;
     line_offset_t          victim_line;
     htn_t                  victim_htn;
     logic                  buffer;
@@ -398,6 +405,8 @@ module lc_sf
 
   logic buffer_take;
   logic victim_busy;
+  logic victim_behind_ok;
+  logic victim_behind;
   logic cancel;
   logic victim_alloc;
   htn_t victim_htn;
@@ -407,8 +416,9 @@ module lc_sf
 
   assign use_victim = s1_op && decision.new_way && !s1_free;
   assign victim_line = {victim_tag, s1_set};
-  assign cancel = use_victim && (victim_busy || !(|s1_q.own));
-  assign victim_alloc = use_victim && !cancel;
+  assign cancel = use_victim && ((victim_busy && !victim_behind_ok) || !(|s1_q.own));
+  assign victim_behind = use_victim && !cancel && victim_behind_ok;
+  assign victim_alloc = use_victim && !cancel && !victim_behind;
 
   // A snoop-shared takes one of the peer port's answer buffers when decided
   assign buffer_take = s1_op && (decision.snoop_peer == LC_SF_SNP_SHARED) &&
@@ -470,6 +480,7 @@ module lc_sf
         s2_d.value.tag   = s1_tag;
       end
       s2_d.victim = victim_alloc;
+      s2_d.victim_behind = victim_behind;
       s2_d.victim_line = victim_line;
       s2_d.victim_htn = victim_htn;
       s2_d.buffer = buffer_take;
@@ -562,10 +573,21 @@ module lc_sf
     finish_info.write_busy = s3_q.decision.mem_write;
     finish_info.rsp_pending = is_read(s3_q.op);
     finish_info.victim = s3_q.victim;
+    finish_info.victim_behind = s3_q.victim_behind;
     finish_info.victim_htn = s3_q.victim_htn;
   end
 
   assign init_done_o = init_done;
+
+  logic [Domains-1:0] back_inv_valid;
+  back_inv_t [Domains-1:0] back_inv;
+
+  always_comb begin
+    back_inv_valid_o = '0;
+    back_inv_o = '0;
+    back_inv_valid_o[Domains-1:0] = back_inv_valid;
+    back_inv_o[Domains-1:0] = back_inv;
+  end
 
   always_comb begin
     sweep_busy_o = '0;
@@ -584,7 +606,8 @@ module lc_sf
       .event_t      (event_t),
       .hold_t       (hold_t),
       .query_t      (query_t),
-      .entry_t      (entry_t)
+      .entry_t      (entry_t),
+      .back_inv_t   (back_inv_t)
   ) u_table (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -602,7 +625,9 @@ module lc_sf
       .victim_domain_i     (s1_q.domain),
       .victim_line_i       (victim_line),
       .victim_busy_o       (victim_busy),
+      .victim_behind_o     (victim_behind_ok),
       .victim_alloc_i      (victim_alloc),
+      .victim_behind_i     (victim_behind),
       .victim_entry_i      (victim_entry),
       .victim_htn_o        (victim_htn),
       .cancel_i            (cancel),
@@ -615,6 +640,9 @@ module lc_sf
       .buffer_give_i       (buffer_held && !buffer_keep),
       .buffer_give_domain_i(s3_q.domain),
       .buffer_reset_i      (sweep_kill),
+      .back_inv_valid_o    (back_inv_valid),
+      .back_inv_o          (back_inv),
+      .back_inv_take_i     (back_inv_take_i[Domains-1:0]),
       .event_valid_i       (event_valid_i),
       .event_i             (event_i),
       .hold_valid_i        (hold_valid_i),

@@ -176,7 +176,17 @@ package lc_sf_pkg;
     logic         write_needed;
     logic         write_busy;
     logic         rsp_pending;
+    logic         back_inv_wait;
+    logic         back_inv_next;
+    logic         back_inv_probe;
   } lc_sf_entry_t;
+
+  // Back-invalidation of a victim that waited for its own line's peer read
+  typedef struct packed {
+    htn_t         htn;
+    line_offset_t line;
+    logic         probe;
+  } lc_sf_back_inv_t;
 
   // Decision of stage 1, before the label result
   typedef struct packed {
@@ -207,6 +217,7 @@ package lc_sf_pkg;
     logic    write_busy;
     logic    rsp_pending;
     logic    victim;
+    logic    victim_behind;
     htn_t    victim_htn;
   } lc_sf_finish_t;
 

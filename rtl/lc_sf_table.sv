@@ -2,9 +2,9 @@
 //
 // Each domain has its own table in flops. Stage 0 looks a line up and takes
 // the lowest free entry, stage 1 looks the victim line up and takes the
-// highest free entry, and stage 3 sets the flags of what the operation sent.
-// Events clear flags, and an entry whose flags are all low is freed in the
-// next cycle.
+// highest free entry (or marks the victim's open peer read), and stage 3 sets
+// the flags of what the operation sent. Events clear flags, and an entry whose
+// flags are all low is freed in the next cycle.
 
 module lc_sf_table
   import lc_pkg::*;
@@ -24,6 +24,7 @@ module lc_sf_table
     parameter type query_t = lc_sf_query_t,
     parameter type entry_t = lc_sf_entry_t,
     parameter type finish_t = lc_sf_finish_t,
+    parameter type back_inv_t = lc_sf_back_inv_t,
     localparam int unsigned Domains = Cfg.num_domains,
     localparam int unsigned BufferCountWidth = $clog2(AnswerBuffers + 1)
 ) (
@@ -52,7 +53,9 @@ module lc_sf_table
     input  domain_t      victim_domain_i,
     input  line_offset_t victim_line_i,
     output logic         victim_busy_o,
+    output logic         victim_behind_o,
     input  logic         victim_alloc_i,
+    input  logic         victim_behind_i,
     input  entry_t       victim_entry_i,
     output htn_t         victim_htn_o,
     input  logic         cancel_i,
@@ -71,6 +74,11 @@ module lc_sf_table
     input  logic                  buffer_give_i,
     input  domain_t               buffer_give_domain_i,
     input  logic    [Domains-1:0] buffer_reset_i,
+
+    // Back-invalidations that waited for their line's peer read
+    output logic      [Domains-1:0] back_inv_valid_o,
+    output back_inv_t [Domains-1:0] back_inv_o,
+    input  logic      [Domains-1:0] back_inv_take_i,
 
     // Events
     input logic   [EventPorts-1:0] event_valid_i,
@@ -179,16 +187,41 @@ module lc_sf_table
 
   // Stage 1 victim, which also sees this cycle's stage 0 allocation
   logic victim_alloc_bypass;
+  logic [Entries-1:0] victim_entries;
   logic victim_entry_hit;
   logic victim_hold_hit;
 
   assign victim_alloc_bypass = alloc_i && (lookup_domain_i == victim_domain_i) &&
       (alloc_entry_i.line == victim_line_i);
-  assign victim_entry_hit = |entry_matches(table_q[victim_domain_i], victim_line_i);
+  assign victim_entries = entry_matches(table_q[victim_domain_i], victim_line_i);
+  assign victim_entry_hit = |victim_entries;
   assign victim_hold_hit = |hold_matches(holds_q, victim_domain_i, victim_line_i);
   assign victim_busy_o = victim_entry_hit || victim_hold_hit || victim_alloc_bypass;
-  // Highest free entry for the victim
+
+  // A victim whose own peer read is past stage 3 can be back-invalidated
+  // behind that read, under its entry, instead of cancelling the new read.
+  // An entry that closes in this cycle is left out, because the close would
+  // clear the mark.
+  logic [Entries-1:0] behind_ok;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      behind_ok[e] = table_q[victim_domain_i][e].kind == LC_SF_KIND_PEER_READ &&
+          !table_q[victim_domain_i][e].in_pipe && !table_q[victim_domain_i][e].back_inv_wait &&
+          !table_q[victim_domain_i][e].back_inv_next &&
+          (table_q[victim_domain_i][e].rsp_pending || table_q[victim_domain_i][e].local_snoop ||
+           table_q[victim_domain_i][e].write_needed || table_q[victim_domain_i][e].write_busy);
+    end
+  end
+
+  assign victim_behind_o = |(victim_entries & behind_ok) && !victim_hold_hit &&
+      !victim_alloc_bypass;
+
+  // Highest free entry for a new victim, or the victim line's own entry
   logic victim_found;
+  logic victim_match_found;
+  htn_t victim_free_htn;
+  htn_t victim_match_htn;
 
   lc_sf_first #(
       .Width  (Entries),
@@ -196,8 +229,49 @@ module lc_sf_table
   ) u_victim_pick (
       .bits_i (free[victim_domain_i]),
       .found_o(victim_found),
-      .index_o(victim_htn_o)
+      .index_o(victim_free_htn)
   );
+
+  lc_sf_first #(
+      .Width(Entries)
+  ) u_victim_match (
+      .bits_i (victim_entries),
+      .found_o(victim_match_found),
+      .index_o(victim_match_htn)
+  );
+
+  assign victim_htn_o = victim_entry_hit ? victim_match_htn : victim_free_htn;
+
+  // Back-invalidations ready to leave, lowest entry first
+  for (genvar d = 0; d < Domains; d++) begin : g_back_inv
+    logic [Entries-1:0] ready;
+    htn_t htn;
+
+    always_comb begin
+      for (int e = 0; e < Entries; e++) begin
+        ready[e] = table_q[d][e].valid && table_q[d][e].back_inv_next &&
+            !table_q[d][e].in_pipe && !table_q[d][e].back_inv_wait &&
+            !table_q[d][e].local_snoop && !table_q[d][e].peer_snoop &&
+            !table_q[d][e].write_needed && !table_q[d][e].write_busy &&
+            !table_q[d][e].rsp_pending;
+      end
+    end
+
+    lc_sf_first #(
+        .Width(Entries)
+    ) u_pick (
+        .bits_i (ready),
+        .found_o(back_inv_valid_o[d]),
+        .index_o(htn)
+    );
+
+    always_comb begin
+      back_inv_o[d] = '0;
+      back_inv_o[d].htn = htn;
+      back_inv_o[d].line = table_q[d][htn].line;
+      back_inv_o[d].probe = table_q[d][htn].back_inv_probe;
+    end
+  end
 
   // Queries
   for (genvar q = 0; q < Queries; q++) begin : g_query
@@ -276,7 +350,8 @@ module lc_sf_table
       for (int e = 0; e < Entries; e++) begin
         if (table_q[d][e].valid && !table_q[d][e].in_pipe && !table_q[d][e].local_snoop &&
             !table_q[d][e].peer_snoop && !table_q[d][e].write_needed &&
-            !table_q[d][e].write_busy && !table_q[d][e].rsp_pending) begin
+            !table_q[d][e].write_busy && !table_q[d][e].rsp_pending &&
+            !table_q[d][e].back_inv_wait && !table_q[d][e].back_inv_next) begin
           table_d[d][e] = '0;
         end
       end
@@ -323,6 +398,23 @@ module lc_sf_table
         table_d[finish_info_i.domain][finish_info_i.victim_htn].in_pipe = 1'b0;
         table_d[finish_info_i.domain][finish_info_i.victim_htn].peer_snoop = 1'b1;
       end
+      if (finish_info_i.victim_behind) begin
+        table_d[finish_info_i.domain][finish_info_i.victim_htn].back_inv_wait = 1'b0;
+        table_d[finish_info_i.domain][finish_info_i.victim_htn].back_inv_next = 1'b1;
+        table_d[finish_info_i.domain][finish_info_i.victim_htn].back_inv_probe = finish_info_i.denied;
+      end
+    end
+
+    // The entry of a finished peer read becomes its line's back-invalidation
+    for (int d = 0; d < Domains; d++) begin
+      if (back_inv_take_i[d]) begin
+        table_d[d][back_inv_o[d].htn].kind = LC_SF_KIND_BACK_INV;
+        table_d[d][back_inv_o[d].htn].denied = 1'b0;
+        table_d[d][back_inv_o[d].htn].writable = 1'b0;
+        table_d[d][back_inv_o[d].htn].back_inv_next = 1'b0;
+        table_d[d][back_inv_o[d].htn].back_inv_probe = 1'b0;
+        table_d[d][back_inv_o[d].htn].peer_snoop = 1'b1;
+      end
     end
 
     // The buffers are gone with a reset peer
@@ -341,6 +433,7 @@ module lc_sf_table
     // Stage 1
     if (cancel_i) table_d[cancel_domain_i][cancel_htn_i] = '0;
     if (victim_alloc_i) table_d[victim_domain_i][victim_htn_o] = victim_entry_i;
+    if (victim_behind_i) table_d[victim_domain_i][victim_htn_o].back_inv_wait = 1'b1;
 
     // Stage 0
     if (alloc_i) table_d[lookup_domain_i][alloc_htn_o] = alloc_entry_i;
@@ -455,6 +548,18 @@ module lc_sf_table
   a_victim_found :
   assert property (@(posedge clk_i) disable iff (!rst_ni) victim_alloc_i |-> victim_found)
   else $error("lc_sf_table: victim allocation with no free entry");
+
+  a_victim_behind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      victim_behind_i |-> victim_behind_o && victim_match_found && !victim_alloc_i)
+  else $error("lc_sf_table: back-invalidation behind an entry that cannot take it");
+
+  for (genvar d = 0; d < Domains; d++) begin : g_back_inv_checks
+    a_back_inv_take :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        back_inv_take_i[d] |-> back_inv_valid_o[d])
+    else $error("lc_sf_table: back-invalidation taken with none ready");
+  end
 
   a_victim_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

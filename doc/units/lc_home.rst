@@ -219,10 +219,12 @@ owner.
 
 A request that ``lc_sf`` refuses (line busy, table full, sweep) stays at the
 head of its queue and is offered again in a later turn. It holds back only
-its own domain's queue. A coherent read is prepared only while its domain has
-fewer than ``LocalSnoopLimit`` local snoops and ``PeerSnoopLimit`` peer snoops
-outstanding. One read starts per turn and its snoop is counted in stage 3,
-before the domain's next read cycle, so one free place is enough.
+its own domain's queue. A coherent read is offered only while its domain has
+two free places below ``LocalSnoopLimit`` local snoops and two below
+``PeerSnoopLimit`` peer snoops outstanding. The choice is made two cycles
+before the read cycle and the snoop is counted after stage 3, so when two
+turns of the domain follow each other, two reads can be on their way that
+the count does not show yet.
 
 A peer read that ``lc_sf`` cancels in stage 1, because its victim is busy,
 has already sent its AR and taken its line buffer entry and response place.
@@ -249,6 +251,22 @@ number (HTN). Peer snoops, probes and back-invalidations go into a queue of 16
 per domain and take the domain's rotation cycle on the transmit channel when
 ``lc_home_rsp`` offers nothing there. The same channel carries, in this
 order, ``ANSWER_WRITTEN`` packets, snoops and ``COH_DONE`` packets.
+
+Once five snoops of a domain wait, they take its rotation cycles ahead of
+``lc_home_rsp`` until all five are in the transmit queue, and the response
+that was held back is offered again in a later rotation cycle. Five header
+packets fill one header slot, so the run costs the domain one slot. Without
+it a snoop pushed between two grants would take a header slot alone, and a
+peer that back-invalidates on most of its reads would lose up to half of its
+slots that way. The decision looks only at the domain's own queue, so it
+keeps isolation.
+
+A back-invalidation that waited behind its line's peer read (``back_inv_o``
+of ``lc_sf``) enters the same queue in a cycle without a stage 3 snoop of its
+domain. It is taken only while three places below ``PeerSnoopLimit`` are
+free, so the two reads that may not be counted yet still fit. It goes out as
+``SNP_INV``, or as ``PROBE`` when the read that took its way was denied,
+under the HTN of the old read.
 
 A local answer is taken in the cycle the port delivers it and a peer answer in
 the cycle the link delivers it. Both go to ``lc_sf`` as table events. A dirty

@@ -45,7 +45,7 @@ Parameters and types
      - 2
      - Answer buffers of the peer port per domain, which the peer's
        ``lc_port`` must use too
-   * - ``req_t``, ``start_t``, ``cancel_t``, ``label_t``, ``act_t``, ``event_t``, ``hold_t``, ``query_t``, ``entry_t``
+   * - ``req_t``, ``start_t``, ``cancel_t``, ``label_t``, ``act_t``, ``event_t``, ``hold_t``, ``query_t``, ``entry_t``, ``back_inv_t``
      - ``lc_sf_req_t`` and so on, in ``lc_sf_pkg``
      - Structs of the ports below
 
@@ -119,6 +119,14 @@ line search over the domain's table and the holds, so ``req_i`` and
      - out
      - ``act_t``
      - Stage 3. The decision, issued now. From flops except ``denied``, ``filter_write``, the snoop fields and ``grant``, which also depend on ``label_i``
+   * - ``back_inv_valid_o``, ``back_inv_o``
+     - out
+     - ``[MaxDomains]`` of ``back_inv_t``
+     - From the table flops only. A back-invalidation that waited behind its line's peer read is ready, with its HTN, line and whether it goes out as a probe
+   * - ``back_inv_take_i``
+     - in
+     - ``[MaxDomains]``
+     - Same cycle. The home has queued that snoop, and the entry becomes a back-invalidation
    * - ``event_valid_i``, ``event_i``
      - in
      - ``[EventPorts]`` of ``event_t``
@@ -272,11 +280,29 @@ A peer read that misses takes the lowest free way the domain owns. If none is
 free, the victim is the first owned way at or after the domain's victim
 pointer, and the pointer moves past it. The victim line (its tag and the set)
 is compared with the domain's entries, its holds and the line allocated in
-stage 0 in the same cycle. If it matches, the read is cancelled: its entry is
-freed, ``cancel_o`` tells the home, and the home offers it again in a later
-turn. Otherwise the highest free entry becomes the victim's back-invalidation
-entry (kind ``back-invalidation``, ``in_pipe``) and the read goes on. Its
-filter write in stage 3 moves the way to the new line.
+stage 0 in the same cycle. With no match, the highest free entry becomes the
+victim's back-invalidation entry (kind ``back-invalidation``, ``in_pipe``)
+and the read goes on. Its filter write in stage 3 moves the way to the new
+line.
+
+When the match is the victim's own peer read, past stage 3 and still waiting
+for its grant to leave, its local snoop or its dirty write, the read goes on
+as well and the back-invalidation goes behind that peer read. Stage 1 sets
+``back_inv_wait`` in the victim's entry, and stage 3 replaces it with
+``back_inv_next``, and with ``back_inv_probe`` if the new read was denied.
+Once nothing else is outstanding in the entry, ``back_inv_o`` offers it to
+the home, lowest entry of the domain first. The home takes it when it can
+queue the snoop, and in that cycle the entry's kind becomes
+``back-invalidation`` and ``peer_snoop`` is set. From then on it is an
+ordinary back-invalidation under the HTN of the old read. We added this
+because the victim of a set that the peer fills line by line is nearly
+always one of the peer's last reads, and cancelling on it held the read
+rate of a domain to about one set's worth of ways per read latency.
+
+Any other match cancels the read: a local read, a back-invalidation, a
+held write-back or evict, a line allocated in stage 0 in the same cycle, or
+a peer read that closes in this cycle. The read's entry is freed,
+``cancel_o`` tells the home, and the home offers it again in a later turn.
 
 Label result
 ~~~~~~~~~~~~
@@ -422,6 +448,13 @@ source, and the flags below. ``entry_o`` shows them all.
    * - ``rsp_pending``
      - A read's response or grant has not been delivered. Set in stage 3,
        cleared by the done event
+   * - ``back_inv_wait``
+     - A later peer read took this peer read's way and is in stages 1 to 3.
+       Set in stage 1 of that read, cleared in its stage 3
+   * - ``back_inv_next``, ``back_inv_probe``
+     - The back-invalidation of this line waits until nothing else is
+       outstanding, as a probe if the read that took the way was denied.
+       Set in stage 3 of that read, cleared when the home takes it
 
 The phases of the Coherence document's entry table are combinations of these
 flags. A local read, for example, is in its peer snoop phase while
@@ -430,8 +463,8 @@ set. A back-invalidation whose answer was dirty waits with ``write_needed``
 and then ``write_busy``.
 
 An entry whose flags ``in_pipe``, ``local_snoop``, ``peer_snoop``,
-``write_needed``, ``write_busy`` and ``rsp_pending`` are all low in cycle n is
-free again from cycle n+1. An evict started in cycle s is therefore free from
+``write_needed``, ``write_busy``, ``rsp_pending``, ``back_inv_wait`` and
+``back_inv_next`` are all low in cycle n is free again from cycle n+1. An evict started in cycle s is therefore free from
 cycle s+5, and a read whose done event comes in cycle n is free from n+2 if
 nothing else is outstanding. Events arrive on ``EventPorts`` ports, each
 naming a domain and an HTN, and take effect in the next cycle. An entry has
@@ -631,6 +664,8 @@ leaves open. Each is explained in its section above.
   its local operations see the sets not yet cleared as empty.
 * A victim is cancelled only when busy, because a peer read starts only
   with a spare entry for its victim.
+* A victim whose own peer read is still open is back-invalidated behind
+  that read, in its entry, instead of cancelling the new read.
 
 Not covered
 -----------

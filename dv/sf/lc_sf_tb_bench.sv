@@ -34,6 +34,9 @@ module lc_sf_tb_bench
   line_offset_t [Queries-1:0] query_line;
   lc_sf_query_t [Queries-1:0] query;
   lc_sf_entry_t [MaxDomains-1:0][Entries-1:0] entries;
+  logic [MaxDomains-1:0] back_inv_valid;
+  lc_sf_back_inv_t [MaxDomains-1:0] back_inv;
+  logic [MaxDomains-1:0] back_inv_take;
 
   lc_sf u_sf (
       .clk_i          (clk_i),
@@ -52,6 +55,9 @@ module lc_sf_tb_bench
       .label_i        (label),
       .act_valid_o    (act_valid),
       .act_o          (act),
+      .back_inv_valid_o(back_inv_valid),
+      .back_inv_o     (back_inv),
+      .back_inv_take_i(back_inv_take),
       .event_valid_i  (event_valid),
       .event_i        (events),
       .hold_valid_i   (hold_valid),
@@ -70,6 +76,7 @@ module lc_sf_tb_bench
   bit enabled;
   longint cycle;
   int unsigned query_rng;
+  int unsigned take_rng;
   logic [MaxDomains-1:0] sweep_request;
   int sweep_when_tc[MaxDomains];
   expect_t exp;
@@ -81,6 +88,7 @@ module lc_sf_tb_bench
     model = new(Tables);
     home = new(Tables, seed);
     query_rng = seed + 99;
+    take_rng = seed + 7;
     enabled = 1'b1;
   endfunction
 
@@ -100,6 +108,11 @@ module lc_sf_tb_bench
         if (r.line !== m.line || r.kind !== m.kind)
           mismatch($sformatf("%s line %h kind %s, model line %h kind %s", where, r.line, r.kind.name(), m.line,
                              m.kind.name()));
+        if ({r.back_inv_wait, r.back_inv_next, r.back_inv_probe} !==
+            {m.back_inv_wait, m.back_inv_next, m.back_inv_probe})
+          mismatch($sformatf("%s back-invalidation wait/next/probe %b%b%b, model %b%b%b", where, r.back_inv_wait,
+                             r.back_inv_next, r.back_inv_probe, m.back_inv_wait, m.back_inv_next,
+                             m.back_inv_probe));
         if ({r.in_pipe, r.local_snoop, r.peer_snoop, r.write_needed, r.write_busy, r.rsp_pending,
              r.snoop_shared, r.answer_buffer} !==
             {m.in_pipe, m.local_snoop, m.peer_snoop, m.write_needed, m.write_busy, m.rsp_pending,
@@ -140,6 +153,12 @@ module lc_sf_tb_bench
       mismatch($sformatf("cancel_valid %b, model %b", cancel_valid, exp.cancel_valid));
     if (exp.cancel_valid && cancel !== exp.cancel)
       mismatch($sformatf("cancel %p, model %p", cancel, exp.cancel));
+    for (int d = 0; d < MaxDomains; d++) begin
+      if (back_inv_valid[d] !== exp.back_inv_valid[d])
+        mismatch($sformatf("back_inv_valid[%0d] %b, model %b", d, back_inv_valid[d], exp.back_inv_valid[d]));
+      if (exp.back_inv_valid[d] && back_inv[d] !== exp.back_inv[d])
+        mismatch($sformatf("back_inv[%0d] %p, model %p", d, back_inv[d], exp.back_inv[d]));
+    end
     if (act_valid !== exp.act_valid) mismatch($sformatf("act_valid %b, model %b", act_valid, exp.act_valid));
     if (exp.act_valid) begin
       lc_sf_act_t a = act;
@@ -230,6 +249,7 @@ module lc_sf_tb_bench
     release_slot = '0;
     query_domain = '0;
     query_line = '0;
+    back_inv_take = '0;
     wait (enabled);
     repeat (3) @(posedge clk_i);
     forever begin
@@ -256,6 +276,12 @@ module lc_sf_tb_bench
         in.query_domain[q] = query_domain[q];
         in.query_line[q] = query_line[q];
       end
+      // Ready back-invalidations are taken in about half of their cycles
+      for (int d = 0; d < MaxDomains; d++) begin
+        take_rng = take_rng * 1103515245 + 12345;
+        in.back_inv_take[d] = rst_n && model.back_inv_ready(d) >= 0 && take_rng[16];
+      end
+      back_inv_take = in.back_inv_take;
       recovery = in.recovery;
       sweep_start = in.sweep_start;
       req_valid = in.req_valid;

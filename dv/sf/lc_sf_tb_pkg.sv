@@ -97,6 +97,7 @@ package lc_sf_tb_pkg;
     bit           untracked;
     bit           shared;
     bit           victim;
+    bit           victim_behind;
     line_offset_t victim_line;
     int           victim_htn;
   } op_t;
@@ -121,6 +122,7 @@ package lc_sf_tb_pkg;
     o.untracked = 1'b0;
     o.shared = 1'b0;
     o.victim = 1'b0;
+    o.victim_behind = 1'b0;
     o.victim_line = '0;
     o.victim_htn = 0;
     return o;
@@ -142,6 +144,7 @@ package lc_sf_tb_pkg;
     hold_slot_t [HoldPorts-1:0]             release_slot;
     domain_t [Queries-1:0]                  query_domain;
     line_offset_t [Queries-1:0]             query_line;
+    logic [MaxDomains-1:0]                  back_inv_take;
   } inputs_t;
 
   // Expected outputs of one cycle, with the fields the contract fixes
@@ -162,6 +165,8 @@ package lc_sf_tb_pkg;
     bit           write_care;
     bit           new_care;
     bit           victim_care;
+    bit [MaxDomains-1:0] back_inv_valid;
+    lc_sf_back_inv_t back_inv[MaxDomains];
   } expect_t;
 
   class lc_sf_tb_model;
@@ -247,6 +252,29 @@ package lc_sf_tb_pkg;
 
     function int line_entry(int d, line_offset_t line);
       for (int e = 0; e < Entries; e++) if (entry[d][e].valid && entry[d][e].line == line) return e;
+      return -1;
+    endfunction
+
+    // A busy victim goes behind its own peer read when that read is past
+    // stage 3 and still has something outstanding
+    function bit behind_ok(lc_sf_entry_t c);
+      return c.kind == LC_SF_KIND_PEER_READ && !c.in_pipe && !c.back_inv_wait && !c.back_inv_next &&
+          (c.rsp_pending || c.local_snoop || c.write_needed || c.write_busy);
+    endfunction
+
+    function bit idle_entry(lc_sf_entry_t c);
+      return !(c.in_pipe | c.local_snoop | c.peer_snoop | c.write_needed | c.write_busy | c.rsp_pending |
+               c.back_inv_wait | c.back_inv_next);
+    endfunction
+
+    // Lowest entry of the domain whose back-invalidation may leave now
+    function int back_inv_ready(int d);
+      for (int e = 0; e < Entries; e++) begin
+        lc_sf_entry_t c = entry[d][e];
+        if (c.valid && c.back_inv_next && !(c.in_pipe | c.local_snoop | c.peer_snoop | c.write_needed |
+                                            c.write_busy | c.rsp_pending | c.back_inv_wait))
+          return e;
+      end
       return -1;
     endfunction
 
@@ -376,6 +404,20 @@ package lc_sf_tb_pkg;
 
       next = entry;
 
+      // Back-invalidations ready in this cycle
+      for (int d = 0; d < MaxDomains; d++) begin
+        int e = back_inv_ready(d);
+        exp.back_inv[d] = '0;
+        if (e >= 0) begin
+          exp.back_inv_valid[d] = 1'b1;
+          exp.back_inv[d].htn = htn_t'(e);
+          exp.back_inv[d].line = entry[d][e].line;
+          exp.back_inv[d].probe = entry[d][e].back_inv_probe;
+        end else if (in.back_inv_take[d]) begin
+          fail($sformatf("test took a back-invalidation of domain %0d with none ready", d));
+        end
+      end
+
       // Sweep starts drop the filter writes in flight
       for (int d = 0; d < MaxDomains; d++) begin
         if (in.sweep_start[d] && init_state() == 0) hit("sweep start ignored before init");
@@ -447,6 +489,11 @@ package lc_sf_tb_pkg;
             next[d][s3.victim_htn].in_pipe = 1'b0;
             next[d][s3.victim_htn].peer_snoop = 1'b1;
           end
+          if (s3.victim_behind) begin
+            next[d][s3.victim_htn].back_inv_wait = 1'b0;
+            next[d][s3.victim_htn].back_inv_next = 1'b1;
+            next[d][s3.victim_htn].back_inv_probe = denied;
+          end
         end
         hit($sformatf("act %s %s x=%s den=%0d rec=%0d", s3.req.source.name(), s3.req.op.name(),
                       s3.x.name(), denied, s3.recovery));
@@ -455,6 +502,7 @@ package lc_sf_tb_pkg;
             !s3.recovery && !s3.shared)
           hit("snoop-invalidate with no answer buffer free");
         if (s3.victim) hit("victim");
+        if (s3.victim_behind) hit($sformatf("victim behind its peer read den=%0d", denied));
         if (s3.drop) hit("dropped write");
       end
 
@@ -563,7 +611,13 @@ package lc_sf_tb_pkg;
             s1.way = v;
             s1.victim = 1'b1;
             s1.victim_line = {way_at(set, v).tag, set[9:0]};
-            if (line_entry(d, s1.victim_line) >= 0 || line_hold(d, s1.victim_line) >= 0) begin
+            if (line_entry(d, s1.victim_line) >= 0 && line_hold(d, s1.victim_line) < 0 &&
+                behind_ok(entry[d][line_entry(d, s1.victim_line)])) begin
+              s1.victim = 1'b0;
+              s1.victim_behind = 1'b1;
+              s1.victim_htn = line_entry(d, s1.victim_line);
+              next[d][s1.victim_htn].back_inv_wait = 1'b1;
+            end else if (line_entry(d, s1.victim_line) >= 0 || line_hold(d, s1.victim_line) >= 0) begin
               cancel_now = 1'b1;
             end else if (s0.valid && s0.req.domain == d && s0.req.op != LC_SF_OP_DIRTY_WRITE &&
                          s0.req.line == s1.victim_line) begin
@@ -652,9 +706,22 @@ package lc_sf_tb_pkg;
       for (int d = 0; d < MaxDomains; d++) begin
         for (int e = 0; e < Entries; e++) begin
           lc_sf_entry_t c = entry[d][e];
-          if (c.valid && !(c.in_pipe | c.local_snoop | c.peer_snoop | c.write_needed | c.write_busy |
-                           c.rsp_pending))
-            next[d][e] = '0;
+          if (c.valid && idle_entry(c)) next[d][e] = '0;
+        end
+      end
+
+      // A taken back-invalidation turns its peer read's entry into one
+      for (int d = 0; d < MaxDomains; d++) begin
+        if (in.back_inv_take[d] && exp.back_inv_valid[d]) begin
+          int e = int'(exp.back_inv[d].htn);
+          next[d][e].kind = LC_SF_KIND_BACK_INV;
+          next[d][e].denied = 1'b0;
+          next[d][e].writable = 1'b0;
+          next[d][e].back_inv_next = 1'b0;
+          next[d][e].back_inv_probe = 1'b0;
+          next[d][e].peer_snoop = 1'b1;
+          hit(exp.back_inv[d].probe ? "back-invalidation probe behind a peer read" :
+                                      "back-invalidation behind a peer read");
         end
       end
 
