@@ -116,7 +116,7 @@ With the PHY model at 16 cycles each way and memory at 100 cycles.
 | Added packet delay from one CRC error, link layer alone, domains 0 to 3 | at most 160 cycles | 80, 70, 120 and 160 cycles | `test-link` (`link_crc_penalty`) |
 | Other domains' timing under one CRC error | unchanged | unchanged, cycle for cycle | `test-top` (`perf_crc_*`), `test-link` (`link_crc_penalty`) |
 | Domain 0 coherent read-shared from die 0, request accepted to response | | 211 to 230 cycles with the home on die 1, 131 to 150 with the home on die 0, 191 to 210 when die 1 holds the line dirty, over 80 arrival phases | `test-top` (`coh_perf_latency`) |
-| Coherent read-shared throughput from die 0, home on die 1, with filter evictions | 95% of k/80 lines per cycle | 53%, 53%, 76% and 73% of k/80 in domains 0 to 3, against 100% in every domain without evictions | `test-top` (`coh_perf_throughput`, failing) |
+| Coherent read-shared throughput from die 0, home on die 1, with filter evictions | 95% of k/80 lines per cycle | 88%, 84%, 87% and 85% of k/80 in domains 0 to 3, against 100% in every domain without evictions. The link carries at most 86%, 89%, 87% and 86% with this traffic | `test-top` (`coh_perf_throughput`, failing) |
 | Isolation: each domain's port trace against paired runs with other traffic | identical | identical for every domain, with and without link errors | `test-top` (`isolation_*`, `max_burst`), `test-link` (`link_isolation`) |
 
 Synthesis with the stock OpenROAD flow on ASAP7 (`make synth`, timing of the
@@ -154,7 +154,11 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   write rule is granted `E` (`coh_deny_timing`), and `lc_trk` fires
   `a_read_order` under mixed coherent and non-coherent traffic
   (`coh_isolation_d0` to `coh_isolation_d3`). Coherent read-shared throughput
-  with filter evictions stays below its target (`coh_perf_throughput`).
+  with filter evictions stays below its target (`coh_perf_throughput`),
+  which the link format cannot reach: every back-invalidation is a header
+  packet next to a grant that fills a slot (`doc/coherence.rst`, "Throughput
+  with filter evictions"). Domain 1 also stays below that link bound,
+  limited by its 16 outstanding peer snoops.
 - Tables are shadowed and switched at an agreed epoch (`doc/interface.rst`,
   "Reconfiguration at epochs"), except the label table: its shadow registers
   are accepted and ignored, and `SWITCH_STATUS.busy` covers only the switch
