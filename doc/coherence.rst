@@ -83,6 +83,13 @@ domain. If the domain's ways in the set are full, the victim's way moves to
 the new line at once and the victim is back-invalidated under its own table
 entry, so the new request does not wait for the back-invalidation.
 
+The victim is often a line the peer read a moment ago, whose grant has not
+left yet. We then let the new request go on and put the back-invalidation
+behind that peer read, in the same table entry. The entry turns into the
+victim's back-invalidation when the read has nothing left outstanding, and
+only then is the snoop-invalidate queued. It therefore follows the grant in
+the domain's stream, and the line still has one transaction at a time.
+
 The home acts on a local snoop answer at the fixed snoop bound and waits for
 a peer snoop answer for as long as the link takes. It sends a local request's
 response to the port and keeps the line's table entry open until the port
@@ -229,7 +236,9 @@ States
    * - peer read
      - local snoop or probe outstanding (answered at the bound), then grant
        sent. Stays open for the memory write of dirty local data or for a
-       denied request's victim probe
+       denied request's victim probe. When a later peer read has taken the
+       line's way, it becomes the line's back-invalidation instead of
+       closing
    * - back-invalidation
      - peer snoop outstanding, then a memory write if the answer was dirty
    * - recall
@@ -269,7 +278,7 @@ write-back's data (or the evict) as its snoop answer instead.
      - peer copy being invalidated. A peer write-back or evict crossing the
        snoop is taken when the miss arrives
    * - ``I`` (way moved)
-     - back-invalidation
+     - back-invalidation, or a peer read with a back-invalidation behind it
      - victim being invalidated, its way already holds the new line
    * - any
      - held write-back or evict
@@ -327,8 +336,9 @@ transaction is always eligible in the write cycle.
    * - 1
      - filter data, forwarded from the write in stage 2 and from the write
        completed in the previous cycle, newest first. Decision, victim
-       check and victim entry allocation, or cancel. The victim check sees
-       an allocation made in stage 0 in the same cycle
+       check and victim entry allocation (or a mark on the victim's open
+       peer read), or cancel. The victim check sees an allocation made in
+       stage 0 in the same cycle
    * - 2
      - filter write, memory read or write issued, snoops issued
 
@@ -336,6 +346,84 @@ The filter RAM reads before it writes in a cycle. The forwarding in stage 1
 is the only bypass and the victim cancel the only stall. Because a line's
 reads and writes are serialized by the table, a read is never issued while a
 write of the same line waits for its B.
+
+Throughput with filter evictions
+--------------------------------
+
+A peer that reads line after line of one filter set keeps the domain's ways
+full, so most of its read-shared requests back-invalidate one of its own
+earlier lines. For each such line the home sends the peer two packets in the
+domain's stream: the grant with data, which fills a data slot, and the
+snoop-invalidate, a header packet. A header slot holds five header packets.
+A domain with k slots per frame therefore carries at most L lines per frame
+with L + vL/5 <= k, where v is the share of reads that back-invalidate.
+
+With every read back-invalidating (v = 1), L is at most 5k/6, which is 83%
+of k/80 lines per cycle. That is below the 95% of k/80 asked of the
+read-shared throughput, and no scheduling in the home or the filter can
+change it, because the packets themselves do not fit in the slots. For
+example, domain 3 has one slot per frame, so 60 frames carry at most 50
+grants and ten header slots of five snoops each. The test
+``coh_perf_throughput`` reads sixteen lines into each set, so the first W
+lines of a set take free ways and v is (16 - W)/16 for a domain with W ways.
+
+.. list-table:: Link bound of ``coh_perf_throughput`` with the default tables
+   :header-rows: 1
+
+   * - domain
+     - slots
+     - ways
+     - back-invalidations per line
+     - bound, % of k/80
+   * - 0
+     - 4
+     - 3
+     - 13/16
+     - 86
+   * - 1
+     - 8
+     - 6
+     - 10/16
+     - 89
+   * - 2
+     - 3
+     - 4
+     - 12/16
+     - 87
+   * - 3
+     - 1
+     - 3
+     - 13/16
+     - 86
+
+The other resources stay below their limits. The requests and snoop answers
+going to the home are two header packets per line, 2/5 of a slot. A read
+with a back-invalidation uses one read cycle of a home turn, and each domain
+has at least as many home turns as slots per frame (4, 10, 4 and 2 against 4,
+8, 3 and 1). Reaching 95% would take a change of the link format, for
+instance carrying the back-invalidation in spare bits of the grant (a
+``COH_RSP_DAT`` body has 52 unused bits, enough for a line offset and a home
+transaction number).
+
+Two parts of the design let a domain come close to the bound. A victim
+whose own peer read is still open is back-invalidated behind that read (see
+`Normal operation`_) instead of cancelling the new read, which limited a
+domain to about one set of ways per read latency. The home also sends its
+snoops in runs of five, ahead of the domain's grants once five are waiting,
+so each snoop does not take a header slot of its own between two grants.
+
+Over the test's window of 4,800 cycles the domains reach 88%, 84%, 87% and
+85% of k/80 (53%, 53%, 76% and 73% before these two changes). Domain 0
+comes out above its bound, so some of its back-invalidations were still
+waiting in its table at the end of the window, and the window does not show
+a sustained rate for it.
+
+Domain 1 stays below its bound. In our run of the test it kept nearly all
+of its ``PeerSnoopLimit`` (16) peer snoops outstanding and sent about 0.05
+back-invalidations per cycle, so each took about 300 cycles from the home's
+snoop queue to its answer. The bound needs 0.056 per cycle. A larger
+``PeerSnoopLimit`` would lift this, at the cost of the snoop and answer
+queues of that depth on the requester side.
 
 Crossings
 ---------
@@ -465,8 +553,11 @@ The protocol rests on the rules below, each given with its reason.
    accepted, because ``S`` may outlive the copy (test
    ``coh_stale_shared_entry_miss``).
 #. A back-invalidation victim must have no open transaction and no held
-   write-back. If it has one, the request is cancelled in its pipeline and
-   retried in a later turn.
+   write-back, or else an open peer read that has passed its pipeline. In
+   the second case the back-invalidation waits in the read's entry until the
+   read has nothing outstanding, which keeps one transaction per line and
+   puts the snoop behind the grant. In every other case the request is
+   cancelled in its pipeline and retried in a later turn.
 #. A recall holds new coherent requests to the page from its start until
    the new tag applies. Held write-backs are written under the old tag
    first. In recovery mode the recall snoops the peer for every line.
@@ -674,7 +765,9 @@ always finds an answer buffer free and leaves out answer written, which
 matter only to the buffer count and to a home die reset. It uses one write
 per line, four read requests in all, a snoop bound of two cycles and memory
 that answers in one cycle. Table switch handovers, semaphores, non-coherent
-traffic and partial writes are outside both models.
+traffic and partial writes are outside both models. Neither model has the
+back-invalidation that waits behind the victim's own peer read, and the
+models were not run again after it was added.
 
 Tests from the models
 ---------------------
