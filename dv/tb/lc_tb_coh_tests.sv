@@ -695,7 +695,7 @@ package lc_tb_coh_tests_pkg;
           cmd.beat = trial % 5;
           cmd.bit_index = 7 + 13 * trial;
           cmd.nonnull = 1'b1;
-          cmd.match_opcode = trial % 2 ? 5'd16 : 5'd15;
+          cmd.match_opcode = trial % 2 ? OpSnpRspDat : OpSnpRsp;
           cmd.at_cycle = -1;
           cmd.not_before = cycle_now;
           envs[0].err_q.push_back(cmd);

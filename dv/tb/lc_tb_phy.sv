@@ -80,20 +80,16 @@ module lc_tb_phy
         continue;
       end
       if (seen_none) complain($sformatf("die%0d slot %0d: header packets not packed from beat 0", dir, slot));
-      if (kind == 2'd1 && !(opcode inside {OpRd, OpWmask, OpWrRsp, OpSemOp, OpSemRsp, OpSemNotify,
-                                           5'd8, 5'd9, 5'd10, 5'd12, 5'd13, 5'd14, 5'd15, 5'd17,
-                                           5'd19, 5'd20, 5'd21, 5'd23, 5'd30}))
+      if (kind == 2'd1 && !header_opcode(opcode))
         complain($sformatf("die%0d slot %0d: opcode %0d in a header slot", dir, slot, opcode));
-      if (kind == 2'd2 && !(opcode inside {OpWr, OpRdRsp, 5'd11, 5'd16, 5'd18, 5'd22}))
+      if (kind == 2'd2 && !data_opcode(opcode))
         complain($sformatf("die%0d slot %0d: opcode %0d in a data slot", dir, slot, opcode));
-      // Snoops, probes, their answers and answer written carry a home
-      // transaction number, not a tracker, and done packets carry theirs in the body
       if (opcode == OpSemNotify) begin
         if (tracker != '0)
           complain($sformatf("die%0d slot %0d: SEM_NOTIFY with tracker %0d", dir, slot, tracker));
         if (packet[39:0] != '0)
           complain($sformatf("die%0d slot %0d: SEM_NOTIFY with body bits 39:0 set", dir, slot));
-      end else if (!(opcode inside {5'd13, 5'd14, 5'd15, 5'd16, 5'd19, 5'd20, 5'd21, 5'd22, 5'd23, 5'd30}) &&
+      end else if (!untracked_opcode(opcode) &&
                    cfg.group_owner[tracker[6:3]] != cfg.slot_owner[slot]) begin
         complain($sformatf("die%0d slot %0d of domain %0d carries tracker %0d of domain %0d", dir,
                            slot, cfg.slot_owner[slot], tracker, cfg.group_owner[tracker[6:3]]));

@@ -29,9 +29,46 @@ package lc_tb_pkg;
   localparam bit [4:0] OpWmask = 5'd3;
   localparam bit [4:0] OpRdRsp = 5'd4;
   localparam bit [4:0] OpWrRsp = 5'd5;
+  localparam bit [4:0] OpRdShared = 5'd8;
+  localparam bit [4:0] OpRdUnique = 5'd9;
+  localparam bit [4:0] OpCleanUniq = 5'd10;
+  localparam bit [4:0] OpWriteBackPacket = 5'd11;
+  localparam bit [4:0] OpEvictPacket = 5'd12;
+  localparam bit [4:0] OpSnpShared = 5'd13;
+  localparam bit [4:0] OpSnpInv = 5'd14;
+  localparam bit [4:0] OpSnpRsp = 5'd15;
+  localparam bit [4:0] OpSnpRspDat = 5'd16;
+  localparam bit [4:0] OpCohRsp = 5'd17;
+  localparam bit [4:0] OpCohRspDat = 5'd18;
+  localparam bit [4:0] OpProbe = 5'd19;
+  localparam bit [4:0] OpProbeRsp = 5'd20;
+  localparam bit [4:0] OpCohDone = 5'd21;
+  localparam bit [4:0] OpOrphanWb = 5'd22;
+  localparam bit [4:0] OpAnswerWritten = 5'd23;
   localparam bit [4:0] OpSemOp = 5'd24;
   localparam bit [4:0] OpSemRsp = 5'd25;
   localparam bit [4:0] OpSemNotify = 5'd26;
+  localparam bit [4:0] OpRecovered = 5'd30;
+
+  // Opcode sets of the packet table
+  function automatic bit header_opcode(bit [4:0] opcode);
+    return opcode inside {OpRd, OpWmask, OpWrRsp, OpSemOp, OpSemRsp, OpSemNotify,
+                          OpRdShared, OpRdUnique, OpCleanUniq, OpEvictPacket, OpSnpShared, OpSnpInv,
+                          OpSnpRsp, OpCohRsp, OpProbe, OpProbeRsp, OpCohDone, OpAnswerWritten,
+                          OpRecovered};
+  endfunction
+
+  function automatic bit data_opcode(bit [4:0] opcode);
+    return opcode inside {OpWr, OpRdRsp, OpWriteBackPacket, OpSnpRspDat, OpCohRspDat, OpOrphanWb};
+  endfunction
+
+  // Snoops, probes, their answers and answer written carry a home transaction
+  // number in the tracker field, an orphaned write-back its answer buffer, and
+  // done packets carry their tracker numbers in the body
+  function automatic bit untracked_opcode(bit [4:0] opcode);
+    return opcode inside {OpSnpShared, OpSnpInv, OpSnpRsp, OpSnpRspDat, OpProbe, OpProbeRsp,
+                          OpCohDone, OpOrphanWb, OpAnswerWritten, OpRecovered};
+  endfunction
 
   localparam bit [31:0] TrainSync = 32'h4C43_5452;
   localparam bit [31:0] CrcPolynomial = 32'h04C1_1DB7;
