@@ -44,6 +44,8 @@ Testbench structure
      - Semaphore traffic generator and the semaphore tests
    * - ``lc_tb_reconf_tests.sv``
      - Table switches at epochs, the tracker group handover and the fault log tests, with the model's switch decision
+   * - ``lc_tb_reconf2_tests.sv``
+     - Filter way handover, APB timing around page tag recalls and switches that revoke a coherent permission
    * - ``tb_top.sv``
      - Clock, the two systems, the paired comparison and the tests
 
@@ -276,6 +278,14 @@ a test that hangs.
      - Paired systems with the same traffic in every domain, where only the first system arms: die 0 alone, the two dies for epochs four frames apart, and both dies with different ``SCHEDULE`` shadows. Each armed die must refuse with the reason the model gives (1, 1 and 1, 2 and 2), ``armed`` held until the decision, the ``SCHEDULE`` fault entry, ``FAULT_COUNT``, ``switch_refused`` and ``irq_o``, and unchanged active tables. Every domain of both dies is compared between the systems every cycle
    * - ``handover``
      - Tracker group 3 moved from domain 1 to domain 2 in two switches, in paired systems that differ only in domain 1's traffic (heavy in the first, light in the second). A commit armed while ``TRK_DRAINED`` bit 3 reads 0 must get PSLVERR with reason 5 and its fault entry. The commit on both systems once drained must be taken, group 3 must carry no domain 1 request after it drained and some domain 2 request after frame E2, and domains 0, 2 and 3 are compared every cycle
+   * - ``handover_ways``
+     - Filter way 8 moved from domain 1 to domain 2 in two switches. The peer first fills four sets per home with six lines of domain 1 each (half of them dirty), so that every way of domain 1 in those sets holds a line, while random coherent traffic of every domain runs across the drain. A commit armed while ``SF_DRAINED`` bit 8 reads 0 must get PSLVERR with reason 5 and its fault entry, and ``SF_DRAINED`` may read 1 only once every full set has lost exactly one line to a back-invalidation. The commit is then taken on both dies. The ways a domain may use are counted through back-invalidations: the peer reads a run of fresh lines of one set, and each line beyond the domain's usable ways must cost exactly one back-invalidation. This is checked before the handover (4 and 6 ways), during the drain (5 for domain 1) and after it (5 each). Every filled line is read back from both dies and memory is compared with the model
+   * - ``handover_ways_isolation``
+     - The same handover in paired systems that differ only in domain 1's traffic (set fills and heavy traffic in the first, light traffic in the second). Domain 2's pool holds five lines of one set per home, which fit only after the handover. Domains 0, 2 and 3 are compared every cycle on both dies, and ``+perturb`` shortens domain 2's second stream in the second system
+   * - ``apb_timing_recall``
+     - Page tag writes of die 0 to a page of domain 1 that both dies hold (the peer's half dirty), in paired systems where only the first has coherent traffic in the other domains. Every transfer (``TAG_INDEX``, ``TAG_DATA``, ``TAG_CMD``, ``RECALL_STATUS`` polls, and a read on the other die beside each) is held to 16 cycles and must start, end and answer alike in both systems, and ``RECALL_STATUS`` must read alike. The first tag write is accepted and sets ``RECALL_STATUS.tag``. A further ``TAG_CMD`` write while it runs must get PSLVERR and log a ``CFG_WRITE`` fault naming 0x20C, and a tag read must return the old word. This is done with the link up, with the PHY down (the recall cannot reach the peer) and through the training that follows, and with a second tag word. When ``tag`` reads 0 again, the pages field must name the page and no copy of it may be left
+   * - ``switch_revoke_dirty``
+     - Three switches on both dies that take a permission from domain 1's coherent regions while each die holds two dirty lines per home: the label of its partition loses the write rule, the partition points to such a label, or the regions leave its domain set. The region change is first armed without a recall and must be refused with reason 6. Each home then runs the region recall of its region of domain 1 (``REGION_RECALL``, its own cluster cleaned by write-backs, ``region_done`` awaited), after which no copy may be left and memory must hold every last write. A peer read-shared issued during the hold must answer after the switch. After the switch ``RECALL_STATUS`` must read the region bits clear, and a read-unique (read-shared after the region switch) must be denied with an error, state ``I`` and no data, without snooping or changing the other die's copy. The tables are switched back before the next kind, the region with a recall of its own. A region recall started on the die that does not home the region must get PSLVERR
    * - ``regs_shadow``
      - Reset values of the switch, drain and peer word registers and of shadows across the shadow page, then random shadow and direct writes read back from both copies (a shadow write changes only the shadow, a direct write both)
    * - ``faults_all``
