@@ -347,7 +347,7 @@ each line from both dies.
    * - ``coh_corrupt_snoop_answer``
      - A CRC error in the slot carrying a snoop answer, with and without data
    * - ``coh_tag_change_in_flight``, ``coh_recall_read_unique_wb``
-     - Page tag writes that recall a page with owned and shared lines and with read-uniques in flight. No dirty data may be lost
+     - Page tag writes that recall a page with owned and shared lines and with read-uniques in flight. No dirty data may be lost. Each tag write first waits for ``RECALL_STATUS.tag`` to clear, and at least one must set it
    * - ``coh_home_reset_after_shared_snoop``, ``coh_orphan_meets_clean_answer``, ``coh_home_reset_dirty_answer``, ``coh_recovery_done_crosses_snoop``, ``coh_recall_in_recovery``
      - Home die reset around a dirty snoop answer or a recall, the survivor's clean-up and ``COH_RECOVERY``
    * - ``coh_peer_reset_answer_written``, ``coh_peer_reset_stale_filter_write``
@@ -355,13 +355,13 @@ each line from both dies.
    * - ``coh_session_timeout_dirty_answer``
      - Link down past a 3,000-cycle timeout while a dirty snoop answer is in flight. The read-unique still gets ``M`` with the data
    * - ``coh_random``, ``coh_random_errors``
-     - Random traffic in every domain on both dies, 24 lines per home, with memory jitter, and with 24 random bit errors
+     - Random traffic in every domain on both dies, 24 lines per home, with memory jitter, and with 24 random bit errors, of which at least one must fail a slot's CRC (``CRC_ERRORS``)
    * - ``coh_reset_die0``, ``coh_reset_die1``
      - Random traffic, a reset of one die, requests from both dies waiting from the first cycle after the reset, recovery and more traffic
    * - ``coh_isolation_d0`` to ``coh_isolation_d3``
      - Paired systems, the observed domain's coherent and non-coherent traffic identical, the other domains' different, traces with snoops compared every cycle
    * - ``coh_deny_timing``
-     - Paired systems that differ in one page tag. Read-shared, read-unique and clean-unique from each die, both homes, with and without a copy on the other die. The denied request answers SLVERR in the allowed request's cycle and leaves the other copy unsnooped
+     - Paired systems that differ only in the label of the requester's partition (partition 4 of domain 0). Read-shared, read-unique and clean-unique from each die, both homes, with and without a copy on the other die. The denied request answers SLVERR in the allowed request's cycle and leaves the other copy unsnooped
    * - ``coh_perf_throughput``, ``coh_perf_latency``
      - Read-shared of lines homed on the peer, per domain at its slots, first on lines of distinct filter sets (figure only), then through full filter sets against the target. Domain 0's read latency over 80 arrival phases (remote home, local home, local home with a dirty peer copy)
 

@@ -8,12 +8,14 @@ package lc_tb_coh_tests_pkg;
   import lc_tb_coh_pkg::*;
 
   localparam bit [15:0] RegCohRecovery = 16'h0C0;
+  localparam bit [15:0] RegRecallStatus = 16'h210;
   localparam int QuietCycles = 600;
   localparam longint StepTimeout = 20000;
 
   class lc_tb_coh_tests extends lc_tb_port_tests;
     int next_index[4][2];
     int crossings;
+    int recalls_started;
 
     function new(int test_seed);
       super.new(test_seed);
@@ -710,17 +712,30 @@ package lc_tb_coh_tests_pkg;
       coh_figures(0);
     endtask
 
+    // A tag write during a tag recall is refused, so wait for RECALL_STATUS.tag to clear
+    task wait_recall_idle(int sys, int home);
+      bit [31:0] status;
+      longint deadline;
+      deadline = cycle_now + 40000;
+      do read_reg(sys, home, RegRecallStatus, status); while (status[0] && cycle_now < deadline);
+      if (status[0]) tb_error($sformatf("sys%0d die%0d: RECALL_STATUS.tag still set after 40000 cycles", sys, home));
+    endtask
+
     // Page tag writes while coherent accesses to the page are in flight
     task set_page_tag(int sys, int home, bit [15:0] page, bit [7:0] tag);
       bit [63:0] data;
       bit [12:0] word;
+      bit [31:0] status;
       word = page[15:3];
+      wait_recall_idle(sys, home);
       for (int k = 0; k < 8; k++) data[8*k+:8] = envs[sys].model.cfg[home].page_tag({word, 3'(k)});
       data[8*page[2:0]+:8] = tag;
       cfg_write(2'(1 << sys), 2'(1 << home), RegTagIndex, {19'd0, word});
       cfg_write(2'(1 << sys), 2'(1 << home), RegTagDataLo, data[31:0]);
       cfg_write(2'(1 << sys), 2'(1 << home), RegTagDataHi, data[63:32]);
       cfg_write(2'(1 << sys), 2'(1 << home), RegTagCmd, 32'd1);
+      read_reg(sys, home, RegRecallStatus, status);
+      if (status[0]) recalls_started++;
     endtask
 
     // Page labels for requesters of label 0: 200 can be read and not written,
@@ -769,7 +784,7 @@ package lc_tb_coh_tests_pkg;
         for (int k = 0; k < 16; k++) read_back(0, line_of(0, d, home, 2000 + 64 * trial + k));
       end
       coh_quiet(2'b01, "page tag change in flight");
-      need(coh_env(0).model.snoop_kind[1] > 0, "recall snoops");
+      need(recalls_started > 0, $sformatf("RECALL_STATUS.tag set after a tag write of a held page (%0d)", recalls_started));
       coh_figures(0);
     endtask
 
@@ -795,9 +810,16 @@ package lc_tb_coh_tests_pkg;
       need_traffic(0, 1000);
       if (errors) begin
         int hits = 0;
+        int failed = 0;
+        bit [31:0] value;
         foreach (envs[0].err_q[i]) if (envs[0].err_q[i].done) hits++;
-        figures.push_back($sformatf("%0d link errors injected", hits));
-        need(hits > 0, "link errors during coherent traffic");
+        for (int die = 0; die < 2; die++)
+          for (int d = 0; d < 4; d++) begin
+            read_reg(0, die, RegCrcErrors + 16'(4 * d), value);
+            failed += int'(value);
+          end
+        figures.push_back($sformatf("%0d link errors injected, %0d slots failed their CRC", hits, failed));
+        need(failed > 0, "slots failing their CRC during coherent traffic");
       end
       coh_figures(0);
     endtask
