@@ -577,8 +577,8 @@ package lc_tb_reconf2_tests_pkg;
 
     // Region recall of domain 1's region homed on one die: start, clean the
     // home's own cluster, wait for region_done
-    // Passing the line queue as an argument of a task that waits crashes
-    // the Verilator 5.052 simulation at the task's end, so it is a member.
+    // The line queue is a member because passing it to this task crashed the
+    // simulation built by Verilator 5.052 when the task returned.
     task region_recall(int home, string what);
       lc_tb_coh_step s;
       bit [31:0] status;
@@ -601,12 +601,20 @@ package lc_tb_reconf2_tests_pkg;
                            what, home, status, r));
     endtask
 
+    // Names come from a function because a local string array indexed in the
+    // call of a waiting task crashed the simulation built by Verilator 5.052.
+    function string kind_name(int kind);
+      case (kind)
+        0: return "label";
+        1: return "partition";
+        default: return "region";
+      endcase
+    endfunction
+
     // Test: a switch that revokes domain 1's write permission, or its
     // region, while both dies hold dirty lines of the region
     task test_switch_revoke_dirty();
       lc_tb_coh_step s;
-      string names[3];
-      names = '{"label", "partition", "region"};
       coh_start(2'b01);
       sw.clear_log(2'b01, 2'b11);
       cfg_write(2'b01, 2'b11, RegLabel + 16'd4 * 16'd20, 32'h0001_0000);
@@ -652,11 +660,11 @@ package lc_tb_reconf2_tests_pkg;
           sw.clear_log(2'b01, 2'b11);
         end
 
-        for (int home = 0; home < 2; home++) region_recall(home, names[kind]);
+        for (int home = 0; home < 2; home++) region_recall(home, kind_name(kind));
         foreach (revoke_lines[i])
           if (revoke_lines[i].state[0] != LC_MESI_I || revoke_lines[i].state[1] != LC_MESI_I)
-            tb_error($sformatf("%s: a copy is left after the region recalls: %s", names[kind], revoke_lines[i].describe()));
-        coh_quiet(2'b01, {names[kind], " region recall of dirty lines"});
+            tb_error($sformatf("%s: a copy is left after the region recalls: %s", kind_name(kind), revoke_lines[i].describe()));
+        coh_quiet(2'b01, {kind_name(kind), " region recall of dirty lines"});
 
         // A peer read of the region waits at its home until the switch
         if (kind == 0) held = issue(0, 1, OpReadShared, line_of(0, Loser, 0, 6000 + 64 * kind + 40), cycle_now + 2);
@@ -668,8 +676,8 @@ package lc_tb_reconf2_tests_pkg;
         sw.wait_epoch(epoch + 1, seen);
         wait_cycles(PhyDelay + 24);
         for (int die = 0; die < 2; die++) begin
-          sw.expect_status(0, die, -1, switches + 1, {names[kind], " switch done"});
-          expect_field(0, die, RegRecallStatus, 32'h6, 32'h0, {names[kind], ", region recall released at the epoch"});
+          sw.expect_status(0, die, -1, switches + 1, {kind_name(kind), " switch done"});
+          expect_field(0, die, RegRecallStatus, 32'h6, 32'h0, {kind_name(kind), ", region recall released at the epoch"});
         end
         if (kind == 0) begin
           wait_steps('{held}, "read held by the region recall");
@@ -692,20 +700,20 @@ package lc_tb_reconf2_tests_pkg;
           run_op(0, i % 2, kind == 2 ? OpReadShared : OpReadUnique, e, s);
           if (s.resp == RespOkay || s.state != LC_MESI_I || s.has_data)
             tb_error($sformatf("%s switch: %s after the revocation answered %s %s data %0d",
-                               names[kind], s.describe(), resp_name(s.resp), state_name(s.state),
+                               kind_name(kind), s.describe(), resp_name(s.resp), state_name(s.state),
                                s.has_data));
           if (e.snoops[other] != snoops_before || e.state[other] != (kind == 2 ? LC_MESI_I : LC_MESI_S))
-            tb_error($sformatf("%s switch: denied %s disturbed the other die: %s", names[kind],
+            tb_error($sformatf("%s switch: denied %s disturbed the other die: %s", kind_name(kind),
                                s.describe(), e.describe()));
           if (kind != 2) run_op(0, other, OpEvict, e, s);
         end
-        coh_quiet(2'b01, {names[kind], " switch, denied requests"});
+        coh_quiet(2'b01, {kind_name(kind), " switch, denied requests"});
 
         // Back to the first tables, the region with a recall of its own
         wait_not_busy(2'b01);
         revoke_tables(kind, 1'b0);
         if (kind == 2) for (int home = 0; home < 2; home++) region_recall(home, "region restored");
-        switch_now(2'b01, switches + 2, {names[kind], " restored"});
+        switch_now(2'b01, switches + 2, {kind_name(kind), " restored"});
         foreach (revoke_lines[i]) read_back(0, revoke_lines[i]);
       end
       coh_quiet(2'b01, "revoking switches");

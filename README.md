@@ -155,6 +155,12 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   `a_read_order` under mixed coherent and non-coherent traffic
   (`coh_isolation_d0` to `coh_isolation_d3`). Coherent read-shared throughput
   with filter evictions stays below its target (`coh_perf_throughput`).
+- The filter way handover, the page tag recall with `RECALL_STATUS` and the
+  region recall before a revoking switch (`REGION_RECALL`) are not built, and
+  their tests fail (`handover_ways`, `apb_timing_recall`,
+  `switch_revoke_dirty`).
+  `handover_ways_isolation` passes, but only because the filter still ignores
+  `SF_WAYS` and `SF_DRAIN`.
 - Tables are shadowed and switched at an agreed epoch (`doc/interface.rst`,
   "Reconfiguration at epochs"), except the label table: its shadow registers
   are accepted and ignored, and `SWITCH_STATUS.busy` covers only the switch
