@@ -160,6 +160,12 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   packet next to a grant that fills a slot (`doc/coherence.rst`, "Throughput
   with filter evictions"). Domain 1 also stays below that link bound,
   limited by its 16 outstanding peer snoops.
+- The filter way handover, the page tag recall with `RECALL_STATUS` and the
+  region recall before a revoking switch (`REGION_RECALL`) are not built, and
+  their tests fail (`handover_ways`, `apb_timing_recall`,
+  `switch_revoke_dirty`).
+  `handover_ways_isolation` passes, but only because the filter still ignores
+  `SF_WAYS` and `SF_DRAIN`.
 - Tables are shadowed and switched at an agreed epoch (`doc/interface.rst`,
   "Reconfiguration at epochs"), except the label table: its shadow registers
   are accepted and ignored, and `SWITCH_STATUS.busy` covers only the switch
