@@ -1591,13 +1591,52 @@ bit 3 of ``TRK_DRAINED``, then write 0xFEA95580 to ``TRK_GROUPS`` + 0x1000 and
 trackers from frame E1 and domain 2 at most 40 from frame E2.
 
 Snoop filter ways follow the same two steps with ``SF_WAYS``, ``SF_DRAIN`` and
-``SF_DRAINED``. From the first epoch the losing domain allocates no line in a
-draining way and the home back-invalidates the way's lines in the losing
-domain's own home turns. ``SF_DRAINED`` bit w is 1 when way w's drain bit is
-active and the way holds no line in any set. The filter reads the active
-``SF_WAYS`` and ``SF_DRAIN`` from the tables and reports its drained status to
-the registers. Until the coherence units are built no way holds a line, so
-``SF_DRAINED`` equals the active ``SF_DRAIN``. A switch that takes a coherent
+``SF_DRAINED``. Way w of every filter set belongs to the domain named by bits
+2w+1:2w of the active ``SF_WAYS``, and only that domain's lines are tracked in
+it. Because the gaining domain must not find the losing domain's lines in the
+way, the home empties the way between the two epochs.
+
+#. Set the way's bit in the ``SF_DRAIN`` shadow and switch at epoch E1. From
+   frame cycle 0 of frame E1 the losing domain (the owner of the way in the
+   active ``SF_WAYS``) allocates no line in the way, neither as a free way nor
+   as a victim. A line already in the way is still found by lookups until it
+   is back-invalidated.
+#. From frame E1 the home walks the 1,024 filter sets in the last cycle (turn
+   cycle 3) of each of the losing domain's own home turns, one set per turn,
+   from set 0 upward. When one of the domain's draining ways holds a line in
+   the set, the home back-invalidates that line in the same way as the victim
+   of a full set: it takes an entry of the domain's home transaction table,
+   sends the peer a snoop-invalidate under it, writes a dirty answer to memory
+   and marks the way empty. It takes one line per turn and stays on the set
+   until no draining way of the domain holds a line there. A line with an open
+   transaction or a held write-back or evict is left for a later turn, and so
+   is every line while the domain's transaction table has no free entry.
+#. Read ``SF_DRAINED``. Bit w is 1 when way w's drain bit is active and the
+   way holds no line in any set, that is once a walk that started with the
+   drain bit active has left set 1,023.
+#. Write the new owner into the ``SF_WAYS`` shadow, clear the drain bit in the
+   ``SF_DRAIN`` shadow, and arm a switch for epoch E2. The arm is refused with
+   PSLVERR (reason 5) unless every way whose owner differs between the active
+   and the shadow ``SF_WAYS`` reads drained.
+#. From frame cycle 0 of frame E2 the gaining domain allocates in the way.
+
+The drain takes a bounded number of the losing domain's home turns. Take W
+draining ways of the domain that hold L lines at frame E1 (L is at most
+1,024 x W). Each of its turns from frame E1 either moves the walk to the next
+set or back-invalidates one line, so ``SF_DRAINED`` shows the ways drained
+from the second cycle after the end of the domain's (1,024 + L)-th home turn
+counted from the first turn of frame E1. A turn in which the walk has to wait
+for a busy line or a free table entry is added to that count. The walk starts
+again from set 0 when the set of the domain's draining ways changes, and a
+way already reported drained stays drained. For example, with the default
+``HOME_CAL`` domain 0 has four turns per frame, and a single draining way of
+domain 0 holding 300 lines is drained after at most 1,324 turns of domain 0,
+which is 331 frames or 26,480 cycles, when no turn has to wait.
+
+A walk never takes a slot, turn or table entry of another domain, so it is
+invisible to them. A direct write of ``SF_WAYS`` or ``SF_DRAIN`` moves a way
+at once with whatever lines it holds, and is meant for the first
+configuration, before coherent traffic starts. A switch that takes a coherent
 region away from its domain, or changes its home die or class, must follow a
 recall of the region's lines. The recall belongs to the coherence units and
 will refuse the arm while it runs.
