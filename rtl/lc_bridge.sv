@@ -276,6 +276,8 @@ module lc_bridge
   logic lbl_cfg_rsp_valid;
   logic [63:0] lbl_cfg_rdata;
   logic lbl_cfg_allow;
+  logic label_swap;
+  logic label_busy;
 
   // Fault reports: 0 lc_port failed bursts, 1 lc_label, 2 to 4 lc_port stalls
   // of R, B and coherent answers, 5 and 6 lc_sem (link, local), 7 lc_lctl
@@ -611,6 +613,8 @@ module lc_bridge
       .cfg_rsp_valid_o    (lbl_cfg_rsp_valid),
       .cfg_rsp_rdata_o    (lbl_cfg_rdata),
       .cfg_rsp_allow_o    (lbl_cfg_allow),
+      .label_swap_i       (label_swap),
+      .label_copy_busy_o  (label_busy),
       .init_done_o        (init_done),
       .fault_valid_o      (fault_valid[1]),
       .fault_o            (fault[1])
@@ -839,6 +843,8 @@ module lc_bridge
       // No filter way holds a line before coherence is built, so a draining
       // way is drained
       .sf_drained_i     (tables.sf_way_drain),
+      .label_swap_o     (label_swap),
+      .label_busy_i     (label_busy),
       .irq_o            (irq_o)
   );
 

@@ -87,6 +87,10 @@ module lc_cfg
     input  logic [        MaxGroups-1:0] group_drained_i,
     input  logic [          MaxWays-1:0] sf_drained_i,
 
+    // Label table switch in lc_label and the copy into its new shadow
+    output logic label_swap_o,
+    input  logic label_busy_i,
+
     // Interrupts
     output logic irq_o
 );
@@ -159,6 +163,9 @@ module lc_cfg
   decode_t write_decode;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [ApbDataWidth-1:0] read_word;
+  logic read_label;
+  logic read_label_shadow;
+  logic label_read_shadow_q;
   logic start;
   logic check_done;
   logic label_done;
@@ -211,8 +218,12 @@ module lc_cfg
   logic [ApbAddrWidth-1:0] read_base;
   logic read_shadow;
 
-  assign read_base   = {4'h0, paddr[ApbAddrWidth-5:0]};
+  assign read_base = {4'h0, paddr[ApbAddrWidth-5:0]};
   assign read_shadow = paddr[ApbAddrWidth-1-:4] == ShadowPage && shadowed(Cfg, read_base);
+
+  // A label shadow read takes the label port like an active one
+  assign read_label_shadow = read_shadow && decode(Cfg, read_base).is_label;
+  assign read_label = read_decode.is_label || read_label_shadow;
 
   always_comb begin
     read_word = '0;
@@ -260,7 +271,7 @@ module lc_cfg
         OffsetSwitchEpoch: read_word = switch_epoch_q;
         OffsetSwitchStatus: begin
           read_word[0] = armed_q;
-          read_word[1] = staging;
+          read_word[1] = staging || label_busy_i;
           read_word[2] = switch_done_q;
           read_word[3] = switch_refused_q;
           read_word[6:4] = switch_reason_q;
@@ -283,7 +294,7 @@ module lc_cfg
   assign tag_cmd_write = addr_q == OffsetTagCmd && wdata_q == TagCmdWrite;
   assign tag_cmd_read = addr_q == OffsetTagCmd && wdata_q == TagCmdRead;
   assign follow_up = write_allowed && !write_refused &&
-      ((write_decode.is_label && !write_shadow) || write_decode.is_partition || tag_cmd_write ||
+      (write_decode.is_label || write_decode.is_partition || tag_cmd_write ||
        tag_cmd_read);
   assign reg_write = write_allowed && !write_refused && !follow_up;
   assign label_done = state_q == StLabelWait && lbl_rsp_valid_i;
@@ -297,7 +308,7 @@ module lc_cfg
     follow_request.index = tag_index_q;
     follow_request.wdata = '0;
     if (write_decode.is_label) begin
-      follow_request.op = LC_LBL_LABEL_WRITE;
+      follow_request.op = write_shadow ? LC_LBL_SHADOW_WRITE : LC_LBL_LABEL_WRITE;
       follow_request.index = TagWordIndexWidth'(write_decode.label_index);
       follow_request.wdata = {32'd0, wdata_q};
     end else if (write_decode.is_partition) begin
@@ -348,7 +359,7 @@ module lc_cfg
             if (apb_pwrite_i) begin
               lbl_req_q <= check_request;
               state_q   <= StCheckReq;
-            end else if (read_decode.is_label) begin
+            end else if (read_label) begin
               lbl_req_q.op <= LC_LBL_LABEL_READ;
               lbl_req_q.index <= TagWordIndexWidth'(read_decode.label_index);
               lbl_req_q.wdata <= '0;
@@ -398,11 +409,17 @@ module lc_cfg
   // A label port trip completes in the cycle of its response
   assign apb_pready_o = state_q == StDone || label_done;
   assign apb_prdata_o = state_q == StLabelWait && lbl_req_q.op == LC_LBL_LABEL_READ &&
-      !write_decode.is_partition ? lbl_rsp_rdata_i[ApbDataWidth-1:0] : prdata_q;
+      !write_decode.is_partition ? (label_read_shadow_q ? lbl_rsp_rdata_i[63:32] :
+      lbl_rsp_rdata_i[ApbDataWidth-1:0]) : prdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) label_read_shadow_q <= 1'b0;
+    else if (start) label_read_shadow_q <= read_label_shadow;
+  end
   assign apb_pslverr_o = pslverr_q;
 
   // Tables and plain registers
-  assign fault_clear = reg_write && addr_q == OffsetFaultStatus && wdata_q[0];
+  assign fault_clear   = reg_write && addr_q == OffsetFaultStatus && wdata_q[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -545,10 +562,10 @@ module lc_cfg
     end
   end
 
-  assign idle_ok = !armed_q && !staging;
+  assign idle_ok = !armed_q && !staging && !label_busy_i;
   assign arm_write = write_allowed && addr_q == OffsetSwitchCtrl && wdata_q[0];
   assign local_write = write_allowed && addr_q == OffsetSwitchCtrl && wdata_q[2];
-  assign write_blocked = write_table && (armed_q || staging);
+  assign write_blocked = write_table && (armed_q || staging || label_busy_i);
   assign arm_refused = (arm_write && !(lead_ok && link_is_up && idle_ok && drained_ok)) ||
       (local_write && !(!link_is_up && idle_ok && drained_ok));
   assign write_refused = write_blocked || arm_refused;
@@ -593,7 +610,8 @@ module lc_cfg
   assign switch_schedule_o = shadow_q.slot_owner;
 
   // Partition labels, for the semaphore checks. The shadow copy follows the
-  // shadow partitions, and the label table itself is not shadowed yet.
+  // shadow partitions and the shadow label table, whose entry a label read
+  // returns in bits 63:32.
   logic [MaxPartitions-1:0][31:0] part_label_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -601,7 +619,7 @@ module lc_cfg
       part_label_q <= '0;
       shadow_part_label_q <= '0;
     end else if (label_done && write_decode.is_partition) begin
-      shadow_part_label_q[write_decode.entry] <= lbl_rsp_rdata_i[31:0];
+      shadow_part_label_q[write_decode.entry] <= lbl_rsp_rdata_i[63:32];
       if (!write_shadow) part_label_q[write_decode.entry] <= lbl_rsp_rdata_i[31:0];
     end else if (label_done && lbl_req_q.op == LC_LBL_LABEL_WRITE) begin
       for (int p = 0; p < MaxPartitions; p++) begin
@@ -612,12 +630,22 @@ module lc_cfg
           shadow_part_label_q[p] <= wdata_q;
         end
       end
+    end else if (label_done && lbl_req_q.op == LC_LBL_SHADOW_WRITE) begin
+      for (int p = 0; p < MaxPartitions; p++) begin
+        if (shadow_q.partition[p].label_index == write_decode.label_index) begin
+          shadow_part_label_q[p] <= wdata_q;
+        end
+      end
     end else if (commit) begin
       part_label_q <= shadow_part_label_q;
     end
   end
 
   assign part_label_o = frame_new ? shadow_part_label_q : part_label_q;
+
+  // The label banks change over at the frame end before the new tables
+  assign label_swap_o = staging && !frame_new && time_i.run &&
+      (time_i.frame_cycle == FrameCycleWidth'(Cfg.slots_per_frame * Cfg.beats_per_slot - 1));
 
   // Semaphore registers live in lc_sem
   assign sem_reg_raddr_o = paddr;

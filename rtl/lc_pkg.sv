@@ -537,11 +537,12 @@ package lc_pkg;
 
   // Configuration access to lc_label
   typedef enum logic [2:0] {
-    LC_LBL_TAG_READ    = 3'd0,
-    LC_LBL_TAG_WRITE   = 3'd1,
-    LC_LBL_LABEL_READ  = 3'd2,
-    LC_LBL_LABEL_WRITE = 3'd3,
-    LC_LBL_CFG_CHECK   = 3'd4
+    LC_LBL_TAG_READ     = 3'd0,
+    LC_LBL_TAG_WRITE    = 3'd1,
+    LC_LBL_LABEL_READ   = 3'd2,
+    LC_LBL_LABEL_WRITE  = 3'd3,
+    LC_LBL_CFG_CHECK    = 3'd4,
+    LC_LBL_SHADOW_WRITE = 3'd5
   } lc_lbl_op_e;
 
   typedef struct packed {

@@ -111,9 +111,11 @@ Shadows and switches
 functions ``table_read`` and ``table_write`` of ``lc_cfg_pkg``, which also
 holds the register offsets, serve the table registers of both pages, so an address in the shadow page (0x1000 to 0x1FFF) reaches the shadow
 through the same code as the active one. A direct write of a shadowed register
-changes both copies, a shadow write only the shadow. While ``armed_q`` is set
-or a switch is staging, a write of ``SWITCH_EPOCH`` or of any shadowed
-register is answered with ``PSLVERR`` and changes nothing.
+changes both copies, a shadow write only the shadow. While ``armed_q`` is set,
+a switch is staging or ``lc_label`` is still copying its label table into the
+new shadow (``label_busy_i``), a write of ``SWITCH_EPOCH`` or of any shadowed
+register is answered with ``PSLVERR`` and changes nothing, and
+``SWITCH_STATUS.busy`` reads 1.
 
 An arm checks, in the cycle of the allowing answer, the lead of
 ``SWITCH_EPOCH`` over the epoch (registered a cycle earlier, and corrected by
@@ -153,8 +155,13 @@ the transmit schedule while the link is not ``UP``, takes direct
 ``lc_lctl`` pulses in the last cycle of the receive frame before the peer's
 frame E. A local switch copies the shadow at the next frame end.
 
-The label table has no shadow yet. A shadow ``LABEL`` write is allowed and
-ignored, and the shadow page reads zero there.
+The label table and its shadow are the two banks of ``lc_label``. A
+``LABEL[i]`` shadow write takes the second trip as ``SHADOW_WRITE``, and a read
+of either page of ``LABEL[i]`` takes a ``LABEL_READ`` trip, whose answer holds
+the active entry in bits 31:0 and the shadow entry in bits 63:32. We pulse
+``label_swap_o`` in the last cycle of the frame before the switch frame (or at
+the frame end of a local switch), when the staging starts to hand over the
+tables of frame cycle 0.
 
 Partition labels and semaphore registers
 ----------------------------------------
@@ -163,9 +170,12 @@ We keep a copy of the label of every partition entry for ``lc_sem`` on
 ``part_label_o``, and a second copy for the shadow partitions, which
 ``part_label_o`` shows from frame cycle 0 of a switch frame. An allowed ``PARTITION[p]`` write reads the label table
 entry at its new index and, in the cycle that answer arrives, writes the
-partition entry and its copy together. An allowed ``LABEL[i]`` write updates,
-in the cycle of its answer, the copy of every partition whose index is i.
-Both take effect in the cycle the transfer completes.
+partition entry and its copy together. The shadow copy takes the shadow
+table's entry, so it holds the label that the partition will name after the
+next switch. An allowed ``LABEL[i]`` write updates, in the cycle of its
+answer, the copy of every partition whose index is i, the active and shadow
+copies for a direct write and the shadow copies for a shadow write. Both
+take effect in the cycle the transfer completes.
 
 The block 0x800 to 0xBFF belongs to ``lc_sem``. A read there returns
 ``sem_reg_rdata_i`` for ``sem_reg_raddr_o`` (the setup address), and an

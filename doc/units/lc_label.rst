@@ -22,14 +22,13 @@ Storage
    * - Page tag store
      - 8,192 words of 64 bits, eight 8-bit tags per word, in four banks of 2,048 words
      - ``lc_ram_1rw`` per bank
-   * - Label table, page side
-     - 256 x 32 bits
-     - ``lc_ram_1rw``
-   * - Label table, requester side
-     - 256 x 32 bits
-     - ``lc_ram_1rw``
+   * - Label table, two banks, each with a page side and a requester side
+     - 4 x 256 x 32 bits
+     - ``lc_ram_1rw`` per bank and side
 
-The two label tables always hold the same contents. Page p lives in tag word
+One bank holds the active label table and the other the shadow. The page
+side and the requester side of a bank always hold the same contents, because
+a check reads two entries in one cycle. Page p lives in tag word
 ``p[15:3]``, byte ``p[2:0]``, where p is bits 21:6 of the line offset. The top
 two bits of the word select the bank. A label has its confidentiality set in
 bits 31:16 and its integrity set in bits 15:0.
@@ -98,9 +97,9 @@ Configuration port
 served at a time, but the response cycle of a ``CFG_CHECK``, ``LABEL_READ`` or
 ``TAG_WRITE`` also takes the next request. That lets ``lc_cfg`` send the
 second trip of a label write or tag command in the cycle its check answers.
-A ``LABEL_WRITE`` still writes the label tables in the cycle after its
-response, and a ``TAG_READ`` answers a cycle after its reserved cycle, so
-neither hands over.
+A ``LABEL_WRITE`` or ``SHADOW_WRITE`` still writes the label tables in the
+cycle after its response, and a ``TAG_READ`` answers a cycle after its
+reserved cycle, so none of them hands over.
 
 .. list-table::
    :header-rows: 1
@@ -116,10 +115,13 @@ neither hands over.
      - ``rdata`` zero
    * - ``LABEL_READ``
      - Label entry (7:0)
-     - ``rdata`` bits 31:0 hold the entry, the rest zero
+     - ``rdata`` bits 31:0 hold the active entry, bits 63:32 the shadow entry
    * - ``LABEL_WRITE``
      - Label entry (7:0)
-     - ``rdata`` zero
+     - ``rdata`` zero. Writes both banks
+   * - ``SHADOW_WRITE``
+     - Label entry (7:0)
+     - ``rdata`` zero. Writes the shadow bank only
    * - ``CFG_CHECK``
      - Partition ID (3:0)
      - ``allow`` set when the requester's label may write the label named by
@@ -136,7 +138,8 @@ which is c+4 while the calendar runs and c+3 while it is held. The tag store is 
 because its address registers are loaded a cycle ahead, and the configuration
 request itself comes from ``lc_cfg`` only in cycle c. A ``TAG_READ`` therefore
 answers in c+5, with the word straight from the tag store. A label write, to
-both tables, is performed in the cycle after the response. Every check that
+both sides of the bank or banks it writes, is performed in the cycle after
+the response. Every check that
 starts before the response therefore sees the old tag and the old labels, and
 every check that starts after it sees the new ones. ``lc_cfg`` completes its
 APB write in the response cycle, so this is also the APB completion.
@@ -147,11 +150,70 @@ start only while the calendar runs. Taking requests in the hold keeps the APB
 transfers on die 1 inside their 16-cycle bound while it takes die 0's frame
 at bring-up.
 
+Shadow bank and switch
+----------------------
+
+``active_bank_q`` names the bank that the checks, ``CFG_CHECK`` and the
+active half of ``LABEL_READ`` use. The other bank is the shadow. The port
+operations act on the banks as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Active bank
+     - Shadow bank
+   * - ``LABEL_WRITE`` (direct write)
+     - Written
+     - Written
+   * - ``SHADOW_WRITE``
+     - Unchanged
+     - Written
+   * - ``LABEL_READ``
+     - Entry in ``rdata`` bits 31:0
+     - Entry in ``rdata`` bits 63:32
+
+``lc_cfg`` pulses ``label_swap_i`` in frame cycle 79 of the frame before a
+switch epoch (and at the frame end of a local switch). That flips
+``active_bank_q``, so checks that start in frame cycle 0 of the epoch or
+later read the new table. No check starts in frame cycle 79, which is a
+reserved cycle, so no check straddles the flip. The read data mux follows the
+bank of the read cycle, not the current one.
+
+After the flip the new shadow still holds the old table. It differs from the
+new active bank only in the entries that were written as shadow only since
+the last switch, because a direct write changes both banks. ``stale_q`` marks
+those entries (a ``SHADOW_WRITE`` sets the bit, a ``LABEL_WRITE`` clears it),
+and after the flip we copy exactly them from the active bank into the new
+shadow. A copy read takes the lowest stale entry of the lower half from the
+page side and the lowest stale entry of the upper half from the requester
+side, in a cycle where no check (stage 1) and no configuration access uses
+the label ports and the previous cycle held no copy read. The pair is
+registered and written into both sides of the shadow in the next two cycles.
+``label_copy_busy_o`` is high from the flip until the last stale entry is
+written, which is the cycle after the flip when nothing was stale.
+
+Checks and configuration accesses always come first, so the copy adds no
+cycle to either. A check stage 1 never falls in turn cycle 0, and while the
+copy runs ``lc_cfg`` refuses every label write, so at most one configuration
+request reaches the label ports in any two turns. At most 128 copy reads are
+needed, so the copy gets enough of the first 256 turn cycles 0 and ends within
+1,024 cycles of frame cycle 0 of the epoch. While it runs, the shadow half of
+a ``LABEL_READ`` returns the active entry, which is what the shadow entry
+becomes.
+
+For example, when software changed labels 3 and 200 in the shadow and
+nothing else, one copy read takes both (3 from the lower half, 200 from the
+upper half), and the copy is over three cycles after it found the ports
+free. When all 256 entries were written as shadow only, under checks in every
+turn and an APB read of a ``LABEL`` register every two turns, the copy takes
+the turn cycle 0 of every other turn and ends after 256 turns.
+
 Initialization
 --------------
 
 After reset ``lc_label`` clears tag word i in cycle i (0 to 8,191) and label
-entry i of both tables in cycle i (0 to 255). The port registers of bank 0 are
+entry i of all four label RAMs in cycle i (0 to 255). Bank 0 is active. The port registers of bank 0 are
 reset to the write of word 0. ``init_done_o`` rises in cycle 8,192 and stays
 high. Before that neither checks nor configuration requests are taken.
 ``lc_home``, ``lc_port`` and ``lc_cfg`` take ``init_done_o``.
@@ -181,4 +243,5 @@ never in the reserved cycle, a result exactly ``LabelLatency`` cycles after
 every check and never without one, the tag port registers holding the access
 of every check, sweep step and configuration tag access, one tag bank per
 cycle, the RAM ports never claimed by two users in one cycle, a response only after its reads have completed, and a one-cycle
-response pulse.
+response pulse, the flip only between checks and with no copy running, the
+copy never meeting a label write, and the copy ending within its bound.

@@ -156,11 +156,8 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   (`coh_isolation_d0` to `coh_isolation_d3`). Coherent read-shared throughput
   with filter evictions stays below its target (`coh_perf_throughput`).
 - Tables are shadowed and switched at an agreed epoch (`doc/interface.rst`,
-  "Reconfiguration at epochs"), except the label table: its shadow registers
-  are accepted and ignored, and `SWITCH_STATUS.busy` covers only the switch
-  frame. The test `regs_shadow` fails on this, because a label shadow reads
-  zero after it was written. Direct writes of the active tables still take effect at once and are
-  meant for the first configuration. A CRC error that hides the control word
+  "Reconfiguration at epochs"). Direct writes of the active tables still take
+  effect at once and are meant for the first configuration. A CRC error that hides the control word
   from one die only can leave the dies with different tables, which the link
   then reports as a schedule mismatch at training.
 - A cluster that stalls R, B or the coherent answers delays the responses of
