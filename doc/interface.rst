@@ -1591,10 +1591,19 @@ bit 3 of ``TRK_DRAINED``, then write 0xFEA95580 to ``TRK_GROUPS`` + 0x1000 and
 trackers from frame E1 and domain 2 at most 40 from frame E2.
 
 Snoop filter ways follow the same two steps with ``SF_WAYS``, ``SF_DRAIN`` and
-``SF_DRAINED``. Way w of every filter set belongs to the domain named by bits
+``SF_DRAINED``. The filter of a die tracks the lines of the die's own memory
+that the peer holds. It has 1,024 sets of 16 ways, and bits 9:0 of a line's
+offset select its set. Way w of every set belongs to the domain named by bits
 2w+1:2w of the active ``SF_WAYS``, and only that domain's lines are tracked in
-it. Because the gaining domain must not find the losing domain's lines in the
-way, the home empties the way between the two epochs.
+it. A peer read of a line that the filter does not hold places the line in
+the lowest-numbered way of its set that the domain owns, that is empty and
+whose drain bit is clear. When there is none, the home back-invalidates the
+line of one of those ways (the victim, taken round robin per domain) and
+reuses the way. With the default ``SF_WAYS``, for example, domain 1 owns ways
+3 to 8, so the first six lines that the peer reads in one set of domain 1 sit
+in ways 3 to 8 in the order of their reads. Because the gaining domain must
+not find the losing domain's lines in the way, the home empties the way
+between the two epochs.
 
 #. Set the way's bit in the ``SF_DRAIN`` shadow and switch at epoch E1. From
    frame cycle 0 of frame E1 the losing domain (the owner of the way in the
@@ -1626,7 +1635,9 @@ draining ways of the domain that hold L lines at frame E1 (L is at most
 set or back-invalidates one line, so ``SF_DRAINED`` shows the ways drained
 from the second cycle after the end of the domain's (1,024 + L)-th home turn
 counted from the first turn of frame E1. A turn in which the walk has to wait
-for a busy line or a free table entry is added to that count. The walk starts
+is added to that count. The walk waits for a busy line, for a free table
+entry, and for room in the domain's peer snoops, because it reads a set only
+while the domain has at most 13 of its 16 peer snoops outstanding. The walk starts
 again from set 0 when the set of the domain's draining ways changes, and a
 way already reported drained stays drained. For example, with the default
 ``HOME_CAL`` domain 0 has four turns per frame, and a single draining way of
