@@ -65,8 +65,8 @@ Limits, errors and mode changes
      - ``link_timeout`` in both testbenches
    * - Handing trackers or filter ways to another domain "once empty" leaks the loser's traffic and may never finish
      - High
-     - Two-step handover at two epochs, with a drained status and a refused commit when not drained. Built for tracker groups. Snoop filter ways have their registers and table fields, and wait for the filter
-     - ``handover`` (commit refused while the group is in use, taken once drained, and the gaining domain's port trace compared in paired runs that differ only in the losing domain's traffic), ``switch_directed``. The snoop filter way handover is not built
+     - Two-step handover at two epochs, with a drained status and a refused commit when not drained. Tracker groups drain as their requests complete, and filter ways through a walk that back-invalidates their lines in the losing domain's home turns
+     - ``handover`` (commit refused while the group is in use, taken once drained, and the gaining domain's port trace compared in paired runs that differ only in the losing domain's traffic), ``switch_directed``. For filter ways ``sf_drain`` and ``sf_drain_random`` in the snoop filter testbench. No top-level test of the filter way handover has run yet
    * - A write-back denied after a page tag change drops the last copy of a dirty line
      - High
      - A tag write to a coherent page recalls its lines before the new tag applies

@@ -54,11 +54,18 @@ schedule is a field of its own, ``tables_o.rx_slot_owner``, which only
 ``lc_link`` reads. ``lc_trk`` leaves groups set in ``tables_o.group_drain``
 out of its pick and reports ``group_drained`` back to ``lc_cfg``.
 
-The snoop filter will read ``tables_o.sf_way_owner`` and
-``tables_o.sf_way_drain`` in the same way, stop allocating in a draining way,
-back-invalidate its lines in the losing domain's turns and report a
-``sf_drained`` vector, one bit per way, to the ``sf_drained_i`` port of
-``lc_cfg``. Until then ``lc_bridge`` ties that port to the drain bits.
+The snoop filter in ``lc_home`` reads ``tables_o.sf_way_owner`` and
+``tables_o.sf_way_drain`` in the same way. It places no new line in a
+draining way, back-invalidates the way's lines in the losing domain's turns
+and reports ``sf_drained``, one bit per way, to the ``sf_drained_i`` port of
+``lc_cfg``.
+
+The label table is switched inside ``lc_label``, which keeps it in two banks.
+``lc_cfg`` pulses ``label_swap`` in the last cycle of the frame before the
+epoch, ``lc_label`` flips its active bank and then copies the new active bank
+into the new shadow. ``label_busy`` is high during the copy, which keeps
+``SWITCH_STATUS.busy`` set and refuses writes of the shadowed registers and a
+new arm.
 
 Rotation channels
 -----------------
@@ -425,11 +432,11 @@ size, as described under RAM mapping in ``synthesis.rst``.
      - 1RW
      - ``lc_label``
      - 32 ``fakeram_256x64``
-   * - Label tables, page and requester copies
-     - 2 x 256 x 32 bits
+   * - Label tables, active and shadow banks, page and requester copies
+     - 4 x 256 x 32 bits
      - 1RW each
      - ``lc_label``
-     - 2 ``fakeram7_256x32``
+     - 4 ``fakeram7_256x32``
    * - Write staging
      - 4 domains x 65 entries x 594 bits (line, mask and its plan)
      - 1R1W per domain

@@ -91,7 +91,9 @@ Reference model
 
 The model keeps the filter per set and way, the table of every domain, the
 holds, the victim pointer and answer buffer count of each domain, the
-operations in stages 1 to 3 and the state of the sweeps. In each cycle it
+operations in stages 1 to 3, the state of the sweeps and the drain walk of
+each domain (its draining ways, the set it has reached and the ways
+drained). In each cycle it
 first predicts the outputs from the state of that cycle, then moves to the
 next state. Within a cycle the stage 3 write is applied before the stage 1
 decision, which is the forwarding of the contract. The write of the
@@ -116,6 +118,8 @@ The scoreboard compares in every cycle:
      - Two random lookups per cycle, aimed at lines in the table and the holds
    * - ``init_done_o``, ``sweep_busy_o``
      - Low until the last sweep turn and high after it plus 8 cycles, and the reverse for a sweep
+   * - ``drained_o``
+     - Every cycle, every way
 
 Decisions the contract leaves open are taken as follows. Refusals before
 ``init_done_o`` and in a sweep are checked only as not started. A cancelled
@@ -126,6 +130,10 @@ count at zero. The home offers no operation of a domain from its
 second-to-last sweep turn until 8 cycles after the last one, and none at all
 in the same window of the initialization sweep. Tests place sweep starts in
 cycles without an offer of the domain and without a read-shared in stage 1.
+
+The drain bits of the bench's tables change only at the point where the
+model steps, so the unit and the model see a new value from the same cycle.
+The owners of the ways stay at their defaults.
 
 Tests
 -----
@@ -179,6 +187,12 @@ Tests
    * - ``sf_answer_buffers``
      - Domain 1. Local read-shared of ``U`` lines, allowed and denied, giving the buffer back on a clean answer, a miss and a write done. Then a peer reset with one buffer held and one taken by a read in stage 2, after which two snoop-shared fit again
      - 17
+   * - ``sf_drain``
+     - Domain 1 drains ways 3 and 4, which hold two lines in each of three sets. The walk waits on a line with an open transaction, a peer read into a full set takes its victim from the other ways, and exactly the six lines are back-invalidated. Adding way 5 restarts the walk while ways 3 and 4 stay drained, and clearing the bits clears ``drained_o``
+     - 19
+   * - ``sf_drain_random``
+     - 96,000 cycles of random operations on three low sets in every domain with calendar holds, while the drain bits of ways in all four domains change every 12,000 cycles. At least three walks end, with busy lines and 12 or more back-invalidations
+     - 20
 
 Limits
 ------

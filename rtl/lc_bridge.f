@@ -10,6 +10,7 @@ rtl/lc_sf_decide.sv
 rtl/lc_sf_table.sv
 rtl/lc_sf_filter.sv
 rtl/lc_sf_sweep.sv
+rtl/lc_sf_drain.sv
 rtl/lc_sf.sv
 rtl/lc_port_classify.sv
 rtl/lc_port_coh.sv

@@ -278,6 +278,7 @@ module lc_bridge
   logic lbl_cfg_allow;
   logic label_swap;
   logic label_busy;
+  logic [MaxWays-1:0] sf_drained;
 
   // Fault reports: 0 lc_port failed bursts, 1 lc_label, 2 to 4 lc_port stalls
   // of R, B and coherent answers, 5 and 6 lc_sem (link, local), 7 lc_lctl
@@ -552,7 +553,8 @@ module lc_bridge
       .m_axi_rid_i        (m_axi_rid_i),
       .m_axi_rdata_i      (m_axi_rdata_i),
       .m_axi_rresp_i      (m_axi_rresp_i),
-      .m_axi_rlast_i      (m_axi_rlast_i)
+      .m_axi_rlast_i      (m_axi_rlast_i),
+      .sf_drained_o       (sf_drained)
   );
 
   // Semaphores homed here
@@ -840,9 +842,7 @@ module lc_bridge
       .switch_rx_i      (switch_rx),
       .peer_word_i      (peer_word),
       .group_drained_i  (group_drained),
-      // No filter way holds a line before coherence is built, so a draining
-      // way is drained
-      .sf_drained_i     (tables.sf_way_drain),
+      .sf_drained_i     (sf_drained),
       .label_swap_o     (label_swap),
       .label_busy_i     (label_busy),
       .irq_o            (irq_o)

@@ -106,7 +106,10 @@ module lc_home
     input  logic [MemIdWidth-1:0] m_axi_rid_i,
     input  logic [ DataWidth-1:0] m_axi_rdata_i,
     input  logic [           1:0] m_axi_rresp_i,
-    input  logic                  m_axi_rlast_i
+    input  logic                  m_axi_rlast_i,
+
+    // Filter ways drained for a handover
+    output logic [MaxWays-1:0] sf_drained_o
 );
 
   localparam int unsigned NumDomains = Cfg.num_domains;
@@ -794,7 +797,8 @@ module lc_home
       .rx_pkt_i               (rx_pkt_i),
       .tx_ready_o             (coh_tx_ready),
       .tx_pkt_o               (coh_tx_pkt),
-      .tx_pop_i               (coh_tx_pop)
+      .tx_pop_i               (coh_tx_pop),
+      .sf_drained_o           (sf_drained_o)
   );
 
   // Peer snoops take the domain's rotation cycle when no response is offered

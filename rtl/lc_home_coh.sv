@@ -124,7 +124,10 @@ module lc_home_coh
     input  rx_pkt_t                  rx_pkt_i,
     output logic    [NumDomains-1:0] tx_ready_o,
     output tx_pkt_t [NumDomains-1:0] tx_pkt_o,
-    input  logic    [NumDomains-1:0] tx_pop_i
+    input  logic    [NumDomains-1:0] tx_pop_i,
+
+    // Filter ways drained for a handover
+    output logic [MaxWays-1:0] sf_drained_o
 );
 
   localparam int unsigned Ids = 1 << IdWidth;
@@ -269,6 +272,7 @@ module lc_home_coh
   lc_sf_label_t sf_label;
   logic act_valid;
   lc_sf_act_t act;
+  logic [MaxDomains-1:0] drain_room;
   logic [EventPorts-1:0] event_valid;
   lc_sf_event_t [EventPorts-1:0] events;
   logic [1:0] hold_valid;
@@ -329,6 +333,8 @@ module lc_home_coh
       .init_done_o    (sf_init_done),
       .sweep_start_i  ('0),
       .sweep_busy_o   (sweep_busy),
+      .drained_o      (sf_drained_o),
+      .drain_room_i   (drain_room),
       .req_valid_i    (offer_i || write_offer_i || evict_offer),
       .req_i          (sf_req),
       .start_o        (sf_start),
@@ -570,6 +576,15 @@ module lc_home_coh
   for (genvar d = 0; d < NumDomains; d++) begin : g_room
     assign room_o[d] = (local_count_q[d] != LocalCountWidth'(LocalSnoopLimit)) &&
         (peer_count_q[d] != PeerCountWidth'(PeerSnoopLimit));
+  end
+
+  // A drain walk in turn cycle 3 sends its snoop after the reads of this turn
+  // and of the next one may have started, so it needs three free places
+  always_comb begin
+    drain_room = '0;
+    for (int d = 0; d < NumDomains; d++) begin
+      drain_room[d] = peer_count_q[d] <= PeerCountWidth'(PeerSnoopLimit - 3);
+    end
   end
 
   // Dirty answer lines, one place per table entry. Each source has two copies,

@@ -5,7 +5,9 @@
 // up and reads the filter set, stage 1 forwards the recent writes into the
 // set and decides, stage 2 waits for the label check, and stage 3 writes the
 // filter and hands the actions back. Each filter way is its own RAM bank, so
-// a domain reads and writes only the banks of the tracker groups it owns.
+// a domain reads and writes only the banks of the ways SF_WAYS gives it. A
+// way with its drain bit set takes no new line, and a walk in turn cycle 3
+// back-invalidates the lines left in it.
 
 module lc_sf
   import lc_pkg::*;
@@ -44,6 +46,8 @@ module lc_sf
     output logic                  init_done_o,
     input  logic [MaxDomains-1:0] sweep_start_i,
     output logic [MaxDomains-1:0] sweep_busy_o,
+    output logic [   MaxWays-1:0] drained_o,
+    input  logic [MaxDomains-1:0] drain_room_i,
 
     // Stage 0
     input  logic   req_valid_i,
@@ -113,7 +117,9 @@ module lc_sf
     logic [AxiIdWidth-1:0] id;
     logic                  recovery;
     way_mask_t             own;
+    way_mask_t             alloc;
     way_mask_t             sweep_mask;
+    logic                  drain;
   } stage1_t;
 
   // Operation in stages 2 and 3
@@ -138,6 +144,9 @@ module lc_sf
     line_offset_t          victim_line;
     htn_t                  victim_htn;
     logic                  buffer;
+    logic                  drain;
+    logic                  drain_last;
+    way_mask_t             drain_ways;
   } stage_t;
 
   typedef struct packed {
@@ -179,14 +188,18 @@ module lc_sf
   assign unused_inputs = ^{time_i, tables_i};
   // verilator lint_on UNUSEDSIGNAL
 
-  // Ways of each domain
+  // Ways of each domain, and those of them that may take a new line
   way_mask_t [Domains-1:0] own;
+  way_mask_t [Domains-1:0] alloc_ways;
+  way_mask_t [Domains-1:0] draining;
 
   always_comb begin
     for (int d = 0; d < Domains; d++) begin
       for (int w = 0; w < Ways; w++) begin
-        own[d][w] = tables_i.group_owner[w] == domain_t'(d);
+        own[d][w] = tables_i.sf_way_owner[w] == domain_t'(d);
       end
+      draining[d]   = own[d] & tables_i.sf_way_drain[Ways-1:0];
+      alloc_ways[d] = own[d] & ~tables_i.sf_way_drain[Ways-1:0];
     end
   end
 
@@ -248,7 +261,9 @@ module lc_sf
 
   assign req_peer_read = is_read(req_i.op) && req_peer;
   assign s1_same_domain = s1_q.valid && !s1_q.sweep && (s1_q.domain == req_i.domain);
-  assign s1_peer_read = s1_same_domain && is_read(s1_q.op) && (s1_q.source == LC_SF_SRC_PEER);
+  assign s1_peer_read = s1_same_domain && ((is_read(
+      s1_q.op
+  ) && (s1_q.source == LC_SF_SRC_PEER)) || s1_q.drain);
   assign req_needed = 2'd1 + 2'(req_peer_read) + 2'(s1_peer_read);
 
   assign alloc = req_legal && !req_dirty && !req_line_busy && !req_sweep_refused &&
@@ -305,6 +320,44 @@ module lc_sf
       .busy_o          (sweep_busy)
   );
 
+  // Drain walk in the turn cycles 3 that no sweep takes
+  logic drain_op;
+  set_t drain_set;
+  way_mask_t drain_ways;
+  logic drain_result;
+  logic drain_next;
+  logic drain_last;
+  logic [Ways-1:0] drained;
+
+  lc_sf_drain #(
+      .Cfg(Cfg)
+  ) u_drain (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .config_cycle_i(time_i.run && (time_i.turn_cycle == TurnCycleWidth'(ConfigCycle))),
+      .turn_owner_i(turn_owner),
+      .issue_ok_i     (init_done && !init_op && !sweep_op && !sweep_busy[turn_owner] &&
+                       drain_room_i[turn_owner]),
+      .draining_i(draining),
+      .drain_i(tables_i.sf_way_drain[Ways-1:0]),
+      .op_o(drain_op),
+      .op_set_o(drain_set),
+      .op_ways_o(drain_ways),
+      .result_i(drain_result),
+      .result_domain_i(s1_q.domain),
+      .result_set_i(s1_set),
+      .result_next_i(drain_next),
+      .result_last_o(drain_last),
+      .done_i(s3_q.valid && s3_q.drain && s3_q.drain_last),
+      .done_ways_i(s3_q.drain_ways),
+      .drained_o(drained)
+  );
+
+  always_comb begin
+    drained_o = '0;
+    drained_o[Ways-1:0] = drained;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_q <= '0;
@@ -321,6 +374,7 @@ module lc_sf
         s1_q.id <= req_i.id;
         s1_q.recovery <= recovery_i[req_i.domain];
         s1_q.own <= own[req_i.domain];
+        s1_q.alloc <= alloc_ways[req_i.domain];
       end else if (init_op) begin
         s1_q.valid <= 1'b1;
         s1_q.sweep <= 1'b1;
@@ -334,6 +388,16 @@ module lc_sf
         s1_q.line <= line_offset_t'(sweep_set);
         s1_q.own <= own[turn_owner];
         s1_q.sweep_mask <= own[turn_owner];
+      end else if (drain_op) begin
+        s1_q.valid <= 1'b1;
+        s1_q.drain <= 1'b1;
+        s1_q.domain <= turn_owner;
+        s1_q.op <= LC_SF_OP_DRAIN;
+        s1_q.source <= LC_SF_SRC_PEER;
+        s1_q.line <= line_offset_t'(drain_set);
+        s1_q.recovery <= recovery_i[turn_owner];
+        s1_q.own <= own[turn_owner];
+        s1_q.sweep_mask <= drain_ways;
       end
     end
   end
@@ -349,10 +413,14 @@ module lc_sf
   tag_t victim_tag;
   logic use_victim;
   way_mask_t pending_ways;
+  logic drain_found;
+  way_t drain_way;
+  tag_t drain_tag;
+  logic drain_more;
   logic buffer_free;
   lc_sf_decision_t decision;
 
-  assign s1_op = s1_q.valid && !s1_q.sweep;
+  assign s1_op = s1_q.valid && !s1_q.sweep && !s1_q.drain;
 
   // Ways that the label-pending operation in stage 2 will write in this set
   assign pending_ways = (s2_q.valid && !s2_q.sweep && (s2_q.set == s1_set)) ? s2_q.mask : '0;
@@ -362,9 +430,9 @@ module lc_sf
   ) u_filter (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .read_i        (req_read),
-      .read_set_i    (req_i.line[SetWidth-1:0]),
-      .read_ways_i   (own[req_i.domain]),
+      .read_i        (req_read || drain_op),
+      .read_set_i    (drain_op ? drain_set : req_i.line[SetWidth-1:0]),
+      .read_ways_i   (drain_op ? drain_ways : own[req_i.domain]),
       .write_i       (write_now.valid),
       .write_set_i   (write_now.set),
       .write_mask_i  (write_now.mask),
@@ -373,6 +441,7 @@ module lc_sf
       .set_i         (s1_set),
       .tag_i         (s1_tag),
       .own_i         (s1_q.own),
+      .alloc_i       (s1_q.alloc),
       .masked_i      (s1_masked),
       .use_victim_i  (use_victim),
       .hit_o         (s1_hit),
@@ -382,6 +451,11 @@ module lc_sf
       .free_way_o    (free_way),
       .victim_way_o  (victim_way),
       .victim_tag_o  (victim_tag),
+      .drain_ways_i  (s1_q.drain ? s1_q.sweep_mask : '0),
+      .drain_found_o (drain_found),
+      .drain_way_o   (drain_way),
+      .drain_tag_o   (drain_tag),
+      .drain_more_o  (drain_more),
       .check_i       (s1_op && decision.filter_read),
       .new_way_i     (decision.new_way),
       .pending_ways_i(pending_ways)
@@ -398,7 +472,9 @@ module lc_sf
 
   logic buffer_take;
   logic victim_busy;
+  logic victim_free;
   logic cancel;
+  logic drain_alloc;
   logic victim_alloc;
   htn_t victim_htn;
   line_offset_t victim_line;
@@ -406,9 +482,16 @@ module lc_sf
   way_t target_way;
 
   assign use_victim = s1_op && decision.new_way && !s1_free;
-  assign victim_line = {victim_tag, s1_set};
-  assign cancel = use_victim && (victim_busy || !(|s1_q.own));
-  assign victim_alloc = use_victim && !cancel;
+  assign victim_line = {s1_q.drain ? drain_tag : victim_tag, s1_set};
+  assign cancel = use_victim && (victim_busy || !(|s1_q.alloc));
+
+  // A drain walk back-invalidates the first line left in its ways, like a
+  // victim, and leaves the set once that was the last one. A busy line or a
+  // full table holds the walk on the set.
+  assign drain_result = s1_q.valid && s1_q.drain;
+  assign drain_alloc = drain_result && drain_found && !victim_busy && victim_free;
+  assign drain_next = !drain_found || (drain_alloc && !drain_more);
+  assign victim_alloc = (use_victim && !cancel) || drain_alloc;
 
   // A snoop-shared takes one of the peer port's answer buffers when decided
   assign buffer_take = s1_op && (decision.snoop_peer == LC_SF_SNP_SHARED) &&
@@ -459,7 +542,15 @@ module lc_sf
     s2_d.id = s1_q.id;
     s2_d.recovery = s1_q.recovery;
     s2_d.set = s1_set;
-    if (s1_q.sweep) begin
+    if (s1_q.drain) begin
+      s2_d.drain = 1'b1;
+      s2_d.drain_last = drain_last;
+      s2_d.drain_ways = s1_q.sweep_mask;
+      if (drain_alloc) s2_d.mask = way_mask_t'(1) << drain_way;
+      s2_d.victim = drain_alloc;
+      s2_d.victim_line = victim_line;
+      s2_d.victim_htn = victim_htn;
+    end else if (s1_q.sweep) begin
       s2_d.mask = s1_q.sweep_mask;
     end else begin
       s2_d.decision = decision;
@@ -493,7 +584,7 @@ module lc_sf
   logic s3_op;
   logic denied;
 
-  assign s3_op  = s3_q.valid && !s3_q.sweep;
+  assign s3_op  = s3_q.valid && !s3_q.sweep && !s3_q.drain;
   assign denied = s3_op && s3_q.decision.checked && !label_i.allow;
 
   always_comb begin
@@ -534,7 +625,7 @@ module lc_sf
     act_o.victim_snoop = s3_q.victim ? (denied ? LC_SF_SNP_PROBE : LC_SF_SNP_INV) : LC_SF_SNP_NONE;
   end
 
-  assign act_valid_o = s3_op;
+  assign act_valid_o = s3_op || (s3_q.valid && s3_q.drain && s3_q.victim);
 
   // Table flags of what stage 3 sent. A denied snoop-shared goes out as a
   // probe and gives its answer buffer back, and so does one dropped by a
@@ -547,12 +638,14 @@ module lc_sf
   assign buffer_held = s3_q.buffer && !sweep_kill[s3_q.domain];
   assign buffer_keep = buffer_held && !denied && !s3_q.kill;
 
-  assign finish = s3_op && (s3_q.op != LC_SF_OP_DIRTY_WRITE);
+  // A drain walk has no entry of its own, so it finishes its victim's entry
+  assign finish = (s3_op && (s3_q.op != LC_SF_OP_DIRTY_WRITE)) ||
+      (s3_q.valid && s3_q.drain && s3_q.victim);
 
   always_comb begin
     finish_info = '0;
     finish_info.domain = s3_q.domain;
-    finish_info.htn = s3_q.htn;
+    finish_info.htn = s3_q.drain ? s3_q.victim_htn : s3_q.htn;
     finish_info.denied = denied;
     finish_info.writable = s3_q.decision.checked && label_i.write_allow;
     finish_info.local_snoop = act_o.snoop_local != LC_SF_SNP_NONE;
@@ -602,6 +695,7 @@ module lc_sf
       .victim_domain_i     (s1_q.domain),
       .victim_line_i       (victim_line),
       .victim_busy_o       (victim_busy),
+      .victim_free_o       (victim_free),
       .victim_alloc_i      (victim_alloc),
       .victim_entry_i      (victim_entry),
       .victim_htn_o        (victim_htn),
@@ -657,8 +751,19 @@ module lc_sf
   else $error("lc_sf: operation started in a sweep cycle");
 
   a_victim_owned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) victim_alloc |-> s1_q.own[victim_way])
-  else $error("lc_sf: victim way not owned");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      victim_alloc && !s1_q.drain |-> s1_q.alloc[victim_way])
+  else $error("lc_sf: victim way not owned or draining");
+
+  a_no_line_to_draining_way :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s1_op && decision.new_way && !s1_hit && !cancel |-> (s2_d.mask & ~s1_q.alloc) == '0)
+  else $error("lc_sf: new line placed in a draining way");
+
+  a_drain_in_own_ways :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drain_alloc |-> s1_q.sweep_mask[drain_way] && (s1_q.sweep_mask & ~s1_q.own) == '0)
+  else $error("lc_sf: drain walk outside the domain's draining ways");
 
   a_ways_fit_groups :
   assert property (@(posedge clk_i) Ways <= MaxGroups && Entries <= (1 << lc_sf_pkg::HtnWidth) &&

@@ -4,6 +4,8 @@
 // the set from the ways of the operation's domain, and stage 1 overlays the
 // write of this cycle and the write of the previous cycle, which the read
 // missed, then finds the hit way, the lowest free way and the victim way.
+// New lines go only to the ways in alloc_i, which leaves out draining ways,
+// and a drain walk finds the first line left in its ways.
 
 module lc_sf_filter
   import lc_pkg::*;
@@ -40,6 +42,7 @@ module lc_sf_filter
     input  logic         [      SetWidth-1:0] set_i,
     input  logic         [FilterTagWidth-1:0] tag_i,
     input  logic         [          Ways-1:0] own_i,
+    input  logic         [          Ways-1:0] alloc_i,
     input  logic                              masked_i,
     input  logic                              use_victim_i,
     output logic                              hit_o,
@@ -49,6 +52,13 @@ module lc_sf_filter
     output logic         [      WayWidth-1:0] free_way_o,
     output logic         [      WayWidth-1:0] victim_way_o,
     output logic         [FilterTagWidth-1:0] victim_tag_o,
+
+    // Line left in the ways of a drain walk
+    input  logic [          Ways-1:0] drain_ways_i,
+    output logic                      drain_found_o,
+    output logic [      WayWidth-1:0] drain_way_o,
+    output logic [FilterTagWidth-1:0] drain_tag_o,
+    output logic                      drain_more_o,
 
     // Checks of the stage 1 view
     input logic            check_i,
@@ -139,7 +149,7 @@ module lc_sf_filter
     hit_state = '0;
     for (int w = 0; w < Ways; w++) begin
       hit[w] = own_i[w] && (view[w].state != LC_SF_I) && (view[w].tag == tag_i);
-      free_ways[w] = own_i[w] && (view[w].state == LC_SF_I);
+      free_ways[w] = alloc_i[w] && (view[w].state == LC_SF_I);
       hit_state = hit_state | (hit[w] ? view[w].state : '0);
     end
   end
@@ -178,7 +188,7 @@ module lc_sf_filter
       logic [WayWidth:0] candidate;
       candidate = {1'b0, victim_ptr} + (WayWidth + 1)'(i);
       if (candidate >= (WayWidth + 1)'(Ways)) candidate = candidate - (WayWidth + 1)'(Ways);
-      own_rotated[i] = own_i[candidate[WayWidth-1:0]];
+      own_rotated[i] = alloc_i[candidate[WayWidth-1:0]];
     end
   end
 
@@ -197,6 +207,26 @@ module lc_sf_filter
 
   assign victim_way_o = victim_sum[WayWidth-1:0];
   assign victim_tag_o = view[victim_way_o].tag;
+
+  // Drain walk
+  way_mask_t drain_lines;
+  way_mask_t drain_others;
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) drain_lines[w] = drain_ways_i[w] && (view[w].state != LC_SF_I);
+  end
+
+  lc_sf_first #(
+      .Width(Ways)
+  ) u_drain_pick (
+      .bits_i (drain_lines),
+      .found_o(drain_found_o),
+      .index_o(drain_way_o)
+  );
+
+  assign drain_others = drain_lines & ~(way_mask_t'(1) << drain_way_o);
+  assign drain_more_o = |drain_others;
+  assign drain_tag_o  = view[drain_way_o].tag;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -251,12 +281,12 @@ module lc_sf_filter
 
   a_victim_owned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      use_victim_i && (|own_i) |-> owned_found && own_i[victim_way_o])
+      use_victim_i && (|alloc_i) |-> owned_found && alloc_i[victim_way_o])
   else $error("lc_sf_filter: victim way not owned");
 
   a_victim_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      use_victim_i && (|own_i) |-> view[victim_way_o].state != LC_SF_I)
+      use_victim_i && (|alloc_i) |-> view[victim_way_o].state != LC_SF_I)
   else $error("lc_sf_filter: victim way is empty");
 `endif
 

@@ -36,7 +36,8 @@ package lc_sf_pkg;
     LC_SF_OP_WRITE_BACK   = 3'd3,
     LC_SF_OP_EVICT        = 3'd4,
     LC_SF_OP_RECALL       = 3'd5,
-    LC_SF_OP_DIRTY_WRITE  = 3'd6
+    LC_SF_OP_DIRTY_WRITE  = 3'd6,
+    LC_SF_OP_DRAIN        = 3'd7
   } lc_sf_op_e;
 
   typedef enum logic [1:0] {

@@ -52,6 +52,7 @@ module lc_sf_table
     input  domain_t      victim_domain_i,
     input  line_offset_t victim_line_i,
     output logic         victim_busy_o,
+    output logic         victim_free_o,
     input  logic         victim_alloc_i,
     input  entry_t       victim_entry_i,
     output htn_t         victim_htn_o,
@@ -198,6 +199,8 @@ module lc_sf_table
       .found_o(victim_found),
       .index_o(victim_htn_o)
   );
+
+  assign victim_free_o = victim_found;
 
   // Queries
   for (genvar q = 0; q < Queries; q++) begin : g_query

@@ -223,6 +223,10 @@ its own domain's queue. A coherent read is prepared only while its domain has
 fewer than ``LocalSnoopLimit`` local snoops and ``PeerSnoopLimit`` peer snoops
 outstanding. One read starts per turn and its snoop is counted in stage 3,
 before the domain's next read cycle, so one free place is enough.
+``lc_sf`` runs a filter drain walk of a domain only while the domain has at
+most ``PeerSnoopLimit`` - 3 peer snoops outstanding (``drain_room``). The
+walk's back-invalidation leaves in the turn after the walk step, and by then
+the reads of two turns may have taken a place each.
 
 A peer read that ``lc_sf`` cancels in stage 1, because its victim is busy,
 has already sent its AR and taken its line buffer entry and response place.

@@ -82,7 +82,7 @@ line search over the domain's table and the holds, so ``req_i`` and
    * - ``tables_i``
      - in
      - ``lc_tables_t``
-     - ``home_owner`` (who may start) and ``group_owner`` (who owns each way)
+     - ``home_owner`` (who may start), ``sf_way_owner`` (who owns each way) and ``sf_way_drain`` (ways that take no new line)
    * - ``recovery_i``
      - in
      - ``[MaxDomains]``
@@ -99,6 +99,14 @@ line search over the domain's table and the holds, so ``req_i`` and
      - out
      - ``[MaxDomains]``
      - Registered. High from the cycle after ``sweep_start_i`` until the domain's sweep has written its last set
+   * - ``drain_room_i``
+     - in
+     - ``[MaxDomains]``
+     - The home can take one more peer snoop of the domain from a drain walk, on top of its reads. Sampled in the walk's stage 0
+   * - ``drained_o``
+     - out
+     - ``[MaxWays]``
+     - Bit w high while way w's drain bit is set and a drain walk that covered the way has ended (see `Drain walk`_). For ``SF_DRAINED``
    * - ``req_valid_i``, ``req_i``
      - in
      - ``req_t``
@@ -183,7 +191,7 @@ sets no flag of ``start_o`` and fires an assertion.
    * - 2
      - Peer evict, recall
    * - 3
-     - None from the home. The unit runs its sweeps here
+     - None from the home. The unit runs its sweeps and drain walks here
 
 In stage 0 the line is compared with every valid entry of the domain's table
 and every hold of the domain. A read or recall whose line has an entry or a
@@ -508,9 +516,12 @@ Filter RAM
 ----------
 
 An entry is a 12-bit tag and a 2-bit state (``I`` is 0), 14 bits. A way is
-owned by the domain that owns the tracker group with the same number
-(``tables_i.group_owner[w]``), and the wrapper has no write mask, so each way
-is its own bank. A domain reads and writes only the banks it owns, so domains
+owned by the domain that ``SF_WAYS`` names for it
+(``tables_i.sf_way_owner[w]``), and the wrapper has no write mask, so each way
+is its own bank. A lookup sees every way the domain owns, but a new line (a
+free way or a victim) goes only into an owned way whose drain bit is clear. A
+domain whose owned ways all drain cannot take a peer read that misses, which
+is cancelled like one of a domain without ways. A domain reads and writes only the banks it owns, so domains
 never share a RAM port.
 
 Stage 3 of one operation falls in the same cycle as stage 0 of another, so a
@@ -562,6 +573,55 @@ every set that the sweep has not yet written as all ``I``, so a local read
 does not snoop a peer that has lost its copies. ``sweep_busy_o[d]`` falls
 after the last set is written.
 
+Drain walk
+----------
+
+Ways change owner in two switches (``SF_WAYS``, ``SF_DRAIN`` and
+``SF_DRAINED`` in the interface specification). While a domain owns ways with
+the drain bit set, ``lc_sf_drain`` walks the 1,024 sets for it, one set in
+the turn cycle 3 of each of the domain's home turns that no sweep takes. A
+walk operation goes down the pipeline like any other:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Action
+   * - 0
+     - Read the set from the domain's draining ways, when ``drain_room_i`` of the domain is set
+   * - 1
+     - With the usual forwarding, find the first draining way that holds a
+       line. Unless that line is busy (an entry, a hold, or the line started
+       in stage 0 in this cycle) or the table has no free entry, take the
+       highest free entry as a back-invalidation entry, exactly as for a
+       victim. Move the walk to the next set when no line was found, or when
+       the line taken was the only one
+   * - 2
+     - Waits
+   * - 3
+     - Write ``I`` into the way, and give ``act_o`` with ``op`` set to
+       ``LC_SF_OP_DRAIN``, ``line`` the set number and the back-invalidation
+       in the victim fields (always a snoop-invalidate). No action leaves when
+       stage 1 took no line
+
+The home needs nothing new for it: it sends the victim's snoop under the
+victim's entry and handles the answer as for any victim. A walk operation in
+stage 1 counts as a peer read in stage 1 for the entry reservation of stage
+0, so a start in the same cycle leaves it an entry.
+
+The walk starts at set 0 whenever the set of the domain's draining ways
+changes, and the walk operation of that cycle is not issued. A way reads
+drained (``drained_o``) from the cycle after stage 3 of the operation that
+left set 1,023, and until its drain bit falls. A way that drains for one
+domain only ever loses lines during the walk, because it takes no new line,
+so a set left behind stays empty. A domain's walk waits while its clearing
+sweep runs.
+
+For example, domain 1 owns ways 3 to 8 and has ten turns a frame. With ways 3
+and 4 draining and six lines in them, spread two to a set, the walk needs
+1,024 + 6 - 3 = 1,027 turns when no line is busy, about 8,220 cycles.
+
 Modules and timing
 ------------------
 
@@ -581,6 +641,8 @@ Modules and timing
      - Decision per operation, combinational
    * - ``lc_sf_sweep``
      - Initialization and clearing sweeps
+   * - ``lc_sf_drain``
+     - Drain walks, one per domain, and the drained ways
    * - ``lc_sf_first``
      - First set bit of a vector, as a tree
 
@@ -613,7 +675,9 @@ way the stage 1 decision may use, writes only to banks of the operation's
 domain, no filter write in a denied operation, a cancel only with a busy
 victim (or a domain without ways), a started operation only in its turn
 cycle, sweep writes in set order, events only for valid entries with
-something outstanding, and answer buffers within the count.
+something outstanding, answer buffers within the count, no new line in a
+draining way, drain walk lines only in the domain's draining ways, and walk
+results for the set the walk is on.
 
 Departures from the Coherence document
 --------------------------------------
@@ -635,7 +699,7 @@ leaves open. Each is explained in its section above.
 Not covered
 -----------
 
-A change of ``group_owner`` moves ways between domains, and their entries
-would have to be back-invalidated first. That handover is not built, and a
-domain that owns no way cannot take peer reads (they are cancelled until it
-owns one).
+A direct write of ``SF_WAYS`` moves a way with its lines, which then belong
+to the new owner. Only the two-step handover empties a way first. A domain
+that owns no way, or only draining ways, cannot take peer reads that miss
+(they are cancelled until it owns one).

@@ -11,6 +11,12 @@ module lc_sf_tb_bench
 
   localparam lc_tables_t Tables = lc_default_tables();
 
+  // Drain bits change only where the model steps, see drain_set
+  lc_tables_t tables = Tables;
+  bit drain_pending = 1'b0;
+  logic [MaxWays-1:0] drain_next = '0;
+  logic [MaxWays-1:0] drained;
+
   logic rst_n;
   logic [MaxDomains-1:0] recovery;
   logic init_done;
@@ -39,11 +45,13 @@ module lc_sf_tb_bench
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
       .time_i         (time_i),
-      .tables_i       (Tables),
+      .tables_i       (tables),
       .recovery_i     (recovery),
       .init_done_o    (init_done),
       .sweep_start_i  (sweep_start),
       .sweep_busy_o   (sweep_busy),
+      .drained_o      (drained),
+      .drain_room_i   ('1),
       .req_valid_i    (req_valid),
       .req_i          (req),
       .start_o        (start),
@@ -82,6 +90,12 @@ module lc_sf_tb_bench
     home = new(Tables, seed);
     query_rng = seed + 99;
     enabled = 1'b1;
+  endfunction
+
+  // New drain bits from the next cycle on, for the design and the model alike
+  function automatic void drain_set(logic [MaxWays-1:0] bits);
+    drain_next = bits;
+    drain_pending = 1'b1;
   endfunction
 
   task automatic mismatch(string what);
@@ -193,6 +207,8 @@ module lc_sf_tb_bench
       if (w == 2 && sweep_busy[d] !== 1'b1) mismatch($sformatf("sweep_busy_o[%0d] low during the sweep", d));
       if (w == 0 && sweep_busy[d] !== 1'b0) mismatch($sformatf("sweep_busy_o[%0d] high with no sweep", d));
     end
+    if (drained !== model.drained_now())
+      mismatch($sformatf("drained_o %b, model %b", drained, model.drained_now()));
   endtask
 
   // Queries aim at lines the table or holds may hold
@@ -238,6 +254,11 @@ module lc_sf_tb_bench
       if (!rst_n) begin
         cycle = 0;
         model.reset();
+      end
+      if (drain_pending) begin
+        tables.sf_way_drain = drain_next;
+        model.tables.sf_way_drain = drain_next;
+        drain_pending = 1'b0;
       end
       in = '{default: 0};
       in.time_now = time_i;

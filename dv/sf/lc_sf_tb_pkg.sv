@@ -99,6 +99,10 @@ package lc_sf_tb_pkg;
     bit           victim;
     line_offset_t victim_line;
     int           victim_htn;
+    bit           drain;
+    int           drain_set;
+    bit [Ways-1:0] drain_ways;
+    bit           drain_last;
   } op_t;
 
   function automatic op_t no_op();
@@ -123,6 +127,10 @@ package lc_sf_tb_pkg;
     o.victim = 1'b0;
     o.victim_line = '0;
     o.victim_htn = 0;
+    o.drain = 1'b0;
+    o.drain_set = 0;
+    o.drain_ways = '0;
+    o.drain_last = 1'b0;
     return o;
   endfunction
 
@@ -184,6 +192,12 @@ package lc_sf_tb_pkg;
     int sweep_count[MaxDomains];
     longint sweep_end[MaxDomains];
 
+    // Drain walks: draining ways of each domain, the set reached and the ways drained
+    bit [Ways-1:0] walk_ways[MaxDomains];
+    int walk_set[MaxDomains];
+    bit walking[MaxDomains];
+    bit [Ways-1:0] drained;
+
     // Coverage
     int cov[string];
 
@@ -208,6 +222,23 @@ package lc_sf_tb_pkg;
         sweep_count[d] = 0;
         sweep_end[d] = -1;
       end
+      foreach (walk_ways[d]) begin
+        walk_ways[d] = '0;
+        walk_set[d] = 0;
+        walking[d] = 1'b0;
+      end
+      drained = '0;
+    endfunction
+
+    // Ways that read drained now
+    function bit [Ways-1:0] drained_now();
+      return drained & tables.sf_way_drain[Ways-1:0];
+    endfunction
+
+    function bit [Ways-1:0] draining(int d);
+      bit [Ways-1:0] m;
+      for (int w = 0; w < Ways; w++) m[w] = owns(d, w) && tables.sf_way_drain[w];
+      return m;
     endfunction
 
     function void hit(string key);
@@ -355,7 +386,12 @@ package lc_sf_tb_pkg;
     endfunction
 
     function bit owns(int d, int way);
-      return tables.group_owner[way] == domain_t'(d);
+      return tables.sf_way_owner[way] == domain_t'(d);
+    endfunction
+
+    // A way that may take a new line
+    function bit allocates(int d, int way);
+      return owns(d, way) && !tables.sf_way_drain[way];
     endfunction
 
     // One cycle: expected outputs from the state of this cycle, then the next state
@@ -388,6 +424,39 @@ package lc_sf_tb_pkg;
           if (pipe[1].valid && pipe[1].req.domain == d && pipe[1].req.op == LC_SF_OP_READ_SHARED)
             fail("test started a sweep with a read-shared in stage 1");
         end
+      end
+
+      // Stage 3 of a drain walk: the back-invalidation of the line found, if any
+      if (s3.valid && s3.drain) begin
+        int d = int'(s3.req.domain);
+        if (s3.victim) begin
+          lc_sf_act_t a = '0;
+          a.domain = s3.req.domain;
+          a.op = LC_SF_OP_DRAIN;
+          a.source = LC_SF_SRC_PEER;
+          a.line = line_offset_t'(s3.drain_set);
+          a.recovery = s3.recovery;
+          a.filter_write = !s3.drop;
+          a.victim = 1'b1;
+          a.victim_line = s3.victim_line;
+          a.victim_htn = htn_t'(s3.victim_htn);
+          a.victim_snoop = LC_SF_SNP_INV;
+          exp.act_valid = 1'b1;
+          exp.act = a;
+          exp.write_care = 1'b1;
+          exp.new_care = a.filter_write;
+          exp.victim_care = 1'b1;
+          if (a.filter_write) filt[s3.drain_set * Ways + s3.way] = '0;
+          next[d][s3.victim_htn].in_pipe = 1'b0;
+          next[d][s3.victim_htn].peer_snoop = 1'b1;
+          hit("drain back-invalidation");
+        end
+        if (s3.drain_last) begin
+          drained |= s3.drain_ways;
+          hit("drain walk done");
+        end
+        last_write = (s3.victim && !s3.drop) ? s3 : no_op();
+        s3.valid = 1'b0;
       end
 
       // Stage 3
@@ -458,7 +527,7 @@ package lc_sf_tb_pkg;
         if (s3.drop) hit("dropped write");
       end
 
-      if (!s3.valid) last_write = no_op();
+      if (!s3.valid && !pipe[3].drain) last_write = no_op();
 
       // Stage 0
       if (in.req_valid) begin
@@ -480,7 +549,7 @@ package lc_sf_tb_pkg;
           if (!(in.req.op inside {LC_SF_OP_WRITE_BACK, LC_SF_OP_EVICT}) && line_hold(d, in.req.line) >= 0)
             busy = 1'b1;
           if (is_peer_read(in.req)) need++;
-          if (pipe[1].valid && pipe[1].req.domain == d && is_peer_read(pipe[1].req)) need++;
+          if (pipe[1].valid && pipe[1].req.domain == d && (is_peer_read(pipe[1].req) || pipe[1].drain)) need++;
           exp.busy_care = 1'b1;
           exp.busy = busy;
           if (!busy) begin
@@ -523,8 +592,57 @@ package lc_sf_tb_pkg;
         end
       end
 
-      // Stage 1
-      if (s1.valid) begin
+      // Stage 1 of a drain walk: the first line left in the draining ways
+      if (s1.valid && s1.drain) begin
+        int d = int'(s1.req.domain);
+        int found = -1;
+        bit more = 1'b0;
+        bit take = 1'b0;
+        bit changed = draining(d) != walk_ways[d];
+        for (int w = 0; w < Ways; w++) begin
+          if (!s1.drain_ways[w] || way_at(s1.drain_set, w).state == LC_SF_I) continue;
+          if (found < 0) found = w;
+          else more = 1'b1;
+        end
+        if (found >= 0) begin
+          line_offset_t line = {way_at(s1.drain_set, found).tag, 10'(s1.drain_set)};
+          bit busy = line_entry(d, line) >= 0 || line_hold(d, line) >= 0 ||
+              (s0.valid && s0.req.domain == d && s0.req.op != LC_SF_OP_DIRTY_WRITE && s0.req.line == line);
+          if (busy) hit("drain line busy");
+          for (int e = Entries - 1; e >= 0 && !busy; e--) begin
+            if (!entry[d][e].valid) begin
+              victim_entry = e;
+              break;
+            end
+          end
+          if (!busy && victim_entry < 0) hit("drain table full");
+          if (victim_entry >= 0) begin
+            lc_sf_entry_t n = '0;
+            n.valid = 1'b1;
+            n.line = line;
+            n.kind = LC_SF_KIND_BACK_INV;
+            n.op = LC_SF_OP_DRAIN;
+            n.source = LC_SF_SRC_PEER;
+            n.recovery = s1.recovery;
+            n.in_pipe = 1'b1;
+            next[d][victim_entry] = n;
+            take = 1'b1;
+            s1.victim = 1'b1;
+            s1.victim_line = line;
+            s1.victim_htn = victim_entry;
+            s1.way = found;
+          end
+        end
+        if (more && take) hit("drain second line in a set");
+        if (!changed && (found < 0 || (take && !more))) begin
+          if (s1.drain_set == int'(SweepSets) - 1) begin
+            walking[d] = 1'b0;
+            s1.drain_last = 1'b1;
+          end else begin
+            walk_set[d] = s1.drain_set + 1;
+          end
+        end
+      end else if (s1.valid) begin
         int d = int'(s1.req.domain);
         int unsigned set = set_of(s1.req.line);
         lc_sf_state_e x = LC_SF_I;
@@ -538,7 +656,7 @@ package lc_sf_tb_pkg;
             if (v.state != LC_SF_I && v.tag == s1.req.line[21:10]) begin
               x = v.state;
               hit_way = w;
-            end else if (v.state == LC_SF_I && free_way < 0) begin
+            end else if (v.state == LC_SF_I && free_way < 0 && allocates(d, w)) begin
               free_way = w;
             end
           end
@@ -553,17 +671,20 @@ package lc_sf_tb_pkg;
             int v = -1;
             for (int i = 0; i < Ways; i++) begin
               int w = (victim_ptr[d] + i) % Ways;
-              if (owns(d, w)) begin
+              if (allocates(d, w)) begin
                 v = w;
                 break;
               end
             end
-            if (v < 0) fail("domain without ways");
-            victim_ptr[d] = (v + 1) % Ways;
-            s1.way = v;
+            if (v >= 0) begin
+              victim_ptr[d] = (v + 1) % Ways;
+              s1.way = v;
+              s1.victim_line = {way_at(set, v).tag, set[9:0]};
+            end else begin
+              hit("peer read with no way to allocate");
+            end
             s1.victim = 1'b1;
-            s1.victim_line = {way_at(set, v).tag, set[9:0]};
-            if (line_entry(d, s1.victim_line) >= 0 || line_hold(d, s1.victim_line) >= 0) begin
+            if (v < 0 || line_entry(d, s1.victim_line) >= 0 || line_hold(d, s1.victim_line) >= 0) begin
               cancel_now = 1'b1;
             end else if (s0.valid && s0.req.domain == d && s0.req.op != LC_SF_OP_DIRTY_WRITE &&
                          s0.req.line == s1.victim_line) begin
@@ -695,6 +816,33 @@ package lc_sf_tb_pkg;
           hit("sweep start");
         end
       end
+
+      // Drain walks: one set per turn cycle 3 of the domain's turns that no
+      // sweep takes, and a restart from set 0 when the draining ways change
+      if (run && tc == 3 && init_state() == 2 && walking[owner] && draining(owner) == walk_ways[owner]) begin
+        if (sweep_state(owner) == 1) fail("test runs a drain walk at the end of a sweep");
+        if (sweep_state(owner) == 0) begin
+          if (s0.valid) fail("model: drain walk and an operation in one cycle");
+          s0 = no_op();
+          s0.valid = 1'b1;
+          s0.drain = 1'b1;
+          s0.req.domain = domain_t'(owner);
+          s0.req.op = LC_SF_OP_DRAIN;
+          s0.req.source = LC_SF_SRC_PEER;
+          s0.recovery = in.recovery[owner];
+          s0.drain_set = walk_set[owner];
+          s0.drain_ways = walk_ways[owner];
+        end
+      end
+      for (int d = 0; d < MaxDomains; d++) begin
+        if (draining(d) != walk_ways[d]) begin
+          walk_ways[d] = draining(d);
+          walk_set[d] = 0;
+          walking[d] = |draining(d);
+          hit("drain walk start");
+        end
+      end
+      drained &= tables.sf_way_drain[Ways-1:0];
 
       // Answer buffers: a count that a peer reset clears and a late give-back cannot take below zero
       for (int d = 0; d < MaxDomains; d++) begin
@@ -1086,7 +1234,7 @@ package lc_sf_tb_pkg;
       if (exp.act_valid) begin
         int d = int'(exp.act.domain);
         n_acts++;
-        if (exp.act.op != LC_SF_OP_DIRTY_WRITE) begin
+        if (!(exp.act.op inside {LC_SF_OP_DIRTY_WRITE, LC_SF_OP_DRAIN})) begin
           snoop_local_kind[d][exp.act.htn] = exp.act.snoop_local;
           snoop_peer_kind[d][exp.act.htn] = exp.act.snoop_peer;
         end

@@ -626,6 +626,107 @@ module tb_sf;
     require(u_main.home.n_acts > cycles / 40, "too few actions for the random run");
   endtask
 
+  // Waits until the drained ways read mask, at most limit cycles
+  task automatic wait_drained(logic [MaxWays-1:0] mask, int limit);
+    int n = 0;
+    while (u_main.drained !== mask) begin
+      tick();
+      n++;
+      if (n > limit) fail($sformatf("drained_o %b after %0d cycles, %b expected", u_main.drained, limit, mask));
+    end
+  endtask
+
+  // Domain 1 (ways 3 to 8, ten turns a frame) hands over ways 3 and 4. Six
+  // lines sit in them, two in each of three sets, and the first one waits for
+  // an open transaction.
+  task automatic test_drain();
+    int d = 1;
+    int set_a = 'h005;
+    int set_b = 'h3ff;
+    int set_c = 'h200;
+    int drained_before;
+    wait_init();
+    for (int k = 1; k <= 6; k++) set_filter(d, line_of(k, set_a), LC_SF_S);
+    set_filter(d, line_of(7, set_b), LC_SF_U);
+    set_filter(d, line_of(8, set_b), LC_SF_S);
+    set_filter(d, line_of(9, set_c), LC_SF_S);
+    set_filter(d, line_of(10, set_c), LC_SF_S);
+    set_filter(0, line_of(11, set_a), LC_SF_S);
+
+    // The line of way 3 in set A stays busy until the walk has waited on it
+    u_main.home.frozen[d] = 1'b1;
+    void'(u_main.home.push(d, LC_SF_OP_READ_SHARED, LC_SF_SRC_LOCAL, line_of(1, set_a)));
+    tick(200);
+    u_main.drain_set(16'h0018);
+    tick(400);
+    require(u_main.model.count("drain line busy") > 0, "the walk did not wait on a busy line");
+    require(u_main.model.count("drain back-invalidation") == 0, "line taken past a busy one");
+    u_main.home.frozen[d] = 1'b0;
+
+    // A peer read into the full set A takes its victim from ways 5 to 8
+    void'(u_main.home.push(d, LC_SF_OP_READ_SHARED, LC_SF_SRC_PEER, line_of(12, set_a)));
+    wait_drained(16'h0018, 12_000);
+    wait_idle(d);
+    require(u_main.model.count("victim") > 0, "no victim in set A");
+    require(u_main.model.count("drain back-invalidation") == 6, "six lines in ways 3 and 4");
+    require_key("drain second line in a set", 3);
+    require_key("drain walk done");
+    require(u_main.model.way_at(set_a, 3).state == LC_SF_I && u_main.model.way_at(set_a, 4).state == LC_SF_I,
+            "lines left in set A");
+
+    // A new draining way restarts the walk, ways already drained stay so
+    drained_before = u_main.model.count("drain walk done");
+    u_main.drain_set(16'h0038);
+    tick(20);
+    require(u_main.drained === 16'h0018, "ways 3 and 4 no longer drained");
+    wait_drained(16'h0038, 12_000);
+    require(u_main.model.count("drain walk done") == drained_before + 1, "second walk not seen");
+    require(u_main.model.count("drain back-invalidation") >= 7, "lines of way 5 left");
+
+    // Clearing the drain bits clears the drained ways, and the ways fill again
+    u_main.drain_set('0);
+    tick(4);
+    require(u_main.drained === '0, "drained_o without drain bits");
+    for (int k = 20; k <= 23; k++) set_filter(d, line_of(k, set_c), LC_SF_S);
+    wait_all_idle();
+  endtask
+
+  // Random traffic in every domain while each domain drains and gives back
+  // ways in turn
+  task automatic test_drain_random();
+    wait_init();
+    // Low sets, which every restarted walk reaches within a few turns
+    for (int d = 0; d < MaxDomains; d++) begin
+      setup_random(0, d, seed + 3 * d, 60);
+      u_main.home.set_pool[d].delete();
+      for (int i = 0; i < 3; i++) u_main.home.set_pool[d].push_back(1 + 5 * i + d);
+    end
+    for (int i = 0; i < 8; i++) begin
+      logic [MaxWays-1:0] bits;
+      bits = '0;
+      if (i % 4 != 3) begin
+        bits[0] = 1'b1;
+        bits[3] = i % 2 == 0;
+        bits[4] = 1'b1;
+        bits[9] = i % 3 != 0;
+        bits[13] = 1'b1;
+        bits[14] = i % 2 == 1;
+      end
+      u_main.drain_set(bits);
+      tick(12_000);
+    end
+    for (int d = 0; d < MaxDomains; d++) u_main.home.rate[d] = 0;
+    wait_all_idle();
+    $display("figure: drain walks %0d, back-invalidations %0d, busy %0d, full %0d, actions %0d",
+             u_main.model.count("drain walk done"), u_main.model.count("drain back-invalidation"),
+             u_main.model.count("drain line busy"), u_main.model.count("drain table full"), u_main.home.n_acts);
+    require_key("drain walk start", 8);
+    require_key("drain walk done", 3);
+    require_key("drain back-invalidation", 12);
+    require_key("drain line busy");
+    require(u_main.home.n_acts > 1500, "too few actions for the random run");
+  endtask
+
   task automatic test_isolation();
     u_pair.setup("u_pair", seed + 5);
     tick(5);
@@ -680,6 +781,12 @@ module tb_sf;
         test_sweep();
       end
       "sf_isolation": test_isolation();
+      "sf_drain": test_drain();
+      "sf_drain_random": begin
+        hold_rate = 2;
+        watchdog = 200_000;
+        test_drain_random();
+      end
       "coh_answer_buffers_full": test_answer_buffers_full();
       "sf_answer_buffers": begin
         watchdog = 100_000;

@@ -1,0 +1,110 @@
+// Drain walk of the filter ways that a domain hands over
+//
+// Each domain walks the filter sets in the turn cycle 3 of its own home
+// turns while any of its ways has the drain bit set. An operation reads one
+// set of the draining ways, and stage 1 of the home pipeline reports whether
+// the set is clear of lines once its back-invalidation (if any) is done, in
+// which case the walk moves to the next set. A way reads drained once a walk
+// that covered it has passed the last set, and stays so until its drain bit
+// falls. A change of the domain's draining ways restarts its walk at set 0.
+
+module lc_sf_drain
+  import lc_pkg::*;
+#(
+    parameter lc_cfg_t Cfg = LcDefaultCfg,
+    localparam int unsigned Domains = Cfg.num_domains,
+    localparam int unsigned Ways = Cfg.sf_ways,
+    localparam int unsigned SetWidth = $clog2(Cfg.sf_sets)
+) (
+    input logic clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // The assertions read the reset in their disable condition
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    input logic                            config_cycle_i,
+    input domain_t                         turn_owner_i,
+    input logic                            issue_ok_i,
+    input logic    [Domains-1:0][Ways-1:0] draining_i,
+    input logic    [   Ways-1:0]           drain_i,
+
+    // Walk operation of this cycle
+    output logic                op_o,
+    output logic [SetWidth-1:0] op_set_o,
+    output logic [    Ways-1:0] op_ways_o,
+
+    // Stage 1 result of a walk operation
+    input  logic                   result_i,
+    input  domain_t                result_domain_i,
+    input  logic    [SetWidth-1:0] result_set_i,
+    input  logic                   result_next_i,
+    output logic                   result_last_o,
+
+    // Stage 3 end of a walk
+    input logic            done_i,
+    input logic [Ways-1:0] done_ways_i,
+
+    output logic [Ways-1:0] drained_o
+);
+
+  localparam int unsigned Sets = Cfg.sf_sets;
+
+  typedef logic [SetWidth-1:0] set_t;
+  typedef logic [Ways-1:0] way_mask_t;
+
+  way_mask_t [Domains-1:0] mask_q;
+  set_t [Domains-1:0] set_q;
+  logic [Domains-1:0] walking_q;
+  way_mask_t drained_q;
+  logic [Domains-1:0] changed;
+
+  always_comb begin
+    for (int d = 0; d < Domains; d++) changed[d] = draining_i[d] != mask_q[d];
+  end
+
+  assign result_last_o = result_i && result_next_i && !changed[result_domain_i] &&
+      (result_set_i == set_t'(Sets - 1));
+
+  assign op_o = config_cycle_i && issue_ok_i && walking_q[turn_owner_i] && !changed[turn_owner_i];
+  assign op_set_o = set_q[turn_owner_i];
+  assign op_ways_o = mask_q[turn_owner_i];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_q <= '0;
+      set_q <= '0;
+      walking_q <= '0;
+      drained_q <= '0;
+    end else begin
+      if (result_i && result_next_i && !changed[result_domain_i]) begin
+        if (result_set_i == set_t'(Sets - 1)) walking_q[result_domain_i] <= 1'b0;
+        else set_q[result_domain_i] <= result_set_i + 1'b1;
+      end
+
+      for (int d = 0; d < Domains; d++) begin
+        if (changed[d]) begin
+          mask_q[d] <= draining_i[d];
+          set_q[d] <= '0;
+          walking_q[d] <= |draining_i[d];
+        end
+      end
+
+      drained_q <= (drained_q | (done_i ? done_ways_i : '0)) & drain_i;
+    end
+  end
+
+  assign drained_o = drained_q & drain_i;
+
+`ifndef SYNTHESIS
+  a_result_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      result_i && !changed[result_domain_i] |-> walking_q[result_domain_i] &&
+      (result_set_i == set_q[result_domain_i]))
+  else $error("lc_sf_drain: walk result for a set other than the current one");
+
+  a_op_draining :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) op_o |-> op_ways_o != '0)
+  else $error("lc_sf_drain: walk operation without a draining way");
+`endif
+
+endmodule

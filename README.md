@@ -59,7 +59,9 @@ die against per-page information-flow labels.
 - APB4 registers for every table, shadow tables switched at an epoch that
   both dies agree on over a control bit in every slot, two-step handover of
   tracker groups, a configuration label, fault log, counters and interrupts.
-  The register header is `sw/lc_bridge_regs.h`.
+  Filter ways are handed over in two steps as well, with a drain walk that
+  back-invalidates a way's lines in the losing domain's home turns. The
+  register header is `sw/lc_bridge_regs.h`.
 
 The specification is `doc/interface.rst`. The unit contracts are in
 `doc/microarchitecture.rst`, and each unit has a page under `doc/units/`.
@@ -157,7 +159,8 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   with filter evictions stays below its target (`coh_perf_throughput`).
 - Tables are shadowed and switched at an agreed epoch (`doc/interface.rst`,
   "Reconfiguration at epochs"). Direct writes of the active tables still take
-  effect at once and are meant for the first configuration. A CRC error that hides the control word
+  effect at once and are meant for the first configuration, and a direct
+  write of `SF_WAYS` moves a filter way together with its lines. A CRC error that hides the control word
   from one die only can leave the dies with different tables, which the link
   then reports as a schedule mismatch at training.
 - A cluster that stalls R, B or the coherent answers delays the responses of
