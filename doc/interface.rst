@@ -1633,8 +1633,8 @@ The drain takes a bounded number of the losing domain's home turns. Take W
 draining ways of the domain that hold L lines at frame E1 (L is at most
 1,024 x W). Each of its turns from frame E1 either moves the walk to the next
 set or back-invalidates one line, so ``SF_DRAINED`` shows the ways drained
-from the second cycle after the end of the domain's (1,024 + L)-th home turn
-counted from the first turn of frame E1. A turn in which the walk has to wait
+from the fourth cycle after the last cycle of the domain's (1,024 + L)-th
+home turn counted from the first turn of frame E1. A turn in which the walk has to wait
 is added to that count. The walk waits for a busy line, for a free table
 entry, and for room in the domain's peer snoops, because it reads a set only
 while the domain has at most 13 of its 16 peer snoops outstanding. The walk starts
