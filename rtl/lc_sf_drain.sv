@@ -1,12 +1,11 @@
 // Drain walk of the filter ways that a domain hands over
 //
-// Each domain walks the filter sets in the turn cycle 3 of its own home
-// turns while any of its ways has the drain bit set. An operation reads one
-// set of the draining ways, and stage 1 of the home pipeline reports whether
-// the set is clear of lines once its back-invalidation (if any) is done, in
-// which case the walk moves to the next set. A way reads drained once a walk
-// that covered it has passed the last set, and stays so until its drain bit
-// falls. A change of the domain's draining ways restarts its walk at set 0.
+// While a domain owns ways with the drain bit set, it walks the filter sets
+// in turn cycle 3 of its own home turns, one set per operation, and moves on
+// once stage 1 reports the set clear of lines in those ways. A way reads
+// drained once a walk that covered it has passed the last set, until its
+// drain bit falls, and a change of the domain's draining ways restarts the
+// walk at set 0.
 
 module lc_sf_drain
   import lc_pkg::*;
