@@ -54,6 +54,7 @@ module lc_sf_table
     input  line_offset_t victim_line_i,
     output logic         victim_busy_o,
     output logic         victim_behind_o,
+    output logic         victim_free_o,
     input  logic         victim_alloc_i,
     input  logic         victim_behind_i,
     input  entry_t       victim_entry_i,
@@ -272,6 +273,8 @@ module lc_sf_table
       back_inv_o[d].probe = table_q[d][htn].back_inv_probe;
     end
   end
+
+  assign victim_free_o = victim_found;
 
   // Queries
   for (genvar q = 0; q < Queries; q++) begin : g_query

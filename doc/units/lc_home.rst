@@ -225,6 +225,10 @@ two free places below ``LocalSnoopLimit`` local snoops and two below
 before the read cycle and the snoop is counted after stage 3, so when two
 turns of the domain follow each other, two reads can be on their way that
 the count does not show yet.
+``lc_sf`` runs a filter drain walk of a domain only while the domain has at
+most ``PeerSnoopLimit`` - 3 peer snoops outstanding (``drain_room``). The
+walk's back-invalidation leaves in the turn after the walk step, and by then
+the reads of two turns may have taken a place each.
 
 A peer read that ``lc_sf`` cancels in stage 1, because its victim is busy,
 has already sent its AR and taken its line buffer entry and response place.

@@ -59,7 +59,9 @@ die against per-page information-flow labels.
 - APB4 registers for every table, shadow tables switched at an epoch that
   both dies agree on over a control bit in every slot, two-step handover of
   tracker groups, a configuration label, fault log, counters and interrupts.
-  The register header is `sw/lc_bridge_regs.h`.
+  Filter ways are handed over in two steps as well, with a drain walk that
+  back-invalidates a way's lines in the losing domain's home turns. The
+  register header is `sw/lc_bridge_regs.h`.
 
 The specification is `doc/interface.rst`. The unit contracts are in
 `doc/microarchitecture.rst`, and each unit has a page under `doc/units/`.
@@ -167,11 +169,9 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   `handover_ways_isolation` passes, but only because the filter still ignores
   `SF_WAYS` and `SF_DRAIN`.
 - Tables are shadowed and switched at an agreed epoch (`doc/interface.rst`,
-  "Reconfiguration at epochs"), except the label table: its shadow registers
-  are accepted and ignored, and `SWITCH_STATUS.busy` covers only the switch
-  frame. The test `regs_shadow` fails on this, because a label shadow reads
-  zero after it was written. Direct writes of the active tables still take effect at once and are
-  meant for the first configuration. A CRC error that hides the control word
+  "Reconfiguration at epochs"). Direct writes of the active tables still take
+  effect at once and are meant for the first configuration, and a direct
+  write of `SF_WAYS` moves a filter way together with its lines. A CRC error that hides the control word
   from one die only can leave the dies with different tables, which the link
   then reports as a schedule mismatch at training.
 - A cluster that stalls R, B or the coherent answers delays the responses of
