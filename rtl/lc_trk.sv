@@ -1279,12 +1279,13 @@ module lc_trk
       read_sent_q   <= '0;
       burst_sent_q  <= '0;
     end else begin
-      if (alloc && !req_i.write) begin
+      // A coherent allocation leaves req_i as it was, so it must not count
+      if (alloc && !alloc_coh && !req_i.write) begin
         serial_q[alloc_index] <= read_alloc_q[domain_list_t'(alloc_domain)];
         read_alloc_q[domain_list_t'(alloc_domain)] <=
             read_alloc_q[domain_list_t'(alloc_domain)] + 1'b1;
       end
-      if (alloc && req_i.write && req_i.burst_last) begin
+      if (alloc && !alloc_coh && req_i.write && req_i.burst_last) begin
         serial_q[alloc_index] <= burst_alloc_q[domain_list_t'(alloc_domain)];
         burst_alloc_q[domain_list_t'(alloc_domain)] <=
             burst_alloc_q[domain_list_t'(alloc_domain)] + 1'b1;

@@ -150,11 +150,10 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   home recovery mode, everything after a peer die reset, the page-tag recall,
   and coherent traffic across a new session), and their tests fail.
   `dv/known_issues.txt` lists every failing coherence test with its reason,
-  among them two design failures: a read-unique whose requester fails only the
-  write rule is granted `E` (`coh_deny_timing`), and `lc_trk` fires
-  `a_read_order` under mixed coherent and non-coherent traffic
-  (`coh_isolation_d0` to `coh_isolation_d3`). Coherent read-shared throughput
-  with filter evictions stays below its target (`coh_perf_throughput`).
+  among them one design failure: a read-unique whose requester fails only the
+  write rule is granted `E` (`coh_deny_timing`). Coherent read-shared
+  throughput with filter evictions stays below its target
+  (`coh_perf_throughput`).
 - Tables are shadowed and switched at an agreed epoch (`doc/interface.rst`,
   "Reconfiguration at epochs"), except the label table: its shadow registers
   are accepted and ignored, and `SWITCH_STATUS.busy` covers only the switch
