@@ -38,7 +38,7 @@ Ordinary operation
    * - A denied coherent request answers at memory time while an allowed one waits for a snoop
      - Medium
      - Every snoop answer is used at a fixed bound, and a denied request runs the same path with its state changes suppressed and probes instead of snoops
-     - ``coh_deny_timing`` (paired runs, allowed against denied, each coherent request kind, with and without a peer copy). It fails for a read-unique whose requester fails only the write rule, which is granted ``E`` (known issue). Non-coherent denial timing: ``label``
+     - ``coh_deny_timing`` (paired runs, allowed against denied, each coherent request kind, with and without a peer copy). Non-coherent denial timing: ``label``
 
 Limits, errors and mode changes
 -------------------------------

@@ -1883,7 +1883,9 @@ order and sets ``overflow``: ``REGION`` or ``DECODE``, ``LABEL_READ`` or
      - Line offset
    * - 1
      - ``LABEL_WRITE``
-     - A write denied by the label check at its home
+     - A write denied by the label check at its home, or a coherent
+       read-unique or clean-unique that passes the read rule and fails the
+       write rule
      - As ``LABEL_READ``
      - As ``LABEL_READ``
      - Line offset

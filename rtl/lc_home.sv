@@ -492,6 +492,8 @@ module lc_home
   // Label check, issued with the operation
   always_comb begin
     label_req_o = '0;
+    label_req_o.ownership = !write_start && read_prep_head_q.coh &&
+        (read_prep_head_q.op inside {LC_COH_RD_UNIQUE, LC_COH_CLEAN_UNIQUE});
     if (write_start) begin
       label_req_o.domain = write_prep_domain_q;
       label_req_o.write  = 1'b1;
@@ -509,6 +511,9 @@ module lc_home
   // The check of the next cycle, if it starts, is the one being prepared now
   always_comb begin
     label_ahead_o = '0;
+    label_ahead_o.ownership = (next_turn_cycle != TurnCycleWidth'(WriteCycle)) &&
+        read_cand_head_q[next_owner].coh &&
+        (read_cand_head_q[next_owner].op inside {LC_COH_RD_UNIQUE, LC_COH_CLEAN_UNIQUE});
     if (next_turn_cycle == TurnCycleWidth'(WriteCycle)) begin
       label_ahead_o.domain = next_owner;
       label_ahead_o.write  = 1'b1;

@@ -110,6 +110,7 @@ module lc_label
 
   logic                               stage1_valid_q;
   logic                               stage1_write_q;
+  logic                               stage1_ownership_q;
   domain_t                            stage1_domain_q;
   part_id_t                           stage1_pid_q;
   line_offset_t                       stage1_line_q;
@@ -128,6 +129,7 @@ module lc_label
   always_ff @(posedge clk_i) begin
     if (check_valid_i) begin
       stage1_write_q           <= check_i.write;
+      stage1_ownership_q       <= check_i.ownership;
       stage1_domain_q          <= check_i.domain;
       stage1_pid_q             <= check_i.pid;
       stage1_line_q            <= check_i.line;
@@ -144,6 +146,7 @@ module lc_label
 
   logic         stage2_valid_q;
   logic         stage2_write_q;
+  logic         stage2_ownership_q;
   domain_t      stage2_domain_q;
   part_id_t     stage2_pid_q;
   line_offset_t stage2_line_q;
@@ -160,6 +163,7 @@ module lc_label
   always_ff @(posedge clk_i) begin
     if (stage1_valid_q) begin
       stage2_write_q           <= stage1_write_q;
+      stage2_ownership_q       <= stage1_ownership_q;
       stage2_domain_q          <= stage1_domain_q;
       stage2_pid_q             <= stage1_pid_q;
       stage2_line_q            <= stage1_line_q;
@@ -170,13 +174,14 @@ module lc_label
   // Check stage 2: compare
   label_t page_label;
   label_t requester_label;
+  logic   stage2_read_ok;
+  logic   stage2_write_ok;
   logic   stage2_allow;
 
-  assign stage2_allow = stage2_partition_valid_q && (stage2_write_q ? write_rule(
-      page_label, requester_label
-  ) : read_rule(
-      page_label, requester_label
-  ));
+  assign stage2_read_ok = read_rule(page_label, requester_label);
+  assign stage2_write_ok = write_rule(page_label, requester_label);
+  assign stage2_allow = stage2_partition_valid_q && (stage2_write_q ? stage2_write_ok :
+      stage2_read_ok && (!stage2_ownership_q || stage2_write_ok));
 
   logic         result_valid_q;
   logic         result_allow_q;
@@ -194,15 +199,14 @@ module lc_label
     end else begin
       result_valid_q <= stage2_valid_q;
       result_allow_q <= stage2_valid_q && stage2_allow;
-      result_write_allow_q <= stage2_valid_q && stage2_partition_valid_q && write_rule(
-          page_label, requester_label
-      );
+      result_write_allow_q <= stage2_valid_q && stage2_partition_valid_q && stage2_write_ok;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (stage2_valid_q) begin
-      result_write_q  <= stage2_write_q;
+      // An ownership read that fails only the write rule logs a write fault
+      result_write_q  <= stage2_write_q || (stage2_ownership_q && stage2_read_ok);
       result_domain_q <= stage2_domain_q;
       result_pid_q    <= stage2_pid_q;
       result_line_q   <= stage2_line_q;

@@ -515,6 +515,8 @@ package lc_pkg;
   typedef struct packed {
     domain_t              domain;
     logic                 write;
+    // A coherent read that asks for ownership must pass both rules
+    logic                 ownership;
     line_offset_t         line;
     part_id_t             pid;
   } lc_label_req_t;

@@ -233,6 +233,11 @@ attempt's snoop is answered, and the response is SLVERR if either label check
 denied it. The second result goes only to ``lc_home_coh``, because the line
 buffer takes a label result only while the read is in memory.
 
+The label check of a coherent read-unique or clean-unique, from either die,
+sets ``ownership``, so ``lc_label`` allows it only when both rules pass. The
+line buffer then zeroes its data and ``lc_sf`` turns its snoops into probes,
+exactly as for a read that fails the read rule.
+
 Note that a coherent AR waits for the line search of ``lc_sf`` in its start
 cycle. The plain read's AR still leaves from flops and its timing is
 unchanged.

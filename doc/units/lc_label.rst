@@ -58,8 +58,10 @@ A read is allowed when ``Cp & ~Cr`` and ``Ir & ~Ip`` are both zero, and a write
 when ``Cr & ~Cp`` and ``Ip & ~Ir`` are both zero. A partition entry that is not
 valid denies the check. Every check also returns ``result_o.write_allow``,
 the write rule for the same page and requester, because a coherent read grants
-ownership only to a requester that may write. The partition table is sampled
-in cycle t. A denial
+ownership only to a requester that may write. A read check with ``ownership``
+set (a coherent read-unique or clean-unique) is allowed only when both rules
+pass, and when only the write rule fails its denial reports
+``LC_FAULT_LABEL_WRITE``. The partition table is sampled in cycle t. A denial
 reports ``LC_FAULT_LABEL_READ`` or ``LC_FAULT_LABEL_WRITE`` with the check's
 domain, partition ID and line offset in cycle t+3.
 

@@ -239,17 +239,22 @@ module tb_home_coh;
   end
 
   // Label model: lines listed in deny_lines are denied, writes allowed
-  // unless listed in read_only_lines
+  // unless listed in read_only_lines. A read that asks for ownership needs
+  // both rules.
   bit deny_lines[line_offset_t];
   bit read_only_lines[line_offset_t];
   logic [LabelLatency-1:0] check_valid_q;
+  logic [LabelLatency-1:0] check_ownership_q;
   line_offset_t check_line_q[LabelLatency];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       check_valid_q <= '0;
+      check_ownership_q <= '0;
     end else begin
       check_valid_q   <= {check_valid_q[LabelLatency-2:0], label_req_valid};
+      check_ownership_q <= {check_ownership_q[LabelLatency-2:0],
+                            label_req_valid && label_req.ownership};
       check_line_q[0] <= label_req.line;
       for (int i = 1; i < LabelLatency; i++) check_line_q[i] <= check_line_q[i-1];
     end
@@ -258,9 +263,10 @@ module tb_home_coh;
   assign label_rsp_valid = check_valid_q[LabelLatency-1];
   always_comb begin
     label_rsp = '0;
-    label_rsp.allow = !deny_lines.exists(check_line_q[LabelLatency-1]);
-    label_rsp.write_allow = label_rsp.allow &&
+    label_rsp.write_allow = !deny_lines.exists(check_line_q[LabelLatency-1]) &&
         !read_only_lines.exists(check_line_q[LabelLatency-1]);
+    label_rsp.allow = !deny_lines.exists(check_line_q[LabelLatency-1]) &&
+        (!check_ownership_q[LabelLatency-1] || label_rsp.write_allow);
   end
 
   // Port model: every local snoop is answered after the fixed delay with the
@@ -680,6 +686,16 @@ module tb_home_coh;
     send_local(2'd0, 7'd6, LC_COH_RD_SHARED, LineC);
     expect_local("read-only local read-shared", 7'd6, LC_RESP_OKAY, LC_MESI_S, memory_line(LineC));
     expect_quiet("read-only local read-shared");
+
+    // Ownership without write permission is denied, from either die
+    send_local(2'd0, 7'd6, LC_COH_CLEAN_UNIQUE, LineC);
+    expect_local("read-only local clean-unique", 7'd6, LC_RESP_SLVERR, LC_MESI_I, '0);
+    expect_quiet("read-only local clean-unique");
+    peer_request(2'd0, LC_OP_RD_UNIQUE, 7'd2, LineC);
+    expect_grant("read-only peer read-unique", 2'd0, 7'd2, LC_RESP_SLVERR, LC_GRANT_NONE, 1'b1,
+                 '0);
+    expect_local_snoop("read-only peer read-unique", LC_HOME_SNP_PROBE, LineC);
+    expect_quiet("read-only peer read-unique");
 
     // Denied local read: SLVERR, zero data, no state
     send_local(2'd0, 7'd7, LC_COH_RD_UNIQUE, LineD);

@@ -149,11 +149,9 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
 - Parts of coherence are not built (answer buffers and orphaned write-backs,
   home recovery mode, everything after a peer die reset, the page-tag recall,
   and coherent traffic across a new session), and their tests fail.
-  `dv/known_issues.txt` lists every failing coherence test with its reason,
-  among them one design failure: a read-unique whose requester fails only the
-  write rule is granted `E` (`coh_deny_timing`). Coherent read-shared
-  throughput with filter evictions stays below its target
-  (`coh_perf_throughput`).
+  `dv/known_issues.txt` lists every failing coherence test with its reason.
+  Coherent read-shared throughput with filter evictions stays below its
+  target (`coh_perf_throughput`).
 - Tables are shadowed and switched at an agreed epoch (`doc/interface.rst`,
   "Reconfiguration at epochs"), except the label table: its shadow registers
   are accepted and ignored, and `SWITCH_STATUS.busy` covers only the switch
