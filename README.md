@@ -182,13 +182,26 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   which makes the order of a remote and a later local write of one line
   visible in memory. Read against the design, the count only breaks ties
   between a remote write and the next local write, which the remote write
-  wins in either case, so the mutant looks equivalent. No equivalence proof
-  has been run, and removing the count is the likely fix. The row stays out
-  of the CI run until then.
-- Mutants 37 (`lc_home_coh`, a cancelled peer read marked for retry) and 39
-  (`lc_port_coh`, a tie-off in the generate branch for unused domains)
-  survive their tests and stay out of the CI run. The second cannot act at
-  the full size, and neither has an equivalence proof or a catching test yet.
+  wins in either case, so the mutant looks equivalent. An eqy run of the
+  mutated `lc_home` against the original at full size, with the coherent
+  home, line buffer, write path, response queues and RAM wrappers as black
+  boxes common to both, does not prove it. The count itself differs from the
+  cycle after a remote write arrives (partitions `rx_write` and `order_q`),
+  so a proof would have to leave the count and the stored orders unmatched
+  and show by induction that every remote and local order keeps its sign.
+  That has not been tried, and removing the count is the likely fix. The
+  row stays out of the CI run until then.
+- Mutant 37 (`lc_home_coh`, a cancelled peer read marked for retry) acts
+  only when a new session starts while a cancelled peer read waits for its
+  retry. The read is then closed later by a done event sent to its old
+  transaction number, which by then may belong to another transaction of
+  the domain. It survives `coh_random`, `coh_victim_busy`,
+  `coh_filter_back_to_back` and `coh_random_s142`, none of which starts a
+  new session, and the tests that carry coherent traffic across a new
+  session fail for missing features. It stays out of the CI run.
+- Mutant 39 (`lc_port_coh`, a tie-off in the generate branch for unused
+  domains) cannot act at the full size, has no equivalence proof and stays
+  out of the CI run.
 - Timing at 533 MHz is missed by 56.1 ps in synthesis (`make synth`) on the
   write enables of one transmit queue RAM, which one net drives into 13
   macros. Resizing closes it, but the enable should be registered and
