@@ -101,8 +101,15 @@ module lc_port_classify
   match_t match_q;
   logic match_valid_q;
   logic [PageWidth-1:0] page;
+  // The coherent class and the entries past NumRegions are not used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  region_match_t regions;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign page = request_q.addr[WindowOffsetWidth-1-:PageWidth];
+  assign regions = region_match(
+      tables_i, request_q.addr, request_q.pid, request_q.domain, die_id_i, Cfg.partition_entries
+  );
 
   always_comb begin
     match_d.domain = request_q.domain;
@@ -110,17 +117,13 @@ module lc_port_classify
     match_d.page = page;
     match_d.pid = request_q.pid;
     match_d.prot = request_q.prot;
-    match_d.in_window = request_q.addr[AddrWidth-1:WindowOffsetWidth] ==
-        tables_i.window_base[AddrWidth-1:WindowOffsetWidth];
-    match_d.partition_ok = partition_valid(tables_i, request_q.pid, Cfg.partition_entries);
-    for (int r = 0; r < NumRegions; r++) begin
-      match_d.hit[r] = tables_i.region[r].valid && page >= tables_i.region[r].base_page &&
-          page <= tables_i.region[r].limit_page;
-      match_d.noncoherent[r] = tables_i.region[r].cls == LC_CLASS_NONCOH;
-      match_d.allowed[r] = tables_i.region[r].domain_mask[request_q.domain];
-      match_d.remote[r] = tables_i.region[r].home_die != die_id_i;
-      match_d.semaphore[r] = tables_i.region[r].cls == LC_CLASS_SEM;
-    end
+    match_d.in_window = regions.in_window;
+    match_d.partition_ok = regions.partition_ok;
+    match_d.hit = regions.hit[NumRegions-1:0];
+    match_d.noncoherent = regions.noncoherent[NumRegions-1:0];
+    match_d.allowed = regions.allowed[NumRegions-1:0];
+    match_d.remote = regions.remote[NumRegions-1:0];
+    match_d.semaphore = regions.semaphore[NumRegions-1:0];
 
     // Reads in lane 0, writes in lanes 0 and 1, one beat only
     match_d.sem_shape_ok = request_q.len == '0 &&

@@ -153,9 +153,14 @@ module lc_port_coh
   match_t match_d;
   match_t match_q;
   logic match_valid_q;
-  logic [PageWidth-1:0] page;
+  // The other classes and the entries past NumRegions are not used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  region_match_t regions;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign page = request_q.addr[WindowOffsetWidth-1-:PageWidth];
+  assign regions = region_match(
+      tables_i, request_q.addr, request_q.pid, request_q.domain, die_id_i, Cfg.partition_entries
+  );
 
   always_comb begin
     match_d.op = request_q.op;
@@ -163,16 +168,12 @@ module lc_port_coh
     match_d.line = request_q.addr[WindowOffsetWidth-1-:LineOffsetWidth];
     match_d.pid = request_q.pid;
     match_d.domain = request_q.domain;
-    match_d.in_window = request_q.addr[AddrWidth-1:WindowOffsetWidth] ==
-        tables_i.window_base[AddrWidth-1:WindowOffsetWidth];
-    match_d.partition_ok = partition_valid(tables_i, request_q.pid, Cfg.partition_entries);
-    for (int r = 0; r < NumRegions; r++) begin
-      match_d.hit[r] = tables_i.region[r].valid && page >= tables_i.region[r].base_page &&
-          page <= tables_i.region[r].limit_page;
-      match_d.coherent[r] = tables_i.region[r].cls == LC_CLASS_COHERENT;
-      match_d.allowed[r] = tables_i.region[r].domain_mask[request_q.domain];
-      match_d.remote[r] = tables_i.region[r].home_die != die_id_i;
-    end
+    match_d.in_window = regions.in_window;
+    match_d.partition_ok = regions.partition_ok;
+    match_d.hit = regions.hit[NumRegions-1:0];
+    match_d.coherent = regions.coherent[NumRegions-1:0];
+    match_d.allowed = regions.allowed[NumRegions-1:0];
+    match_d.remote = regions.remote[NumRegions-1:0];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -182,4 +182,40 @@ package lc_port_pkg;
     return line;
   endfunction
 
+  // Region compare of one request against every region entry
+  typedef struct packed {
+    logic                  in_window;
+    logic                  partition_ok;
+    logic [MaxRegions-1:0] hit;
+    logic [MaxRegions-1:0] noncoherent;
+    logic [MaxRegions-1:0] coherent;
+    logic [MaxRegions-1:0] semaphore;
+    logic [MaxRegions-1:0] allowed;
+    logic [MaxRegions-1:0] remote;
+  } region_match_t;
+
+  // Only the window base, the regions and the partitions are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic region_match_t region_match(
+      input lc_tables_t tables, input logic [AddrWidth-1:0] addr, input part_id_t pid,
+      input domain_t domain, input logic die_id, input int unsigned partitions);
+    region_match_t result;
+    logic [PageWidth-1:0] page;
+    page = addr[WindowOffsetWidth-1-:PageWidth];
+    result.in_window = addr[AddrWidth-1:WindowOffsetWidth] ==
+        tables.window_base[AddrWidth-1:WindowOffsetWidth];
+    result.partition_ok = partition_valid(tables, pid, partitions);
+    for (int r = 0; r < MaxRegions; r++) begin
+      result.hit[r] = tables.region[r].valid && page >= tables.region[r].base_page &&
+          page <= tables.region[r].limit_page;
+      result.noncoherent[r] = tables.region[r].cls == LC_CLASS_NONCOH;
+      result.coherent[r] = tables.region[r].cls == LC_CLASS_COHERENT;
+      result.semaphore[r] = tables.region[r].cls == LC_CLASS_SEM;
+      result.allowed[r] = tables.region[r].domain_mask[domain];
+      result.remote[r] = tables.region[r].home_die != die_id;
+    end
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endpackage

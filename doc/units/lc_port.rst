@@ -32,7 +32,7 @@ of another.
    * - ``lc_port_snp``
      - Snoop queues of the local home and the link, snoop entries, answers to ``lc_home`` and link answers to ``lc_trk``
    * - ``lc_port_pkg``
-     - Internal records and the burst walking functions
+     - Internal records, the burst walking functions and the region compare that both classifiers use
 
 Accepting requests
 ------------------
@@ -225,9 +225,10 @@ Coherent requests
 
 A coherent request is classified like an AXI burst, in two registered stages
 shared by all domains: the region compare in the cycle after acceptance, the
-lowest-numbered match in the next. The first matching row of the interface's
-classification table gives the error, and a reserved ``op`` (5 to 7) gives
-SLVERR before anything else. In that second cycle the request goes to one of
+lowest-numbered match in the next. The compare is the function
+``region_match`` of ``lc_port_pkg``, the same one the AXI classifiers use.
+The first matching row of the interface's classification table gives the
+error, and a reserved ``op`` (5 to 7) gives SLVERR before anything else. In that second cycle the request goes to one of
 two queues of its domain, each of 4 entries:
 
 * The answer queue holds what the port answers itself: classification errors,
