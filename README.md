@@ -186,11 +186,12 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   mutated `lc_home` against the original at full size, with the coherent
   home, line buffer, write path, response queues and RAM wrappers as black
   boxes common to both, does not prove it. The count itself differs from the
-  cycle after a remote write arrives (partitions `rx_write` and `order_q`),
-  so a proof would have to leave the count and the stored orders unmatched
-  and show by induction that every remote and local order keeps its sign.
-  That has not been tried, and removing the count is the likely fix. The
-  row stays out of the CI run until then.
+  cycle after a remote write arrives (partitions `rx_write` and `order_q`).
+  With the count and the stored orders left unmatched, the write pick of
+  domain 0 passes a 10-cycle base case, but its induction step fails, so
+  the result is unknown. A proof needs an invariant
+  that every remote and local order keeps its sign, and removing the count
+  is the likely fix. The row stays out of the CI run until then.
 - Mutant 37 (`lc_home_coh`, a cancelled peer read marked for retry) acts
   only when a new session starts while a cancelled peer read waits for its
   retry. The read is then closed later by a done event sent to its old
