@@ -152,22 +152,12 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
 - Parts of coherence are not built (answer buffers and orphaned write-backs,
   home recovery mode, everything after a peer die reset, the page-tag recall,
   and coherent traffic across a new session), and their tests fail.
-  `dv/known_issues.txt` lists every failing coherence test with its reason,
-  among them two design failures: a read-unique whose requester fails only the
-  write rule is granted `E` (`coh_deny_timing`), and `lc_trk` fires
-  `a_read_order` under mixed coherent and non-coherent traffic
-  (`coh_isolation_d0` to `coh_isolation_d3`). Coherent read-shared throughput
-  with filter evictions stays below its target (`coh_perf_throughput`),
-  which the link format cannot reach: every back-invalidation is a header
-  packet next to a grant that fills a slot (`doc/coherence.rst`, "Throughput
-  with filter evictions"). Domain 1 also stays below that link bound,
-  limited by its 16 outstanding peer snoops.
-- The filter way handover, the page tag recall with `RECALL_STATUS` and the
-  region recall before a revoking switch (`REGION_RECALL`) are not built, and
-  their tests fail (`handover_ways`, `apb_timing_recall`,
-  `switch_revoke_dirty`).
-  `handover_ways_isolation` passes, but only because the filter still ignores
-  `SF_WAYS` and `SF_DRAIN`.
+  `dv/known_issues.txt` lists every failing coherence test with its reason.
+  Coherent read-shared throughput with filter evictions stays below its
+  target (`coh_perf_throughput`), which the link format cannot reach: every
+  back-invalidation is a header packet next to a grant that fills a slot
+  (`doc/coherence.rst`, "Throughput with filter evictions"). Domain 1 also
+  stays below that link bound, limited by its 16 outstanding peer snoops.
 - Tables are shadowed and switched at an agreed epoch (`doc/interface.rst`,
   "Reconfiguration at epochs"). Direct writes of the active tables still take
   effect at once and are meant for the first configuration, and a direct
@@ -196,13 +186,27 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   which makes the order of a remote and a later local write of one line
   visible in memory. Read against the design, the count only breaks ties
   between a remote write and the next local write, which the remote write
-  wins in either case, so the mutant looks equivalent. No equivalence proof
-  has been run, and removing the count is the likely fix. The row stays out
-  of the CI run until then.
-- Mutants 37 (`lc_home_coh`, a cancelled peer read marked for retry) and 39
-  (`lc_port_coh`, a tie-off in the generate branch for unused domains)
-  survive their tests and stay out of the CI run. The second cannot act at
-  the full size, and neither has an equivalence proof or a catching test yet.
+  wins in either case, so the mutant looks equivalent. An eqy run of the
+  mutated `lc_home` against the original at full size, with the coherent
+  home, line buffer, write path, response queues and RAM wrappers as black
+  boxes common to both, does not prove it. The count itself differs from the
+  cycle after a remote write arrives (partitions `rx_write` and `order_q`).
+  With the count and the stored orders left unmatched, the write pick of
+  domain 0 passes a 10-cycle base case, but its induction step fails, so
+  the result is unknown. A proof needs an invariant
+  that every remote and local order keeps its sign, and removing the count
+  is the likely fix. The row stays out of the CI run until then.
+- Mutant 37 (`lc_home_coh`, a cancelled peer read marked for retry) acts
+  only when a new session starts while a cancelled peer read waits for its
+  retry. The read is then closed later by a done event sent to its old
+  transaction number, which by then may belong to another transaction of
+  the domain. It survives `coh_random`, `coh_victim_busy`,
+  `coh_filter_back_to_back` and `coh_random_s142`, none of which starts a
+  new session, and the tests that carry coherent traffic across a new
+  session fail for missing features. It stays out of the CI run.
+- Mutant 39 (`lc_port_coh`, a tie-off in the generate branch for unused
+  domains) cannot act at the full size, has no equivalence proof and stays
+  out of the CI run.
 - Timing at 533 MHz is missed by 56.1 ps in synthesis (`make synth`) on the
   write enables of one transmit queue RAM, which one net drives into 13
   macros. Resizing closes it, but the enable should be registered and
