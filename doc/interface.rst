@@ -783,9 +783,105 @@ log entry at the home die.
 
 After reset every tag is 0 and every label table entry is 0, so every access is
 allowed until software programs them. A tag write takes effect for checks that
-start after the APB write completes. A direct write of the label table
-likewise, and a switch from frame cycle 0 of its epoch (see `Reconfiguration
-at epochs`_).
+start after the APB write completes, unless it recalls coherent pages (see
+`Page tag recall`_). A direct write of the label table likewise, and a switch
+from frame cycle 0 of its epoch (see `Reconfiguration at epochs`_).
+
+Page tag recall
+---------------
+
+A line of a coherent page can be held by either cluster under the page's
+current tag. If the tag changed under it, a later write-back of a dirty line
+could fail the write rule of the new label and be dropped. A tag write that
+changes a coherent page is therefore a recall: the home takes every copy of
+the page's lines back before the new tag applies.
+
+A ``TAG_CMD`` write (value 1) recalls when its tag word (pages 8w to 8w+7)
+overlaps a region that is valid, coherent and homed on this die in the active
+region table. We call such a word a coherent word. A tag write to any other
+word behaves as before. For a coherent word the APB transfer completes within
+the usual 16 cycles, the tag store keeps the old word, and ``RECALL_STATUS.tag``
+reads 1 from the cycle after the transfer completes. The home then decides,
+page by page, which pages to recall. A page is recalled when its new tag
+differs from its old tag and the first valid region that contains it (lowest
+index) is coherent and homed on this die. The page's domain is the lowest set
+bit of that region's domain set, and the recall runs in that domain's home
+turns only.
+
+Each recalled page is recalled line by line, from line 0 to line 63 of the
+page, and the pages in ascending order. The home offers one line start in
+turn cycle 2 (the non-memory cycle) of each home turn of the page's domain,
+beginning with the first such cycle that falls 10 or more cycles after the
+APB transfer completed. A line start snoop-invalidates the local cluster and,
+when the snoop filter shows the peer holding the line (``S`` or ``U``), the
+peer. In recovery mode it snoops the peer for every line. Dirty answers are
+written to memory in the domain's write cycles without a label check, as for
+any snoop answer. A line start is refused, and offered again in the domain's
+next home turn, when the line has an open transaction or a held write-back or
+evict, when the domain's home transaction table has no free entry, or when
+the domain has its limit of local or peer snoops outstanding. When a peer
+evict of the domain waits for the same cycle, the evict and the recall take
+the cycle in turn.
+
+Once every page's last line has started and every transaction of the recall
+has closed, the new word is written into the tag store in the next
+configuration cycle (turn cycle 3, or any cycle while the calendar is held).
+Checks that start after that cycle use the new tags, and ``RECALL_STATUS.tag``
+reads 0 from the cycle after the write. All eight pages of a coherent word
+take their new tags at this point, including pages that were not recalled.
+When no page of the word needs a recall, the word is written in the first
+configuration cycle that falls 10 or more cycles after the transfer
+completed.
+
+From the cycle after the APB transfer completes until the cycle after the new
+word is written, no coherent read-shared, read-unique or clean-unique of a
+page of the word starts at the home, whether it comes from the local cluster
+or from the peer. Such requests wait in their queues, and their label check
+uses the new tag. Write-backs and evicts are never held. Because a line start
+waits for every write-back or evict held for its line, and the tag store
+keeps the old word until the end, every write-back of a copy granted under
+the old tag is checked against the old tag.
+
+.. list-table:: Recall timing
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - First line start offered
+     - Turn cycle 2 of the domain's first home turn whose turn cycle 2 is 10 or more cycles after the transfer completed
+   * - Last line start, n pages recalled
+     - In the domain's (64n + r)-th home turn counted from the first offer, where r is the number of offers refused or given to a peer evict (r is 0 when the domain has no other coherent traffic)
+   * - New word written
+     - In the first configuration cycle at least 4 cycles after the last line start in which no transaction of the recall is open
+   * - ``RECALL_STATUS.tag`` and the holds end
+     - The cycle after the new word is written
+
+A transaction of the recall closes when its local snoop has been answered (at
+the snoop bound, 32 cycles, at most), its peer snoop has been answered and any
+dirty data has been written (memory's B). The peer snoop answer waits for the
+link, so a recall whose peer holds a line lasts as long as the link takes.
+For an idle page in a domain with k home turns per frame, the line starts
+take 64/k frames. With the default calendar that is 16 frames (1,280 cycles)
+for domain 0, 6.4 frames for domain 1, 16 frames for domain 2 and 32 frames
+(2,560 cycles) for domain 3.
+
+While ``RECALL_STATUS.tag`` reads 1, a ``TAG_CMD`` write of any word returns
+PSLVERR, changes nothing and logs a ``CFG_WRITE`` fault (``FAULT_LINE`` bits
+15:0 are 0x20C). A ``TAG_CMD`` write of a coherent word is refused in the same
+way while a region recall runs or holds (see `Recall before a table switch`_)
+and while ``SWITCH_STATUS.armed`` or ``busy`` is set, so that the recall sees
+one region table and one calendar throughout. A ``TAG_CMD`` read (value 2)
+during a recall is allowed and returns the old word. ``TAG_INDEX`` and
+``TAG_DATA`` can be written at any time.
+
+For example, with the default calendar and a coherent region of domain 0
+homed on die 0 that covers pages 0x0100 to 0x01FF, software on die 0 writes
+0x20 into ``TAG_INDEX`` (pages 0x100 to 0x107), the old word with byte 1
+changed to 200 into ``TAG_DATA_LO`` and ``TAG_DATA_HI``, and 1 into
+``TAG_CMD``. Page 0x101 is recalled in domain 0's turns 3, 8, 13 and 18,
+lines 0x4040 to 0x407F one per turn. Coherent reads of pages 0x100 to 0x107
+wait, and software polls ``RECALL_STATUS`` until ``tag`` reads 0 before it
+writes the next tag word.
 
 Memory port
 -----------
@@ -1410,7 +1506,7 @@ the same layout and reset value. Reads of a shadow register return the shadow.
    * - Page tags (``TAG_CMD``), ``SEM_LABEL[i]``
      - Active only
      - Labels of single objects, with their meeting points given in `Meeting points`_
-   * - ``IRQ_ENABLE``, ``SEM_IRQ_ENABLE``, ``CTRL``, ``SWITCH_*``
+   * - ``IRQ_ENABLE``, ``SEM_IRQ_ENABLE``, ``CTRL``, ``SWITCH_*``, ``RECALL_STATUS``, ``REGION_RECALL``
      - Active only
      - Control and status
 
@@ -1558,10 +1654,13 @@ reason) and sets ``IRQ_STATUS.switch_refused``.
    * - 5
      - Arm written while a tracker group or filter way changes owner between the active and shadow tables without being drained
      - APB write, answered with PSLVERR
+   * - 6
+     - Arm written while a page tag or region recall runs, or while a coherent region of this home changes in the shadow table without a completed region recall (see `Recall before a table switch`_)
+     - APB write, answered with PSLVERR
 
 A switch armed on one die only is refused there with reason 1, and the other
 die sees nothing. The same holds when the two dies were armed for different
-epochs: each refuses its own. Reasons 4 and 5 carry the requester's domain and
+epochs: each refuses its own. Reasons 4 to 6 carry the requester's domain and
 partition ID like a ``CFG_WRITE`` entry. The other reasons carry domain 0 and
 partition ID 0.
 
@@ -1599,8 +1698,68 @@ active and the way holds no line in any set. The filter reads the active
 the registers. Until the coherence units are built no way holds a line, so
 ``SF_DRAINED`` equals the active ``SF_DRAIN``. A switch that takes a coherent
 region away from its domain, or changes its home die or class, must follow a
-recall of the region's lines. The recall belongs to the coherence units and
-will refuse the arm while it runs.
+recall of the region's lines (see `Recall before a table switch`_).
+
+Recall before a table switch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A switch that revokes a permission on coherent lines could leave a dirty copy
+that the new tables deny, and its write-back would be dropped. Before such a
+switch the home recalls the lines, as for a tag change (see `Page tag
+recall`_), and keeps new coherent requests away from them until the switch
+epoch. We recall a whole region at a time, because the home cannot find the
+pages that use a given label or partition without searching the tag store.
+
+The home keeps no record of its own cluster, and a region can hold far more
+lines than the snoop filter. The region recall therefore takes the peer's
+copies from the snoop filter, and software on the home die cleans its own
+cluster. The steps on the home die of region r are:
+
+#. Write ``REGION_RECALL`` with ``region`` = r and ``start`` = 1. From the
+   cycle after the transfer completes no coherent read-shared, read-unique or
+   clean-unique of a page of region r starts at this home, local or peer
+   (pages between ``REGION_BASE[r]`` and ``REGION_LIMIT[r]`` of the active
+   table). ``RECALL_STATUS.region`` reads 1.
+#. Clean and invalidate the local cluster's copies of the region with
+   write-backs and evicts. They are not held.
+#. The home walks the snoop filter in the region's domain's home turns. In
+   turn cycle 3 of each turn it reads one set of the domain's ways, from set
+   0 to the last set, and every way of that set that holds a line of the
+   region (``S`` or ``U``) is recalled with a line start in turn cycle 2 of a
+   later turn of the domain, one line per turn, with the refusals of a tag
+   recall. A line start snoop-invalidates the local cluster as well, which
+   catches a copy that software missed.
+#. ``RECALL_STATUS.region_done`` reads 1 once the walk has passed the last
+   set and every transaction of the region recall has closed. The walk takes
+   one home turn of the domain per set plus one per recalled line, so at
+   least 1,024 turns at the full size (256 frames for domain 0 with the
+   default calendar).
+#. Write the new tables into the shadows and arm the switch for epoch E as
+   usual. The hold stays in place until frame cycle 0 of frame E, when the
+   new tables take over and ``RECALL_STATUS.region`` and ``region_done``
+   clear. A refused or disarmed switch keeps the hold. Writing
+   ``REGION_RECALL`` with ``release`` = 1 ends the hold without a switch.
+
+``REGION_RECALL`` with ``start`` = 1 returns PSLVERR, changes nothing and logs
+a ``CFG_WRITE`` fault when region r of the active table is not valid,
+coherent and homed on this die, when a tag or region recall runs or holds,
+or when a switch is armed or busy.
+
+The arm (``SWITCH_CTRL.arm``, or ``local``) is refused with PSLVERR and reason
+6 when a tag recall runs, when a region recall runs without
+``region_done``, or when a region that is valid, coherent and homed on this
+die in the active table is not so in the shadow table, or differs there in
+its domain set, home die, base or limit, unless a completed region recall of
+that region holds it. Label and partition changes are not checked by the
+hardware. Before a switch that takes a read or write permission on a
+coherent page from a partition, software recalls every coherent region that
+holds such a page.
+
+For example, to give coherent region 5 of domain 1, homed on die 0, to
+domain 2: on die 0 write 0x105 to ``REGION_RECALL``, clean domain 1's cluster
+of the region, wait for ``RECALL_STATUS.region_done``, write the new
+``REGION_ATTR[5]`` into its shadow on both dies and arm both dies. Domain 2's
+first requests to the region start in frame E.
 
 Registers
 ---------
@@ -1821,6 +1980,16 @@ at epochs`_.
      - WO
      - 0
      - 1 writes ``TAG_DATA`` to word ``TAG_INDEX``, 2 reads it into ``TAG_DATA``
+   * - 0x210
+     - ``RECALL_STATUS``
+     - RO
+     - 0
+     - bit 0 tag (a page tag recall runs), bit 1 region (a region recall runs or holds), bit 2 region_done, bits 15:8 pages of the word recalled by the last tag recall (bit 8 + k for page 8w + k), bits 19:16 region of the last region recall (see `Page tag recall`_)
+   * - 0x214
+     - ``REGION_RECALL``
+     - WO
+     - 0
+     - bits 3:0 region, bit 8 start, bit 9 release (pulses, see `Recall before a table switch`_)
    * - 0x400 + 4i
      - ``LABEL[i]``
      - RW
@@ -1901,15 +2070,15 @@ order and sets ``overflow``: ``REGION`` or ``DECODE``, ``LABEL_READ`` or
      - As ``REGION``
    * - 4
      - ``CFG_WRITE``
-     - A denied APB write
+     - A denied APB write, or a ``TAG_CMD`` or ``REGION_RECALL`` write refused during a recall
      - ``lc_cfg``
      - Domain of the requester's partition (0 when invalid) and ``apb_pid_i``
      - Bits 15:0 the byte offset of the register
    * - 5
      - ``SCHEDULE``
      - A schedule mismatch at training, or a refused switch (see `Refusal`_)
-     - ``lc_lctl`` for reasons 0 to 3, ``lc_cfg`` for reasons 4 and 5
-     - Reasons 0 to 3: domain 0 and partition ID 0. Reasons 4 and 5: as ``CFG_WRITE``
+     - ``lc_lctl`` for reasons 0 to 3, ``lc_cfg`` for reasons 4 to 6
+     - Reasons 0 to 3: domain 0 and partition ID 0. Reasons 4 to 6: as ``CFG_WRITE``
      - Bits 15:0 bits 15:0 of ``SWITCH_EPOCH`` (zero for reason 0), bits 18:16 the reason
    * - 6
      - ``PORT``
@@ -1952,7 +2121,7 @@ Meeting points
    * - A read and a write to the same line in flight together
      - Order free. A read that starts after the write's B response sees the write
    * - A tag or label write and an access to that page in flight
-     - Accesses whose check started before the APB write completed use the old value, later ones the new value
+     - Accesses whose check started before the APB write completed use the old value, later ones the new value. A tag write of a coherent word applies when its recall ends instead (see `Page tag recall`_)
    * - An AR and an AW of one domain in the same cycle
      - Both accepted when both flags are set. R and B order is independent
    * - Requests of different domains in the same cycle
