@@ -18,7 +18,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal \
 # The command CI runs
 ci: lint test elab mutants
 
-.PHONY: ci all formal lint test test-top test-link test-sf test-coh-smoke test-home-coh elab mutants model clean
+.PHONY: ci all formal lint test test-top test-link test-sf test-coh-smoke test-home-coh test-recall elab mutants model clean
 
 all: lint test elab
 
@@ -62,7 +62,7 @@ test-coh-smoke: $(BUILD)/coh_smoke/obj/Vtb_coh_smoke
 	$< > $(BUILD)/coh_smoke/run.log 2>&1; tail -n 4 $(BUILD)/coh_smoke/run.log
 	grep -q '^TEST PASSED coh_smoke' $(BUILD)/coh_smoke/run.log
 
-test: test-link test-sf test-top test-coh-smoke test-home-coh
+test: test-link test-sf test-top test-coh-smoke test-home-coh test-recall
 
 # Directed test of the coherent home alone
 $(BUILD)/home_coh/obj/Vtb_home_coh: $(shell cat $(RTL_F) 2>/dev/null | grep -v '^[-+]') dv/tb/tb_home_coh.sv
@@ -72,6 +72,15 @@ $(BUILD)/home_coh/obj/Vtb_home_coh: $(shell cat $(RTL_F) 2>/dev/null | grep -v '
 test-home-coh: $(BUILD)/home_coh/obj/Vtb_home_coh
 	$< +verilator+rand+reset+2 | tee $(BUILD)/home_coh/test.log
 	grep -q '^TEST PASSED home_coh' $(BUILD)/home_coh/test.log
+
+# Directed test of the page tag recall sequencer alone
+$(BUILD)/recall/obj/Vtb_recall: $(shell cat $(RTL_F) 2>/dev/null | grep -v '^[-+]') dv/recall/tb_recall.sv
+	mkdir -p $(BUILD)/recall/obj
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -f $(RTL_F) dv/recall/tb_recall.sv --top-module tb_recall -Mdir $(BUILD)/recall/obj
+
+test-recall: $(BUILD)/recall/obj/Vtb_recall
+	$< +verilator+rand+reset+2 > $(BUILD)/recall/test.log 2>&1; tail -n 9 $(BUILD)/recall/test.log
+	grep -q '^TEST PASSED recall' $(BUILD)/recall/test.log
 
 # Elaboration checks: no latch, combinational loop, undriven or multiply driven net
 elab:

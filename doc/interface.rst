@@ -830,7 +830,7 @@ Checks that start after that cycle use the new tags, and ``RECALL_STATUS.tag``
 reads 0 from the cycle after the write. All eight pages of a coherent word
 take their new tags at this point, including pages that were not recalled.
 When no page of the word needs a recall, the word is written in the first
-configuration cycle that falls 10 or more cycles after the transfer
+configuration cycle that falls 11 or more cycles after the transfer
 completed.
 
 From the cycle after the APB transfer completes until the cycle after the new

@@ -31,6 +31,7 @@ rtl/lc_home_rdbuf.sv
 rtl/lc_home_wrpath.sv
 rtl/lc_home_rsp.sv
 rtl/lc_home_coh.sv
+rtl/lc_home_recall.sv
 rtl/lc_home.sv
 rtl/lc_label.sv
 rtl/lc_sched_queue.sv

@@ -277,6 +277,22 @@ module lc_bridge
   logic [63:0] lbl_cfg_rdata;
   logic lbl_cfg_allow;
 
+  // Page tag recall
+  logic recall_start;
+  lc_lbl_cfg_req_t recall_req;
+  logic [63:0] recall_old;
+  logic recall_busy;
+  logic [TagsPerWord-1:0] recall_pages;
+  logic recall_hold_valid;
+  logic [TagWordIndexWidth-1:0] recall_hold_word;
+  logic recall_offer;
+  line_offset_t recall_line;
+  logic recall_started;
+  logic recall_open;
+  logic recall_apply_valid;
+  lc_lbl_cfg_req_t recall_apply;
+  logic recall_apply_done;
+
   // Fault reports: 0 lc_port failed bursts, 1 lc_label, 2 to 4 lc_port stalls
   // of R, B and coherent answers, 5 and 6 lc_sem (link, local), 7 lc_lctl
   localparam int unsigned NumFaultSources = 8;
@@ -514,6 +530,12 @@ module lc_bridge
       .coh_delivered_valid_i(coh_delivered_valid),
       .coh_delivered_domain_i(coh_delivered_domain),
       .coh_delivered_tracker_i(coh_delivered_tracker),
+      .recall_hold_valid_i(recall_hold_valid),
+      .recall_hold_word_i (recall_hold_word),
+      .recall_offer_i     (recall_offer),
+      .recall_line_i      (recall_line),
+      .recall_started_o   (recall_started),
+      .recall_open_o      (recall_open),
       .label_req_valid_o  (label_req_valid),
       .label_req_o        (label_req),
       .label_ahead_valid_o(label_ahead_valid),
@@ -612,8 +634,36 @@ module lc_bridge
       .cfg_rsp_rdata_o    (lbl_cfg_rdata),
       .cfg_rsp_allow_o    (lbl_cfg_allow),
       .init_done_o        (init_done),
+      .apply_valid_i      (recall_apply_valid),
+      .apply_i            (recall_apply),
+      .apply_done_o       (recall_apply_done),
       .fault_valid_o      (fault_valid[1]),
       .fault_o            (fault[1])
+  );
+
+  // Page tag recall sequencer
+  lc_home_recall #(
+      .Cfg(Cfg)
+  ) u_recall (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .die_id_i       (die_id_i),
+      .time_i         (time_now),
+      .tables_i       (tables),
+      .start_i        (recall_start),
+      .start_req_i    (recall_req),
+      .start_old_i    (recall_old),
+      .busy_o         (recall_busy),
+      .pages_o        (recall_pages),
+      .hold_valid_o   (recall_hold_valid),
+      .hold_word_o    (recall_hold_word),
+      .offer_valid_o  (recall_offer),
+      .offer_line_o   (recall_line),
+      .offer_started_i(recall_started),
+      .open_i         (recall_open),
+      .apply_valid_o  (recall_apply_valid),
+      .apply_o        (recall_apply),
+      .apply_done_i   (recall_apply_done)
   );
 
   // Time-division packer
@@ -839,6 +889,11 @@ module lc_bridge
       // No filter way holds a line before coherence is built, so a draining
       // way is drained
       .sf_drained_i     (tables.sf_way_drain),
+      .recall_start_o   (recall_start),
+      .recall_o         (recall_req),
+      .recall_old_o     (recall_old),
+      .recall_busy_i    (recall_busy),
+      .recall_pages_i   (recall_pages),
       .irq_o            (irq_o)
   );
 

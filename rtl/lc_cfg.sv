@@ -87,6 +87,13 @@ module lc_cfg
     input  logic [        MaxGroups-1:0] group_drained_i,
     input  logic [          MaxWays-1:0] sf_drained_i,
 
+    // Page tag recall: the tag write of a coherent word and the recall status
+    output logic                              recall_start_o,
+    output lc_lbl_cfg_req_t                   recall_o,
+    output logic            [           63:0] recall_old_o,
+    input  logic                              recall_busy_i,
+    input  logic            [TagsPerWord-1:0] recall_pages_i,
+
     // Interrupts
     output logic irq_o
 );
@@ -170,6 +177,9 @@ module lc_cfg
   logic reg_write;
   logic tag_cmd_write;
   logic tag_cmd_read;
+  logic tag_word_coherent_q;
+  logic tag_refused;
+  logic recall_read;
   logic fault_clear;
 
   // Switch state
@@ -257,6 +267,10 @@ module lc_cfg
         OffsetTagIndex: read_word[TagWordIndexWidth-1:0] = tag_index_q;
         OffsetTagDataLo: read_word = tag_data_q[31:0];
         OffsetTagDataHi: read_word = tag_data_q[63:32];
+        OffsetRecallStatus: begin
+          read_word[0] = recall_busy_i;
+          read_word[15:8] = recall_pages_i;
+        end
         OffsetSwitchEpoch: read_word = switch_epoch_q;
         OffsetSwitchStatus: begin
           read_word[0] = armed_q;
@@ -303,11 +317,39 @@ module lc_cfg
     end else if (write_decode.is_partition) begin
       follow_request.op = LC_LBL_LABEL_READ;
       follow_request.index = TagWordIndexWidth'(wdata_q[LabelIndexWidth-1:0]);
-    end else if (tag_cmd_write) begin
+    end else if (tag_cmd_write && !tag_word_coherent_q) begin
       follow_request.op = LC_LBL_TAG_WRITE;
       follow_request.wdata = tag_data_q;
     end
   end
+
+  // A tag write of a word with a coherent page homed here reads the old word
+  // instead, and the recall writes the new one when it ends. The flag is
+  // registered, because TAG_INDEX and the regions change only by earlier
+  // transfers.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_word_coherent_q <= 1'b0;
+    end else begin
+      tag_word_coherent_q <= 1'b0;
+      for (int r = 0; r < Cfg.region_entries; r++) begin
+        if (tables_q.region[r].valid && tables_q.region[r].cls == LC_CLASS_COHERENT &&
+            tables_q.region[r].home_die == die_id_i &&
+            tables_q.region[r].base_page <= {tag_index_q, 3'b111} &&
+            tables_q.region[r].limit_page >= {tag_index_q, 3'b000}) begin
+          tag_word_coherent_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign tag_refused = write_allowed && tag_cmd_write &&
+      (recall_busy_i || (tag_word_coherent_q && (armed_q || staging)));
+  assign recall_read = label_done && lbl_req_q.op == LC_LBL_TAG_READ && tag_cmd_write;
+
+  assign recall_start_o = recall_read;
+  assign recall_o = '{op: LC_LBL_TAG_WRITE, index: tag_index_q, wdata: tag_data_q};
+  assign recall_old_o = lbl_rsp_rdata_i;
 
   // The check is registered and offered from the cycle after the setup
   // cycle, so no APB input reaches lc_label. The follow-up is offered in the
@@ -415,7 +457,7 @@ module lc_cfg
     end else begin
       retrain_q <= reg_write && addr_q == OffsetCtrl && wdata_q[0];
 
-      if (label_done && lbl_req_q.op == LC_LBL_TAG_READ) begin
+      if (label_done && lbl_req_q.op == LC_LBL_TAG_READ && !tag_cmd_write) begin
         tag_data_q <= lbl_rsp_rdata_i;
       end
 
@@ -549,11 +591,11 @@ module lc_cfg
   assign arm_write = write_allowed && addr_q == OffsetSwitchCtrl && wdata_q[0];
   assign local_write = write_allowed && addr_q == OffsetSwitchCtrl && wdata_q[2];
   assign write_blocked = write_table && (armed_q || staging);
-  assign arm_refused = (arm_write && !(lead_ok && link_is_up && idle_ok && drained_ok)) ||
-      (local_write && !(!link_is_up && idle_ok && drained_ok));
-  assign write_refused = write_blocked || arm_refused;
+  assign arm_refused = (arm_write && !(lead_ok && link_is_up && idle_ok && drained_ok &&
+      !recall_busy_i)) || (local_write && !(!link_is_up && idle_ok && drained_ok && !recall_busy_i));
+  assign write_refused = write_blocked || arm_refused || tag_refused;
   assign arm_reason = (idle_ok && (arm_write ? lead_ok && link_is_up : !link_is_up)) ?
-      SwitchNotDrained : SwitchArm;
+      (drained_ok ? SwitchRecall : SwitchNotDrained) : SwitchArm;
   assign local_go = reg_write && addr_q == OffsetSwitchCtrl && wdata_q[2];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -647,7 +689,7 @@ module lc_cfg
       cfg_fault.line[CtlEpochWidth-1:0] = switch_epoch_q[CtlEpochWidth-1:0];
       cfg_fault.line[CtlEpochWidth+:SwitchReasonWidth] = arm_reason;
     end
-    source_valid = {write_denied || arm_refused, fault_valid_i};
+    source_valid = {write_denied || arm_refused || tag_refused, fault_valid_i};
     source_fault = {cfg_fault, fault_i};
 
     first_fault  = '0;

@@ -67,6 +67,14 @@ module lc_home
     input domain_t  coh_delivered_domain_i,
     input tracker_t coh_delivered_tracker_i,
 
+    // Page tag recall: held word, line starts and open recall transactions
+    input  logic                                 recall_hold_valid_i,
+    input  logic         [TagWordIndexWidth-1:0] recall_hold_word_i,
+    input  logic                                 recall_offer_i,
+    input  line_offset_t                         recall_line_i,
+    output logic                                 recall_started_o,
+    output logic                                 recall_open_o,
+
     // Label check, and the check that may start in the next cycle
     output logic       label_req_valid_o,
     output label_req_t label_req_o,
@@ -310,6 +318,15 @@ module lc_home
   lc_home_head_t [NumDomains-1:0] coh_write_head;
   lc_home_wr_kind_e [NumDomains-1:0] coh_write_kind;
 
+  // Coherent reads of a word under recall wait until its new tags apply
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the tag word of the line is compared
+  function automatic logic recall_held(input logic coh, input line_offset_t line);
+    return coh && recall_hold_valid_i &&
+        (line[LineOffsetWidth-1-:TagWordIndexWidth] == recall_hold_word_i);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   for (genvar d = 0; d < NumDomains; d++) begin : g_candidate
     logic local_read_ok;
     logic remote_read_ok;
@@ -320,14 +337,21 @@ module lc_home
     logic write_ok;
     logic coh_write_ok;
     logic retry_ok;
+    logic local_held;
+    logic remote_held;
+    logic retry_held;
+
+    assign local_held = recall_held(local_read_head[d].coh, local_read_head[d].line);
+    assign remote_held = recall_held(remote_read_head[d].coh, remote_read_head[d].line);
+    assign retry_held = recall_held(coh_retry_head[d].coh, coh_retry_head[d].line);
 
     assign local_read_ok = local_read_valid[d] && read_room[d][0] &&
         !line_busy[{1'b0, local_read_head[d].tracker[TrackerIndexWidth-1:0]}] &&
-        (!local_read_head[d].coh || coh_room[d]);
+        (!local_read_head[d].coh || coh_room[d]) && !local_held;
     assign remote_read_ok = remote_read_valid[d] && read_room[d][1] && !session_reset_i &&
         !line_busy[{1'b1, remote_read_head[d].tracker[TrackerIndexWidth-1:0]}] &&
         !coh_dropped[{1'b1, remote_read_head[d].tracker}] &&
-        (!remote_read_head[d].coh || coh_room[d]);
+        (!remote_read_head[d].coh || coh_room[d]) && !remote_held;
     assign read_pick_remote = remote_read_ok && (!local_read_ok || read_prefer_remote_q[d]);
 
     // Writes leave in arrival order, so only the older head may go
@@ -342,7 +366,7 @@ module lc_home
 
     // A cancelled peer read goes first. Its AR, line buffer entry and response
     // place are still its own.
-    assign retry_ok = coh_retry_valid[d] && coh_room[d] && !session_reset_i;
+    assign retry_ok = coh_retry_valid[d] && coh_room[d] && !session_reset_i && !retry_held;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -794,7 +818,11 @@ module lc_home
       .rx_pkt_i               (rx_pkt_i),
       .tx_ready_o             (coh_tx_ready),
       .tx_pkt_o               (coh_tx_pkt),
-      .tx_pop_i               (coh_tx_pop)
+      .tx_pop_i               (coh_tx_pop),
+      .recall_offer_i         (recall_offer_i),
+      .recall_line_i          (recall_line_i),
+      .recall_started_o       (recall_started_o),
+      .recall_open_o          (recall_open_o)
   );
 
   // Peer snoops take the domain's rotation cycle when no response is offered

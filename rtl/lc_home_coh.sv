@@ -124,7 +124,13 @@ module lc_home_coh
     input  rx_pkt_t                  rx_pkt_i,
     output logic    [NumDomains-1:0] tx_ready_o,
     output tx_pkt_t [NumDomains-1:0] tx_pkt_o,
-    input  logic    [NumDomains-1:0] tx_pop_i
+    input  logic    [NumDomains-1:0] tx_pop_i,
+
+    // Page recall line starts, offered in turn cycle 2 of their domain
+    input  logic         recall_offer_i,
+    input  line_offset_t recall_line_i,
+    output logic         recall_started_o,
+    output logic         recall_open_o
 );
 
   localparam int unsigned Ids = 1 << IdWidth;
@@ -224,6 +230,8 @@ module lc_home_coh
   tracker_t [NumDomains-1:0] evict_head;
   line_offset_t evict_line_q[NumTrackers];
   logic evict_offer;
+  logic recall_offer;
+  logic [NumDomains-1:0] evict_turn_q;
 
   assign owner = tables_i.home_owner[time_i.turn];
 
@@ -259,7 +267,21 @@ module lc_home_coh
   end
 
   assign evict_offer = time_i.run && (time_i.turn_cycle == TurnCycleWidth'(NoMemoryCycle)) &&
-      ({1'b0, owner} < (DomainWidth + 1)'(NumDomains)) && evict_valid[owner];
+      ({1'b0, owner} < (DomainWidth + 1)'(NumDomains)) && evict_valid[owner] && !recall_offer;
+
+  // Recall line starts take turn cycle 2 in turn with waiting peer evicts
+  assign recall_offer = recall_offer_i && ({1'b0, owner} < (DomainWidth + 1)'(NumDomains)) &&
+      room_o[owner] && !(evict_valid[owner] && evict_turn_q[owner]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evict_turn_q <= '0;
+    end else if (recall_offer) begin
+      evict_turn_q[owner] <= 1'b1;
+    end else if (evict_offer) begin
+      evict_turn_q[owner] <= 1'b0;
+    end
+  end
 
   // Snoop filter
   lc_sf_req_t sf_req;
@@ -304,6 +326,11 @@ module lc_home_coh
       sf_req.source = lc_sf_pkg::LC_SF_SRC_PEER;
       sf_req.line = evict_line_q[tracker_index_t'(evict_head[owner])];
       sf_req.id = {1'b1, evict_head[owner]};
+    end else if (recall_offer) begin
+      sf_req.domain = owner;
+      sf_req.op = lc_sf_pkg::LC_SF_OP_RECALL;
+      sf_req.source = lc_sf_pkg::LC_SF_SRC_LOCAL;
+      sf_req.line = recall_line_i;
     end else begin
       sf_req.domain = offer_domain_i;
       sf_req.op = op_of(offer_head_i.op);
@@ -329,7 +356,7 @@ module lc_home_coh
       .init_done_o    (sf_init_done),
       .sweep_start_i  ('0),
       .sweep_busy_o   (sweep_busy),
-      .req_valid_i    (offer_i || write_offer_i || evict_offer),
+      .req_valid_i    (offer_i || write_offer_i || evict_offer || recall_offer),
       .req_i          (sf_req),
       .start_o        (sf_start),
       .cancel_valid_o (sf_cancel_valid),
@@ -351,6 +378,23 @@ module lc_home_coh
 
   assign started_o = sf_start.started;
   assign write_started_o = sf_start.started;
+  assign recall_started_o = recall_offer && sf_start.started;
+
+  // Open recall transactions, for the end of the recall
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recall_open_o <= 1'b0;
+    end else begin
+      recall_open_o <= 1'b0;
+      for (int d = 0; d < MaxDomains; d++) begin
+        for (int h = 0; h < SfEntries; h++) begin
+          if (entries[d][h].valid && (entries[d][h].kind == lc_sf_pkg::LC_SF_KIND_RECALL)) begin
+            recall_open_o <= 1'b1;
+          end
+        end
+      end
+    end
+  end
 
   // verilator lint_off UNUSEDSIGNAL
   // Only parts of the start and action records are used here
@@ -1348,7 +1392,7 @@ module lc_home_coh
 
   a_one_offer :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {offer_i, write_offer_i, evict_offer}
+      {offer_i, write_offer_i, evict_offer, recall_offer}
   ))
   else $error("lc_home_coh: two snoop filter requests in one cycle");
 

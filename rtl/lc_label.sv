@@ -42,6 +42,9 @@ module lc_label
     output logic            [63:0] cfg_rsp_rdata_o,
     output logic                   cfg_rsp_allow_o,
     output logic                   init_done_o,
+    input  logic                   apply_valid_i,
+    input  lc_lbl_cfg_req_t        apply_i,
+    output logic                   apply_done_o,
     output logic                   fault_valid_o,
     output lc_fault_t              fault_o
 );
@@ -327,7 +330,10 @@ module lc_label
   logic [TagAddrWidth-1:0] ahead_word;
   logic next_req;
   logic next_we;
+  logic next_apply;
   logic [TagAddrWidth-1:0] next_word;
+  logic apply_write_q;
+  logic [TagWordWidth-1:0] tag_wdata_q;
   logic [TagBanks-1:0] bank_req_q;
   logic [TagBanks-1:0] bank_we_q;
   logic [TagBanks-1:0][TagBankAddrWidth-1:0] bank_addr_q;
@@ -343,9 +349,10 @@ module lc_label
   assign ahead_word = check_ahead_i.line[LineOffsetWidth-PageWidth+TagByteWidth+:TagAddrWidth];
 
   always_comb begin
-    next_req  = 1'b0;
-    next_we   = 1'b0;
-    next_word = ahead_word;
+    next_req   = 1'b0;
+    next_we    = 1'b0;
+    next_apply = 1'b0;
+    next_word  = ahead_word;
     if (!init_done_q) begin
       next_req  = sweep_index_q != TagAddrWidth'(TagWords - 1);
       next_we   = 1'b1;
@@ -355,10 +362,30 @@ module lc_label
       next_req  = 1'b1;
       next_we   = cfg_op_q == LC_LBL_TAG_WRITE;
       next_word = cfg_index_q[TagAddrWidth-1:0];
+    end else if (apply_valid_i && !apply_write_q && next_reserved) begin
+      next_req   = 1'b1;
+      next_we    = 1'b1;
+      next_apply = 1'b1;
+      next_word  = apply_i.index[TagAddrWidth-1:0];
     end else if (check_ahead_valid_i) begin
       next_req = 1'b1;
     end
   end
+
+  // A recall's new word goes into the tag store like a configuration write.
+  // The write data is registered with the port, and it stays zero through the
+  // sweep.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      apply_write_q <= 1'b0;
+      tag_wdata_q   <= '0;
+    end else begin
+      apply_write_q <= next_apply;
+      if (next_req) tag_wdata_q <= next_apply ? apply_i.wdata : cfg_wdata_q;
+    end
+  end
+
+  assign apply_done_o = apply_write_q;
 
   // The sweep writes word 0 in the first cycle after reset
   for (genvar b = 0; b < TagBanks; b++) begin : g_tag_bank
@@ -388,7 +415,7 @@ module lc_label
         .req_i  (bank_req_q[b]),
         .we_i   (bank_we_q[b]),
         .addr_i (bank_addr_q[b]),
-        .wdata_i(cfg_wdata_q),
+        .wdata_i(tag_wdata_q),
         .rdata_o(bank_rdata[b])
     );
   end
@@ -548,6 +575,16 @@ module lc_label
   a_init_stays :
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_done_q |=> init_done_q)
   else $error("lc_label: init_done fell");
+
+  a_apply_is_tag_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      apply_valid_i |-> apply_i.op == LC_LBL_TAG_WRITE)
+  else $error("lc_label: recall apply that is not a tag write");
+
+  // A recall's word is written once, in a configuration cycle
+  a_apply_in_reserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apply_write_q |-> reserved_cycle)
+  else $error("lc_label: recall word written outside a configuration cycle");
   // verilator lint_on SYNCASYNCNET
 `endif
 

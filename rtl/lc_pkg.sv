@@ -578,6 +578,7 @@ package lc_pkg;
   localparam logic [SwitchReasonWidth-1:0] SwitchNoWord = 3'd3;
   localparam logic [SwitchReasonWidth-1:0] SwitchArm = 3'd4;
   localparam logic [SwitchReasonWidth-1:0] SwitchNotDrained = 3'd5;
+  localparam logic [SwitchReasonWidth-1:0] SwitchRecall = 3'd6;
 
   // Fault log entries
   typedef enum logic [2:0] {

@@ -39,6 +39,16 @@ in the cycle of its answer. This request depends only on our own registers and
 on the answer, which comes from a flop in ``lc_label``. A ``TAG_READ`` answer
 is written into ``TAG_DATA_LO`` and ``TAG_DATA_HI``.
 
+A ``TAG_CMD`` of 1 for a word that overlaps a coherent region homed here
+(``tag_word_coherent_q``, registered from ``TAG_INDEX`` and the active
+regions) sends a ``TAG_READ`` instead of the ``TAG_WRITE``. Its answer is the
+old word, which goes with ``TAG_INDEX`` and ``TAG_DATA`` to ``lc_home_recall``
+on ``recall_start_o`` and leaves ``TAG_DATA`` unchanged. The transfer then
+takes as long as a ``TAG_CMD`` of 2. A ``TAG_CMD`` of 1 is refused with
+``PSLVERR`` and a ``CFG_WRITE`` fault while ``recall_busy_i`` is high, and for a
+coherent word also while a switch is armed or staging. ``RECALL_STATUS``
+shows ``recall_busy_i`` and the recalled pages.
+
 We wait for the answer pulse of every request, including the write requests,
 so the figures below follow ``lc_label`` if its answer time changes.
 
@@ -119,7 +129,8 @@ An arm checks, in the cycle of the allowing answer, the lead of
 ``SWITCH_EPOCH`` over the epoch (registered a cycle earlier, and corrected by
 one in the first cycle of a frame), the link state, that no switch is in
 progress, and that every tracker group and filter way whose owner differs
-between the two copies reads drained. A refused arm answers ``PSLVERR`` and
+between the two copies reads drained, and that no page tag recall runs
+(reason 6). A refused arm answers ``PSLVERR`` and
 reports a ``SCHEDULE`` fault through our own fault source, in place of a
 ``CFG_WRITE``.
 

@@ -307,6 +307,49 @@ answers miss, and the port hands the write-back over before the answer. The
 miss takes the line, the grant carries it, the dirty write puts it in memory,
 and the write-back then leaves memory unchanged and frees its line slot.
 
+Page tag recall
+---------------
+
+The recall of the interface specification ("Page tag recall") is run by
+``lc_home_recall``, which sits next to ``lc_home`` in ``lc_bridge`` between
+``lc_cfg`` and ``lc_label``. ``lc_cfg`` keeps a registered flag that the word
+named by ``TAG_INDEX`` overlaps a coherent region homed here. For such a word
+the second trip of a ``TAG_CMD`` write is a ``TAG_READ``, and its answer
+starts the recall with the old word, the new word and the word index. The
+tag store is not written then.
+
+``lc_home_recall`` first takes one page of the word per cycle. In the first
+cycle it matches the page against the 16 regions, in the second it picks the
+first hit and marks the page when its tag changes and the region is coherent
+and homed here, with the lowest domain of the region. That takes ten cycles
+for the word. It then offers one line start per home turn of the page's
+domain, in turn cycle 2, lowest page first, lines 0 to 63, and moves to the
+next line only when the start is taken. After the last start it waits four
+cycles, so the table entries of the last starts are visible, and then for
+``recall_open_o`` to fall. It then holds the new word on ``apply_i`` until
+``lc_label`` reports it written. ``busy_o`` and the hold cover every cycle
+from the one after the start to the one after the write.
+
+In ``lc_home_coh`` a line start is one more source of the ``lc_sf`` request
+port, the operation ``LC_SF_OP_RECALL`` in turn cycle 2 of the owner. It is
+not offered when the domain has no room for a snoop, and it alternates with a
+waiting peer evict of the same domain (``evict_turn_q``), so neither waits
+more than one turn for the other. A start that ``lc_sf`` refuses (busy line,
+full table) is offered again in the domain's next turn. The rest needs
+nothing new: the recall's snoops, answers, merges with crossing write-backs
+and dirty writes go the way of a back-invalidation's. ``recall_open_o`` is a
+registered OR of every valid table entry of kind recall.
+
+The hold is applied where ``lc_home`` picks its read candidates. A coherent
+head whose line lies in the held word is not eligible, whether it is the
+local head, the remote head or a cancelled read waiting for its retry, and
+the other head of the domain can go instead. A held head only waits, so its
+AR, label check and table entry all come after the hold ends.
+
+Recovery mode reaches the recall through ``lc_sf.recovery_i``, which makes a
+recall snoop the peer for every line. ``lc_home_coh`` ties it to zero until
+recovery mode is built.
+
 Sessions
 --------
 
@@ -368,7 +411,9 @@ handled silently.
   not start the ``lc_sf`` clearing sweep (rule 12).
 * Home die reset recovery: no recovery mode, no ``ORPHAN_WB`` or
   ``RECOVERED`` handling (rule 13).
-* The page-tag recall (rules 9 and 10), and the recall entries of ``lc_sf``.
+* The region recall before a table switch (``REGION_RECALL``, arm refusal
+  for a changed coherent region). Only the refusal of the arm while a page
+  tag recall runs is built.
 
 Decisions
 ---------

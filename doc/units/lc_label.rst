@@ -81,14 +81,18 @@ copies stay distinct in synthesis. The user of cycle t is known in t-1:
 * when the next cycle is a reserved cycle (turn cycle 3, or held, which
   ``run_next_i`` tells) and an accepted ``TAG_WRITE`` or ``TAG_READ`` has
   finished its reads, that access,
+* when the next cycle is a reserved cycle and neither of the above needs
+  it, the new word of a page tag recall on ``apply_i`` (``apply_valid_i``
+  high), reported written by ``apply_done_o`` in the cycle of the write,
 * otherwise the check that ``lc_home`` announces on ``check_ahead_valid_i``
   and ``check_ahead_i``, the check it has prepared for the next cycle.
 
 An announced check that does not start (the calendar is held, or the home
-cannot start it) costs a tag read and nothing else. The write data is the
-configuration write data register, which is zero until the first request, so
-the sweep needs no mux in front of the macros. The bank of the last read is
-registered and selects the read data.
+cannot start it) costs a tag read and nothing else. The write data is a
+register loaded with the port, from the recall's word or from the
+configuration write data register. Both are zero until the first request, so
+the sweep writes zeros. The bank of the last read is registered and selects
+the read data.
 
 Configuration port
 ------------------
