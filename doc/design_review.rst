@@ -70,7 +70,7 @@ Limits, errors and mode changes
    * - A write-back denied after a page tag change drops the last copy of a dirty line
      - High
      - A tag write to a coherent page recalls its lines before the new tag applies
-     - ``coh_recall_read_unique_wb``, ``coh_tag_change_in_flight``. Both fail, because the recall is not built (known issue)
+     - ``coh_recall_read_unique_wb``, ``coh_tag_change_in_flight``, and ``make test-recall`` for the sequencer alone. Both top-level tests fail, on the ``coh_deny_timing`` fault and on a tag write that the running recall refuses (known issue)
    * - Two dies with different schedules keep passing the CRC and deliver slots to the wrong domain
      - Medium
      - The CRC seed includes the slot's owner, and training carries the schedule
@@ -129,12 +129,12 @@ Second review of the plan
      - The top-level cluster model checks this ``WREADY`` rule every cycle of every test, and ``w_before_aw`` drives W beats before AWVALID and before the AW is accepted
    * - A coherent request for an already recalled line of a page is granted under the old tag during the recall, and its later write-back is denied
      - High
-     - Not built yet. New coherent requests to a page are held from the start of its recall until the new tag applies
-     - Not yet covered. The recall is not built, and ``coh_recall_read_unique_wb`` fails (known issue)
+     - New coherent requests to every page of the tag word are held from the start of its recall until the new word is written
+     - ``coh_recall_read_unique_wb`` fails (known issue). In its log the peer's read-uniques sent across the tag write are granted only after the recall has snooped their lines
    * - A tag write that waits for a recall makes the APB latency depend on another domain's traffic and can hang while the link is down
      - High
-     - Tag writes complete in a fixed time (at most 16 cycles). The recall, once built, runs in the background with a status bit, and further tag writes are refused until it ends
-     - ``apb_timing`` measures every APB transfer against the bound in paired runs with and without traffic and in each link state. ``apb_timing_bringup`` measures them while die 1 comes up alone. The recall is not built yet
+     - Tag writes complete in a fixed time (at most 16 cycles). The recall runs in the background with ``RECALL_STATUS.tag``, and further tag writes are refused until it ends
+     - ``apb_timing`` measures every APB transfer against the bound in paired runs with and without traffic and in each link state. ``apb_timing_bringup`` measures them while die 1 comes up alone. Neither writes a tag word of a coherent region, so no recall is measured
    * - A new session drops dirty data that is still in a replay buffer as a snoop response
      - High
      - Not built yet. Dirty snoop data and write-backs are kept until acknowledged and resent as write-backs in any new session

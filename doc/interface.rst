@@ -811,7 +811,7 @@ turns only.
 Each recalled page is recalled line by line, from line 0 to line 63 of the
 page, and the pages in ascending order. The home offers one line start in
 turn cycle 2 (the non-memory cycle) of each home turn of the page's domain,
-beginning with the first such cycle that falls 10 or more cycles after the
+beginning with the first such cycle that falls 11 or more cycles after the
 APB transfer completed. A line start snoop-invalidates the local cluster and,
 when the snoop filter shows the peer holding the line (``S`` or ``U``), the
 peer. In recovery mode it snoops the peer for every line. Dirty answers are
@@ -848,7 +848,7 @@ the old tag is checked against the old tag.
    * - Quantity
      - Value
    * - First line start offered
-     - Turn cycle 2 of the domain's first home turn whose turn cycle 2 is 10 or more cycles after the transfer completed
+     - Turn cycle 2 of the domain's first home turn whose turn cycle 2 is 11 or more cycles after the transfer completed
    * - Last line start, n pages recalled
      - In the domain's (64n + r)-th home turn counted from the first offer, where r is the number of offers refused or given to a peer evict (r is 0 when the domain has no other coherent traffic)
    * - New word written

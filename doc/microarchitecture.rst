@@ -370,6 +370,23 @@ the receiver never pushes back.
 ``RECOVERED``. ``lc_home`` sends its grants, errors, done packets, snoops, probes and
 ``ANSWER_WRITTEN`` as transmit producer 1, and ``lc_trk`` sends the rest as producer 0.
 
+Page tag recall
+---------------
+
+``lc_home_recall`` runs the recall of a tag word with a coherent page homed
+here. ``lc_cfg`` reads the old word for such a ``TAG_CMD`` write and pulses
+``recall_start_o`` with the old word on ``recall_old_o`` and the index and new
+word on ``recall_o``. The sequencer holds the word on ``recall_hold_*`` of
+``lc_home``, which keeps coherent reads of it from starting, and offers line
+starts on ``recall_offer_i`` and ``recall_line_i`` in turn cycle 2 of the
+page's domain. ``lc_home`` answers with ``recall_started_o`` in the same
+cycle and shows open recall transactions on ``recall_open_o``. At the end the
+sequencer gives the new word to ``lc_label`` on ``apply_valid_i`` and
+``apply_i`` (a ``TAG_WRITE`` request), and ``lc_label`` pulses
+``apply_done_o`` in the configuration cycle that writes it. ``busy_o`` goes
+back to ``lc_cfg`` as ``RECALL_STATUS.tag`` and refuses further tag writes
+and arms.
+
 Semaphores
 ----------
 

@@ -560,6 +560,8 @@ module lc_cfg
   logic arm_write;
   logic local_write;
   logic link_is_up;
+  logic recall_ok;
+  logic region_revoked_q;
 
   assign link_is_up = link_status_i.state == LC_LINK_UP;
 
@@ -587,12 +589,30 @@ module lc_cfg
     end
   end
 
+  // A switch may not change a coherent region of this home before its lines
+  // are recalled. The region recall is not built, so such a switch is
+  // refused.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      region_revoked_q <= 1'b0;
+    end else begin
+      region_revoked_q <= 1'b0;
+      for (int r = 0; r < Cfg.region_entries; r++) begin
+        if (tables_q.region[r].valid && tables_q.region[r].cls == LC_CLASS_COHERENT &&
+            tables_q.region[r].home_die == die_id_i && shadow_q.region[r] != tables_q.region[r]) begin
+          region_revoked_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign recall_ok = !recall_busy_i && !region_revoked_q;
   assign idle_ok = !armed_q && !staging;
   assign arm_write = write_allowed && addr_q == OffsetSwitchCtrl && wdata_q[0];
   assign local_write = write_allowed && addr_q == OffsetSwitchCtrl && wdata_q[2];
   assign write_blocked = write_table && (armed_q || staging);
-  assign arm_refused = (arm_write && !(lead_ok && link_is_up && idle_ok && drained_ok &&
-      !recall_busy_i)) || (local_write && !(!link_is_up && idle_ok && drained_ok && !recall_busy_i));
+  assign arm_refused = (arm_write && !(lead_ok && link_is_up && idle_ok && drained_ok && recall_ok)) ||
+      (local_write && !(!link_is_up && idle_ok && drained_ok && recall_ok));
   assign write_refused = write_blocked || arm_refused || tag_refused;
   assign arm_reason = (idle_ok && (arm_write ? lead_ok && link_is_up : !link_is_up)) ?
       (drained_ok ? SwitchRecall : SwitchNotDrained) : SwitchArm;

@@ -143,10 +143,29 @@ module lc_home_recall
     end
   end
 
-  assign offer_line_o = {word_q, page, line_q};
-  assign offer_valid_o = (state_q == StLines) && time_i.run &&
-      (time_i.turn_cycle == TurnCycleWidth'(NoMemoryCycle)) &&
-      (tables_i.home_owner[time_i.turn] == page_domain_q[page]);
+  // The offer is prepared in turn cycle 1 so that it reaches lc_sf from
+  // flops. A start can only happen in turn cycle 2, so the prepared line is
+  // never stale.
+  logic offer_ready_q;
+  line_offset_t offer_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_ready_q <= 1'b0;
+    end else begin
+      offer_ready_q <= (state_q == StLines) &&
+          (time_i.turn_cycle == TurnCycleWidth'(NoMemoryCycle - 1)) &&
+          (tables_i.home_owner[time_i.turn] == page_domain_q[page]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    offer_line_q <= {word_q, page, line_q};
+  end
+
+  assign offer_line_o = offer_line_q;
+  assign offer_valid_o = offer_ready_q && time_i.run &&
+      (time_i.turn_cycle == TurnCycleWidth'(NoMemoryCycle));
   assign last_line = line_q == LineIndexWidth'(LinesPerPage - 1);
 
   always_comb begin

@@ -324,7 +324,9 @@ first hit and marks the page when its tag changes and the region is coherent
 and homed here, with the lowest domain of the region. That takes ten cycles
 for the word. It then offers one line start per home turn of the page's
 domain, in turn cycle 2, lowest page first, lines 0 to 63, and moves to the
-next line only when the start is taken. After the last start it waits four
+next line only when the start is taken. The offer and its line are
+registered in turn cycle 1, so they reach the ``lc_sf`` request port from
+flops, as a read's start does. After the last start it waits four
 cycles, so the table entries of the last starts are visible, and then for
 ``recall_open_o`` to fall. It then holds the new word on ``apply_i`` until
 ``lc_label`` reports it written. ``busy_o`` and the hold cover every cycle

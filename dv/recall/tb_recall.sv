@@ -225,7 +225,7 @@ module tb_recall;
     foreach (seen[i])
       if (i < expected.size() && seen[i] != expected[i])
         fail($sformatf("%s: line start %0d is %06h, expected %06h", name, i, seen[i], expected[i]));
-    if (first_offer != 0 && first_offer < start_cycle + 10)
+    if (first_offer != 0 && first_offer < start_cycle + 11)
       fail($sformatf("%s: first offer %0d cycles after the start", name, first_offer - start_cycle));
     if (mask == '0 && apply_cycle < start_cycle + 11)
       fail($sformatf("%s: word written %0d cycles after the start", name, apply_cycle - start_cycle));

@@ -50,8 +50,9 @@ die against per-page information-flow labels.
   coherent port with snoops answered at a fixed bound, coherent trackers, a
   coherent home with a 16,384-line snoop filter (1,024 sets of 16 ways split
   by domain) and a home transaction table per domain, snoop-shared to the
-  peer, and denied requests that answer at the allowed time. Recall, resets
-  and recovery are not built yet (see the known issues).
+  peer, denied requests that answer at the allowed time, and the recall of a
+  coherent page's lines before its tag changes. The region recall before a
+  table switch, resets and recovery are not built yet (see the known issues).
 - 64 hardware semaphores, 32 homed on each die, reached by single-beat AXI
   accesses to a semaphore region: try-acquire answered at a fixed latency,
   release by the owner, label checks at the home and release notifications
@@ -73,9 +74,10 @@ command is `make ci`, which `.ci/run` calls.
 |---|---|
 | `make ci` | `lint`, `test`, `elab` and `mutants`, as run by CI |
 | `make lint` | Verilator `-Wall` and slang on the full-size design, and on `lc_sf` as its own top |
-| `make test` | The link-layer testbench (`dv/link`), the snoop filter testbench (`dv/sf`), the top-level two-die testbench (`dv/tb`), every listed test, and the two directed coherence checks below |
+| `make test` | The link-layer testbench (`dv/link`), the snoop filter testbench (`dv/sf`), the top-level two-die testbench (`dv/tb`), every listed test, and the three directed checks below |
 | `make test-coh-smoke` | A directed check of the coherent requester side (`lc_port` and `lc_trk`) against behavioral homes (`dv/coh_smoke`) |
 | `make test-home-coh` | A directed check of the coherent home (`lc_home` with `lc_sf`) against a scripted port, peer, label check and memory (`dv/tb/tb_home_coh.sv`) |
+| `make test-recall` | A directed check of the page tag recall sequencer (`lc_home_recall`) against a reference of the recalled pages, with refused starts and open transactions (`dv/recall`) |
 | `make elab` | Yosys elaboration of the full design with checks for latches, loops, undriven and multiply driven nets |
 | `make mutants` | The planted faults that have joined, each applied to a copy of the RTL and run against its test |
 | `make formal` | SymbiYosys noninterference and safety proofs on two copies of `lc_sched`, `lc_rply` and `lc_trk` at 2 domains, 4 slots and 4 trackers, and the same properties as SVA in Verilator, outside CI |
@@ -147,14 +149,25 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
 ## Known issues
 
 - Parts of coherence are not built (answer buffers and orphaned write-backs,
-  home recovery mode, everything after a peer die reset, the page-tag recall,
-  and coherent traffic across a new session), and their tests fail.
-  `dv/known_issues.txt` lists every failing coherence test with its reason,
-  among them two design failures: a read-unique whose requester fails only the
-  write rule is granted `E` (`coh_deny_timing`), and `lc_trk` fires
-  `a_read_order` under mixed coherent and non-coherent traffic
+  home recovery mode, everything after a peer die reset, the region recall
+  before a table switch, and coherent traffic across a new session), and
+  their tests fail. `dv/known_issues.txt` lists every failing coherence test
+  with its reason, among them two design failures: a read-unique whose
+  requester fails only the write rule is granted `E` (`coh_deny_timing`), and
+  `lc_trk` fires `a_read_order` under mixed coherent and non-coherent traffic
   (`coh_isolation_d0` to `coh_isolation_d3`). Coherent read-shared throughput
   with filter evictions stays below its target (`coh_perf_throughput`).
+- The page tag recall is built, but its two tests still fail. A read-unique
+  held by the recall is then granted `E` under a read-only tag by the
+  `coh_deny_timing` fault, and its write-back is dropped. Both tests also
+  write the next tag word while the recall of the last one still runs (up to
+  64 home turns of the domain, 2,560 cycles for domain 3), which the
+  specification refuses with PSLVERR until `RECALL_STATUS.tag` reads 0. With
+  the denial fixed in a local build, both tests first failed on that refusal.
+  While a recall runs, a held coherent read at the head of its domain's local
+  or remote read queue also holds up the reads behind it in that queue.
+  Because the region recall is not built, an arm whose shadow changes a
+  coherent region of this home is always refused (reason 6).
 - Tables are shadowed and switched at an agreed epoch (`doc/interface.rst`,
   "Reconfiguration at epochs"), except the label table: its shadow registers
   are accepted and ignored, and `SWITCH_STATUS.busy` covers only the switch
