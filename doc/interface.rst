@@ -852,7 +852,7 @@ the old tag is checked against the old tag.
    * - Last line start, n pages recalled
      - In the domain's (64n + r)-th home turn counted from the first offer, where r is the number of offers refused or given to a peer evict (r is 0 when the domain has no other coherent traffic)
    * - New word written
-     - In the first configuration cycle at least 4 cycles after the last line start in which no transaction of the recall is open
+     - In the first configuration cycle that is at least 3 cycles after the last transaction of the recall has closed and at least 7 cycles after the last line start
    * - ``RECALL_STATUS.tag`` and the holds end
      - The cycle after the new word is written
 

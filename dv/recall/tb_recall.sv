@@ -163,6 +163,7 @@ module tb_recall;
   line_offset_t seen[$];
   longint unsigned start_cycle;
   longint unsigned first_offer;
+  longint unsigned last_start;
   longint unsigned apply_cycle;
   int refusals;
 
@@ -170,7 +171,10 @@ module tb_recall;
     if (rst_n && offer_valid) begin
       if (frame_cycle % 4 != 2) fail($sformatf("offer in turn cycle %0d", frame_cycle % 4));
       if (first_offer == 0) first_offer = cycle;
-      if (offer_started) seen.push_back(offer_line);
+      if (offer_started) begin
+        seen.push_back(offer_line);
+        last_start = cycle;
+      end
       else refusals++;
     end
     if (rst_n && apply_done) apply_cycle = cycle;
@@ -227,6 +231,9 @@ module tb_recall;
         fail($sformatf("%s: line start %0d is %06h, expected %06h", name, i, seen[i], expected[i]));
     if (first_offer != 0 && first_offer < start_cycle + 11)
       fail($sformatf("%s: first offer %0d cycles after the start", name, first_offer - start_cycle));
+    if (mask != '0 && apply_cycle < last_start + 7)
+      fail($sformatf("%s: word written %0d cycles after the last start", name,
+                     apply_cycle - last_start));
     if (mask == '0 && apply_cycle < start_cycle + 11)
       fail($sformatf("%s: word written %0d cycles after the start", name, apply_cycle - start_cycle));
     $display("%s: %0d pages, %0d line starts, %0d refused, %0d cycles", name, $countones(mask),
