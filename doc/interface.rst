@@ -824,8 +824,9 @@ evict of the domain waits for the same cycle, the evict and the recall take
 the cycle in turn.
 
 Once every page's last line has started and every transaction of the recall
-has closed, the new word is written into the tag store in the next
-configuration cycle (turn cycle 3, or any cycle while the calendar is held).
+has closed, the new word is written into the tag store in a configuration
+cycle (turn cycle 3, or any cycle while the calendar is held), as the table
+below gives.
 Checks that start after that cycle use the new tags, and ``RECALL_STATUS.tag``
 reads 0 from the cycle after the write. All eight pages of a coherent word
 take their new tags at this point, including pages that were not recalled.
