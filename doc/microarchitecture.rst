@@ -370,6 +370,11 @@ the receiver never pushes back.
 ``RECOVERED``. ``lc_home`` sends its grants, errors, done packets, snoops, probes and
 ``ANSWER_WRITTEN`` as transmit producer 1, and ``lc_trk`` sends the rest as producer 0.
 
+The home has four places per domain for orphaned write-backs
+(``SfOrphanHolds``). It fills them in arrival order, does not read the
+tracker field of ``ORPHAN_WB`` and sends nothing back, so the port must send
+at most four ``ORPHAN_WB`` of a domain after one home die reset.
+
 Semaphores
 ----------
 

@@ -30,6 +30,8 @@ rtl/lc_home_remote.sv
 rtl/lc_home_rdbuf.sv
 rtl/lc_home_wrpath.sv
 rtl/lc_home_rsp.sv
+rtl/lc_home_recover.sv
+rtl/lc_home_orphan.sv
 rtl/lc_home_coh.sv
 rtl/lc_home.sv
 rtl/lc_label.sv

@@ -490,6 +490,7 @@ module lc_bridge
       .time_i             (time_now),
       .tables_i           (tables),
       .session_reset_i    (session_reset),
+      .peer_fresh_i       (link_status.peer_fresh),
       .init_done_i        (init_done),
       .req_valid_i        (trk_home_req_valid),
       .req_i              (trk_home_req),

@@ -32,6 +32,7 @@ module lc_home
     input lc_time_t   time_i,
     input lc_tables_t tables_i,
     input logic       session_reset_i,
+    input logic       peer_fresh_i,
     input logic       init_done_i,
 
     // Local requests and responses, lc_trk
@@ -277,6 +278,7 @@ module lc_home
       .write_head_o      (remote_write_head),
       .write_pop_i       (remote_write_pop),
       .write_pop_domain_i(write_prep_domain_q),
+      .write_tracker_i   (write_prep_head_q.tracker),
       .line_read_i       (remote_line_read),
       .line_tracker_i    (write_prep_head_q.tracker),
       .line_o            (remote_line)
@@ -546,7 +548,8 @@ module lc_home
     check_drop_q <= {check_drop_q[LabelLatency-2:0], write_start && coh_write_drop};
     check_retry_q <= {check_retry_q[LabelLatency-2:0], read_start && read_prep_retry_q};
     check_dirty_q <= {
-      check_dirty_q[LabelLatency-2:0], write_start && (write_prep_kind_q == LC_HOME_WR_DIRTY)
+      check_dirty_q[LabelLatency-2:0],
+      write_start && (write_prep_kind_q inside {LC_HOME_WR_DIRTY, LC_HOME_WR_ORPHAN})
     };
     check_domain_q <= {check_domain_q[LabelLatency-2:0], label_req_o.domain};
     check_remote_q <= {
@@ -736,6 +739,7 @@ module lc_home
       .time_i                 (time_i),
       .tables_i               (tables_i),
       .session_reset_i        (session_reset_i),
+      .peer_fresh_i           (peer_fresh_i),
       .dropped_o              (coh_dropped),
       .offer_i                (coh_offer),
       .offer_domain_i         (read_prep_domain_q),

@@ -44,6 +44,7 @@ module lc_home_coh
     input lc_time_t time_i,
     input lc_tables_t tables_i,
     input logic session_reset_i,
+    input logic peer_fresh_i,
     output logic [(1 << IdWidth)-1:0] dropped_o,
 
     // Coherent read offered in a read cycle, started in the same cycle
@@ -136,6 +137,10 @@ module lc_home_coh
   localparam int unsigned AnswerLines = MaxDomains * SfEntries;
   localparam int unsigned LocalLines = MaxDomains * LocalWriteBackSlots;
   localparam int unsigned LocalHoldBase = 128;
+  localparam int unsigned OrphanHoldBase = LocalHoldBase + MaxDomains * LocalWriteBackSlots;
+  localparam int unsigned OrphanSlots = lc_sf_pkg::SfOrphanHolds;
+  localparam int unsigned OrphanLines = MaxDomains * OrphanSlots;
+  localparam int unsigned OrphanSlotWidth = $clog2(OrphanSlots);
   localparam int unsigned NoMemoryCycle = 2;
   localparam int unsigned EventPorts = 9;
   localparam int unsigned MergeDepth = 4;
@@ -145,6 +150,8 @@ module lc_home_coh
   typedef logic [$clog2(AnswerLines)-1:0] answer_addr_t;
   typedef logic [$clog2(LocalLines)-1:0] local_addr_t;
   typedef logic [TrackerIndexWidth-1:0] tracker_index_t;
+  typedef logic [OrphanSlotWidth-1:0] orphan_slot_t;
+  typedef logic [$clog2(OrphanLines)-1:0] orphan_addr_t;
 
   // A snoop miss that took a held write-back, waiting to write the answer store
   typedef struct packed {
@@ -212,11 +219,26 @@ module lc_home_coh
   logic rx_domain_ok;
   logic rx_evict;
   logic rx_write_back;
+  logic rx_orphan;
 
   assign rx_body = lc_req_body_t'(rx_pkt_i.pkt.body);
   assign rx_domain_ok = {1'b0, rx_pkt_i.domain} < (DomainWidth + 1)'(NumDomains);
   assign rx_evict = rx_valid_i && rx_domain_ok && (rx_pkt_i.pkt.opcode == LC_OP_EVICT);
   assign rx_write_back = rx_valid_i && rx_domain_ok && (rx_pkt_i.pkt.opcode == LC_OP_WRITE_BACK);
+  assign rx_orphan = rx_valid_i && rx_domain_ok && (rx_pkt_i.pkt.opcode == LC_OP_ORPHAN_WB);
+
+  // Releases of a reset peer start as local ones, without the filter, so
+  // they finish before the new peer can reuse their tracker numbers
+  logic [NumTrackers-1:0] peer_held_q;
+  logic [NumTrackers-1:0] old_peer_q;
+
+  // Recovery mode and the snoops lost with a reset peer
+  logic peer_reset;
+  logic sweep_start;
+  logic [MaxDomains-1:0] recovery;
+  logic lost_miss;
+  domain_t lost_miss_domain;
+  htn_t lost_miss_htn;
 
   // Peer evicts wait per domain for turn cycle 2
   domain_t owner;
@@ -298,10 +320,15 @@ module lc_home_coh
         sf_req.source = (write_kind_i == LC_HOME_WR_PEER_WB) ? lc_sf_pkg::LC_SF_SRC_PEER :
             lc_sf_pkg::LC_SF_SRC_LOCAL;
       end
+      if (write_kind_i == LC_HOME_WR_ORPHAN) sf_req.source = lc_sf_pkg::LC_SF_SRC_ORPHAN;
+      if ((write_kind_i == LC_HOME_WR_PEER_WB) && old_peer_q[tracker_index_t'(write_head_i.tracker)]) begin
+        sf_req.source = lc_sf_pkg::LC_SF_SRC_LOCAL;
+      end
     end else if (evict_offer) begin
       sf_req.domain = owner;
       sf_req.op = lc_sf_pkg::LC_SF_OP_EVICT;
-      sf_req.source = lc_sf_pkg::LC_SF_SRC_PEER;
+      sf_req.source = old_peer_q[tracker_index_t'(evict_head[owner])] ? lc_sf_pkg::LC_SF_SRC_LOCAL :
+          lc_sf_pkg::LC_SF_SRC_PEER;
       sf_req.line = evict_line_q[tracker_index_t'(evict_head[owner])];
       sf_req.id = {1'b1, evict_head[owner]};
     end else begin
@@ -325,9 +352,9 @@ module lc_home_coh
       .rst_ni         (rst_ni),
       .time_i         (time_i),
       .tables_i       (tables_i),
-      .recovery_i     ('0),
+      .recovery_i     (recovery),
       .init_done_o    (sf_init_done),
-      .sweep_start_i  ('0),
+      .sweep_start_i  ({MaxDomains{sweep_start}}),
       .sweep_busy_o   (sweep_busy),
       .req_valid_i    (offer_i || write_offer_i || evict_offer),
       .req_i          (sf_req),
@@ -421,14 +448,20 @@ module lc_home_coh
   assign local_answer_htn = htn_t'(home_snp_rsp_i.htn);
   assign local_answer_dirty = local_answer && (home_snp_rsp_i.answer == LC_ANSWER_DIRTY);
 
+  // A snoop lost with a reset peer is answered as a miss in a cycle without
+  // a peer answer from the link
+  logic rx_answer;
+
   assign peer_answer_body = lc_answer_body_t'(rx_pkt_i.pkt.body);
-  assign peer_answer = rx_valid_i && rx_domain_ok &&
+  assign rx_answer = rx_valid_i && rx_domain_ok &&
       (rx_pkt_i.pkt.opcode inside {LC_OP_SNP_RSP, LC_OP_SNP_RSP_DAT, LC_OP_PROBE_RSP});
-  assign peer_answer_domain = rx_pkt_i.domain;
-  assign peer_answer_htn = htn_t'(rx_pkt_i.pkt.tracker);
-  assign peer_answer_dirty = peer_answer && (rx_pkt_i.pkt.opcode == LC_OP_SNP_RSP_DAT);
-  assign peer_answer_miss = peer_answer && (rx_pkt_i.pkt.opcode == LC_OP_SNP_RSP) &&
-      (peer_answer_body.answer == LC_ANSWER_MISS);
+  assign peer_answer = rx_answer || lost_miss;
+  assign peer_answer_domain = rx_answer ? rx_pkt_i.domain : lost_miss_domain;
+  assign peer_answer_htn = rx_answer ? htn_t'(rx_pkt_i.pkt.tracker) : lost_miss_htn;
+  assign peer_answer_dirty = rx_answer && (rx_pkt_i.pkt.opcode == LC_OP_SNP_RSP_DAT);
+  assign peer_answer_miss = (lost_miss && !entries[lost_miss_domain][lost_miss_htn].denied) ||
+      (rx_answer && (rx_pkt_i.pkt.opcode == LC_OP_SNP_RSP) &&
+       (peer_answer_body.answer == LC_ANSWER_MISS));
 
   // A miss that meets a held write-back of its line takes the write-back's data
   // as a dirty answer. A local snoop can only meet a local write-back and a
@@ -449,8 +482,25 @@ module lc_home_coh
   assign peer_merge = peer_answer_miss && query[1].hold_hit &&
       (int'(query[1].hold_slot) < NumTrackers) &&
       held_write_back_q[tracker_index_t'(merge_peer_tracker)];
+
+  // A held orphaned write-back is taken on a clean answer as well, because the
+  // peer's S copy behind a kept answer answers clean. A dirty answer is newer
+  // and the orphan is then dropped.
+  logic orphan_hit;
+  logic orphan_take;
+  logic orphan_answer;
+  orphan_addr_t merge_orphan_addr;
+
+  assign orphan_answer = peer_answer_miss ||
+      (rx_answer && (rx_pkt_i.pkt.opcode inside {LC_OP_SNP_RSP, LC_OP_SNP_RSP_DAT}));
+  assign orphan_hit = orphan_answer && query[1].hold_hit &&
+      (int'(query[1].hold_slot) >= OrphanHoldBase) &&
+      (int'(query[1].hold_slot) < OrphanHoldBase + OrphanLines);
+  assign orphan_take = orphan_hit && !peer_answer_dirty;
+  assign merge_orphan_addr = orphan_addr_t'(int'(query[1].hold_slot) - OrphanHoldBase);
+
   assign local_direct = local_answer && !local_merge;
-  assign peer_direct = peer_answer && !peer_merge;
+  assign peer_direct = peer_answer && !peer_merge && !orphan_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -465,20 +515,27 @@ module lc_home_coh
   // answer store's write port is free
   logic local_merge_q;
   logic peer_merge_q;
+  logic orphan_take_q;
   domain_t local_merge_domain_q;
   domain_t peer_merge_domain_q;
   htn_t local_merge_htn_q;
   htn_t peer_merge_htn_q;
   line_data_t local_merge_line;
   line_data_t peer_merge_line;
+  line_data_t orphan_merge_line;
+  line_data_t peer_merge_data;
+
+  assign peer_merge_data = orphan_take_q ? orphan_merge_line : peer_merge_line;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       local_merge_q <= 1'b0;
       peer_merge_q  <= 1'b0;
+      orphan_take_q <= 1'b0;
     end else begin
       local_merge_q <= local_merge;
       peer_merge_q  <= peer_merge;
+      orphan_take_q <= orphan_take;
     end
   end
 
@@ -533,8 +590,8 @@ module lc_home_coh
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .push_i     (peer_merge_q),
-      .push_data_i({peer_merge_domain_q, peer_merge_htn_q, peer_merge_line}),
+      .push_i     (peer_merge_q || orphan_take_q),
+      .push_data_i({peer_merge_domain_q, peer_merge_htn_q, peer_merge_data}),
       .pop_i      (peer_merge_pop),
       .head_o     (peer_merge_head),
       .empty_o    (merge_empty[1]),
@@ -543,6 +600,41 @@ module lc_home_coh
 
   assign local_merge_ready = !merge_empty[0];
   assign peer_merge_ready  = !merge_empty[1];
+
+  // Recovery mode and stand-in misses
+  logic [MaxDomains-1:0][SfEntries-1:0] peer_snoop_flags;
+  logic answer_busy;
+
+  always_comb begin
+    for (int d = 0; d < MaxDomains; d++) begin
+      for (int e = 0; e < SfEntries; e++) peer_snoop_flags[d][e] = entries[d][e].peer_snoop;
+    end
+  end
+
+  assign answer_busy = rx_answer || peer_merge_q || orphan_take_q || peer_merge_ready;
+
+  lc_home_recover #(
+      .Cfg     (Cfg),
+      .rx_pkt_t(rx_pkt_t)
+  ) u_recover (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .session_reset_i    (session_reset_i),
+      .peer_fresh_i       (peer_fresh_i),
+      .rx_valid_i         (rx_valid_i),
+      .rx_pkt_i           (rx_pkt_i),
+      .peer_reset_o       (peer_reset),
+      .sweep_start_o      (sweep_start),
+      .recovery_o         (recovery),
+      .peer_snoop_i       (peer_snoop_flags),
+      .snoop_sent_i       (act_peer_snoop),
+      .snoop_sent_domain_i(act.domain),
+      .snoop_sent_htn_i   (act.victim ? act.victim_htn : act.htn),
+      .answer_busy_i      (answer_busy),
+      .miss_valid_o       (lost_miss),
+      .miss_domain_o      (lost_miss_domain),
+      .miss_htn_o         (lost_miss_htn)
+  );
 
   // Snoops outstanding per domain, counted from issue to answer
   logic [NumDomains-1:0][LocalCountWidth-1:0] local_count_q;
@@ -697,6 +789,52 @@ module lc_home_coh
       .rdata_o(local_merge_line)
   );
 
+  // Orphaned write-backs
+  orphan_addr_t orphan_in_addr;
+  orphan_addr_t orphan_write_addr;
+  orphan_addr_t orphan_done_addr;
+  logic [NumDomains-1:0] orphan_waiting;
+  orphan_slot_t [NumDomains-1:0] orphan_head_place;
+  line_offset_t [NumDomains-1:0] orphan_head_line;
+  logic orphan_start;
+  logic orphan_done;
+  logic orphan_taken;
+  htn_t orphan_done_htn;
+  line_data_t orphan_line;
+
+  assign orphan_write_addr = {write_domain_i, write_head_i.tracker[OrphanSlotWidth-1:0]};
+  assign orphan_done_addr = {write_done_domain_i, write_done_i.tracker[OrphanSlotWidth-1:0]};
+  assign orphan_start = write_offer_i && sf_start.started && (write_kind_i == LC_HOME_WR_ORPHAN);
+  assign orphan_done = write_done_valid_i && (write_done_kind_i == LC_HOME_WR_ORPHAN);
+
+  lc_home_orphan #(
+      .Cfg(Cfg)
+  ) u_orphan (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .arrive_i       (rx_orphan),
+      .arrive_domain_i(rx_pkt_i.domain),
+      .arrive_line_i  (rx_body.line),
+      .arrive_data_i  (rx_pkt_i.data),
+      .arrive_addr_o  (orphan_in_addr),
+      .waiting_o      (orphan_waiting),
+      .head_place_o   (orphan_head_place),
+      .head_line_o    (orphan_head_line),
+      .read_i         (write_offer_i),
+      .read_addr_i    (orphan_write_addr),
+      .read_line_o    (orphan_line),
+      .read_taken_o   (orphan_taken),
+      .start_i        (orphan_start),
+      .start_htn_i    (sf_start.htn),
+      .done_i         (orphan_done),
+      .done_addr_i    (orphan_done_addr),
+      .done_htn_o     (orphan_done_htn),
+      .hit_i          (orphan_hit),
+      .take_i         (orphan_take),
+      .hit_addr_i     (merge_orphan_addr),
+      .take_line_o    (orphan_merge_line)
+  );
+
   // A merged write-back still goes through the write path to release its
   // hold and return its number, but with every strobe low
   logic [MaxDomains-1:0][LocalWriteBackSlots-1:0] local_merged_q;
@@ -710,10 +848,12 @@ module lc_home_coh
     if (write_kind_i == LC_HOME_WR_PEER_WB) begin
       write_drop_o = peer_merged_q[tracker_index_t'(write_head_i.tracker)];
     end
+    if (write_kind_i == LC_HOME_WR_ORPHAN) write_drop_o = orphan_taken;
   end
 
   // Write candidates: a dirty write of an open transaction first, then the
-  // oldest local write-back. Peer write-backs come from the remote lists.
+  // oldest orphaned write-back, then the oldest local write-back. Peer
+  // write-backs come from the remote lists.
   for (genvar d = 0; d < NumDomains; d++) begin : g_write_candidate
     logic dirty_any;
     htn_t dirty_htn;
@@ -729,8 +869,15 @@ module lc_home_coh
       end
     end
 
-    assign write_valid_o[d] = dirty_any || local_wb_valid[d];
-    assign write_kind_o[d]  = dirty_any ? LC_HOME_WR_DIRTY : LC_HOME_WR_LOCAL_WB;
+    logic orphan_any;
+
+    assign orphan_any = orphan_waiting[d];
+    assign write_valid_o[d] = dirty_any || orphan_any || local_wb_valid[d];
+    always_comb begin
+      if (dirty_any) write_kind_o[d] = LC_HOME_WR_DIRTY;
+      else if (orphan_any) write_kind_o[d] = LC_HOME_WR_ORPHAN;
+      else write_kind_o[d] = LC_HOME_WR_LOCAL_WB;
+    end
     always_comb begin
       write_head_o[d] = '0;
       write_head_o[d].coh = 1'b1;
@@ -738,6 +885,9 @@ module lc_home_coh
       if (dirty_any) begin
         write_head_o[d].tracker = tracker_t'(dirty_htn);
         write_head_o[d].line = entries[d][dirty_htn].line;
+      end else if (orphan_any) begin
+        write_head_o[d].tracker = tracker_t'(orphan_head_place[d]);
+        write_head_o[d].line = orphan_head_line[d];
       end else begin
         write_head_o[d].tracker = tracker_t'(local_wb_head[d].slot);
         write_head_o[d].line = local_wb_head[d].line;
@@ -762,6 +912,7 @@ module lc_home_coh
     if (write_kind_q == LC_HOME_WR_DIRTY) begin
       write_line_o[LineWidth-1:0] = write_from_peer_q ? peer_answer_line[1] : local_answer_line[1];
     end
+    if (write_kind_q == LC_HOME_WR_ORPHAN) write_line_o[LineWidth-1:0] = orphan_line;
   end
 
   // Table entry of each started write-back
@@ -782,8 +933,9 @@ module lc_home_coh
   always_comb begin
     hold_valid = '0;
     holds = '0;
-    hold_valid[0] = rx_evict || rx_write_back;
-    holds[0].slot = hold_slot_t'(rx_pkt_i.pkt.tracker);
+    hold_valid[0] = rx_evict || rx_write_back || rx_orphan;
+    holds[0].slot = rx_orphan ? hold_slot_t'(OrphanHoldBase + int'(orphan_in_addr)) :
+        hold_slot_t'(rx_pkt_i.pkt.tracker);
     holds[0].domain = rx_pkt_i.domain;
     holds[0].line = rx_body.line;
     hold_valid[1] = local_wb_ok;
@@ -807,6 +959,7 @@ module lc_home_coh
     unique case (write_done_kind_i)
       LC_HOME_WR_PEER_WB: write_done_htn = peer_wb_htn_q[tracker_index_t'(write_done_i.tracker)];
       LC_HOME_WR_LOCAL_WB: write_done_htn = local_wb_htn_q[write_done_domain_i][done_slot];
+      LC_HOME_WR_ORPHAN: write_done_htn = orphan_done_htn;
       default: write_done_htn = htn_t'(write_done_i.tracker);
     endcase
   end
@@ -814,9 +967,10 @@ module lc_home_coh
   always_comb begin
     release_valid = '0;
     release_slots = '0;
-    release_valid[0] = peer_wb_done || local_wb_done;
+    release_valid[0] = peer_wb_done || local_wb_done || orphan_done;
     release_slots[0] = peer_wb_done ? hold_slot_t'(write_done_i.tracker) :
         local_hold(write_done_domain_i, done_slot);
+    if (orphan_done) release_slots[0] = hold_slot_t'(OrphanHoldBase + int'(orphan_done_addr));
     release_valid[1] = act_evict;
     release_slots[1] = hold_slot_t'(act.id[TrackerWidth-1:0]);
   end
@@ -843,6 +997,60 @@ module lc_home_coh
   logic answer_written;
   assign answer_written = dirty_done && entries[write_done_domain_i][write_done_htn].answer_buffer;
 
+  // Write-backs and evicts of a reset peer still finish, but their numbers
+  // are not returned to the new peer
+  tracker_index_t evict_done_index;
+
+  assign evict_done_index = tracker_index_t'(act.id[TrackerWidth-1:0]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peer_held_q <= '0;
+      old_peer_q  <= '0;
+    end else begin
+      if (peer_reset) old_peer_q <= peer_held_q;
+      if (rx_write_back || rx_evict) peer_held_q[tracker_index_t'(rx_pkt_i.pkt.tracker)] <= 1'b1;
+      if (peer_wb_done) begin
+        peer_held_q[tracker_index_t'(write_done_i.tracker)] <= 1'b0;
+        old_peer_q[tracker_index_t'(write_done_i.tracker)]  <= 1'b0;
+      end
+      if (act_evict) begin
+        peer_held_q[evict_done_index] <= 1'b0;
+        old_peer_q[evict_done_index]  <= 1'b0;
+      end
+    end
+  end
+
+  // Answers written for the old peer are dropped from the queue after a peer
+  // reset, one per cycle, and still close their entries
+  logic [NumDomains-1:0] written_flush_q;
+  logic [NumDomains-1:0] written_waiting;
+  logic [NumDomains-1:0] written_drain;
+  logic written_tx_pop;
+
+  assign written_tx_pop = |(tx_pop_i[NumDomains-1:0] & written_waiting & ~written_flush_q);
+
+  always_comb begin
+    written_drain = '0;
+    for (int d = NumDomains - 1; d >= 0; d--) begin
+      if (written_flush_q[d] && written_waiting[d] && !written_tx_pop) begin
+        written_drain = '0;
+        written_drain[d] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_flush_q <= '0;
+    end else begin
+      for (int d = 0; d < NumDomains; d++) begin
+        if (peer_reset) written_flush_q[d] <= 1'b1;
+        else if (!written_waiting[d]) written_flush_q[d] <= 1'b0;
+      end
+    end
+  end
+
   // Coherent packets per domain: answers written first, then snoops, then
   // done packets with up to two returned tracker numbers (one from a
   // write-back, one from an evict, which can come back in the same cycle)
@@ -867,10 +1075,12 @@ module lc_home_coh
     logic [3:0] unused_full;
     lc_grant_body_t done_body;
 
-    assign snoop_push = act_peer_snoop && (act.domain == domain_t'(d));
+    assign snoop_push = act_peer_snoop && (act.domain == domain_t'(d)) && !peer_reset;
     assign written_push = answer_written && (write_done_domain_i == domain_t'(d));
-    assign wb_return_push = peer_wb_done && (write_done_domain_i == domain_t'(d));
-    assign evict_return_push = act_evict && (act.domain == domain_t'(d));
+    assign wb_return_push = peer_wb_done && (write_done_domain_i == domain_t'(d)) &&
+        !old_peer_q[tracker_index_t'(write_done_i.tracker)] && !peer_reset;
+    assign evict_return_push = act_evict && (act.domain == domain_t'(d)) &&
+        !old_peer_q[evict_done_index] && !peer_reset;
 
     lc_home_fifo #(
         .Width(PacketWidth),
@@ -878,7 +1088,7 @@ module lc_home_coh
     ) u_snoop_queue (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .flush_i    (1'b0),
+        .flush_i    (peer_reset),
         .push_i     (snoop_push),
         .push_data_i(peer_snoop),
         .pop_i      (snoop_pop),
@@ -908,7 +1118,7 @@ module lc_home_coh
     ) u_wb_return_queue (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .flush_i    (1'b0),
+        .flush_i    (peer_reset),
         .push_i     (wb_return_push),
         .push_data_i(write_done_i.tracker),
         .pop_i      (done_pop && !wb_return_empty),
@@ -923,7 +1133,7 @@ module lc_home_coh
     ) u_evict_return_queue (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .flush_i    (1'b0),
+        .flush_i    (peer_reset),
         .push_i     (evict_return_push),
         .push_data_i(act.id[TrackerWidth-1:0]),
         .pop_i      (done_pop && !evict_return_empty),
@@ -932,10 +1142,14 @@ module lc_home_coh
         .full_o     (unused_full[3])
     );
 
-    assign written_pop[d] = tx_pop_i[d] && !written_empty;
+    logic written_offered;
+
+    assign written_waiting[d] = !written_empty;
+    assign written_offered = !written_empty && !written_flush_q[d];
+    assign written_pop[d] = written_flush_q[d] ? written_drain[d] : (tx_pop_i[d] && !written_empty);
     assign written_sent[d] = written_pop[d];
-    assign snoop_pop = tx_pop_i[d] && written_empty && !snoop_empty;
-    assign done_pop = tx_pop_i[d] && written_empty && snoop_empty;
+    assign snoop_pop = tx_pop_i[d] && !written_offered && !snoop_empty;
+    assign done_pop = tx_pop_i[d] && !written_offered && snoop_empty;
 
     always_comb begin
       done_body = '0;
@@ -943,13 +1157,13 @@ module lc_home_coh
       if (!evict_return_empty) done_body.returned[1] = '{valid: 1'b1, tracker: evict_return_head};
     end
 
-    assign tx_ready_o[d] = !written_empty || !snoop_empty || !wb_return_empty ||
+    assign tx_ready_o[d] = written_offered || !snoop_empty || !wb_return_empty ||
         !evict_return_empty;
 
     always_comb begin
       tx_pkt_o[d] = '0;
       tx_pkt_o[d].domain = domain_t'(d);
-      if (!written_empty) begin
+      if (written_offered) begin
         tx_pkt_o[d].pkt.opcode  = LC_OP_ANSWER_WRITTEN;
         tx_pkt_o[d].pkt.tracker = tracker_t'(written_htn[d]);
       end else if (!snoop_empty) begin
@@ -1377,7 +1591,8 @@ module lc_home_coh
   else $error("lc_home_coh: merged local answers overflow their queue");
 
   a_peer_merge_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) peer_merge_q |-> !merge_full[1])
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      peer_merge_q || orphan_take_q |-> !merge_full[1])
   else $error("lc_home_coh: merged peer answers overflow their queue");
 
   a_local_merge_once :
@@ -1399,13 +1614,14 @@ module lc_home_coh
 
   a_peer_miss_hold_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      peer_answer_miss && query[1].hold_hit |-> int'(query[1].hold_slot) < NumTrackers)
+      peer_answer_miss && query[1].hold_hit |-> int'(query[1].hold_slot) < NumTrackers ||
+          orphan_hit)
   else $error("lc_home_coh: a peer miss meets a hold this home does not merge");
 
-  a_no_recovery :
+  a_old_peer_number_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rx_valid_i |-> !(rx_pkt_i.pkt.opcode inside {LC_OP_ORPHAN_WB, LC_OP_RECOVERED}))
-  else $error("lc_home_coh: orphaned write-backs and recovery are not handled");
+      rx_write_back || rx_evict |-> !old_peer_q[tracker_index_t'(rx_pkt_i.pkt.tracker)])
+  else $error("lc_home_coh: a new peer reuses the number of a release still held from the old");
 
   a_retry_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sf_cancel_valid |-> !retry_full)

@@ -31,13 +31,15 @@ package lc_home_pkg;
     logic      modified;
   } lc_home_done_t;
 
-  // Memory writes: plain writes and the three coherent kinds. The tracker
-  // field of a coherent write names its local write line or table entry.
-  typedef enum logic [1:0] {
-    LC_HOME_WR_PLAIN    = 2'd0,
-    LC_HOME_WR_PEER_WB  = 2'd1,
-    LC_HOME_WR_LOCAL_WB = 2'd2,
-    LC_HOME_WR_DIRTY    = 2'd3
+  // Memory writes: plain writes and the four coherent kinds. The tracker
+  // field of a coherent write names its local write line, orphan buffer or
+  // table entry.
+  typedef enum logic [2:0] {
+    LC_HOME_WR_PLAIN    = 3'd0,
+    LC_HOME_WR_PEER_WB  = 3'd1,
+    LC_HOME_WR_LOCAL_WB = 3'd2,
+    LC_HOME_WR_DIRTY    = 3'd3,
+    LC_HOME_WR_ORPHAN   = 3'd4
   } lc_home_wr_kind_e;
 
   // Write queue entries, byte mask above the line

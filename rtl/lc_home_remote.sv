@@ -1,8 +1,10 @@
 // Home entries for requests from the peer
 //
 // A request from the link is stored in the entry of its tracker number and
-// linked onto one of its domain's two lists, reads or writes, in arrival
-// order. The lists share one next-pointer array because a tracker number is
+// linked onto one of its domain's lists, reads, writes or coherent
+// write-backs, in arrival order. A new session empties the first two, while
+// write-backs stay because the peer keeps their numbers until the home
+// returns them. The lists share one next-pointer array because a tracker number is
 // on at most one list. Each list keeps its head in registers, refilled
 // through a single lookup port since at most one list is popped per cycle.
 // Write lines and masks go to a RAM indexed by tracker number.
@@ -36,6 +38,7 @@ module lc_home_remote
     output lc_home_head_t [NumDomains-1:0] write_head_o,
     input  logic                           write_pop_i,
     input  domain_t                        write_pop_domain_i,
+    input  tracker_t                       write_tracker_i,
 
     // Write line read-out, data valid in the next cycle only
     input  logic                           line_read_i,
@@ -44,12 +47,21 @@ module lc_home_remote
 );
 
   localparam int unsigned TrackerIndexWidth = (NumTrackers > 1) ? $clog2(NumTrackers) : 1;
-  localparam int unsigned NumLists = 2 * NumDomains;
+  localparam int unsigned ListsPerDomain = 4;
+  localparam int unsigned NumLists = ListsPerDomain * NumDomains;
   localparam int unsigned ListIndexWidth = $clog2(NumLists);
+  localparam int unsigned DomainIndexWidth = ListIndexWidth - 2;
+  localparam int unsigned ReadList = 0;
+  localparam int unsigned WriteList = 1;
+  localparam int unsigned WriteBackList = 3;
   localparam int unsigned CountWidth = $clog2(NumTrackers + 1);
   localparam int unsigned HeaderWidth = LineOffsetWidth + PartIdWidth + 3;
 
   typedef logic [TrackerIndexWidth-1:0] index_t;
+
+  function automatic logic kept(input logic [ListIndexWidth-1:0] list);
+    return int'(list) % ListsPerDomain == WriteBackList;
+  endfunction
   typedef logic [HeaderWidth-1:0] header_t;
 
   // Arrival decode
@@ -91,7 +103,10 @@ module lc_home_remote
       default: arrive_op = LC_COH_RD_SHARED;
     endcase
   end
-  assign arrive_list = {rx_pkt_i.domain[ListIndexWidth-2:0], arrive_write};
+  assign arrive_list = {
+    rx_pkt_i.domain[DomainIndexWidth-1:0],
+    arrive_write_back ? 2'(WriteBackList) : (arrive_write ? 2'(WriteList) : 2'(ReadList))
+  };
 
   lc_home_head_t arrive_head;
   always_comb begin
@@ -110,9 +125,9 @@ module lc_home_remote
   tracker_t [NumDomains-1:0] mask_tracker_q;
   line_mask_t [NumDomains-1:0] mask_q;
   line_mask_t arrive_mask_bits;
-  logic [ListIndexWidth-2:0] rx_domain_index;
+  logic [DomainIndexWidth-1:0] rx_domain_index;
 
-  assign rx_domain_index = rx_pkt_i.domain[ListIndexWidth-2:0];
+  assign rx_domain_index = rx_pkt_i.domain[DomainIndexWidth-1:0];
   assign arrive_mask_bits = (!arrive_write_back && mask_valid_q[rx_domain_index] &&
                              (mask_tracker_q[rx_domain_index] == rx_pkt_i.pkt.tracker)) ?
       mask_q[rx_domain_index] : '1;
@@ -143,6 +158,7 @@ module lc_home_remote
   lc_coh_op_e op_q[NumTrackers];
   index_t next_q[NumTrackers];
   logic [NumTrackers-1:0] queued_q;
+  logic [NumTrackers-1:0] write_back_q;
 
   // Lists
   logic pop;
@@ -157,8 +173,16 @@ module lc_home_remote
   logic tail_link;
 
   assign pop = read_pop_i || write_pop_i;
-  assign pop_list = read_pop_i ? {read_pop_domain_i[ListIndexWidth-2:0], 1'b0} :
-                                 {write_pop_domain_i[ListIndexWidth-2:0], 1'b1};
+  logic [ListIndexWidth-1:0] write_back_list;
+  logic write_back_pop;
+
+  // A domain's two write heads are told apart by tracker number
+  assign write_back_list = {write_pop_domain_i[DomainIndexWidth-1:0], 2'(WriteBackList)};
+  assign write_back_pop = (count_q[write_back_list] != '0) &&
+      (head_q[write_back_list].tracker == write_tracker_i);
+  assign pop_list = read_pop_i ? {read_pop_domain_i[DomainIndexWidth-1:0], 2'(ReadList)} :
+      (write_back_pop ? write_back_list :
+       {write_pop_domain_i[DomainIndexWidth-1:0], 2'(WriteList)});
   assign pop_index = head_q[pop_list].tracker[TrackerIndexWidth-1:0];
   assign follow_index = next_q[pop_index];
 
@@ -172,7 +196,9 @@ module lc_home_remote
   end
 
   // The arrival links behind the old tail unless its list is empty after this cycle's pop
-  assign tail_link = arrive && !session_reset_i && (count_q[arrive_list] != '0) &&
+  assign tail_link = arrive && !(session_reset_i && !kept(
+      arrive_list
+  )) && (count_q[arrive_list] != '0) &&
       !(pop && (pop_list == arrive_list) && (count_q[arrive_list] == CountWidth'(1)));
 
   logic [NumLists-1:0] list_push;
@@ -183,8 +209,8 @@ module lc_home_remote
     for (int l = 0; l < NumLists; l++) begin
       list_push[l] = arrive && (arrive_list == ListIndexWidth'(l));
       list_pop[l] = pop && (pop_list == ListIndexWidth'(l)) && !session_reset_i;
-      list_empty_after_pop[l] = session_reset_i || (count_q[l] == '0) ||
-          (list_pop[l] && (count_q[l] == CountWidth'(1)));
+      list_empty_after_pop[l] = (session_reset_i && !kept(ListIndexWidth'(l))) ||
+          (count_q[l] == '0) || (list_pop[l] && (count_q[l] == CountWidth'(1)));
     end
   end
 
@@ -193,7 +219,7 @@ module lc_home_remote
       count_q <= '0;
     end else begin
       for (int l = 0; l < NumLists; l++) begin
-        if (session_reset_i) begin
+        if (session_reset_i && !kept(ListIndexWidth'(l))) begin
           count_q[l] <= CountWidth'(list_push[l]);
         end else begin
           count_q[l] <= count_q[l] + CountWidth'(list_push[l]) - CountWidth'(list_pop[l]);
@@ -215,6 +241,7 @@ module lc_home_remote
       coh_q[arrive_index]    <= arrive_coh || arrive_write_back;
       op_q[arrive_index]     <= arrive_op;
     end
+    if (arrive) write_back_q[arrive_index] <= arrive_write_back;
   end
 
   // Queued marks, for the rule that an entry is written only when free
@@ -222,17 +249,21 @@ module lc_home_remote
     if (!rst_ni) begin
       queued_q <= '0;
     end else begin
-      if (session_reset_i) queued_q <= '0;
+      if (session_reset_i) queued_q <= queued_q & write_back_q;
       else if (pop) queued_q[pop_index] <= 1'b0;
       if (arrive) queued_q[arrive_index] <= 1'b1;
     end
   end
 
   for (genvar d = 0; d < NumDomains; d++) begin : g_heads
-    assign read_valid_o[d]  = (count_q[2*d] != '0);
-    assign read_head_o[d]   = head_q[2*d];
-    assign write_valid_o[d] = (count_q[2*d+1] != '0);
-    assign write_head_o[d]  = head_q[2*d+1];
+    localparam int unsigned Base = ListsPerDomain * d;
+
+    assign read_valid_o[d] = (count_q[Base+ReadList] != '0);
+    assign read_head_o[d] = head_q[Base+ReadList];
+    assign write_valid_o[d] = (count_q[Base+WriteList] != '0) ||
+        (count_q[Base+WriteBackList] != '0);
+    assign write_head_o[d] = (count_q[Base+WriteBackList] != '0) ? head_q[Base+WriteBackList] :
+        head_q[Base+WriteList];
   end
 
   // Write line RAM

@@ -179,7 +179,7 @@ module lc_home_wrpath
       stage2_domain_q <= stage1_domain_q;
       stage2_line_q   <= stage1_line_q;
       stage2_prot_q   <= stage1_prot_q;
-      if (stage1_kind_q inside {LC_HOME_WR_LOCAL_WB, LC_HOME_WR_DIRTY}) begin
+      if (stage1_kind_q inside {LC_HOME_WR_LOCAL_WB, LC_HOME_WR_DIRTY, LC_HOME_WR_ORPHAN}) begin
         stage2_entry_q <= coh_line_i;
       end else begin
         stage2_entry_q <= stage1_remote_q ? remote_line_i : local_line_i;

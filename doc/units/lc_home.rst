@@ -12,7 +12,7 @@ after the start, when its label result arrives, so a denied write is sent with
 every strobe low. Finished operations wait in per-domain response queues and
 leave on the rotation channels to ``lc_trk`` and to the transmit queues.
 
-The unit is split into a top level and seven children.
+The unit is split into a top level and nine children.
 
 .. list-table::
    :header-rows: 1
@@ -33,6 +33,10 @@ The unit is split into a top level and seven children.
      - Response queues, reservations, rotation offers
    * - ``lc_home_coh``
      - Coherent part: ``lc_sf``, snoops, coherent writes, response hold-back
+   * - ``lc_home_recover``
+     - Recovery mode, stand-in misses for snoops lost with a reset peer
+   * - ``lc_home_orphan``
+     - Line places of orphaned write-backs
    * - ``lc_home_fifo``
      - Small flop FIFO
 
@@ -54,9 +58,12 @@ protection of its request. A ``WR`` writes its line and mask into a
 ``lc_ram_1r1w`` of 128 x 576 bits at its tracker number. A ``WMASK`` is kept
 per domain until the ``WR`` of the same tracker arrives, and a ``WR`` without
 it is a full line write. Each domain has a list of waiting reads and a list of
-waiting writes, linked through one next-pointer array shared by all lists,
-because a tracker number is on at most one list. The head of every list is
-kept in registers.
+waiting writes, and a third list of coherent write-backs, linked through one
+next-pointer array shared by all lists, because a tracker number is on at
+most one list. The head of every list is kept in registers. The domain's
+write head is the write-back head when that list is not empty, and a pop
+names the tracker number, so it takes the right list even when the head
+changed since the candidate was chosen.
 
 Every write gets an arrival number of its domain (9 bits) when it arrives, a
 remote one on delivery and a local one on transfer. A remote and a local write
@@ -327,6 +334,58 @@ the ``lc_sf`` pipeline, one entry per cycle. Until then no read of the new
 session starts on its tracker number. A cancelled peer read waiting for its
 retry holds no entry and is simply forgotten. Peer write-backs and evicts
 already started finish normally, and coherent writes are never marked stale.
+The write-back lists are not emptied, so a write-back the home has received
+is written and releases its hold in any new session.
+
+Peer die reset
+--------------
+
+A new session with ``peer_fresh_i`` set means the peer die has reset. In that
+cycle we start the clearing sweep of every domain in ``lc_sf``, which also
+cancels the filter writes still in its pipeline and counts every answer
+buffer free, and we empty the domain's queues of snoops and returned tracker
+numbers. The sweep is skipped at the first session after our own reset,
+because the filter can only hold entries of a peer that had a session. Answers written that are still queued are dropped one per cycle and
+close their entries as if sent.
+
+Every peer snoop outstanding in that cycle is marked in ``lc_home_recover``,
+including one leaving stage 3 in that cycle. We answer the marked snoops as
+misses, one per cycle, in cycles with no peer answer from the link and no
+merge in flight. A stand-in miss takes a held write-back of the line like
+any miss, so a local read that snooped the reset peer completes with the
+write-back's data if it arrived, and otherwise with memory data. A mark drops
+as soon as its snoop is no longer outstanding, so an entry reused for a snoop
+of the new peer is never answered here.
+
+Write-backs and evicts of the old peer still finish, but their tracker
+numbers are not returned. They are started with source local, so they skip
+the filter and do not wait for the sweep, which refuses every peer operation
+of the domain. Their remote entries and hold slots are free again within a
+few home turns. The fresh peer cannot reuse a tracker number before its own
+tag sweep of 8,192 cycles has ended, and the assertion
+``a_old_peer_number_free`` reports a reuse while an old release is held.
+
+Recovery
+--------
+
+Every domain of the home is in recovery from reset. It leaves recovery when
+``RECOVERED`` of the domain arrives, or when a session starts with a fresh
+peer, which holds no copies (so after a reset of both dies recovery ends at
+the first session). ``lc_sf`` records in each table entry whether it started
+in recovery, and in recovery a local read or a recall snoops the peer
+whatever the filter shows.
+
+An ``ORPHAN_WB`` is placed in one of four line places of its domain, in
+arrival order, and held in ``lc_sf`` on the orphan hold slot of that place
+(144 + 4d + place). Its tracker field is not used. Each orphan is started in
+turn cycle 1 as a write-back of source orphan, after the domain's dirty
+writes and before its local write-backs, and freed at its B. The packet
+carries no partition ID, so the write ignores its label result like a dirty
+write. A peer answer
+that finds an orphan held on its line takes the orphan's data, as a merge of
+a miss, when the answer is clean or a miss. A dirty answer is newer, so the
+orphan is then written with every strobe low, as is an orphan that was
+taken. Nothing is sent back for an orphan.
 
 Initialization
 --------------
@@ -359,15 +418,12 @@ handled silently.
   ``lc_sf`` decides.
 * Returned tracker numbers riding in grants and errors. They leave only in
   ``COH_DONE`` packets.
-* Sessions (rule 11 of the Coherence document): coherent requests that have
-  not started, and their responses, are flushed by ``session_reset_i`` like
-  plain ones. A peer write-back flushed from the remote write list keeps its
-  hold, so its line stays blocked. The link layer does not resend coherent
-  packets across a new session either.
-* Peer die reset: the home drops nothing, answers no snoop as a miss and does
-  not start the ``lc_sf`` clearing sweep (rule 12).
-* Home die reset recovery: no recovery mode, no ``ORPHAN_WB`` or
-  ``RECOVERED`` handling (rule 13).
+* Sessions after a link-down timeout (rule 11 of the Coherence document):
+  coherent peer reads that have not started, and the responses of started
+  ones, are flushed by ``session_reset_i`` like plain ones. Only write-backs
+  are kept.
+* More than four orphaned write-backs of a domain held at once. The fifth
+  fires ``a_orphan_room``.
 * The page-tag recall (rules 9 and 10), and the recall entries of ``lc_sf``.
 
 Decisions

@@ -39,6 +39,7 @@ module tb_home_coh;
 
   lc_tables_t tables;
   logic session_reset = 1'b0;
+  logic peer_fresh = 1'b0;
   initial tables = lc_default_tables();
 
   // Home
@@ -88,6 +89,7 @@ module tb_home_coh;
       .time_i                 (now),
       .tables_i               (tables),
       .session_reset_i        (session_reset),
+      .peer_fresh_i           (peer_fresh),
       .init_done_i            (cycle > 20),
       .req_valid_i            (req_valid),
       .req_i                  (req),
@@ -586,6 +588,9 @@ module tb_home_coh;
   localparam line_offset_t LineP2 = 22'h009ab;
   localparam line_offset_t LineP3 = 22'h00dab;
   localparam line_offset_t LineP4 = 22'h011ab;
+  localparam line_offset_t LineS = 22'h103bb;
+  localparam line_offset_t LineT = 22'h103cc;
+  localparam line_offset_t LineU = 22'h103dd;
   localparam line_data_t DataT = {16{32'h5a5a_0006}};
   localparam line_data_t DataU = {16{32'h5a5a_0007}};
   localparam line_data_t DataV = {16{32'h5a5a_0001}};
@@ -603,11 +608,34 @@ module tb_home_coh;
     local_wb_valid = 1'b0;
     local_wb = '0;
     read_only_lines[LineC] = 1'b1;
+    read_only_lines[LineT] = 1'b1;
     deny_lines[LineD] = 1'b1;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     // The filter's initialization sweep takes 4,096 cycles
     repeat (4200) @(negedge clk);
+
+    // The home starts in recovery. A local read snoops the peer although the
+    // filter is empty, and an orphaned write-back of the line that arrives
+    // before a clean answer is taken as the data. The read-only requester
+    // gets S, memory is written, and the orphan itself writes nothing.
+    send_local(2'd0, 7'd2, LC_COH_RD_SHARED, LineT);
+    expect_peer_snoop("read in recovery", 2'd0, LC_OP_SNP_INV, LineT, htn);
+    peer_write_back(2'd0, LC_OP_ORPHAN_WB, 7'd0, LineT, DataT);
+    peer_answer(2'd0, htn, LC_OP_SNP_RSP, LC_ANSWER_CLEAN);
+    expect_local("orphan meets a clean answer", 7'd2, LC_RESP_OKAY, LC_MESI_S, DataT);
+    expect_written("orphan meets a clean answer", LineT, DataT);
+    expect_written("orphan after its merge", LineT, DataT);
+    expect_quiet("orphan meets a clean answer");
+
+    // An orphaned write-back on its own is written and answered with nothing
+    peer_write_back(2'd1, LC_OP_ORPHAN_WB, 7'd1, LineU, DataU);
+    expect_written("orphan alone", LineU, DataU);
+    expect_quiet("orphan alone");
+
+    // Recovery done for every domain
+    for (int d = 0; d < 4; d++) send_peer(domain_t'(d), LC_OP_RECOVERED, 7'd0, '0);
+    expect_quiet("recovery done");
 
     // Local read-unique, no peer copy: E with memory data
     send_local(2'd0, 7'd3, LC_COH_RD_UNIQUE, LineA);
@@ -855,6 +883,37 @@ module tb_home_coh;
     peer_answer(2'd0, htn, LC_OP_SNP_RSP, LC_ANSWER_MISS);
     expect_local("line after a session", 7'd16, LC_RESP_OKAY, LC_MESI_E, memory_line(LineQ));
     expect_quiet("line after a session");
+
+    // A peer die reset while a local read-shared waits for its snoop-shared
+    // and the peer's write-back of the line is held. The lost snoop is
+    // answered as a miss that takes the write-back, the write-back finishes
+    // during the clearing sweep, and neither answer written nor the
+    // write-back's number goes to the new peer.
+    peer_request(2'd0, LC_OP_RD_UNIQUE, 7'd50, LineS);
+    expect_grant("owner before the peer reset", 2'd0, 7'd50, LC_RESP_OKAY, LC_GRANT_E, 1'b1,
+                 memory_line(LineS));
+    expect_local_snoop("owner before the peer reset", LC_HOME_SNP_INV, LineS);
+    expect_quiet("owner before the peer reset");
+    send_local(2'd0, 7'd17, LC_COH_RD_SHARED, LineS);
+    expect_peer_snoop("read before the peer reset", 2'd0, LC_OP_SNP_SHARED, LineS, htn);
+    peer_write_back(2'd0, LC_OP_WRITE_BACK, 7'd51, LineS, DataV);
+    repeat (20) @(negedge clk);
+    peer_fresh = 1'b1;
+    session_reset = 1'b1;
+    @(negedge clk);
+    session_reset = 1'b0;
+    peer_fresh = 1'b0;
+    expect_local("read across the peer reset", 7'd17, LC_RESP_OKAY, LC_MESI_S, DataV);
+    expect_written("read across the peer reset", LineS, DataV);
+    expect_written("old write-back during the sweep", LineS, DataV);
+    expect_quiet("read across the peer reset");
+    if (!dut.u_coh.sweep_busy[0]) fail("no clearing sweep after the peer reset");
+    while (dut.u_coh.sweep_busy[0]) @(negedge clk);
+
+    // The filter entry is gone: a local read-unique of the line snoops nothing
+    send_local(2'd0, 7'd18, LC_COH_RD_UNIQUE, LineS);
+    expect_local("line after the peer reset", 7'd18, LC_RESP_OKAY, LC_MESI_E, DataV);
+    expect_quiet("line after the peer reset");
 
     if (errors == 0) $display("TEST PASSED home_coh");
     $finish;

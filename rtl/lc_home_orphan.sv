@@ -1,0 +1,162 @@
+// Orphaned write-backs held at the home
+//
+// Each domain has four line places, filled in arrival order, started in that
+// order and freed at the B of their write. A place is addressed as the
+// domain above the place number, which is also its offset among the orphan
+// hold slots of lc_sf.
+
+module lc_home_orphan
+  import lc_pkg::*;
+  import lc_sf_pkg::htn_t;
+  import lc_sf_pkg::SfOrphanHolds;
+#(
+    parameter lc_cfg_t Cfg = LcDefaultCfg,
+    localparam int unsigned NumDomains = Cfg.num_domains,
+    localparam int unsigned PlaceWidth = $clog2(SfOrphanHolds),
+    localparam int unsigned PlaceAddrWidth = $clog2(MaxDomains * SfOrphanHolds)
+) (
+    input logic clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // The assertions read the reset in their disable condition
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    // Arrival from the link
+    input  logic                              arrive_i,
+    input  domain_t                           arrive_domain_i,
+    input  line_offset_t                      arrive_line_i,
+    input  line_data_t                        arrive_data_i,
+    output logic         [PlaceAddrWidth-1:0] arrive_addr_o,
+
+    // Oldest waiting orphan of each domain
+    output logic         [NumDomains-1:0]                 waiting_o,
+    output logic         [NumDomains-1:0][PlaceWidth-1:0] head_place_o,
+    output line_offset_t [NumDomains-1:0]                 head_line_o,
+
+    // Write offered and started in turn cycle 1, line in the next cycle
+    input  logic                            read_i,
+    input  logic       [PlaceAddrWidth-1:0] read_addr_i,
+    output line_data_t                      read_line_o,
+    output logic                            read_taken_o,
+    input  logic                            start_i,
+    input  htn_t                            start_htn_i,
+
+    // B of the write
+    input  logic                      done_i,
+    input  logic [PlaceAddrWidth-1:0] done_addr_i,
+    output htn_t                      done_htn_o,
+
+    // A snoop answer that meets the orphan, and its line in the next cycle
+    input  logic                            hit_i,
+    input  logic                            take_i,
+    input  logic       [PlaceAddrWidth-1:0] hit_addr_i,
+    output line_data_t                      take_line_o
+);
+
+  localparam int unsigned Places = MaxDomains * SfOrphanHolds;
+  localparam int unsigned CountWidth = $clog2(SfOrphanHolds + 1);
+
+  typedef logic [PlaceWidth-1:0] place_t;
+  typedef logic [PlaceAddrWidth-1:0] addr_t;
+
+  place_t [NumDomains-1:0] in_q;
+  place_t [NumDomains-1:0] out_q;
+  logic [NumDomains-1:0][CountWidth-1:0] waiting_q;
+  logic [NumDomains-1:0][CountWidth-1:0] held_q;
+  line_offset_t [Places-1:0] line_q;
+  htn_t [Places-1:0] htn_q;
+  logic [Places-1:0] taken_q;
+  domain_t start_domain;
+  domain_t done_domain;
+
+  assign arrive_addr_o = {arrive_domain_i, in_q[arrive_domain_i]};
+  assign start_domain  = domain_t'(read_addr_i >> PlaceWidth);
+  assign done_domain   = domain_t'(done_addr_i >> PlaceWidth);
+
+  // Places
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_q <= '0;
+      out_q <= '0;
+      waiting_q <= '0;
+      held_q <= '0;
+      taken_q <= '0;
+    end else begin
+      for (int d = 0; d < NumDomains; d++) begin
+        waiting_q[d] <= waiting_q[d] + CountWidth'(arrive_i && (arrive_domain_i == domain_t'(d))) -
+            CountWidth'(start_i && (start_domain == domain_t'(d)));
+        held_q[d] <= held_q[d] + CountWidth'(arrive_i && (arrive_domain_i == domain_t'(d))) -
+            CountWidth'(done_i && (done_domain == domain_t'(d)));
+      end
+      if (arrive_i) in_q[arrive_domain_i] <= in_q[arrive_domain_i] + 1'b1;
+      if (start_i) out_q[start_domain] <= out_q[start_domain] + 1'b1;
+      if (done_i) taken_q[done_addr_i] <= 1'b0;
+      if (hit_i) taken_q[hit_addr_i] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (arrive_i) line_q[arrive_addr_o] <= arrive_line_i;
+    if (start_i) htn_q[read_addr_i] <= start_htn_i;
+  end
+
+  for (genvar d = 0; d < NumDomains; d++) begin : g_head
+    assign waiting_o[d] = waiting_q[d] != '0;
+    assign head_place_o[d] = out_q[d];
+    assign head_line_o[d] = line_q[{domain_t'(d), out_q[d]}];
+  end
+
+  assign read_taken_o = taken_q[read_addr_i];
+  assign done_htn_o   = htn_q[done_addr_i];
+
+  // Lines, one copy for the write and one for snoop answers
+  lc_ram_1r1w #(
+      .Depth(Places),
+      .Width(LineWidth)
+  ) u_write_ram (
+      .clk_i  (clk_i),
+      .we_i   (arrive_i),
+      .waddr_i(arrive_addr_o),
+      .wdata_i(arrive_data_i),
+      .re_i   (read_i),
+      .raddr_i(read_addr_i),
+      .rdata_o(read_line_o)
+  );
+
+  lc_ram_1r1w #(
+      .Depth(Places),
+      .Width(LineWidth)
+  ) u_answer_ram (
+      .clk_i  (clk_i),
+      .we_i   (arrive_i),
+      .waddr_i(arrive_addr_o),
+      .wdata_i(arrive_data_i),
+      .re_i   (take_i),
+      .raddr_i(hit_addr_i),
+      .rdata_o(take_line_o)
+  );
+
+`ifndef SYNTHESIS
+  // verilator lint_off SYNCASYNCNET
+  a_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      arrive_i |-> held_q[arrive_domain_i] != CountWidth'(SfOrphanHolds))
+  else $error("lc_home_orphan: more orphaned write-backs of a domain than line places");
+
+  a_start_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_i |-> waiting_q[start_domain] != '0 &&
+          read_addr_i == addr_t'({start_domain, out_q[start_domain]}))
+  else $error("lc_home_orphan: start of an orphan out of order");
+
+  a_take_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hit_i |-> !taken_q[hit_addr_i])
+  else $error("lc_home_orphan: an orphaned write-back taken by two snoop answers");
+
+  a_take_hit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> hit_i)
+  else $error("lc_home_orphan: line taken without a hit");
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

@@ -50,8 +50,10 @@ die against per-page information-flow labels.
   coherent port with snoops answered at a fixed bound, coherent trackers, a
   coherent home with a 16,384-line snoop filter (1,024 sets of 16 ways split
   by domain) and a home transaction table per domain, snoop-shared to the
-  peer, and denied requests that answer at the allowed time. Recall, resets
-  and recovery are not built yet (see the known issues).
+  peer, denied requests that answer at the allowed time, and the home side
+  of die resets (recovery mode, orphaned write-backs, clearing after a peer
+  reset). Recall and the requester side of resets and recovery are not built
+  yet (see the known issues).
 - 64 hardware semaphores, 32 homed on each die, reached by single-beat AXI
   accesses to a semaphore region: try-acquire answered at a fixed latency,
   release by the owner, label checks at the home and release notifications
@@ -146,9 +148,12 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
 
 ## Known issues
 
-- Parts of coherence are not built (answer buffers and orphaned write-backs,
-  home recovery mode, everything after a peer die reset, the page-tag recall,
-  and coherent traffic across a new session), and their tests fail.
+- Parts of coherence are not built (answer buffers, orphaned write-backs and
+  recovery done on the requester side, the requester side of a peer die
+  reset, the page-tag recall, and coherent traffic across a new session
+  after a link-down timeout), and their tests fail. The home side of die
+  resets is built: recovery mode, orphaned write-backs, and the clearing of
+  a reset peer's snoops, filter entries and answers written.
   `dv/known_issues.txt` lists every failing coherence test with its reason,
   among them two design failures: a read-unique whose requester fails only the
   write rule is granted `E` (`coh_deny_timing`), and `lc_trk` fires
@@ -169,11 +174,14 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   `doc/interface.rst`). No response is lost, and each stall of the cluster is
   logged as a `PORT` fault.
 - Coherence hazards found by reading the design and not yet covered by a
-  test: after a new session a flushed peer write-back keeps its hold at the
-  home, so its line stays blocked, and on the requester side a snoop answer
-  waits behind an earlier write-back that has no tracker yet, which can lock
-  a domain whose trackers are all held. Returned tracker numbers travel only
-  in `COH_DONE`, and the home raises no error for an untracked peer request.
+  test: on the requester side a snoop answer waits behind an earlier
+  write-back that has no tracker yet, which can lock a domain whose trackers
+  are all held. Returned tracker numbers travel only in `COH_DONE`, and the
+  home raises no error for an untracked peer request. The home holds at most
+  four orphaned write-backs of a domain, and a write-back of a reset peer
+  keeps its tracker number's remote entry until the clearing sweep has
+  ended, which relies on the fresh peer sending nothing during its own tag
+  sweep.
 - `make test-coh-smoke` runs from zero initial state. From a random initial
   state (`+verilator+rand+reset+2`) the assertion `a_answer_known` of
   `lc_port_snp` fires at cycle 135, and the cause has not been found. The
