@@ -231,6 +231,9 @@ module lc_home_coh
   // they finish before the new peer can reuse their tracker numbers
   logic [NumTrackers-1:0] peer_held_q;
   logic [NumTrackers-1:0] old_peer_q;
+  tracker_index_t write_tracker;
+
+  assign write_tracker = tracker_index_t'(write_head_i.tracker);
 
   // Recovery mode and the snoops lost with a reset peer
   logic peer_reset;
@@ -321,7 +324,7 @@ module lc_home_coh
             lc_sf_pkg::LC_SF_SRC_LOCAL;
       end
       if (write_kind_i == LC_HOME_WR_ORPHAN) sf_req.source = lc_sf_pkg::LC_SF_SRC_ORPHAN;
-      if ((write_kind_i == LC_HOME_WR_PEER_WB) && old_peer_q[tracker_index_t'(write_head_i.tracker)]) begin
+      if ((write_kind_i == LC_HOME_WR_PEER_WB) && old_peer_q[write_tracker]) begin
         sf_req.source = lc_sf_pkg::LC_SF_SRC_LOCAL;
       end
     end else if (evict_offer) begin
