@@ -186,7 +186,7 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   state (`+verilator+rand+reset+2`) the assertion `a_answer_known` of
   `lc_port_snp` fires at cycle 135, and the cause has not been found. The
   top-level tests, which run from a random initial state, do not show it.
-- `lc_home_coh` holds about 1,000 lines of logic in one module and should be
+- `lc_home_coh` holds about 1,150 lines of logic in one module and should be
   split.
 - Mutant 13 of `dv/mutants/table.tsv` (the arrival-order count of remote
   writes in `lc_home`) survives every top-level test, `write_order` included,
