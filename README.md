@@ -50,9 +50,11 @@ die against per-page information-flow labels.
   coherent port with snoops answered at a fixed bound, coherent trackers, a
   coherent home with a 16,384-line snoop filter (1,024 sets of 16 ways split
   by domain) and a home transaction table per domain, snoop-shared to the
-  peer, denied requests that answer at the allowed time, and the recall of a
-  coherent page's lines before its tag changes. The region recall before a
-  table switch, resets and recovery are not built yet (see the known issues).
+  peer, denied requests that answer at the allowed time, the recall of a
+  coherent page's lines before its tag changes, and both sides of die resets
+  (recovery mode, answer buffers, orphaned write-backs, clearing after a peer
+  reset). The region recall before a table switch is not built yet (see the
+  known issues).
 - 64 hardware semaphores, 32 homed on each die, reached by single-beat AXI
   accesses to a semaphore region: try-acquire answered at a fixed latency,
   release by the owner, label checks at the home and release notifications
@@ -177,16 +179,19 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   `doc/interface.rst`). No response is lost, and each stall of the cluster is
   logged as a `PORT` fault.
 - Coherence hazards found by reading the design and not yet covered by a
-  test: after a new session a flushed peer write-back keeps its hold at the
-  home, so its line stays blocked, and on the requester side a snoop answer
-  waits behind an earlier write-back that has no tracker yet, which can lock
-  a domain whose trackers are all held. Returned tracker numbers travel only
-  in `COH_DONE`, and the home raises no error for an untracked peer request.
+  test: on the requester side a snoop answer waits behind an earlier
+  write-back that has no tracker yet, which can lock a domain whose trackers
+  are all held. Returned tracker numbers travel only in `COH_DONE`, and the
+  home raises no error for an untracked peer request. The home holds at most
+  four orphaned write-backs of a domain, and a write-back of a reset peer
+  keeps its tracker number's remote entry until the clearing sweep has
+  ended, which relies on the fresh peer sending nothing during its own tag
+  sweep.
 - `make test-coh-smoke` runs from zero initial state. From a random initial
   state (`+verilator+rand+reset+2`) the assertion `a_answer_known` of
   `lc_port_snp` fires at cycle 135, and the cause has not been found. The
   top-level tests, which run from a random initial state, do not show it.
-- `lc_home_coh` holds about 1,000 lines of logic in one module and should be
+- `lc_home_coh` holds about 1,150 lines of logic in one module and should be
   split.
 - Mutant 13 of `dv/mutants/table.tsv` (the arrival-order count of remote
   writes in `lc_home`) survives every top-level test, `write_order` included,
