@@ -59,7 +59,7 @@ $(BUILD)/coh_smoke/obj/Vtb_coh_smoke: $(shell cat $(RTL_F) $(COH_SMOKE_F) 2>/dev
 
 # Directed check of the requester side of coherence against behavioral homes
 test-coh-smoke: $(BUILD)/coh_smoke/obj/Vtb_coh_smoke
-	$< > $(BUILD)/coh_smoke/run.log 2>&1; tail -n 4 $(BUILD)/coh_smoke/run.log
+	$< +verilator+rand+reset+2 > $(BUILD)/coh_smoke/run.log 2>&1; tail -n 4 $(BUILD)/coh_smoke/run.log
 	grep -q '^TEST PASSED coh_smoke' $(BUILD)/coh_smoke/run.log
 
 test: test-link test-sf test-top test-coh-smoke test-home-coh

@@ -19,8 +19,8 @@ module tb_coh_smoke;
 
   bit clk;
   bit rst_n;
-  longint cycle;
-  int errors;
+  longint cycle = 0;
+  int errors = 0;
 
   initial forever #5 clk = ~clk;
 
@@ -28,7 +28,7 @@ module tb_coh_smoke;
 
   // Time base without holds
   lc_time_t time_now;
-  int frame_cycle;
+  int frame_cycle = 0;
 
   always @(posedge clk) frame_cycle <= (frame_cycle + 1) % FrameCycles;
 
@@ -298,7 +298,7 @@ module tb_coh_smoke;
 
   expect_t expected[256];
   lc_coh_req_t pending[$];
-  int responses;
+  int responses = 0;
 
   always @(posedge clk) begin
     if (coh_req_valid && coh_req_ready) begin
@@ -376,7 +376,7 @@ module tb_coh_smoke;
 
   home_item_t home_q[$];
   int delivered_wanted[$];
-  int delivered_seen;
+  int delivered_seen = 0;
 
   always @(posedge clk) begin
     if (home_req_valid) begin
@@ -423,7 +423,7 @@ module tb_coh_smoke;
 
   free_item_t free_q[$];
   line_data_t wb_expected[$];
-  int local_wbs;
+  int local_wbs = 0;
 
   always @(posedge clk) begin
     local_wb_free_valid <= 1'b0;
@@ -458,9 +458,9 @@ module tb_coh_smoke;
   } rx_item_t;
 
   rx_item_t rx_q[$];
-  int packets;
-  int lost_lines;
-  int link_answers;
+  int packets = 0;
+  int lost_lines = 0;
+  int link_answers = 0;
   line_data_t remote_wb_expected;
   htn_field_t link_htn[line_offset_t];
 
@@ -582,7 +582,7 @@ module tb_coh_smoke;
 
   snoop_item_t snoop_wanted[$];
   longint issue_cycle[$];
-  int snoop_answers;
+  int snoop_answers = 0;
   lc_snp_rsp_t cluster_answer_q[$];
   longint cluster_answer_due[$];
 
@@ -593,7 +593,7 @@ module tb_coh_smoke;
 
   snoop_seen_t snoop_log[$];
 
-  int cluster_snoops;
+  int cluster_snoops = 0;
 
   function automatic line_data_t dirty_line(line_offset_t line);
     return pattern(line, 9);
@@ -695,7 +695,10 @@ module tb_coh_smoke;
     home_snp = '0;
     session_reset = 1'b0;
     peer_fresh = 1'b0;
-    rst_n = 1'b0;
+    // Reset must fall before the first edge, or the flops keep their random
+    // start values for one cycle and the models sample them
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     repeat (20) @(posedge clk);

@@ -174,10 +174,6 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   waits behind an earlier write-back that has no tracker yet, which can lock
   a domain whose trackers are all held. Returned tracker numbers travel only
   in `COH_DONE`, and the home raises no error for an untracked peer request.
-- `make test-coh-smoke` runs from zero initial state. From a random initial
-  state (`+verilator+rand+reset+2`) the assertion `a_answer_known` of
-  `lc_port_snp` fires at cycle 135, and the cause has not been found. The
-  top-level tests, which run from a random initial state, do not show it.
 - `lc_home_coh` holds about 1,000 lines of logic in one module and should be
   split.
 - Mutant 13 of `dv/mutants/table.tsv` (the arrival-order count of remote
