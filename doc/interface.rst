@@ -715,7 +715,8 @@ read-shared, read-unique and clean-unique requests to the peer that has no
 response yet with SLVERR, state ``I`` and no data, in the usual response
 turns. It sends again every write-back and evict whose tracker number the
 peer had not returned, and every snoop-shared answer with dirty data that
-the old home had not confirmed written, as orphaned write-backs. The
+the old home had not confirmed written, as orphaned write-backs, together
+with every dirty snoop answer that had not left before the reset. The
 cluster's copies of lines homed on the reset die may then be stale.
 Software cleans and invalidates them (write-backs and evicts), makes no
 coherent read of those lines, and then writes 1 to the domain's bit of
@@ -1208,7 +1209,7 @@ Packets are 84 bits: opcode in bits 83:79, tracker number in bits 78:72 and a
    * - 22
      - ``ORPHAN_WB``
      - data
-     - line offset (22), zero, and the line. Tracker field holds the answer buffer number (0 to ``AnswerBuffers`` - 1) of a kept snoop-shared answer
+     - line offset (22), zero, and the line. Tracker field holds the answer buffer number (0 to ``AnswerBuffers`` - 1) of a kept snoop-shared answer, or a number from ``AnswerBuffers`` up (at most ``AnswerBuffers`` + ``PeerSnoopLimit`` - 1) for another dirty answer that had not left before the reset
    * - 23
      - ``ANSWER_WRITTEN``
      - header
@@ -1790,7 +1791,7 @@ at epochs`_.
      - ``COH_RECOVERY``
      - WO
      - 0
-     - bit d: recovery done for domain d after a peer die reset (pulse)
+     - bit d: recovery done for domain d after a peer die reset (pulse). The offset is shared with ``SWITCH_EPOCH``, so every write there that is taken also sets ``SWITCH_EPOCH``, and every write of ``SWITCH_EPOCH`` is a recovery pulse for the domains of its bits 3:0. A pulse counts only for a domain that has not sent recovery done since the last peer die reset
    * - 0x100 + 16r
      - ``REGION_BASE[r]``
      - RW

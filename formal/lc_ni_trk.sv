@@ -357,7 +357,8 @@ module lc_ni_trk
         .tx_pkt_o         (tx_pkt[c]),
         .tx_ready_i       (tx_ready[c]),
         .rx_valid_i       (rx_valid[c]),
-        .rx_pkt_i         (rx_pkt[c])
+        .rx_pkt_i         (rx_pkt[c]),
+        .coh_recovery_i   ('0)
     );
   end
 

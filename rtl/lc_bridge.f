@@ -20,6 +20,7 @@ rtl/lc_port_wstage.sv
 rtl/lc_port.sv
 rtl/lc_trk_pick.sv
 rtl/lc_trk_list.sv
+rtl/lc_trk_keep.sv
 rtl/lc_trk_dispatch.sv
 rtl/lc_trk.sv
 rtl/lc_sem_tx.sv

@@ -147,6 +147,7 @@ module lc_bridge
   logic link_up;
   logic session_reset;
   logic session_timeout;
+  logic [MaxDomains-1:0] coh_recovery;
   logic init_done;
 
   // lc_port and lc_trk
@@ -468,7 +469,8 @@ module lc_bridge
       .tx_ready_i        (tx_ready[0]),
       .rx_valid_i        (rx_valid),
       .rx_pkt_i          (rx_pkt),
-      .group_drained_o   (group_drained)
+      .group_drained_o   (group_drained),
+      .coh_recovery_i    (coh_recovery)
   );
 
   // Home agent
@@ -839,7 +841,8 @@ module lc_bridge
       // No filter way holds a line before coherence is built, so a draining
       // way is drained
       .sf_drained_i     (tables.sf_way_drain),
-      .irq_o            (irq_o)
+      .irq_o            (irq_o),
+      .coh_recovery_o   (coh_recovery)
   );
 
 endmodule

@@ -88,7 +88,10 @@ module lc_cfg
     input  logic [          MaxWays-1:0] sf_drained_i,
 
     // Interrupts
-    output logic irq_o
+    output logic irq_o,
+
+    // Recovery done after a peer die reset, a pulse per domain to lc_trk
+    output logic [MaxDomains-1:0] coh_recovery_o
 );
 
   localparam lc_tables_t TablesReset = lc_default_tables();
@@ -586,6 +589,14 @@ module lc_cfg
         switch_count_q <= switch_count_q + 1'b1;
       end
     end
+  end
+
+  // COH_RECOVERY shares its offset with SWITCH_EPOCH, so every write taken
+  // there is also a recovery pulse for the domains of its low bits
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) coh_recovery_o <= '0;
+    else if (reg_write && addr_q == OffsetCohRecovery) coh_recovery_o <= wdata_q[MaxDomains-1:0];
+    else coh_recovery_o <= '0;
   end
 
   assign switch_armed_o = armed_q;

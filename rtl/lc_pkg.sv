@@ -382,7 +382,8 @@ package lc_pkg;
 
   // lc_port to lc_trk, coherent requests and answers to snoops from the link.
   // An answer's releases field counts the domain's write-backs and evicts to
-  // the peer that the cluster issued before it, modulo 256.
+  // the peer that the cluster issued before it, modulo 256. An answer carries
+  // the snooped line, and shared marks the answer to a snoop-shared.
   typedef struct packed {
     domain_t                domain;
     logic                   answer;
@@ -396,6 +397,7 @@ package lc_pkg;
     htn_field_t             htn;
     lc_answer_e             answer_kind;
     logic                   probe;
+    logic                   shared;
     line_data_t             data;
   } lc_coh_line_req_t;
 

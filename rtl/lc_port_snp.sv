@@ -89,15 +89,17 @@ module lc_port_snp
   } queued_t;
 
   typedef struct packed {
-    logic       busy;
-    logic       open;
-    logic       link;
-    logic       probe;
-    serial_t    serial;
-    htn_field_t htn;
-    logic       answered;
-    logic       hit;
-    logic       dirty;
+    logic         busy;
+    logic         open;
+    logic         link;
+    logic         probe;
+    logic         shared;
+    line_offset_t line;
+    serial_t      serial;
+    htn_field_t   htn;
+    logic         answered;
+    logic         hit;
+    logic         dirty;
   } entry_t;
 
   typedef struct packed {
@@ -111,6 +113,8 @@ module lc_port_snp
     htn_field_t   htn;
     lc_answer_e   kind;
     logic         probe;
+    logic         shared;
+    line_offset_t line;
     logic [7:0]   releases;
   } link_answer_t;
 
@@ -286,6 +290,8 @@ module lc_port_snp
             answer_q[answer_write_q].index <= link_stage.index;
             answer_q[answer_write_q].htn <= link_entry.htn;
             answer_q[answer_write_q].probe <= link_entry.probe;
+            answer_q[answer_write_q].shared <= link_entry.shared;
+            answer_q[answer_write_q].line <= link_entry.line;
             answer_q[answer_write_q].releases <= release_count_i[d];
             if (!link_entry.hit) answer_q[answer_write_q].kind <= LC_ANSWER_MISS;
             else if (link_entry.dirty) answer_q[answer_write_q].kind <= LC_ANSWER_DIRTY;
@@ -307,6 +313,8 @@ module lc_port_snp
             table_q[entry_index_t'(serial_q)].open <= 1'b1;
             table_q[entry_index_t'(serial_q)].link <= issue_link[d];
             table_q[entry_index_t'(serial_q)].probe <= issue_item[d].op == LC_HOME_SNP_PROBE;
+            table_q[entry_index_t'(serial_q)].shared <= issue_item[d].op == LC_HOME_SNP_SHARED;
+            table_q[entry_index_t'(serial_q)].line <= issue_item[d].line;
             table_q[entry_index_t'(serial_q)].serial <= serial_q;
             table_q[entry_index_t'(serial_q)].htn <= issue_item[d].htn;
             table_q[entry_index_t'(serial_q)].answered <= 1'b0;
@@ -428,6 +436,8 @@ module lc_port_snp
     answer_o.htn = link_answer_head[issue_domain].htn;
     answer_o.answer_kind = link_answer_head[issue_domain].kind;
     answer_o.probe = link_answer_head[issue_domain].probe;
+    answer_o.shared = link_answer_head[issue_domain].shared;
+    answer_o.line = link_answer_head[issue_domain].line;
     if (link_answer_head[issue_domain].kind == LC_ANSWER_DIRTY) answer_o.data = link_rdata;
   end
 

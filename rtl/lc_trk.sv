@@ -103,7 +103,10 @@ module lc_trk
     input rx_pkt_t rx_pkt_i,
 
     // Groups that are draining and hold no request, to lc_cfg
-    output logic [MaxGroups-1:0] group_drained_o
+    output logic [MaxGroups-1:0] group_drained_o,
+
+    // Recovery done after a peer die reset, a pulse per domain from lc_cfg
+    input logic [MaxDomains-1:0] coh_recovery_i
 );
 
   localparam int unsigned NumDomains = Cfg.num_domains;
@@ -391,6 +394,86 @@ module lc_trk
     for (int t = 0; t < NumTrackers; t++) peer_wait[t] = (state_q[t] == TRK_PEER);
   end
 
+  // Dirty answers, orphaned write-backs and recovery done
+  localparam int unsigned KeepSlotWidth = $clog2(AnswerBuffers + PeerSnoopLimit);
+
+  typedef logic [KeepSlotWidth-1:0] keep_slot_t;
+
+  logic answer_stale;
+  keep_slot_t answer_slot;
+  logic [MaxDomains-1:0] orphan_valid;
+  keep_slot_t [MaxDomains-1:0] orphan_slot;
+  line_offset_t [MaxDomains-1:0] orphan_line;
+  logic [MaxDomains-1:0] recovered_valid;
+  logic keep_read;
+  domain_t keep_read_domain;
+  keep_slot_t keep_read_slot;
+  line_data_t keep_data;
+  logic answer_sent;
+  logic orphan_sent;
+  logic recovered_sent;
+  keep_slot_t sent_slot;
+  logic written_valid;
+  logic [MaxDomains-1:0] peer_busy;
+  logic [MaxDomains-1:0] peer_busy_q;
+
+  assign written_valid = rx_valid_i && !session_event &&
+      rx_pkt_i.pkt.opcode == LC_OP_ANSWER_WRITTEN;
+
+  // Domains with coherent requests to the peer that have no response yet
+  always_comb begin
+    peer_busy = '0;
+    for (int t = 0; t < NumTrackers; t++) begin
+      if (coh_q[t] && !coh_local_q[t] &&
+          state_q[t] inside {TRK_QUEUED, TRK_PEER, TRK_RESEND, TRK_LANDING})
+        peer_busy[tracker_domain[t]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) peer_busy_q <= '0;
+    else peer_busy_q <= peer_busy;
+  end
+
+  lc_trk_keep #(
+      .Cfg(Cfg)
+  ) u_keep (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .session_reset_i  (session_reset_i),
+      .peer_fresh_i     (peer_fresh_i),
+      .link_snp_valid_i (link_snp_valid_o),
+      .link_snp_domain_i(link_snp_o.domain),
+      .answer_valid_i   (coh_answer),
+      .answer_domain_i  (coh_req_i.domain),
+      .answer_htn_i     (coh_req_i.htn),
+      .answer_kind_i    (coh_req_i.answer_kind),
+      .answer_probe_i   (coh_req_i.probe),
+      .answer_shared_i  (coh_req_i.shared),
+      .answer_line_i    (coh_req_i.line),
+      .answer_data_i    (coh_req_i.data),
+      .answer_stale_o   (answer_stale),
+      .answer_slot_o    (answer_slot),
+      .written_valid_i  (written_valid),
+      .written_domain_i (rx_pkt_i.domain),
+      .written_htn_i    (rx_pkt_i.pkt.tracker),
+      .recovery_i       (coh_recovery_i),
+      .peer_busy_i      (peer_busy_q),
+      .orphan_valid_o   (orphan_valid),
+      .orphan_slot_o    (orphan_slot),
+      .orphan_line_o    (orphan_line),
+      .recovered_valid_o(recovered_valid),
+      .read_i           (keep_read),
+      .read_domain_i    (keep_read_domain),
+      .read_slot_i      (keep_read_slot),
+      .read_data_o      (keep_data),
+      .answer_sent_i    (answer_sent),
+      .orphan_sent_i    (orphan_sent),
+      .recovered_sent_i (recovered_sent),
+      .sent_domain_i    (tx_domain),
+      .sent_slot_i      (sent_slot)
+  );
+
   // After a reset of the peer die, write-backs and evicts that the peer had
   // not returned are sent again. They wait in RESEND, and a pick finds one
   // for the domain whose decision comes next, two cycles before its rotation
@@ -442,13 +525,25 @@ module lc_trk
       .link_up_i(link_up_i),
       .session_event_i(session_event),
       .session_reset_i(session_reset_i),
-      .answer_valid_i(coh_answer),
+      .answer_valid_i(coh_answer && !answer_stale),
       .answer_domain_i(coh_req_i.domain),
       .answer_htn_i(coh_req_i.htn),
       .answer_kind_i(coh_req_i.answer_kind),
       .answer_probe_i(coh_req_i.probe),
       .answer_releases_i(coh_req_i.releases),
-      .answer_data_i(coh_req_i.data),
+      .answer_slot_i(answer_slot),
+      .orphan_valid_i(orphan_valid),
+      .orphan_slot_i(orphan_slot),
+      .orphan_line_i(orphan_line),
+      .recovered_valid_i(recovered_valid),
+      .keep_read_o(keep_read),
+      .keep_read_domain_o(keep_read_domain),
+      .keep_read_slot_o(keep_read_slot),
+      .keep_data_i(keep_data),
+      .answer_sent_o(answer_sent),
+      .orphan_sent_o(orphan_sent),
+      .recovered_sent_o(recovered_sent),
+      .sent_slot_o(sent_slot),
       .alloc_i(alloc),
       .alloc_index_i(alloc_index),
       .alloc_line_i(alloc_line),

@@ -9,6 +9,8 @@
 // as one SEM_OP header packet. Answers to the peer's snoops wait in a queue
 // per domain without a tracker and go ahead of the remote list once every
 // write-back and evict that the cluster issued before them has been sent.
+// Orphaned write-backs and RECOVERED from lc_trk_keep come next, before the
+// write-backs and evicts sent again after a peer reset.
 
 module lc_trk_dispatch
   import lc_pkg::*;
@@ -19,7 +21,8 @@ module lc_trk_dispatch
     parameter type sem_req_t = lc_sem_req_t,
     localparam int unsigned NumTrackers = Cfg.num_trackers,
     localparam int unsigned IndexWidth = (NumTrackers > 1) ? $clog2(NumTrackers) : 1,
-    localparam int unsigned PairLists = 2 * Cfg.num_domains
+    localparam int unsigned PairLists = 2 * Cfg.num_domains,
+    localparam int unsigned KeepSlotWidth = $clog2(AnswerBuffers + PeerSnoopLimit)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -44,13 +47,27 @@ module lc_trk_dispatch
     input lc_sem_op_e                    alloc_sem_op_i,
 
     // Snoop answers from lc_port, taken in the domain's rotation cycle
-    input logic             answer_valid_i,
-    input domain_t          answer_domain_i,
-    input htn_field_t       answer_htn_i,
-    input lc_answer_e       answer_kind_i,
-    input logic             answer_probe_i,
-    input logic       [7:0] answer_releases_i,
-    input line_data_t       answer_data_i,
+    input logic                           answer_valid_i,
+    input domain_t                        answer_domain_i,
+    input htn_field_t                     answer_htn_i,
+    input lc_answer_e                     answer_kind_i,
+    input logic                           answer_probe_i,
+    input logic       [              7:0] answer_releases_i,
+    input logic       [KeepSlotWidth-1:0] answer_slot_i,
+
+    // Dirty lines, orphaned write-backs and RECOVERED, lc_trk_keep
+    input  logic         [   MaxDomains-1:0]                    orphan_valid_i,
+    input  logic         [   MaxDomains-1:0][KeepSlotWidth-1:0] orphan_slot_i,
+    input  line_offset_t [   MaxDomains-1:0]                    orphan_line_i,
+    input  logic         [   MaxDomains-1:0]                    recovered_valid_i,
+    output logic                                                keep_read_o,
+    output domain_t                                             keep_read_domain_o,
+    output logic         [KeepSlotWidth-1:0]                    keep_read_slot_o,
+    input  line_data_t                                          keep_data_i,
+    output logic                                                answer_sent_o,
+    output logic                                                orphan_sent_o,
+    output logic                                                recovered_sent_o,
+    output logic         [KeepSlotWidth-1:0]                    sent_slot_o,
 
     // Line and partition of every tracker, for the response side
     output line_offset_t [NumTrackers-1:0] line_o,
@@ -110,7 +127,9 @@ module lc_trk_dispatch
     TX_WMASK,
     TX_WR,
     TX_SEM,
-    TX_ANSWER
+    TX_ANSWER,
+    TX_ORPHAN,
+    TX_RECOVERED
   } tx_kind_e;
 
   function automatic pair_list_t pair_list(domain_t domain, logic remote);
@@ -176,17 +195,18 @@ module lc_trk_dispatch
 
   typedef logic [AnswerPtrWidth-1:0] answer_ptr_t;
 
+  typedef logic [KeepSlotWidth-1:0] keep_slot_t;
+
   typedef struct packed {
     htn_field_t htn;
     lc_answer_e kind;
     logic       probe;
     logic [7:0] releases;
+    keep_slot_t slot;
   } answer_t;
 
   logic [NumDomains-1:0] answer_ready;
   answer_t [NumDomains-1:0] answer_head;
-  answer_ptr_t [NumDomains-1:0] answer_head_ptr;
-  answer_ptr_t [NumDomains-1:0] answer_tail_ptr;
   logic answer_pop;
   logic release_sent;
 
@@ -212,6 +232,7 @@ module lc_trk_dispatch
   logic tx_offer;
   logic ram_contention;
   logic answer_go;
+  logic keep_go;
   logic resend_go;
 
   always_comb begin
@@ -221,8 +242,10 @@ module lc_trk_dispatch
     pair_have = pair_valid_q[domain_list_t'(domain)] &&
         peer_wait_i[pair_tracker_q[domain_list_t'(domain)]];
     answer_go = answer_ready[domain_list_t'(domain)] && link_up_i && !pair_have;
-    resend_go = resend_valid_i && link_up_i && !pair_have && !answer_go;
-    tx_have = pair_have || answer_go || resend_go ||
+    keep_go = (orphan_valid_i[domain] || recovered_valid_i[domain]) && link_up_i && !pair_have &&
+        !answer_go;
+    resend_go = resend_valid_i && link_up_i && !pair_have && !answer_go && !keep_go;
+    tx_have = pair_have || answer_go || keep_go || resend_go ||
         (list_nonempty_i[pair_list(domain, 1'b1)] && link_up_i);
 
     if (pair_have) begin
@@ -231,6 +254,9 @@ module lc_trk_dispatch
     end else if (answer_go) begin
       tx_tracker = remote_head;
       tx_kind = TX_ANSWER;
+    end else if (keep_go) begin
+      tx_tracker = remote_head;
+      tx_kind = orphan_valid_i[domain] ? TX_ORPHAN : TX_RECOVERED;
     end else if (resend_go) begin
       tx_tracker = resend_index_i;
       tx_kind = write_i[resend_index_i] ? TX_WR : TX_RD;
@@ -318,6 +344,8 @@ module lc_trk_dispatch
   logic tx_coh_q;
   lc_coh_op_e tx_op_q;
   logic tx_resend_q;
+  keep_slot_t tx_orphan_slot_q;
+  line_offset_t tx_orphan_line_q;
   // The release count only matters to the decision
   /* verilator lint_off UNUSEDSIGNAL */
   answer_t tx_answer_q;
@@ -389,6 +417,13 @@ module lc_trk_dispatch
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (decide) begin
+      tx_orphan_slot_q <= orphan_slot_i[domain];
+      tx_orphan_line_q <= orphan_line_i[domain];
+    end
+  end
+
   // Answer queues
   for (genvar d = 0; d < NumDomains; d++) begin : g_answer
     answer_t queue_q[AnswerDepth];
@@ -403,8 +438,6 @@ module lc_trk_dispatch
     assign push = answer_valid_i && answer_domain_i == domain_t'(d);
     assign pop = answer_pop && tx_domain_q == domain_t'(d);
     assign answer_head[d] = queue_q[read_q];
-    assign answer_head_ptr[d] = read_q;
-    assign answer_tail_ptr[d] = write_q;
 
     // The head may go once the releases counted before it have all been sent
     assign behind = queue_q[read_q].releases - sent_q;
@@ -428,7 +461,8 @@ module lc_trk_dispatch
                 htn: answer_htn_i,
                 kind: answer_kind_i,
                 probe: answer_probe_i,
-                releases: answer_releases_i
+                releases: answer_releases_i,
+                slot: answer_slot_i
             };
             write_q <= write_q + 1'b1;
           end
@@ -448,40 +482,37 @@ module lc_trk_dispatch
 `endif
   end
 
-  // Dirty lines of the queued answers, by domain and queue entry. As for the
-  // outbound buffer, the line is read again in every held cycle.
-  logic answer_re;
-  logic answer_read_q;
-  logic [DomainWidth+AnswerPtrWidth-1:0] answer_raddr;
-  logic [DomainWidth+AnswerPtrWidth-1:0] answer_raddr_q;
+  // Dirty lines of answers and orphaned write-backs are read from
+  // lc_trk_keep. As for the outbound buffer, the line is read again in every
+  // held cycle.
+  logic keep_re;
+  logic keep_read_q;
+  keep_slot_t keep_slot;
+  domain_t keep_domain_q;
+  keep_slot_t keep_slot_q;
   line_data_t answer_rdata;
 
-  assign answer_re = decide && answer_go &&
-      answer_head[domain_list_t'(domain)].kind == LC_ANSWER_DIRTY;
-  assign answer_raddr = {domain, answer_head_ptr[domain_list_t'(domain)]};
+  assign keep_re = decide && ((answer_go &&
+      answer_head[domain_list_t'(domain)].kind == LC_ANSWER_DIRTY &&
+      !answer_head[domain_list_t'(domain)].probe) || (keep_go && orphan_valid_i[domain]));
+  assign keep_slot = answer_go ? answer_head[domain_list_t'(domain)].slot : orphan_slot_i[domain];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      answer_read_q  <= 1'b0;
-      answer_raddr_q <= '0;
+      keep_read_q   <= 1'b0;
+      keep_domain_q <= '0;
+      keep_slot_q   <= '0;
     end else if (time_i.run) begin
-      answer_read_q  <= answer_re;
-      answer_raddr_q <= answer_raddr;
+      keep_read_q   <= keep_re;
+      keep_domain_q <= domain;
+      keep_slot_q   <= keep_slot;
     end
   end
 
-  lc_ram_1r1w #(
-      .Depth(MaxDomains * AnswerDepth),
-      .Width(LineWidth)
-  ) u_answer_lines (
-      .clk_i  (clk_i),
-      .we_i   (answer_valid_i && answer_kind_i == LC_ANSWER_DIRTY && !answer_probe_i),
-      .waddr_i({answer_domain_i, answer_tail_ptr[domain_list_t'(answer_domain_i)]}),
-      .wdata_i(answer_data_i),
-      .re_i   (answer_re || (answer_read_q && !time_i.run)),
-      .raddr_i(time_i.run ? answer_raddr : answer_raddr_q),
-      .rdata_o(answer_rdata)
-  );
+  assign keep_read_o = keep_re || (keep_read_q && !time_i.run);
+  assign keep_read_domain_o = time_i.run ? domain : keep_domain_q;
+  assign keep_read_slot_o = time_i.run ? keep_slot : keep_slot_q;
+  assign answer_rdata = keep_data_i;
 
   // Local requests
   assign home_req_valid_o = home_offer_q && time_i.run && (time_i.turn_cycle == home_domain_q) &&
@@ -522,13 +553,19 @@ module lc_trk_dispatch
   lc_mask_body_t tx_mask_body;
   lc_sem_body_t tx_sem_body;
   lc_answer_body_t tx_answer_body;
+  lc_req_body_t tx_orphan_body;
 
   assign tx_valid_o = tx_offer_q && time_i.run && (time_i.turn_cycle == tx_domain_q) &&
       !session_event_i;
   assign tx_xfer = tx_valid_o && tx_ready_i[tx_domain_q];
-  assign tx_first_o = tx_xfer && !tx_pair_q && (tx_kind_q != TX_ANSWER);
+  assign tx_first_o = tx_xfer && !tx_pair_q &&
+      !(tx_kind_q inside {TX_ANSWER, TX_ORPHAN, TX_RECOVERED});
   assign tx_resend_o = tx_resend_q;
   assign answer_pop = tx_xfer && (tx_kind_q == TX_ANSWER);
+  assign answer_sent_o = answer_pop && tx_answer_q.kind == LC_ANSWER_DIRTY && !tx_answer_q.probe;
+  assign orphan_sent_o = tx_xfer && (tx_kind_q == TX_ORPHAN);
+  assign recovered_sent_o = tx_xfer && (tx_kind_q == TX_RECOVERED);
+  assign sent_slot_o = (tx_kind_q == TX_ORPHAN) ? tx_orphan_slot_q : tx_answer_q.slot;
   assign release_sent = tx_first_o && tx_coh_q && (tx_op_q inside {LC_COH_WRITE_BACK, LC_COH_EVICT});
   assign tx_domain_o = tx_domain_q;
   assign tx_tracker_o = tx_tracker_q;
@@ -546,6 +583,8 @@ module lc_trk_dispatch
     tx_sem_body.op = tx_sem_op_q;
     tx_answer_body = '0;
     tx_answer_body.answer = tx_answer_q.kind;
+    tx_orphan_body = '0;
+    tx_orphan_body.line = tx_orphan_line_q;
 
     tx_pkt_o = '0;
     tx_pkt_o.domain = tx_domain_q;
@@ -568,6 +607,17 @@ module lc_trk_dispatch
           tx_pkt_o.pkt.opcode = LC_OP_SNP_RSP;
           tx_pkt_o.pkt.body   = tx_answer_body;
         end
+      end
+      TX_ORPHAN: begin
+        tx_pkt_o.pkt.opcode = LC_OP_ORPHAN_WB;
+        tx_pkt_o.pkt.tracker = tracker_t'(tx_orphan_slot_q);
+        tx_pkt_o.pkt.body = tx_orphan_body;
+        tx_pkt_o.has_data = 1'b1;
+        tx_pkt_o.data = answer_rdata;
+      end
+      TX_RECOVERED: begin
+        tx_pkt_o.pkt.opcode  = LC_OP_RECOVERED;
+        tx_pkt_o.pkt.tracker = '0;
       end
       TX_WR: begin
         tx_pkt_o.pkt.opcode = tx_coh_q ? LC_OP_WRITE_BACK : LC_OP_WR;

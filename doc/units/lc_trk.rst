@@ -304,14 +304,40 @@ taken. Both count modulo 256, which is enough because a domain never has more
 than 128 grants waiting.
 
 Answers come back on the coherent request channel with ``answer`` set and
-need no tracker. They wait in a queue of 16 per domain (``PeerSnoopLimit``),
-and a dirty line goes into a RAM of 64 lines. Dispatch offers the queue's head
-ahead of the remote list once the number of write-backs and evicts of the
-domain sent to the peer has reached the count the answer carries, never
-between a ``WMASK`` and its ``WR``, and only while the link is up. The packet
-is ``SNP_RSP`` with the answer, ``SNP_RSP_DAT`` with the line, or
-``PROBE_RSP``, with the home transaction number in the tracker field. A new
-session empties the answer queues.
+need no tracker. They wait in a queue of 16 per domain (``PeerSnoopLimit``).
+Dispatch offers the queue's head ahead of the remote list once the number of
+write-backs and evicts of the domain sent to the peer has reached the count
+the answer carries, never between a ``WMASK`` and its ``WR``, and only while
+the link is up. The packet is ``SNP_RSP`` with the answer, ``SNP_RSP_DAT``
+with the line, or ``PROBE_RSP``, with the home transaction number in the
+tracker field. A new session empties the answer queues.
+
+Dirty lines live in ``lc_trk_keep``, which gives each domain 18 line slots
+(``AnswerBuffers`` + ``PeerSnoopLimit``). A dirty answer to a snoop-shared
+takes one of slots 0 and 1, the answer buffers, and keeps it until
+``ANSWER_WRITTEN`` with its home transaction number arrives. Any other dirty
+answer takes a slot from 2 up and frees it when its packet is sent. The home
+counts the answer buffers, so one is always free for a snoop-shared, and
+slots 2 to 17 cover every snoop the home can have outstanding.
+
+When the peer die resets (``session_reset_i`` with ``peer_fresh_i``), every
+slot still held becomes an orphaned write-back. The port may still answer
+snoops of the old session after the reset, so ``lc_trk_keep`` counts the
+snoops handed to the port and the answers returned. The answers owed at the
+reset are stale: a dirty one becomes an orphaned write-back in a slot from 2
+up, the others are dropped. Dispatch offers ``ORPHAN_WB`` after the snoop
+answers and before the releases sent again, with the line offset in an
+``lc_req_body_t`` body, the slot number in the tracker field and the line in
+``data``. For example, a kept answer in slot 1 whose home died goes out as
+``ORPHAN_WB`` with tracker 1, and a dirty snoop-invalidate answer that the
+port gave 20 cycles after the reset goes out with tracker 2.
+
+A write of ``COH_RECOVERY`` arms the domain's ``RECOVERED`` if the peer die
+has reset since the domain last sent one, and is ignored otherwise, because
+the register shares its offset with ``SWITCH_EPOCH``. It is offered
+once the domain has no orphaned write-back, no stale answer owed and no
+coherent request to the peer in ``QUEUED``, ``PEER``, ``RESEND`` or
+``LANDING``. ``RECOVERED`` is a header packet with zero fields.
 
 Sessions
 --------
@@ -368,9 +394,12 @@ Storage
    * - Coherent fields (kind, tag, state, flags)
      - trackers x 17 bits
      - Flops
-   * - Snoop answer lines
-     - 4 domains x 16 x 512 bits
-     - ``lc_ram_1r1w``, written when the port hands an answer over, read in turn cycle d - 1
+   * - Dirty answer and orphan lines (``lc_trk_keep``)
+     - 4 domains x 18 x 512 bits
+     - ``lc_ram_1r1w``, written when the port hands a dirty answer over, read in turn cycle d - 1
+   * - Slot state, line and home transaction number (``lc_trk_keep``)
+     - 4 domains x 18 x 32 bits
+     - Flops, state with reset
 
 Decisions
 ---------
@@ -436,6 +465,7 @@ Not built
   transmit queue and replay buffer across a new session and to resume from
   the expected sequence numbers in the training exchange, which ``lc_sched``,
   ``lc_rply`` and ``lc_lctl`` do not do.
-* After a peer die reset, nothing is sent as ``ORPHAN_WB`` or
-  ``RECOVERED``, and the recovery register is not decoded.
-* ``ANSWER_WRITTEN`` is received and ignored.
+* A dirty snoop-invalidate answer that was sent but not yet acknowledged by
+  the link is not kept, so a home die reset while it sits in the replay
+  buffer loses it. Keeping it needs the link acknowledgement of the packet,
+  which ``lc_rply`` does not report to ``lc_trk``.

@@ -5,7 +5,9 @@
 // answers packets to the peer with grants and done packets and snoops the
 // cluster over the link. A small cluster model keeps a MESI state per line,
 // issues one request per line, checks every response by tag and answers
-// snoops from its own state.
+// snoops from its own state. The peer also returns ANSWER_WRITTEN for kept
+// answers and resets once, after which the orphaned write-backs and
+// RECOVERED are checked.
 
 module tb_coh_smoke;
   import lc_pkg::*;
@@ -119,6 +121,7 @@ module tb_coh_smoke;
 
   logic session_reset;
   logic peer_fresh;
+  logic [MaxDomains-1:0] coh_recovery;
   logic link_snp_valid;
   lc_home_snp_t link_snp;
   logic [7:0] link_snp_grants;
@@ -262,7 +265,9 @@ module tb_coh_smoke;
       .tx_pkt_o               (tx_pkt),
       .tx_ready_i             ('1),
       .rx_valid_i             (rx_valid),
-      .rx_pkt_i               (rx_pkt)
+      .rx_pkt_i               (rx_pkt),
+      .group_drained_o        (),
+      .coh_recovery_i         (coh_recovery)
   );
 
   task automatic fail(string what);
@@ -472,6 +477,23 @@ module tb_coh_smoke;
 
   tx_seen_t tx_log[$];
 
+  // Orphaned write-backs wanted after the peer reset, by line. The answer
+  // buffer number must be below AnswerBuffers for a kept answer (kind 1) and
+  // at or above it for a dirty answer the port gave after the reset (kind 2).
+  typedef struct {
+    int         slot_kind;
+    line_data_t data;
+  } orphan_want_t;
+
+  orphan_want_t orphans_wanted[line_offset_t];
+  bit stale_lines[line_offset_t];
+  int orphans = 0;
+  int recovered = 0;
+  longint orphan_last = -1;
+  longint recovered_at = -1;
+  longint done_rx_last = -1;
+  longint peer_reset_at = -1;
+
   function automatic rx_item_t link_snoop(lc_opcode_e opcode, line_offset_t line, htn_field_t htn,
                                           longint due);
     rx_item_t item;
@@ -540,16 +562,45 @@ module tb_coh_smoke;
           else if (want.answer == LC_ANSWER_DIRTY && tx_pkt.data != want.data)
             fail($sformatf("dirty answer for htn %0d with the wrong line", tx_pkt.pkt.tracker));
           link_expected[tx_pkt.pkt.tracker].valid = 0;
+          if (tx_pkt.pkt.opcode == LC_OP_SNP_RSP_DAT && tx_pkt.pkt.tracker == 7'd24) begin
+            rx_item_t written;
+            written = link_snoop(LC_OP_ANSWER_WRITTEN, '0, 7'd24, cycle + PeerLatency);
+            written.pkt.pkt.body = '0;
+            rx_q.push_back(written);
+          end
+        end
+        LC_OP_ORPHAN_WB: begin
+          orphans++;
+          orphan_last = cycle;
+          if (peer_reset_at < 0) fail("orphaned write-back before the peer reset");
+          if (!orphans_wanted.exists(req_body.line))
+            fail($sformatf("orphaned write-back of line %06h that was not wanted", req_body.line));
+          else begin
+            if (tx_pkt.data != orphans_wanted[req_body.line].data)
+              fail($sformatf("orphaned write-back of line %06h with the wrong line", req_body.line));
+            if ((int'(tx_pkt.pkt.tracker) < AnswerBuffers) != (orphans_wanted[req_body.line].slot_kind == 1))
+              fail($sformatf("orphaned write-back of line %06h with buffer number %0d",
+                             req_body.line, tx_pkt.pkt.tracker));
+            orphans_wanted.delete(req_body.line);
+          end
+        end
+        LC_OP_RECOVERED: begin
+          recovered++;
+          recovered_at = cycle;
+          if (tx_pkt.pkt.tracker != '0 || tx_pkt.pkt.body != '0) fail("RECOVERED with fields set");
         end
         default: fail($sformatf("packet with opcode %0d", tx_pkt.pkt.opcode));
       endcase
-      // The peer resets before it answers the first packets for lines 10 and 11
+      // The peer resets before it answers the first packets for lines 10 and 11,
+      // and it returns the write-back sent again late, after the other recovery
       if (req_body.line inside {{RemotePage, 6'd10}, {RemotePage, 6'd11}} &&
           tx_pkt.pkt.opcode inside {LC_OP_WRITE_BACK, LC_OP_RD_SHARED}) begin
         lost_lines++;
         if (lost_lines <= 2) item.due = -1;
+        else item.due = cycle + 200;
       end
-      if (!(tx_pkt.pkt.opcode inside {LC_OP_SNP_RSP, LC_OP_SNP_RSP_DAT, LC_OP_PROBE_RSP}) &&
+      if (!(tx_pkt.pkt.opcode inside {LC_OP_SNP_RSP, LC_OP_SNP_RSP_DAT, LC_OP_PROBE_RSP,
+                                      LC_OP_ORPHAN_WB, LC_OP_RECOVERED}) &&
           item.due >= 0) begin
         item.pkt.pkt.body = body;
         rx_q.push_back(item);
@@ -566,6 +617,7 @@ module tb_coh_smoke;
   always @(posedge clk) begin
     rx_valid <= 1'b0;
     if (rx_q.size() != 0 && cycle >= rx_q[0].due && cycle % 5 == 0) begin
+      if (rx_q[0].pkt.pkt.opcode == LC_OP_COH_DONE) done_rx_last = cycle;
       rx_valid <= 1'b1;
       rx_pkt   <= rx_q[0].pkt;
       void'(rx_q.pop_front());
@@ -618,7 +670,9 @@ module tb_coh_smoke;
         cluster_state[line] = (coh_snp.op == LC_SNP_SHARED) ? LC_MESI_S : LC_MESI_I;
       if (line[LineOffsetWidth-1-:PageWidth] == RemotePage) begin
         if (!link_htn.exists(line)) fail("snoop of a remote line that the peer did not send");
-        else
+        else if (stale_lines.exists(line)) begin
+          if (a.dirty) orphans_wanted[line] = '{slot_kind: 2, data: a.data};
+        end else
           link_expected[link_htn[line]] = '{
               valid: 1,
               answer: !a.hit ? LC_ANSWER_MISS : (a.dirty ? LC_ANSWER_DIRTY : LC_ANSWER_CLEAN),
@@ -695,6 +749,7 @@ module tb_coh_smoke;
     home_snp = '0;
     session_reset = 1'b0;
     peer_fresh = 1'b0;
+    coh_recovery = '0;
     // Reset must fall before the first edge, or the flops keep their random
     // start values for one cycle and the models sample them
     rst_n = 1'b1;
@@ -702,6 +757,12 @@ module tb_coh_smoke;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     repeat (20) @(posedge clk);
+
+    // Recovery done without a peer reset before it is ignored
+    @(negedge clk);
+    coh_recovery = 4'b0001;
+    @(negedge clk);
+    coh_recovery = '0;
 
     // Reads and upgrades homed here and at the peer
     request(LC_COH_RD_SHARED, 8'h01, line_addr(LocalPage, 1), LC_RESP_OKAY, LC_MESI_S, 1, pattern(
@@ -785,6 +846,17 @@ module tb_coh_smoke;
     for (int h = 0; h < 128; h++)
     if (link_expected[h].valid) fail($sformatf("no answer for htn %0d", h));
 
+    // Snoop-shared of two lines the cluster holds in M. Both dirty answers
+    // are kept, the peer writes the first and the second waits for the reset.
+    cluster_state[{RemotePage, 6'd12}] = LC_MESI_M;
+    cluster_state[{RemotePage, 6'd13}] = LC_MESI_M;
+    link_htn[{RemotePage, 6'd12}] = 7'd24;
+    link_htn[{RemotePage, 6'd13}] = 7'd25;
+    orphans_wanted[{RemotePage, 6'd13}] = '{slot_kind: 1, data: dirty_line({RemotePage, 6'd13})};
+    rx_q.push_back(link_snoop(LC_OP_SNP_SHARED, {RemotePage, 6'd12}, 7'd24, cycle));
+    rx_q.push_back(link_snoop(LC_OP_SNP_SHARED, {RemotePage, 6'd13}, 7'd25, cycle));
+    repeat (300) @(posedge clk);
+
     // The peer die resets with a write-back and a read outstanding: the read
     // ends with SLVERR and the write-back is sent again
     cluster_state[{RemotePage, 6'd10}] = LC_MESI_M;
@@ -794,26 +866,58 @@ module tb_coh_smoke;
     request(LC_COH_RD_SHARED, 8'h52, line_addr(RemotePage, 11), LC_RESP_SLVERR, LC_MESI_I, 0, '0);
     wait (lost_lines == 2);
     repeat (10) @(posedge clk);
+
+    // Two snoops reach the port just before the reset and are answered after
+    // it. The dirty answer leaves as an orphaned write-back, the clean one
+    // is dropped.
+    cluster_state[{RemotePage, 6'd14}] = LC_MESI_M;
+    cluster_state[{RemotePage, 6'd15}] = LC_MESI_E;
+    link_htn[{RemotePage, 6'd14}] = 7'd26;
+    link_htn[{RemotePage, 6'd15}] = 7'd27;
+    stale_lines[{RemotePage, 6'd14}] = 1;
+    stale_lines[{RemotePage, 6'd15}] = 1;
+    rx_q.push_back(link_snoop(LC_OP_SNP_INV, {RemotePage, 6'd14}, 7'd26, cycle));
+    rx_q.push_back(link_snoop(LC_OP_SNP_SHARED, {RemotePage, 6'd15}, 7'd27, cycle));
+    wait (rx_q.size() == 0);
+    repeat (2) @(posedge clk);
     @(negedge clk);
     session_reset = 1'b1;
     peer_fresh = 1'b1;
+    peer_reset_at = cycle;
     @(negedge clk);
     session_reset = 1'b0;
     peer_fresh = 1'b0;
+
+    // Software declares recovery done at once, so RECOVERED must wait for the
+    // orphaned write-backs and the write-back sent again
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    coh_recovery = 4'b0001;
+    @(negedge clk);
+    coh_recovery = '0;
     repeat (300) @(posedge clk);
+    for (int h = 0; h < 128; h++)
+    if (link_expected[h].valid) fail($sformatf("no answer for htn %0d", h));
+    if (orphans != 2 || orphans_wanted.size() != 0)
+      fail($sformatf("%0d orphaned write-backs, %0d wanted lines left", orphans, orphans_wanted.size()));
+    if (recovered != 1) fail($sformatf("%0d RECOVERED packets, expected 1", recovered));
+    else if (recovered_at <= orphan_last || recovered_at <= done_rx_last ||
+             done_rx_last <= peer_reset_at)
+      fail($sformatf("RECOVERED in cycle %0d, last orphan %0d, last done packet %0d",
+                     recovered_at, orphan_last, done_rx_last));
     if (lost_lines != 3) fail($sformatf("%0d packets for lines 10 and 11, expected 3", lost_lines));
     for (int t = 0; t < 256; t++)
     if (expected[t].valid) fail($sformatf("no response for tag %02h", t));
     if (delivered_wanted.size() != 0) fail("local responses without a delivered pulse");
     if (snoop_wanted.size() != 0) fail("home snoops without an answer");
-    if (cluster_snoops != 5)
-      fail($sformatf("%0d snoops reached the cluster, expected 5", cluster_snoops));
+    if (cluster_snoops != 9)
+      fail($sformatf("%0d snoops reached the cluster, expected 9", cluster_snoops));
     if (local_wbs != 1) fail($sformatf("%0d local write-backs handed over, expected 1", local_wbs));
     $display(
         "responses %0d, packets %0d, delivered pulses %0d, snoop answers %0d, link answers %0d",
         responses, packets, delivered_seen, snoop_answers, link_answers);
-    if (errors == 0 && responses == 17 && packets == 14 && delivered_seen == 3 &&
-        snoop_answers == 3 && link_answers == 4)
+    if (errors == 0 && responses == 17 && packets == 19 && delivered_seen == 3 &&
+        snoop_answers == 3 && link_answers == 6)
       $display("TEST PASSED coh_smoke");
     else $display("TEST FAILED coh_smoke, %0d errors", errors);
     $finish;
