@@ -305,7 +305,9 @@ of the previous sections, and their structs live in ``lc_pkg``.
      - A pulse in the cycle the cluster takes a response from ``lc_trk``
 
 A coherent request of the cluster holds a tracker of its domain from
-acceptance until its response is delivered, like a line request. A request
+acceptance until its response is delivered, like a line request. A read or
+upgrade is taken only while the domain has a second free tracker, so the
+last one is always left for a write-back or evict (see below). A request
 for a line homed here goes to ``lc_home`` on the local request channel, and
 one homed at the peer goes into the domain's transmit queue as a
 ``RD_SHARED``, ``RD_UNIQUE``, ``CLEAN_UNIQ`` or ``EVICT`` header packet or a
@@ -353,12 +355,23 @@ dirty answer to a snoop-shared is also kept in one of the domain's
 ``AnswerBuffers`` (2) answer buffers until ``ANSWER_WRITTEN`` for its home
 transaction number arrives, and the home counts the buffers in use as
 ``doc/coherence.rst`` describes. A snoop answer enters the transmit queue
-after every write-back and evict of its domain that the cluster issued
-before it, where an answer counts as issued in the cycle the port takes it,
-so a write-back sent before a miss answer reaches the home first. The port
-counts the domain's write-backs and evicts to the peer, the answer carries
-that count in ``lc_coh_line_req_t.releases``, and ``lc_trk`` holds the answer
-until it has sent that many. Requests are not ordered against answers. The home keeps
+after the write-back or evict of its own line that the cluster issued before
+it, where an answer counts as issued in the cycle the port takes it, so a
+write-back sent before a miss answer reaches the home first. It also follows
+every release already handed to ``lc_trk``, but it passes releases of other
+lines that still wait in the port for a tracker. The port numbers the
+domain's write-backs and evicts to the peer, the answer carries the number
+it must wait for in ``lc_coh_line_req_t.releases``, and ``lc_trk`` holds the
+answer until it has sent that many. Answers that wait do not hold back other
+answers, and requests are not ordered against answers.
+
+These rules keep a domain from locking up. A write-back queued without a
+tracker could otherwise hold back the answer to a snoop of another line,
+while every tracker is held by reads that the peer's home keeps waiting for
+that answer (a recall of the page holds every read of it, for example).
+Releases leave the port's queue ahead of reads, the last free tracker is
+kept for them, and a release that has been sent never waits for an answer,
+so a queued release always gets a tracker in the end. The home keeps
 at most ``PeerSnoopLimit`` (16) snoops and probes of a domain outstanding at
 the peer, and the requester side has room for that many per domain, because
 the receiver never pushes back.

@@ -328,6 +328,7 @@ module lc_ni_trk
         .req_valid_i      (req_valid[c]),
         .req_i            (req[c]),
         .req_ready_o      (req_ready[c]),
+        .req_spare_o      (),
         .coh_req_valid_i  (1'b0),
         .coh_req_i        ('0),
         .coh_rsp_valid_o  (),

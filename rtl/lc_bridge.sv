@@ -164,6 +164,7 @@ module lc_bridge
   logic [MaxDomains-1:0][7:0] grants_delivered;
   line_req_t port_req;
   logic [MaxDomains-1:0] port_req_ready;
+  logic [MaxDomains-1:0] port_req_spare;
   logic trk_rd_rsp_valid;
   line_rsp_t trk_rd_rsp;
   logic trk_rd_rsp_room;
@@ -400,6 +401,7 @@ module lc_bridge
       .req_valid_o          (port_req_valid),
       .req_o                (port_req),
       .req_ready_i          (port_req_ready),
+      .req_spare_i          (port_req_spare),
       .rd_rsp_valid_i       (trk_rd_rsp_valid),
       .rd_rsp_i             (trk_rd_rsp),
       .rd_rsp_room_o        (trk_rd_rsp_room),
@@ -435,6 +437,7 @@ module lc_bridge
       .req_valid_i       (port_req_valid),
       .req_i             (port_req),
       .req_ready_o       (port_req_ready),
+      .req_spare_o       (port_req_spare),
       .coh_req_valid_i   (coh_line_req_valid),
       .coh_req_i         (coh_line_req),
       .coh_rsp_valid_o   (coh_line_rsp_valid),

@@ -381,8 +381,8 @@ package lc_pkg;
   } lc_grant_body_t;
 
   // lc_port to lc_trk, coherent requests and answers to snoops from the link.
-  // An answer's releases field counts the domain's write-backs and evicts to
-  // the peer that the cluster issued before it, modulo 256. An answer carries
+  // An answer's releases field is the number of the domain's write-backs and
+  // evicts to the peer that must have been sent before it, modulo 256. An answer carries
   // the snooped line, and shared marks the answer to a snoop-shared.
   typedef struct packed {
     domain_t                domain;

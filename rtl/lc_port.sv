@@ -108,6 +108,7 @@ module lc_port
     output logic                       req_valid_o,
     output line_req_t                  req_o,
     input  logic      [MaxDomains-1:0] req_ready_i,
+    input  logic      [MaxDomains-1:0] req_spare_i,
 
     // Coherent requests to lc_trk, on the line request's ready, and their
     // responses
@@ -294,7 +295,10 @@ module lc_port
   assign offer_read = time_i.run && read_valid[offer_domain];
   assign offer_write = time_i.run && write_valid[offer_domain];
   assign offer_answer = time_i.run && answer_cand[offer_domain];
-  assign offer_coh = time_i.run && coh_cand[offer_domain] && !offer_answer;
+  // A coherent read or upgrade is offered only with a spare tracker, which
+  // keeps the domain's last tracker for write-backs and evicts
+  assign offer_coh = time_i.run && coh_cand[offer_domain] && !offer_answer &&
+      (tracked_req.op inside {LC_COH_WRITE_BACK, LC_COH_EVICT} || req_spare_i[offer_domain]);
   assign pick_write = offer_write && (!offer_read || prefer_write_q[offer_domain]);
   assign pick_coh = offer_coh && (!(offer_read || offer_write) || prefer_coh_q[offer_domain]);
   assign offer = pick_write ? write_head[offer_domain] : read_head[offer_domain];
@@ -386,7 +390,9 @@ module lc_port
   );
 
   // Coherent port
-  logic [MaxDomains-1:0][7:0] release_count;
+  logic [7:0] release_count;
+  domain_t release_domain;
+  line_offset_t release_line;
 
   lc_port_coh #(
       .Cfg           (Cfg),
@@ -422,7 +428,9 @@ module lc_port
       .trk_rsp_i             (coh_line_rsp_i),
       .trk_rsp_ready_o       (coh_line_rsp_ready_o),
       .trk_delivered_o       (coh_line_delivered_o),
-      .release_count_o       (release_count),
+      .answer_domain_i       (release_domain),
+      .answer_line_i         (release_line),
+      .answer_releases_o     (release_count),
       .fault_valid_o         (stall_fault_valid_o[2]),
       .fault_o               (stall_fault_o[2])
   );
@@ -447,6 +455,8 @@ module lc_port
       .link_snp_i          (link_snp_i),
       .link_snp_grants_i   (link_snp_grants_i),
       .grants_delivered_i  (grants_delivered_i),
+      .release_domain_o    (release_domain),
+      .release_line_o      (release_line),
       .release_count_i     (release_count),
       .answer_cand_o       (answer_cand),
       .answer_take_i       (offer_answer),

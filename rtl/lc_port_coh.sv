@@ -3,8 +3,9 @@
 // Every accepted request is classified in a fixed two-cycle pipeline shared by
 // all domains. The port answers errors, evicts and write-backs of lines homed
 // here itself, handing each such write-back to lc_home, and queues the rest for
-// lc_trk. One answer leaves per response turn, the port's own first, then a
-// response from lc_trk.
+// lc_trk, write-backs and evicts in a queue of their own that goes first. One
+// answer leaves per response turn, the port's own first, then a response from
+// lc_trk.
 
 module lc_port_coh
   import lc_pkg::*;
@@ -60,8 +61,11 @@ module lc_port_coh
     output logic          [MaxDomains-1:0] trk_rsp_ready_o,
     output logic                           trk_delivered_o,
 
-    // Write-backs and evicts to the peer classified so far, per domain
-    output logic [MaxDomains-1:0][7:0] release_count_o,
+    // Write-backs and evicts to the peer that a snoop answer for a line must
+    // wait for, as a count of the domain's releases sent (modulo 256)
+    input  domain_t            answer_domain_i,
+    input  line_offset_t       answer_line_i,
+    output logic         [7:0] answer_releases_o,
 
     // Stall report
     output logic      fault_valid_o,
@@ -120,6 +124,7 @@ module lc_port_coh
     line_offset_t line;
     part_id_t     pid;
     logic         remote;
+    logic [7:0]   number;
   } tracked_t;
 
   domain_t request_domain_now;
@@ -234,6 +239,7 @@ module lc_port_coh
     class_tracked.line = match_q.line;
     class_tracked.pid = match_q.pid;
     class_tracked.remote = !local_home;
+    class_tracked.number = '0;
   end
 
   // Decision in the last cycle before each response turn
@@ -253,6 +259,7 @@ module lc_port_coh
 
   answer_t [MaxDomains-1:0] head;
   tracked_t [MaxDomains-1:0] trk_head;
+  logic [MaxDomains-1:0][7:0] answer_releases;
   logic [MaxDomains-1:0] trk_take;
   logic [MaxDomains-1:0] issue;
   logic [MaxDomains-1:0] handover;
@@ -283,6 +290,17 @@ module lc_port_coh
       logic trk_enqueue;
       logic [7:0] release_count_q;
 
+      // Write-backs and evicts to the peer, numbered in classification order
+      tracked_t release_q[Depth];
+      logic [Depth-1:0] release_valid_q;
+      logic [PtrWidth-1:0] release_write_q;
+      logic [PtrWidth-1:0] release_read_q;
+      logic [CountWidth-1:0] release_fill_q;
+      logic [7:0] release_taken_q;
+      logic release_enqueue;
+      logic release_first;
+      logic [Depth-1:0] release_match;
+
       // Write-back line held from acceptance to hand-over, and the home's slots
       logic wb_busy_q;
       logic wb_pending_q;
@@ -296,7 +314,10 @@ module lc_port_coh
 
       assign push = accept && request_domain_now == domain_t'(d);
       assign enqueue = match_valid_q && match_q.domain == domain_t'(d) && class_port;
-      assign trk_enqueue = match_valid_q && match_q.domain == domain_t'(d) && !class_port;
+      assign trk_enqueue = match_valid_q && match_q.domain == domain_t'(d) && !class_port &&
+          !(match_q.op inside {LC_COH_WRITE_BACK, LC_COH_EVICT});
+      assign release_enqueue = match_valid_q && match_q.domain == domain_t'(d) && !class_port &&
+          match_q.op inside {LC_COH_WRITE_BACK, LC_COH_EVICT};
       assign wb_accept = push && coh_req_i.op == LC_COH_WRITE_BACK;
       assign slot_free = slot_busy_q != '1;
 
@@ -308,15 +329,28 @@ module lc_port_coh
       assign coh_req_can_accept_o[d] = init_done_i && (fill_q < CountWidth'(Depth)) &&
           !wb_busy_q && slot_free;
 
-      assign trk_cand_o[d] = trk_fill_q != '0;
-      assign release_count_o[d] = release_count_q;
-      assign trk_head[d] = tracked_q[trk_read_q];
+      // Releases go first. A read that waits for a tracker must not hold back
+      // a write-back that a snoop answer waits for.
+      assign release_first = release_fill_q != '0;
+      assign trk_cand_o[d] = trk_fill_q != '0 || release_first;
+      assign trk_head[d] = release_first ? release_q[release_read_q] : tracked_q[trk_read_q];
       assign trk_take[d] = trk_take_i && rotation_domain == domain_t'(d);
 
+      // An answer waits for every release already handed to lc_trk, and for a
+      // release of its own line still queued here. Releases of other lines
+      // still queued here may wait for a tracker, so the answer passes them.
+      always_comb begin
+        answer_releases[d] = release_taken_q;
+        for (int i = 0; i < Depth; i++) begin
+          release_match[i] = release_valid_q[i] && release_q[i].line == answer_line_i;
+          if (release_match[i]) answer_releases[d] = release_q[i].number;
+        end
+      end
+
       assign handover[d] = time_i.run && time_i.turn_cycle == domain_t'(d) && wb_pending_q;
-      assign wb_line[d] = wb_line_q;
-      assign wb_pid[d] = wb_pid_q;
-      assign wb_data[d] = wb_data_q;
+      assign wb_line[d]  = wb_line_q;
+      assign wb_pid[d]   = wb_pid_q;
+      assign wb_data[d]  = wb_data_q;
 
       always_comb begin
         handover_slot[d] = '0;
@@ -355,18 +389,51 @@ module lc_port_coh
           if (enqueue && !issue[d]) queued_q <= queued_q + 1'b1;
           else if (!enqueue && issue[d]) queued_q <= queued_q - 1'b1;
 
-          if (trk_enqueue && match_q.op inside {LC_COH_WRITE_BACK, LC_COH_EVICT})
-            release_count_q <= release_count_q + 1'b1;
+          if (release_enqueue) release_count_q <= release_count_q + 1'b1;
           if (trk_enqueue) begin
             tracked_q[trk_write_q] <= class_tracked;
             trk_write_q <= (trk_write_q == LastPtr) ? '0 : trk_write_q + 1'b1;
           end
-          if (trk_take[d]) trk_read_q <= (trk_read_q == LastPtr) ? '0 : trk_read_q + 1'b1;
-          if (trk_enqueue && !trk_take[d]) trk_fill_q <= trk_fill_q + 1'b1;
-          else if (!trk_enqueue && trk_take[d]) trk_fill_q <= trk_fill_q - 1'b1;
+          if (trk_take[d] && !release_first)
+            trk_read_q <= (trk_read_q == LastPtr) ? '0 : trk_read_q + 1'b1;
+          if (trk_enqueue && !(trk_take[d] && !release_first)) trk_fill_q <= trk_fill_q + 1'b1;
+          else if (!trk_enqueue && trk_take[d] && !release_first) trk_fill_q <= trk_fill_q - 1'b1;
 
           // A request leaves the count when answered here or taken by lc_trk
           fill_q <= fill_q + CountWidth'(push) - CountWidth'(issue[d]) - CountWidth'(trk_take[d]);
+        end
+      end
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          for (int i = 0; i < Depth; i++) release_q[i] <= '0;
+          release_valid_q <= '0;
+          release_write_q <= '0;
+          release_read_q  <= '0;
+          release_fill_q  <= '0;
+          release_taken_q <= '0;
+        end else begin
+          if (release_enqueue) begin
+            release_q[release_write_q] <= '{
+                op: class_tracked.op,
+                tag: class_tracked.tag,
+                line: class_tracked.line,
+                pid: class_tracked.pid,
+                remote: class_tracked.remote,
+                number: release_count_q + 1'b1
+            };
+            release_valid_q[release_write_q] <= 1'b1;
+            release_write_q <= (release_write_q == LastPtr) ? '0 : release_write_q + 1'b1;
+          end
+          if (trk_take[d] && release_first) begin
+            release_valid_q[release_read_q] <= 1'b0;
+            release_read_q <= (release_read_q == LastPtr) ? '0 : release_read_q + 1'b1;
+            release_taken_q <= release_taken_q + 1'b1;
+          end
+          if (release_enqueue && !(trk_take[d] && release_first))
+            release_fill_q <= release_fill_q + 1'b1;
+          else if (!release_enqueue && trk_take[d] && release_first)
+            release_fill_q <= release_fill_q - 1'b1;
         end
       end
 
@@ -420,18 +487,24 @@ module lc_port_coh
       else $error("lc_port_coh: write-back handed over without a free slot");
 
       a_queue_bound :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) queued_q + trk_fill_q <= fill_q)
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          queued_q + trk_fill_q + release_fill_q <= fill_q)
       else $error("lc_port_coh: more requests queued than accepted");
 
       a_take_queued :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) trk_take[d] |-> trk_fill_q != '0)
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          trk_take[d] |-> trk_fill_q != '0 || release_first)
       else $error("lc_port_coh: lc_trk took a request from an empty queue");
+
+      a_release_line_once :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(release_match))
+      else $error("lc_port_coh: two queued releases of one line");
 `endif
     end else begin : g_unused
       assign issue[d] = 1'b0;
       assign head[d] = '0;
       assign trk_cand_o[d] = 1'b0;
-      assign release_count_o[d] = '0;
+      assign answer_releases[d] = '0;
       assign trk_head[d] = '0;
       assign trk_take[d] = 1'b0;
       assign handover[d] = 1'b0;
@@ -442,6 +515,8 @@ module lc_port_coh
       assign coh_req_can_accept_o[d] = 1'b0;
     end
   end
+
+  assign answer_releases_o = answer_releases[answer_domain_i];
 
   // Request to lc_trk in the domain's rotation cycle
   always_comb begin

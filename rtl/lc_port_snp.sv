@@ -42,8 +42,10 @@ module lc_port_snp
     input logic      [           7:0]      link_snp_grants_i,
     input logic      [MaxDomains-1:0][7:0] grants_delivered_i,
 
-    // Write-backs and evicts to the peer classified so far, per domain
-    input logic [MaxDomains-1:0][7:0] release_count_i,
+    // Releases a link answer waits for, looked up by line when it is taken
+    output domain_t            release_domain_o,
+    output line_offset_t       release_line_o,
+    input  logic         [7:0] release_count_i,
 
     // Answers to the link, offered in the domain's rotation cycle and taken
     // by lc_trk whenever offered
@@ -181,6 +183,9 @@ module lc_port_snp
       entry_q[answer_domain][answer_index].serial == answer_serial;
   assign dirty_write = answer_match && coh_snp_rsp_i.hit && coh_snp_rsp_i.dirty;
 
+  assign release_domain_o = link_stage.domain;
+  assign release_line_o = entry_q[link_stage.domain][link_stage.index].line;
+
   // Link answers
   domain_t rotation_next;
   logic [MaxDomains-1:0] link_answer_nonempty;
@@ -292,7 +297,7 @@ module lc_port_snp
             answer_q[answer_write_q].probe <= link_entry.probe;
             answer_q[answer_write_q].shared <= link_entry.shared;
             answer_q[answer_write_q].line <= link_entry.line;
-            answer_q[answer_write_q].releases <= release_count_i[d];
+            answer_q[answer_write_q].releases <= release_count_i;
             if (!link_entry.hit) answer_q[answer_write_q].kind <= LC_ANSWER_MISS;
             else if (link_entry.dirty) answer_q[answer_write_q].kind <= LC_ANSWER_DIRTY;
             else answer_q[answer_write_q].kind <= LC_ANSWER_CLEAN;

@@ -41,6 +41,9 @@ module lc_trk
     input  logic                       req_valid_i,
     input  line_req_t                  req_i,
     output logic      [MaxDomains-1:0] req_ready_o,
+    // A second free tracker of the domain, which a coherent read or upgrade
+    // needs, so a write-back or evict always finds one
+    output logic      [MaxDomains-1:0] req_spare_o,
 
     // Coherent requests from lc_port, taken on req_ready_o like line requests,
     // and answers to the peer's snoops, always taken
@@ -224,6 +227,11 @@ module lc_trk
   index_t pick_index;
   logic [NumDomains-1:0] pick_valid_q;
   index_t [NumDomains-1:0] pick_index_q;
+  logic [NumDomains-1:0] pick_spare_q;
+  logic [NumTrackers-1:0] pick_request_reversed;
+  logic pick_high_found;
+  index_t pick_high_reversed;
+  logic pick_spare;
 
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
@@ -240,10 +248,26 @@ module lc_trk
       .index_o  (pick_index)
   );
 
+  // The highest free tracker differs from the lowest when two are free
+  assign pick_request_reversed = {<<{pick_request}};
+
+  lc_trk_pick #(
+      .Width(NumTrackers)
+  ) u_pick_high (
+      .request_i(pick_request_reversed),
+      .valid_o  (pick_high_found),
+      .index_o  (pick_high_reversed)
+  );
+
+  assign pick_spare = pick_high_found &&
+      (pick_index != index_t'(NumTrackers - 1) - pick_high_reversed);
+
   always_comb begin
     req_ready_o = '0;
+    req_spare_o = '0;
     for (int d = 0; d < NumDomains; d++) begin
       req_ready_o[d] = pick_valid_q[d] && time_i.run && (time_i.turn_cycle == TurnCycleWidth'(d));
+      req_spare_o[d] = pick_spare_q[d];
     end
   end
 
@@ -308,11 +332,16 @@ module lc_trk
     if (!rst_ni) begin
       pick_valid_q <= '0;
       pick_index_q <= '0;
+      pick_spare_q <= '0;
     end else begin
-      if (alloc) pick_valid_q[domain_list_t'(alloc_domain)] <= 1'b0;
+      if (alloc) begin
+        pick_valid_q[domain_list_t'(alloc_domain)] <= 1'b0;
+        pick_spare_q[domain_list_t'(alloc_domain)] <= 1'b0;
+      end
       if (pick_active) begin
         pick_valid_q[domain_list_t'(pick_domain)] <= pick_found;
         pick_index_q[domain_list_t'(pick_domain)] <= pick_index;
+        pick_spare_q[domain_list_t'(pick_domain)] <= pick_spare;
       end
     end
   end
@@ -1324,6 +1353,12 @@ module lc_trk
         rx_carries_returns && !session_event && grant_body.returned[r].valid |-> returned_hit[r])
     else $error("lc_trk: returned tracker number that no write-back or evict holds");
   end
+
+  a_coh_spare :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc && alloc_coh && !(coh_req_i.op inside {LC_COH_WRITE_BACK, LC_COH_EVICT}) |->
+          pick_spare_q[domain_list_t'(alloc_domain)])
+  else $error("lc_trk: coherent read or upgrade took the last free tracker of its domain");
 
   a_coh_single_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(req_valid_i && coh_req_valid_i))

@@ -6,9 +6,9 @@
 // request and the packet in the rotation cycle. A partial write to the peer
 // goes out as WMASK and then WR in the next transfer of the domain's channel.
 // A semaphore operation goes to lc_sem, which always takes it, or to the peer
-// as one SEM_OP header packet. Answers to the peer's snoops wait in a queue
-// per domain without a tracker and go ahead of the remote list once every
-// write-back and evict that the cluster issued before them has been sent.
+// as one SEM_OP header packet. Answers to the peer's snoops wait in a pool
+// per domain without a tracker and go ahead of the remote list once the
+// write-backs and evicts they wait for have been sent.
 // Orphaned write-backs and RECOVERED from lc_trk_keep come next, before the
 // write-backs and evicts sent again after a peer reset.
 
@@ -187,11 +187,10 @@ module lc_trk_dispatch
     end
   end
 
-  // Snoop answers, per domain in arrival order. The home keeps at most
-  // PeerSnoopLimit snoops of a domain outstanding, so the queue never fills.
+  // Snoop answers per domain. The home keeps at most PeerSnoopLimit snoops
+  // of a domain outstanding, so the pool never fills.
   localparam int unsigned AnswerDepth = PeerSnoopLimit;
   localparam int unsigned AnswerPtrWidth = $clog2(AnswerDepth);
-  localparam int unsigned AnswerCountWidth = $clog2(AnswerDepth + 1);
 
   typedef logic [AnswerPtrWidth-1:0] answer_ptr_t;
 
@@ -207,6 +206,8 @@ module lc_trk_dispatch
 
   logic [NumDomains-1:0] answer_ready;
   answer_t [NumDomains-1:0] answer_head;
+  answer_ptr_t [NumDomains-1:0] answer_index;
+  answer_ptr_t tx_answer_index_q;
   logic answer_pop;
   logic release_sent;
 
@@ -419,56 +420,75 @@ module lc_trk_dispatch
 
   always_ff @(posedge clk_i) begin
     if (decide) begin
-      tx_orphan_slot_q <= orphan_slot_i[domain];
-      tx_orphan_line_q <= orphan_line_i[domain];
+      tx_orphan_slot_q  <= orphan_slot_i[domain];
+      tx_orphan_line_q  <= orphan_line_i[domain];
+      tx_answer_index_q <= answer_index[domain_list_t'(domain)];
     end
   end
 
-  // Answer queues
+  // Answer pools. An answer waits only for releases, and one that waits for
+  // a release still without a tracker must not hold back the others, so any
+  // ready answer may go, the lowest entry first.
   for (genvar d = 0; d < NumDomains; d++) begin : g_answer
-    answer_t queue_q[AnswerDepth];
-    answer_ptr_t write_q;
-    answer_ptr_t read_q;
-    logic [AnswerCountWidth-1:0] fill_q;
+    answer_t pool_q[AnswerDepth];
+    logic [AnswerDepth-1:0] valid_q;
     logic [7:0] sent_q;
+    logic [AnswerDepth-1:0] ready;
+    logic free_found;
+    answer_ptr_t free_index;
     logic push;
     logic pop;
-    logic [7:0] behind;
 
     assign push = answer_valid_i && answer_domain_i == domain_t'(d);
-    assign pop = answer_pop && tx_domain_q == domain_t'(d);
-    assign answer_head[d] = queue_q[read_q];
+    assign pop  = answer_pop && tx_domain_q == domain_t'(d);
 
-    // The head may go once the releases counted before it have all been sent
-    assign behind = queue_q[read_q].releases - sent_q;
-    assign answer_ready[d] = fill_q != '0 && (behind == '0 || behind[7]);
+    // An entry may go once the releases counted before it have all been sent
+    always_comb begin
+      for (int i = 0; i < AnswerDepth; i++) begin
+        logic [7:0] behind;
+        behind   = pool_q[i].releases - sent_q;
+        ready[i] = valid_q[i] && (behind == '0 || behind[7]);
+      end
+    end
+
+    lc_trk_pick #(
+        .Width(AnswerDepth)
+    ) u_ready (
+        .request_i(ready),
+        .valid_o  (answer_ready[d]),
+        .index_o  (answer_index[d])
+    );
+
+    lc_trk_pick #(
+        .Width(AnswerDepth)
+    ) u_free (
+        .request_i(~valid_q),
+        .valid_o  (free_found),
+        .index_o  (free_index)
+    );
+
+    assign answer_head[d] = pool_q[answer_index[d]];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        for (int i = 0; i < AnswerDepth; i++) queue_q[i] <= '0;
-        write_q <= '0;
-        read_q  <= '0;
-        fill_q  <= '0;
+        for (int i = 0; i < AnswerDepth; i++) pool_q[i] <= '0;
+        valid_q <= '0;
         sent_q  <= '0;
       end else begin
         if (session_reset_i) begin
-          write_q <= '0;
-          read_q  <= '0;
-          fill_q  <= '0;
+          valid_q <= '0;
         end else begin
+          if (pop) valid_q[tx_answer_index_q] <= 1'b0;
           if (push) begin
-            queue_q[write_q] <= '{
+            pool_q[free_index] <= '{
                 htn: answer_htn_i,
                 kind: answer_kind_i,
                 probe: answer_probe_i,
                 releases: answer_releases_i,
                 slot: answer_slot_i
             };
-            write_q <= write_q + 1'b1;
+            valid_q[free_index] <= 1'b1;
           end
-          if (pop) read_q <= read_q + 1'b1;
-          if (push && !pop) fill_q <= fill_q + 1'b1;
-          else if (!push && pop) fill_q <= fill_q - 1'b1;
         end
         if (release_sent && tx_domain_q == domain_t'(d)) sent_q <= sent_q + 1'b1;
       end
@@ -476,9 +496,12 @@ module lc_trk_dispatch
 
 `ifndef SYNTHESIS
     a_answer_room :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        push |-> fill_q < AnswerCountWidth'(AnswerDepth) || pop)
+    assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> free_found)
     else $error("lc_trk_dispatch: more than PeerSnoopLimit snoop answers queued in a domain");
+
+    a_answer_pop_valid :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> valid_q[tx_answer_index_q])
+    else $error("lc_trk_dispatch: answer sent from an empty pool entry");
 `endif
   end
 

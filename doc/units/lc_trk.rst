@@ -304,10 +304,10 @@ taken. Both count modulo 256, which is enough because a domain never has more
 than 128 grants waiting.
 
 Answers come back on the coherent request channel with ``answer`` set and
-need no tracker. They wait in a queue of 16 per domain (``PeerSnoopLimit``).
-Dispatch offers the queue's head ahead of the remote list once the number of
-write-backs and evicts of the domain sent to the peer has reached the count
-the answer carries, never between a ``WMASK`` and its ``WR``, and only while
+need no tracker. They wait in a pool of 16 per domain (``PeerSnoopLimit``).
+An answer is ready once the number of write-backs and evicts of the domain
+sent to the peer has reached the count it carries, and dispatch offers the
+lowest ready entry ahead of the remote list, never between a ``WMASK`` and its ``WR``, and only while
 the link is up. The packet is ``SNP_RSP`` with the answer, ``SNP_RSP_DAT``
 with the line, or ``PROBE_RSP``, with the home transaction number in the
 tracker field. A new session empties the answer queues.
@@ -429,10 +429,11 @@ decided here.
 * A snoop from the peer waits only for the grants from the peer, not for
   local responses or release completions, because only a grant can hand the
   cluster a copy of a line homed at the peer.
-* A snoop answer waits only for the write-backs and evicts issued before it,
-  not for earlier reads. Note that it also waits while such a release has no
-  tracker yet. A domain whose trackers are all held by reads that the peer's
-  home holds back (a recall does) could then deadlock.
+* A snoop answer waits only for the releases already allocated and for a
+  release of its own line, not for earlier reads or other answers.
+* A coherent read or upgrade needs a second free tracker of its domain
+  (``req_spare_o``, from a second pick of the highest free tracker), so the
+  last one is always left for a write-back or evict.
 * Coherent requests to the peer carry zero AXI protection bits, because the
   coherent port has none.
 

@@ -93,6 +93,7 @@ module tb_coh_smoke;
   logic port_req_valid;
   lc_line_req_t port_req;
   logic [MaxDomains-1:0] port_req_ready;
+  logic [MaxDomains-1:0] port_req_spare;
   logic coh_line_req_valid;
   lc_coh_line_req_t coh_line_req;
   logic coh_line_rsp_valid;
@@ -208,6 +209,7 @@ module tb_coh_smoke;
       .req_valid_o           (port_req_valid),
       .req_o                 (port_req),
       .req_ready_i           (port_req_ready),
+      .req_spare_i           (port_req_spare),
       .rd_rsp_valid_i        (rd_rsp_valid),
       .rd_rsp_i              (rd_rsp),
       .rd_rsp_room_o         (rd_rsp_room),
@@ -232,6 +234,7 @@ module tb_coh_smoke;
       .req_valid_i            (port_req_valid),
       .req_i                  (port_req),
       .req_ready_o            (port_req_ready),
+      .req_spare_o            (port_req_spare),
       .coh_req_valid_i        (coh_line_req_valid),
       .coh_req_i              (coh_line_req),
       .coh_rsp_valid_o        (coh_line_rsp_valid),
@@ -477,6 +480,10 @@ module tb_coh_smoke;
 
   tx_seen_t tx_log[$];
 
+  // Answers to requests for these lines wait in held_q until the test lets them go
+  bit held_lines[line_offset_t];
+  rx_item_t held_q[$];
+
   // Orphaned write-backs wanted after the peer reset, by line. The answer
   // buffer number must be below AnswerBuffers for a kept answer (kind 1) and
   // at or above it for a dirty answer the port gave after the reset (kind 2).
@@ -603,7 +610,8 @@ module tb_coh_smoke;
                                       LC_OP_ORPHAN_WB, LC_OP_RECOVERED}) &&
           item.due >= 0) begin
         item.pkt.pkt.body = body;
-        rx_q.push_back(item);
+        if (held_lines.exists(req_body.line)) held_q.push_back(item);
+        else rx_q.push_back(item);
       end
       // A grant to line 8 is followed at once by a snoop of it
       if (tx_pkt.pkt.opcode == LC_OP_RD_UNIQUE && req_body.line == {RemotePage, 6'd8}) begin
@@ -857,6 +865,78 @@ module tb_coh_smoke;
     rx_q.push_back(link_snoop(LC_OP_SNP_SHARED, {RemotePage, 6'd13}, 7'd25, cycle));
     repeat (300) @(posedge clk);
 
+    // Every tracker of domain 0 held. The peer holds back 24 reads and an
+    // evict, and the last read waits because the last tracker is kept for
+    // releases, which the evict then takes. A write-back queued without a
+    // tracker must hold back the answer of a snoop of its own line only.
+    for (int i = 0; i < 24; i++) begin
+      held_lines[{RemotePage, 6'(32+i)}] = 1;
+      request(LC_COH_RD_SHARED, 8'(8'h60 + i), line_addr(RemotePage, 32 + i), LC_RESP_OKAY,
+              LC_MESI_S, 1, pattern({RemotePage, 6'(32 + i)}, 2));
+    end
+    wait (expected[8'h77].accept_cycle >= 0);
+    repeat (40) @(posedge clk);
+    held_lines[{RemotePage, 6'd56}] = 1;
+    cluster_state[{RemotePage, 6'd56}] = LC_MESI_S;
+    request(LC_COH_EVICT, 8'h80, line_addr(RemotePage, 56), LC_RESP_OKAY, LC_MESI_I, 0, '0);
+    wait (expected[8'h80].accept_cycle >= 0);
+    repeat (40) @(posedge clk);
+    cluster_state[{RemotePage, 6'd57}] = LC_MESI_M;
+    cluster_state[{RemotePage, 6'd58}] = LC_MESI_M;
+    remote_wb_expected = dirty_line({RemotePage, 6'd57});
+    request(LC_COH_WRITE_BACK, 8'h81, line_addr(RemotePage, 57), LC_RESP_OKAY, LC_MESI_I, 0, '0, 4,
+            remote_wb_expected);
+    wait (expected[8'h81].accept_cycle >= 0);
+    link_htn[{RemotePage, 6'd57}] = 7'd28;
+    link_htn[{RemotePage, 6'd58}] = 7'd29;
+    rx_q.push_back(link_snoop(LC_OP_SNP_INV, {RemotePage, 6'd57}, 7'd28, cycle));
+    rx_q.push_back(link_snoop(LC_OP_SNP_INV, {RemotePage, 6'd58}, 7'd29, cycle));
+    repeat (300) @(posedge clk);
+    begin
+      int reads_out;
+      int evict_at;
+      int wb_at;
+      int answer_own_at;
+      int answer_other_at;
+      reads_out = 0;
+      evict_at = -1;
+      wb_at = -1;
+      answer_own_at = -1;
+      answer_other_at = -1;
+      foreach (tx_log[i]) begin
+        if (tx_log[i].opcode == LC_OP_RD_SHARED && held_lines.exists(tx_log[i].line)) reads_out++;
+        if (tx_log[i].opcode == LC_OP_EVICT && tx_log[i].line == {RemotePage, 6'd56}) evict_at = i;
+        if (tx_log[i].opcode == LC_OP_WRITE_BACK && tx_log[i].line == {RemotePage, 6'd57}) wb_at = i;
+        if (tx_log[i].htn == 7'd28 && tx_log[i].opcode inside {LC_OP_SNP_RSP, LC_OP_SNP_RSP_DAT})
+          answer_own_at = i;
+        if (tx_log[i].htn == 7'd29 && tx_log[i].opcode == LC_OP_SNP_RSP_DAT) answer_other_at = i;
+      end
+      if (reads_out != 23 || evict_at < 0 || wb_at >= 0 || answer_own_at >= 0 || answer_other_at < 0)
+        fail($sformatf(
+             "trackers held: %0d reads, evict %0d, write-back %0d, answers %0d (own line) %0d",
+             reads_out, evict_at, wb_at, answer_own_at, answer_other_at));
+    end
+    foreach (held_q[i]) begin
+      held_q[i].due = cycle + PeerLatency;
+      rx_q.push_back(held_q[i]);
+    end
+    held_q.delete();
+    held_lines.delete();
+    repeat (600) @(posedge clk);
+    begin
+      int wb_at;
+      int answer_own_at;
+      wb_at = -1;
+      answer_own_at = -1;
+      foreach (tx_log[i]) begin
+        if (tx_log[i].opcode == LC_OP_WRITE_BACK && tx_log[i].line == {RemotePage, 6'd57}) wb_at = i;
+        if (tx_log[i].htn == 7'd28 && tx_log[i].opcode == LC_OP_SNP_RSP) answer_own_at = i;
+      end
+      if (wb_at < 0 || answer_own_at < wb_at)
+        fail($sformatf("write-back at packet %0d, the answer for its line at %0d", wb_at,
+                       answer_own_at));
+    end
+
     // The peer die resets with a write-back and a read outstanding: the read
     // ends with SLVERR and the write-back is sent again
     cluster_state[{RemotePage, 6'd10}] = LC_MESI_M;
@@ -910,14 +990,14 @@ module tb_coh_smoke;
     if (expected[t].valid) fail($sformatf("no response for tag %02h", t));
     if (delivered_wanted.size() != 0) fail("local responses without a delivered pulse");
     if (snoop_wanted.size() != 0) fail("home snoops without an answer");
-    if (cluster_snoops != 9)
-      fail($sformatf("%0d snoops reached the cluster, expected 9", cluster_snoops));
+    if (cluster_snoops != 11)
+      fail($sformatf("%0d snoops reached the cluster, expected 11", cluster_snoops));
     if (local_wbs != 1) fail($sformatf("%0d local write-backs handed over, expected 1", local_wbs));
     $display(
         "responses %0d, packets %0d, delivered pulses %0d, snoop answers %0d, link answers %0d",
         responses, packets, delivered_seen, snoop_answers, link_answers);
-    if (errors == 0 && responses == 17 && packets == 19 && delivered_seen == 3 &&
-        snoop_answers == 3 && link_answers == 6)
+    if (errors == 0 && responses == 43 && packets == 47 && delivered_seen == 3 &&
+        snoop_answers == 3 && link_answers == 8)
       $display("TEST PASSED coh_smoke");
     else $display("TEST FAILED coh_smoke, %0d errors", errors);
     $finish;

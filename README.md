@@ -170,10 +170,9 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   logged as a `PORT` fault.
 - Coherence hazards found by reading the design and not yet covered by a
   test: after a new session a flushed peer write-back keeps its hold at the
-  home, so its line stays blocked, and on the requester side a snoop answer
-  waits behind an earlier write-back that has no tracker yet, which can lock
-  a domain whose trackers are all held. Returned tracker numbers travel only
-  in `COH_DONE`, and the home raises no error for an untracked peer request.
+  home, so its line stays blocked. The home returns tracker numbers only in
+  `COH_DONE`, although grants and errors may carry them too, and it raises no
+  error for an untracked peer request.
 - `lc_home_coh` holds about 1,000 lines of logic in one module and should be
   split.
 - Mutant 13 of `dv/mutants/table.tsv` (the arrival-order count of remote
