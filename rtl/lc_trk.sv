@@ -553,7 +553,7 @@ module lc_trk
       .time_i(time_i),
       .link_up_i(link_up_i),
       .session_event_i(session_event),
-      .session_reset_i(session_reset_i),
+      .peer_reset_i(session_reset_i && peer_fresh_i),
       .answer_valid_i(coh_answer && !answer_stale),
       .answer_domain_i(coh_req_i.domain),
       .answer_htn_i(coh_req_i.htn),

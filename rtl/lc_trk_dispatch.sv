@@ -32,7 +32,8 @@ module lc_trk_dispatch
     /* verilator lint_on UNUSEDSIGNAL */
     input logic link_up_i,
     input logic session_event_i,
-    input logic session_reset_i,
+    // A new session after a reset of the peer die, which drops the answers
+    input logic peer_reset_i,
 
     // Request fields, taken at every allocation, failed lines included
     input logic                          alloc_i,
@@ -475,7 +476,7 @@ module lc_trk_dispatch
         valid_q <= '0;
         sent_q  <= '0;
       end else begin
-        if (session_reset_i) begin
+        if (peer_reset_i) begin
           valid_q <= '0;
         end else begin
           if (pop) valid_q[tx_answer_index_q] <= 1'b0;

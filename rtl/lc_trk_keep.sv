@@ -170,9 +170,6 @@ module lc_trk_keep
               orphan_q[s] <= 1'b0;
             end
 
-            // A new session that the peer survived drops the queued answers
-            if (session_reset_i && !peer_fresh_i && valid_q[s] && !kept_q[s] && !orphan_q[s])
-              valid_q[s] <= 1'b0;
             if (peer_reset && valid_q[s]) orphan_q[s] <= 1'b1;
 
             if (dirty_in && free_slot[d] == slot_t'(s)) begin

@@ -310,7 +310,9 @@ sent to the peer has reached the count it carries, and dispatch offers the
 lowest ready entry ahead of the remote list, never between a ``WMASK`` and its ``WR``, and only while
 the link is up. The packet is ``SNP_RSP`` with the answer, ``SNP_RSP_DAT``
 with the line, or ``PROBE_RSP``, with the home transaction number in the
-tracker field. A new session empties the answer queues.
+tracker field. A new session after a link-down timeout keeps the answers
+not yet sent, because the peer home still waits for them, and a peer die
+reset empties the pools.
 
 Dirty lines live in ``lc_trk_keep``, which gives each domain 18 line slots
 (``AnswerBuffers`` + ``PeerSnoopLimit``). A dirty answer to a snoop-shared
@@ -466,7 +468,8 @@ Not built
   transmit queue and replay buffer across a new session and to resume from
   the expected sequence numbers in the training exchange, which ``lc_sched``,
   ``lc_rply`` and ``lc_lctl`` do not do.
-* A dirty snoop-invalidate answer that was sent but not yet acknowledged by
-  the link is not kept, so a home die reset while it sits in the replay
-  buffer loses it. Keeping it needs the link acknowledgement of the packet,
-  which ``lc_rply`` does not report to ``lc_trk``.
+* A dirty snoop answer that was sent but not yet acknowledged by the link is
+  not kept. A home die reset while it sits in the replay buffer loses it, and
+  so does a new session after a link-down timeout. Keeping it needs the link
+  acknowledgement of the packet, which ``lc_rply`` does not report to
+  ``lc_trk``.
