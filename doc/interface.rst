@@ -1791,7 +1791,7 @@ at epochs`_.
      - ``COH_RECOVERY``
      - WO
      - 0
-     - bit d: recovery done for domain d after a peer die reset (pulse). The offset is shared with ``SWITCH_EPOCH``, so every write there that is taken also sets ``SWITCH_EPOCH``, and every write of ``SWITCH_EPOCH`` is a recovery pulse for the domains of its bits 3:0. A pulse counts only for a domain that has not sent recovery done since the last peer die reset
+     - bit d: recovery done for domain d after a peer die reset (pulse). The offset is shared with ``SWITCH_EPOCH``, so every write there that is taken also sets ``SWITCH_EPOCH``, and every write of ``SWITCH_EPOCH`` is a recovery pulse for the domains of its bits 3:0. A pulse counts only for a domain that has not sent recovery done since the last peer die reset, and the first session after the die's own reset is not counted as one
    * - 0x100 + 16r
      - ``REGION_BASE[r]``
      - RW

@@ -84,6 +84,14 @@ module lc_trk_keep
 
   logic peer_reset;
   logic answer_dirty;
+  logic session_seen_q;
+
+  // The first session after our own reset finds the peer fresh too, and
+  // there is nothing to recover from then
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) session_seen_q <= 1'b0;
+    else if (session_reset_i) session_seen_q <= 1'b1;
+  end
 
   assign peer_reset   = session_reset_i && peer_fresh_i;
   assign answer_dirty = answer_valid_i && answer_kind_i == LC_ANSWER_DIRTY && !answer_probe_i;
@@ -211,7 +219,7 @@ module lc_trk_keep
           offer_line_q <= '0;
           recovered_q  <= 1'b0;
         end else begin
-          if (peer_reset) recovering_q <= 1'b1;
+          if (peer_reset && session_seen_q) recovering_q <= 1'b1;
           else if (recovered_sent_i && sent_domain_i == domain_t'(d)) recovering_q <= 1'b0;
           if (recovery_i[d] && recovering_q) recover_q <= 1'b1;
           else if (recovered_sent_i && sent_domain_i == domain_t'(d)) recover_q <= 1'b0;

@@ -336,7 +336,9 @@ port gave 20 cycles after the reset goes out with tracker 2.
 
 A write of ``COH_RECOVERY`` arms the domain's ``RECOVERED`` if the peer die
 has reset since the domain last sent one, and is ignored otherwise, because
-the register shares its offset with ``SWITCH_EPOCH``. It is offered
+the register shares its offset with ``SWITCH_EPOCH``. The first session after
+our own reset always finds the peer fresh and does not count as a peer
+reset here. It is offered
 once the domain has no orphaned write-back, no stale answer owed and no
 coherent request to the peer in ``QUEUED``, ``PEER``, ``RESEND`` or
 ``LANDING``. ``RECOVERED`` is a header packet with zero fields.

@@ -766,8 +766,14 @@ module tb_coh_smoke;
     rst_n = 1'b1;
     repeat (20) @(posedge clk);
 
-    // Recovery done without a peer reset before it is ignored
+    // The first session finds the peer fresh, as at every bring-up, and
+    // recovery done after it is ignored
     @(negedge clk);
+    session_reset = 1'b1;
+    peer_fresh = 1'b1;
+    @(negedge clk);
+    session_reset = 1'b0;
+    peer_fresh = 1'b0;
     coh_recovery = 4'b0001;
     @(negedge clk);
     coh_recovery = '0;
