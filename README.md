@@ -50,8 +50,11 @@ die against per-page information-flow labels.
   coherent port with snoops answered at a fixed bound, coherent trackers, a
   coherent home with a 16,384-line snoop filter (1,024 sets of 16 ways split
   by domain) and a home transaction table per domain, snoop-shared to the
-  peer, and denied requests that answer at the allowed time. Recall, resets
-  and recovery are not built yet (see the known issues).
+  peer, and denied requests that answer at the allowed time. The requester
+  side keeps dirty snoop-shared answers until they are written and sends
+  orphaned write-backs and recovery done after a peer die reset. The recall
+  and the home side of resets and recovery are not built yet (see the known
+  issues).
 - 64 hardware semaphores, 32 homed on each die, reached by single-beat AXI
   accesses to a semaphore region: try-acquire answered at a fixed latency,
   release by the owner, label checks at the home and release notifications
@@ -146,9 +149,13 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
 
 ## Known issues
 
-- Parts of coherence are not built (answer buffers and orphaned write-backs,
-  home recovery mode, everything after a peer die reset, the page-tag recall,
-  and coherent traffic across a new session), and their tests fail.
+- Parts of coherence are not built (home recovery mode and the home side of
+  a peer die reset, the page-tag recall, and coherent traffic across a new
+  session after a link-down timeout), and their tests fail. The requester
+  side keeps answers and sends orphaned write-backs and recovery done, but a
+  dirty snoop answer that was sent and not yet acknowledged by the link is
+  lost to a home die reset or a new session, because `lc_trk` does not see
+  the link acknowledgements.
   `dv/known_issues.txt` lists every failing coherence test with its reason,
   among them two design failures: a read-unique whose requester fails only the
   write rule is granted `E` (`coh_deny_timing`), and `lc_trk` fires
