@@ -590,7 +590,9 @@ module lc_trk_dispatch
   assign orphan_sent_o = tx_xfer && (tx_kind_q == TX_ORPHAN);
   assign recovered_sent_o = tx_xfer && (tx_kind_q == TX_RECOVERED);
   assign sent_slot_o = (tx_kind_q == TX_ORPHAN) ? tx_orphan_slot_q : tx_answer_q.slot;
-  assign release_sent = tx_first_o && tx_coh_q && (tx_op_q inside {LC_COH_WRITE_BACK, LC_COH_EVICT});
+  // A release sent again after a peer reset was counted the first time
+  assign release_sent = tx_first_o && !tx_resend_q && tx_coh_q &&
+      (tx_op_q inside {LC_COH_WRITE_BACK, LC_COH_EVICT});
   assign tx_domain_o = tx_domain_q;
   assign tx_tracker_o = tx_tracker_q;
 

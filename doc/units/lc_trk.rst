@@ -361,7 +361,10 @@ them. They go to ``RESEND``, and in every rotation a pick registered two cycles
 before the domain's rotation cycle offers the lowest-numbered one of the
 domain to dispatch, after the snoop answers and ahead of the remote list. A
 write-back's line is still in the outbound buffer. The resent packet returns
-the tracker to ``PEER``, where the returned number completes it as usual.
+the tracker to ``PEER``, where the returned number completes it as usual. It
+does not count again toward the release count that snoop answers wait for,
+which keeps that count equal to the port's numbering across any number of
+resets.
 Other coherent trackers follow the rules above, so a link-down timeout
 completes a coherent request sent to the peer with SLVERR. This is a departure from the
 interface specification, see `Not built`_.
