@@ -328,6 +328,7 @@ module lc_ni_trk
         .req_valid_i      (req_valid[c]),
         .req_i            (req[c]),
         .req_ready_o      (req_ready[c]),
+        .req_spare_o      (),
         .coh_req_valid_i  (1'b0),
         .coh_req_i        ('0),
         .coh_rsp_valid_o  (),
@@ -357,7 +358,8 @@ module lc_ni_trk
         .tx_pkt_o         (tx_pkt[c]),
         .tx_ready_i       (tx_ready[c]),
         .rx_valid_i       (rx_valid[c]),
-        .rx_pkt_i         (rx_pkt[c])
+        .rx_pkt_i         (rx_pkt[c]),
+        .coh_recovery_i   ('0)
     );
   end
 

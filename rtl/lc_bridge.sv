@@ -147,6 +147,7 @@ module lc_bridge
   logic link_up;
   logic session_reset;
   logic session_timeout;
+  logic [MaxDomains-1:0] coh_recovery;
   logic init_done;
 
   // lc_port and lc_trk
@@ -163,6 +164,7 @@ module lc_bridge
   logic [MaxDomains-1:0][7:0] grants_delivered;
   line_req_t port_req;
   logic [MaxDomains-1:0] port_req_ready;
+  logic [MaxDomains-1:0] port_req_spare;
   logic trk_rd_rsp_valid;
   line_rsp_t trk_rd_rsp;
   logic trk_rd_rsp_room;
@@ -418,6 +420,7 @@ module lc_bridge
       .req_valid_o          (port_req_valid),
       .req_o                (port_req),
       .req_ready_i          (port_req_ready),
+      .req_spare_i          (port_req_spare),
       .rd_rsp_valid_i       (trk_rd_rsp_valid),
       .rd_rsp_i             (trk_rd_rsp),
       .rd_rsp_room_o        (trk_rd_rsp_room),
@@ -453,6 +456,7 @@ module lc_bridge
       .req_valid_i       (port_req_valid),
       .req_i             (port_req),
       .req_ready_o       (port_req_ready),
+      .req_spare_o       (port_req_spare),
       .coh_req_valid_i   (coh_line_req_valid),
       .coh_req_i         (coh_line_req),
       .coh_rsp_valid_o   (coh_line_rsp_valid),
@@ -487,7 +491,8 @@ module lc_bridge
       .tx_ready_i        (tx_ready[0]),
       .rx_valid_i        (rx_valid),
       .rx_pkt_i          (rx_pkt),
-      .group_drained_o   (group_drained)
+      .group_drained_o   (group_drained),
+      .coh_recovery_i    (coh_recovery)
   );
 
   // Home agent
@@ -901,7 +906,8 @@ module lc_bridge
       .recall_old_o     (recall_old),
       .recall_busy_i    (recall_busy),
       .recall_pages_i   (recall_pages),
-      .irq_o            (irq_o)
+      .irq_o            (irq_o),
+      .coh_recovery_o   (coh_recovery)
   );
 
 endmodule

@@ -42,8 +42,10 @@ module lc_port_snp
     input logic      [           7:0]      link_snp_grants_i,
     input logic      [MaxDomains-1:0][7:0] grants_delivered_i,
 
-    // Write-backs and evicts to the peer classified so far, per domain
-    input logic [MaxDomains-1:0][7:0] release_count_i,
+    // Releases a link answer waits for, looked up by line when it is taken
+    output domain_t            release_domain_o,
+    output line_offset_t       release_line_o,
+    input  logic         [7:0] release_count_i,
 
     // Answers to the link, offered in the domain's rotation cycle and taken
     // by lc_trk whenever offered
@@ -89,15 +91,17 @@ module lc_port_snp
   } queued_t;
 
   typedef struct packed {
-    logic       busy;
-    logic       open;
-    logic       link;
-    logic       probe;
-    serial_t    serial;
-    htn_field_t htn;
-    logic       answered;
-    logic       hit;
-    logic       dirty;
+    logic         busy;
+    logic         open;
+    logic         link;
+    logic         probe;
+    logic         shared;
+    line_offset_t line;
+    serial_t      serial;
+    htn_field_t   htn;
+    logic         answered;
+    logic         hit;
+    logic         dirty;
   } entry_t;
 
   typedef struct packed {
@@ -111,6 +115,8 @@ module lc_port_snp
     htn_field_t   htn;
     lc_answer_e   kind;
     logic         probe;
+    logic         shared;
+    line_offset_t line;
     logic [7:0]   releases;
   } link_answer_t;
 
@@ -176,6 +182,9 @@ module lc_port_snp
       !entry_q[answer_domain][answer_index].answered &&
       entry_q[answer_domain][answer_index].serial == answer_serial;
   assign dirty_write = answer_match && coh_snp_rsp_i.hit && coh_snp_rsp_i.dirty;
+
+  assign release_domain_o = link_stage.domain;
+  assign release_line_o = entry_q[link_stage.domain][link_stage.index].line;
 
   // Link answers
   domain_t rotation_next;
@@ -286,7 +295,9 @@ module lc_port_snp
             answer_q[answer_write_q].index <= link_stage.index;
             answer_q[answer_write_q].htn <= link_entry.htn;
             answer_q[answer_write_q].probe <= link_entry.probe;
-            answer_q[answer_write_q].releases <= release_count_i[d];
+            answer_q[answer_write_q].shared <= link_entry.shared;
+            answer_q[answer_write_q].line <= link_entry.line;
+            answer_q[answer_write_q].releases <= release_count_i;
             if (!link_entry.hit) answer_q[answer_write_q].kind <= LC_ANSWER_MISS;
             else if (link_entry.dirty) answer_q[answer_write_q].kind <= LC_ANSWER_DIRTY;
             else answer_q[answer_write_q].kind <= LC_ANSWER_CLEAN;
@@ -307,6 +318,8 @@ module lc_port_snp
             table_q[entry_index_t'(serial_q)].open <= 1'b1;
             table_q[entry_index_t'(serial_q)].link <= issue_link[d];
             table_q[entry_index_t'(serial_q)].probe <= issue_item[d].op == LC_HOME_SNP_PROBE;
+            table_q[entry_index_t'(serial_q)].shared <= issue_item[d].op == LC_HOME_SNP_SHARED;
+            table_q[entry_index_t'(serial_q)].line <= issue_item[d].line;
             table_q[entry_index_t'(serial_q)].serial <= serial_q;
             table_q[entry_index_t'(serial_q)].htn <= issue_item[d].htn;
             table_q[entry_index_t'(serial_q)].answered <= 1'b0;
@@ -428,6 +441,8 @@ module lc_port_snp
     answer_o.htn = link_answer_head[issue_domain].htn;
     answer_o.answer_kind = link_answer_head[issue_domain].kind;
     answer_o.probe = link_answer_head[issue_domain].probe;
+    answer_o.shared = link_answer_head[issue_domain].shared;
+    answer_o.line = link_answer_head[issue_domain].line;
     if (link_answer_head[issue_domain].kind == LC_ANSWER_DIRTY) answer_o.data = link_rdata;
   end
 

@@ -41,6 +41,9 @@ module lc_trk
     input  logic                       req_valid_i,
     input  line_req_t                  req_i,
     output logic      [MaxDomains-1:0] req_ready_o,
+    // A second free tracker of the domain, which a coherent read or upgrade
+    // needs, so a write-back or evict always finds one
+    output logic      [MaxDomains-1:0] req_spare_o,
 
     // Coherent requests from lc_port, taken on req_ready_o like line requests,
     // and answers to the peer's snoops, always taken
@@ -103,7 +106,10 @@ module lc_trk
     input rx_pkt_t rx_pkt_i,
 
     // Groups that are draining and hold no request, to lc_cfg
-    output logic [MaxGroups-1:0] group_drained_o
+    output logic [MaxGroups-1:0] group_drained_o,
+
+    // Recovery done after a peer die reset, a pulse per domain from lc_cfg
+    input logic [MaxDomains-1:0] coh_recovery_i
 );
 
   localparam int unsigned NumDomains = Cfg.num_domains;
@@ -221,6 +227,11 @@ module lc_trk
   index_t pick_index;
   logic [NumDomains-1:0] pick_valid_q;
   index_t [NumDomains-1:0] pick_index_q;
+  logic [NumDomains-1:0] pick_spare_q;
+  logic [NumTrackers-1:0] pick_request_reversed;
+  logic pick_high_found;
+  index_t pick_high_reversed;
+  logic pick_spare;
 
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
@@ -237,10 +248,26 @@ module lc_trk
       .index_o  (pick_index)
   );
 
+  // The highest free tracker differs from the lowest when two are free
+  assign pick_request_reversed = {<<{pick_request}};
+
+  lc_trk_pick #(
+      .Width(NumTrackers)
+  ) u_pick_high (
+      .request_i(pick_request_reversed),
+      .valid_o  (pick_high_found),
+      .index_o  (pick_high_reversed)
+  );
+
+  assign pick_spare = pick_high_found &&
+      (pick_index != index_t'(NumTrackers - 1) - pick_high_reversed);
+
   always_comb begin
     req_ready_o = '0;
+    req_spare_o = '0;
     for (int d = 0; d < NumDomains; d++) begin
       req_ready_o[d] = pick_valid_q[d] && time_i.run && (time_i.turn_cycle == TurnCycleWidth'(d));
+      req_spare_o[d] = pick_spare_q[d];
     end
   end
 
@@ -305,11 +332,16 @@ module lc_trk
     if (!rst_ni) begin
       pick_valid_q <= '0;
       pick_index_q <= '0;
+      pick_spare_q <= '0;
     end else begin
-      if (alloc) pick_valid_q[domain_list_t'(alloc_domain)] <= 1'b0;
+      if (alloc) begin
+        pick_valid_q[domain_list_t'(alloc_domain)] <= 1'b0;
+        pick_spare_q[domain_list_t'(alloc_domain)] <= 1'b0;
+      end
       if (pick_active) begin
         pick_valid_q[domain_list_t'(pick_domain)] <= pick_found;
         pick_index_q[domain_list_t'(pick_domain)] <= pick_index;
+        pick_spare_q[domain_list_t'(pick_domain)] <= pick_spare;
       end
     end
   end
@@ -391,6 +423,86 @@ module lc_trk
     for (int t = 0; t < NumTrackers; t++) peer_wait[t] = (state_q[t] == TRK_PEER);
   end
 
+  // Dirty answers, orphaned write-backs and recovery done
+  localparam int unsigned KeepSlotWidth = $clog2(AnswerBuffers + PeerSnoopLimit);
+
+  typedef logic [KeepSlotWidth-1:0] keep_slot_t;
+
+  logic answer_stale;
+  keep_slot_t answer_slot;
+  logic [MaxDomains-1:0] orphan_valid;
+  keep_slot_t [MaxDomains-1:0] orphan_slot;
+  line_offset_t [MaxDomains-1:0] orphan_line;
+  logic [MaxDomains-1:0] recovered_valid;
+  logic keep_read;
+  domain_t keep_read_domain;
+  keep_slot_t keep_read_slot;
+  line_data_t keep_data;
+  logic answer_sent;
+  logic orphan_sent;
+  logic recovered_sent;
+  keep_slot_t sent_slot;
+  logic written_valid;
+  logic [MaxDomains-1:0] peer_busy;
+  logic [MaxDomains-1:0] peer_busy_q;
+
+  assign written_valid = rx_valid_i && !session_event &&
+      rx_pkt_i.pkt.opcode == LC_OP_ANSWER_WRITTEN;
+
+  // Domains with coherent requests to the peer that have no response yet
+  always_comb begin
+    peer_busy = '0;
+    for (int t = 0; t < NumTrackers; t++) begin
+      if (coh_q[t] && !coh_local_q[t] &&
+          state_q[t] inside {TRK_QUEUED, TRK_PEER, TRK_RESEND, TRK_LANDING})
+        peer_busy[tracker_domain[t]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) peer_busy_q <= '0;
+    else peer_busy_q <= peer_busy;
+  end
+
+  lc_trk_keep #(
+      .Cfg(Cfg)
+  ) u_keep (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .session_reset_i  (session_reset_i),
+      .peer_fresh_i     (peer_fresh_i),
+      .link_snp_valid_i (link_snp_valid_o),
+      .link_snp_domain_i(link_snp_o.domain),
+      .answer_valid_i   (coh_answer),
+      .answer_domain_i  (coh_req_i.domain),
+      .answer_htn_i     (coh_req_i.htn),
+      .answer_kind_i    (coh_req_i.answer_kind),
+      .answer_probe_i   (coh_req_i.probe),
+      .answer_shared_i  (coh_req_i.shared),
+      .answer_line_i    (coh_req_i.line),
+      .answer_data_i    (coh_req_i.data),
+      .answer_stale_o   (answer_stale),
+      .answer_slot_o    (answer_slot),
+      .written_valid_i  (written_valid),
+      .written_domain_i (rx_pkt_i.domain),
+      .written_htn_i    (rx_pkt_i.pkt.tracker),
+      .recovery_i       (coh_recovery_i),
+      .peer_busy_i      (peer_busy_q),
+      .orphan_valid_o   (orphan_valid),
+      .orphan_slot_o    (orphan_slot),
+      .orphan_line_o    (orphan_line),
+      .recovered_valid_o(recovered_valid),
+      .read_i           (keep_read),
+      .read_domain_i    (keep_read_domain),
+      .read_slot_i      (keep_read_slot),
+      .read_data_o      (keep_data),
+      .answer_sent_i    (answer_sent),
+      .orphan_sent_i    (orphan_sent),
+      .recovered_sent_i (recovered_sent),
+      .sent_domain_i    (tx_domain),
+      .sent_slot_i      (sent_slot)
+  );
+
   // After a reset of the peer die, write-backs and evicts that the peer had
   // not returned are sent again. They wait in RESEND, and a pick finds one
   // for the domain whose decision comes next, two cycles before its rotation
@@ -441,14 +553,26 @@ module lc_trk
       .time_i(time_i),
       .link_up_i(link_up_i),
       .session_event_i(session_event),
-      .session_reset_i(session_reset_i),
-      .answer_valid_i(coh_answer),
+      .peer_reset_i(session_reset_i && peer_fresh_i),
+      .answer_valid_i(coh_answer && !answer_stale),
       .answer_domain_i(coh_req_i.domain),
       .answer_htn_i(coh_req_i.htn),
       .answer_kind_i(coh_req_i.answer_kind),
       .answer_probe_i(coh_req_i.probe),
       .answer_releases_i(coh_req_i.releases),
-      .answer_data_i(coh_req_i.data),
+      .answer_slot_i(answer_slot),
+      .orphan_valid_i(orphan_valid),
+      .orphan_slot_i(orphan_slot),
+      .orphan_line_i(orphan_line),
+      .recovered_valid_i(recovered_valid),
+      .keep_read_o(keep_read),
+      .keep_read_domain_o(keep_read_domain),
+      .keep_read_slot_o(keep_read_slot),
+      .keep_data_i(keep_data),
+      .answer_sent_o(answer_sent),
+      .orphan_sent_o(orphan_sent),
+      .recovered_sent_o(recovered_sent),
+      .sent_slot_o(sent_slot),
       .alloc_i(alloc),
       .alloc_index_i(alloc_index),
       .alloc_line_i(alloc_line),
@@ -1229,6 +1353,12 @@ module lc_trk
         rx_carries_returns && !session_event && grant_body.returned[r].valid |-> returned_hit[r])
     else $error("lc_trk: returned tracker number that no write-back or evict holds");
   end
+
+  a_coh_spare :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc && alloc_coh && !(coh_req_i.op inside {LC_COH_WRITE_BACK, LC_COH_EVICT}) |->
+          pick_spare_q[domain_list_t'(alloc_domain)])
+  else $error("lc_trk: coherent read or upgrade took the last free tracker of its domain");
 
   a_coh_single_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(req_valid_i && coh_req_valid_i))

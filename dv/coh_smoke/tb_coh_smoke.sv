@@ -5,7 +5,9 @@
 // answers packets to the peer with grants and done packets and snoops the
 // cluster over the link. A small cluster model keeps a MESI state per line,
 // issues one request per line, checks every response by tag and answers
-// snoops from its own state.
+// snoops from its own state. The peer also returns ANSWER_WRITTEN for kept
+// answers and resets once, after which the orphaned write-backs and
+// RECOVERED are checked.
 
 module tb_coh_smoke;
   import lc_pkg::*;
@@ -19,8 +21,8 @@ module tb_coh_smoke;
 
   bit clk;
   bit rst_n;
-  longint cycle;
-  int errors;
+  longint cycle = 0;
+  int errors = 0;
 
   initial forever #5 clk = ~clk;
 
@@ -28,7 +30,7 @@ module tb_coh_smoke;
 
   // Time base without holds
   lc_time_t time_now;
-  int frame_cycle;
+  int frame_cycle = 0;
 
   always @(posedge clk) frame_cycle <= (frame_cycle + 1) % FrameCycles;
 
@@ -91,6 +93,7 @@ module tb_coh_smoke;
   logic port_req_valid;
   lc_line_req_t port_req;
   logic [MaxDomains-1:0] port_req_ready;
+  logic [MaxDomains-1:0] port_req_spare;
   logic coh_line_req_valid;
   lc_coh_line_req_t coh_line_req;
   logic coh_line_rsp_valid;
@@ -119,6 +122,7 @@ module tb_coh_smoke;
 
   logic session_reset;
   logic peer_fresh;
+  logic [MaxDomains-1:0] coh_recovery;
   logic link_snp_valid;
   lc_home_snp_t link_snp;
   logic [7:0] link_snp_grants;
@@ -205,6 +209,7 @@ module tb_coh_smoke;
       .req_valid_o           (port_req_valid),
       .req_o                 (port_req),
       .req_ready_i           (port_req_ready),
+      .req_spare_i           (port_req_spare),
       .rd_rsp_valid_i        (rd_rsp_valid),
       .rd_rsp_i              (rd_rsp),
       .rd_rsp_room_o         (rd_rsp_room),
@@ -229,6 +234,7 @@ module tb_coh_smoke;
       .req_valid_i            (port_req_valid),
       .req_i                  (port_req),
       .req_ready_o            (port_req_ready),
+      .req_spare_o            (port_req_spare),
       .coh_req_valid_i        (coh_line_req_valid),
       .coh_req_i              (coh_line_req),
       .coh_rsp_valid_o        (coh_line_rsp_valid),
@@ -262,7 +268,9 @@ module tb_coh_smoke;
       .tx_pkt_o               (tx_pkt),
       .tx_ready_i             ('1),
       .rx_valid_i             (rx_valid),
-      .rx_pkt_i               (rx_pkt)
+      .rx_pkt_i               (rx_pkt),
+      .group_drained_o        (),
+      .coh_recovery_i         (coh_recovery)
   );
 
   task automatic fail(string what);
@@ -298,7 +306,7 @@ module tb_coh_smoke;
 
   expect_t expected[256];
   lc_coh_req_t pending[$];
-  int responses;
+  int responses = 0;
 
   always @(posedge clk) begin
     if (coh_req_valid && coh_req_ready) begin
@@ -376,7 +384,7 @@ module tb_coh_smoke;
 
   home_item_t home_q[$];
   int delivered_wanted[$];
-  int delivered_seen;
+  int delivered_seen = 0;
 
   always @(posedge clk) begin
     if (home_req_valid) begin
@@ -423,7 +431,7 @@ module tb_coh_smoke;
 
   free_item_t free_q[$];
   line_data_t wb_expected[$];
-  int local_wbs;
+  int local_wbs = 0;
 
   always @(posedge clk) begin
     local_wb_free_valid <= 1'b0;
@@ -458,9 +466,9 @@ module tb_coh_smoke;
   } rx_item_t;
 
   rx_item_t rx_q[$];
-  int packets;
-  int lost_lines;
-  int link_answers;
+  int packets = 0;
+  int lost_lines = 0;
+  int link_answers = 0;
   line_data_t remote_wb_expected;
   htn_field_t link_htn[line_offset_t];
 
@@ -471,6 +479,27 @@ module tb_coh_smoke;
   } tx_seen_t;
 
   tx_seen_t tx_log[$];
+
+  // Answers to requests for these lines wait in held_q until the test lets them go
+  bit held_lines[line_offset_t];
+  rx_item_t held_q[$];
+
+  // Orphaned write-backs wanted after the peer reset, by line. The answer
+  // buffer number must be below AnswerBuffers for a kept answer (kind 1) and
+  // at or above it for a dirty answer the port gave after the reset (kind 2).
+  typedef struct {
+    int         slot_kind;
+    line_data_t data;
+  } orphan_want_t;
+
+  orphan_want_t orphans_wanted[line_offset_t];
+  bit stale_lines[line_offset_t];
+  int orphans = 0;
+  int recovered = 0;
+  longint orphan_last = -1;
+  longint recovered_at = -1;
+  longint done_rx_last = -1;
+  longint peer_reset_at = -1;
 
   function automatic rx_item_t link_snoop(lc_opcode_e opcode, line_offset_t line, htn_field_t htn,
                                           longint due);
@@ -540,19 +569,49 @@ module tb_coh_smoke;
           else if (want.answer == LC_ANSWER_DIRTY && tx_pkt.data != want.data)
             fail($sformatf("dirty answer for htn %0d with the wrong line", tx_pkt.pkt.tracker));
           link_expected[tx_pkt.pkt.tracker].valid = 0;
+          if (tx_pkt.pkt.opcode == LC_OP_SNP_RSP_DAT && tx_pkt.pkt.tracker == 7'd24) begin
+            rx_item_t written;
+            written = link_snoop(LC_OP_ANSWER_WRITTEN, '0, 7'd24, cycle + PeerLatency);
+            written.pkt.pkt.body = '0;
+            rx_q.push_back(written);
+          end
+        end
+        LC_OP_ORPHAN_WB: begin
+          orphans++;
+          orphan_last = cycle;
+          if (peer_reset_at < 0) fail("orphaned write-back before the peer reset");
+          if (!orphans_wanted.exists(req_body.line))
+            fail($sformatf("orphaned write-back of line %06h that was not wanted", req_body.line));
+          else begin
+            if (tx_pkt.data != orphans_wanted[req_body.line].data)
+              fail($sformatf("orphaned write-back of line %06h with the wrong line", req_body.line));
+            if ((int'(tx_pkt.pkt.tracker) < AnswerBuffers) != (orphans_wanted[req_body.line].slot_kind == 1))
+              fail($sformatf("orphaned write-back of line %06h with buffer number %0d",
+                             req_body.line, tx_pkt.pkt.tracker));
+            orphans_wanted.delete(req_body.line);
+          end
+        end
+        LC_OP_RECOVERED: begin
+          recovered++;
+          recovered_at = cycle;
+          if (tx_pkt.pkt.tracker != '0 || tx_pkt.pkt.body != '0) fail("RECOVERED with fields set");
         end
         default: fail($sformatf("packet with opcode %0d", tx_pkt.pkt.opcode));
       endcase
-      // The peer resets before it answers the first packets for lines 10 and 11
+      // The peer resets before it answers the first packets for lines 10 and 11,
+      // and it returns the write-back sent again late, after the other recovery
       if (req_body.line inside {{RemotePage, 6'd10}, {RemotePage, 6'd11}} &&
           tx_pkt.pkt.opcode inside {LC_OP_WRITE_BACK, LC_OP_RD_SHARED}) begin
         lost_lines++;
         if (lost_lines <= 2) item.due = -1;
+        else item.due = cycle + 200;
       end
-      if (!(tx_pkt.pkt.opcode inside {LC_OP_SNP_RSP, LC_OP_SNP_RSP_DAT, LC_OP_PROBE_RSP}) &&
+      if (!(tx_pkt.pkt.opcode inside {LC_OP_SNP_RSP, LC_OP_SNP_RSP_DAT, LC_OP_PROBE_RSP,
+                                      LC_OP_ORPHAN_WB, LC_OP_RECOVERED}) &&
           item.due >= 0) begin
         item.pkt.pkt.body = body;
-        rx_q.push_back(item);
+        if (held_lines.exists(req_body.line)) held_q.push_back(item);
+        else rx_q.push_back(item);
       end
       // A grant to line 8 is followed at once by a snoop of it
       if (tx_pkt.pkt.opcode == LC_OP_RD_UNIQUE && req_body.line == {RemotePage, 6'd8}) begin
@@ -566,6 +625,7 @@ module tb_coh_smoke;
   always @(posedge clk) begin
     rx_valid <= 1'b0;
     if (rx_q.size() != 0 && cycle >= rx_q[0].due && cycle % 5 == 0) begin
+      if (rx_q[0].pkt.pkt.opcode == LC_OP_COH_DONE) done_rx_last = cycle;
       rx_valid <= 1'b1;
       rx_pkt   <= rx_q[0].pkt;
       void'(rx_q.pop_front());
@@ -582,7 +642,7 @@ module tb_coh_smoke;
 
   snoop_item_t snoop_wanted[$];
   longint issue_cycle[$];
-  int snoop_answers;
+  int snoop_answers = 0;
   lc_snp_rsp_t cluster_answer_q[$];
   longint cluster_answer_due[$];
 
@@ -593,7 +653,7 @@ module tb_coh_smoke;
 
   snoop_seen_t snoop_log[$];
 
-  int cluster_snoops;
+  int cluster_snoops = 0;
 
   function automatic line_data_t dirty_line(line_offset_t line);
     return pattern(line, 9);
@@ -618,7 +678,9 @@ module tb_coh_smoke;
         cluster_state[line] = (coh_snp.op == LC_SNP_SHARED) ? LC_MESI_S : LC_MESI_I;
       if (line[LineOffsetWidth-1-:PageWidth] == RemotePage) begin
         if (!link_htn.exists(line)) fail("snoop of a remote line that the peer did not send");
-        else
+        else if (stale_lines.exists(line)) begin
+          if (a.dirty) orphans_wanted[line] = '{slot_kind: 2, data: a.data};
+        end else
           link_expected[link_htn[line]] = '{
               valid: 1,
               answer: !a.hit ? LC_ANSWER_MISS : (a.dirty ? LC_ANSWER_DIRTY : LC_ANSWER_CLEAN),
@@ -695,10 +757,26 @@ module tb_coh_smoke;
     home_snp = '0;
     session_reset = 1'b0;
     peer_fresh = 1'b0;
-    rst_n = 1'b0;
+    coh_recovery = '0;
+    // Reset must fall before the first edge, or the flops keep their random
+    // start values for one cycle and the models sample them
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     repeat (20) @(posedge clk);
+
+    // The first session finds the peer fresh, as at every bring-up, and
+    // recovery done after it is ignored
+    @(negedge clk);
+    session_reset = 1'b1;
+    peer_fresh = 1'b1;
+    @(negedge clk);
+    session_reset = 1'b0;
+    peer_fresh = 1'b0;
+    coh_recovery = 4'b0001;
+    @(negedge clk);
+    coh_recovery = '0;
 
     // Reads and upgrades homed here and at the peer
     request(LC_COH_RD_SHARED, 8'h01, line_addr(LocalPage, 1), LC_RESP_OKAY, LC_MESI_S, 1, pattern(
@@ -782,6 +860,89 @@ module tb_coh_smoke;
     for (int h = 0; h < 128; h++)
     if (link_expected[h].valid) fail($sformatf("no answer for htn %0d", h));
 
+    // Snoop-shared of two lines the cluster holds in M. Both dirty answers
+    // are kept, the peer writes the first and the second waits for the reset.
+    cluster_state[{RemotePage, 6'd12}] = LC_MESI_M;
+    cluster_state[{RemotePage, 6'd13}] = LC_MESI_M;
+    link_htn[{RemotePage, 6'd12}] = 7'd24;
+    link_htn[{RemotePage, 6'd13}] = 7'd25;
+    orphans_wanted[{RemotePage, 6'd13}] = '{slot_kind: 1, data: dirty_line({RemotePage, 6'd13})};
+    rx_q.push_back(link_snoop(LC_OP_SNP_SHARED, {RemotePage, 6'd12}, 7'd24, cycle));
+    rx_q.push_back(link_snoop(LC_OP_SNP_SHARED, {RemotePage, 6'd13}, 7'd25, cycle));
+    repeat (300) @(posedge clk);
+
+    // Every tracker of domain 0 held. The peer holds back 24 reads and an
+    // evict, and the last read waits because the last tracker is kept for
+    // releases, which the evict then takes. A write-back queued without a
+    // tracker must hold back the answer of a snoop of its own line only.
+    for (int i = 0; i < 24; i++) begin
+      held_lines[{RemotePage, 6'(32+i)}] = 1;
+      request(LC_COH_RD_SHARED, 8'(8'h60 + i), line_addr(RemotePage, 32 + i), LC_RESP_OKAY,
+              LC_MESI_S, 1, pattern({RemotePage, 6'(32 + i)}, 2));
+    end
+    wait (expected[8'h77].accept_cycle >= 0);
+    repeat (40) @(posedge clk);
+    held_lines[{RemotePage, 6'd56}] = 1;
+    cluster_state[{RemotePage, 6'd56}] = LC_MESI_S;
+    request(LC_COH_EVICT, 8'h80, line_addr(RemotePage, 56), LC_RESP_OKAY, LC_MESI_I, 0, '0);
+    wait (expected[8'h80].accept_cycle >= 0);
+    repeat (40) @(posedge clk);
+    cluster_state[{RemotePage, 6'd57}] = LC_MESI_M;
+    cluster_state[{RemotePage, 6'd58}] = LC_MESI_M;
+    remote_wb_expected = dirty_line({RemotePage, 6'd57});
+    request(LC_COH_WRITE_BACK, 8'h81, line_addr(RemotePage, 57), LC_RESP_OKAY, LC_MESI_I, 0, '0, 4,
+            remote_wb_expected);
+    wait (expected[8'h81].accept_cycle >= 0);
+    link_htn[{RemotePage, 6'd57}] = 7'd28;
+    link_htn[{RemotePage, 6'd58}] = 7'd29;
+    rx_q.push_back(link_snoop(LC_OP_SNP_INV, {RemotePage, 6'd57}, 7'd28, cycle));
+    rx_q.push_back(link_snoop(LC_OP_SNP_INV, {RemotePage, 6'd58}, 7'd29, cycle));
+    repeat (300) @(posedge clk);
+    begin
+      int reads_out;
+      int evict_at;
+      int wb_at;
+      int answer_own_at;
+      int answer_other_at;
+      reads_out = 0;
+      evict_at = -1;
+      wb_at = -1;
+      answer_own_at = -1;
+      answer_other_at = -1;
+      foreach (tx_log[i]) begin
+        if (tx_log[i].opcode == LC_OP_RD_SHARED && held_lines.exists(tx_log[i].line)) reads_out++;
+        if (tx_log[i].opcode == LC_OP_EVICT && tx_log[i].line == {RemotePage, 6'd56}) evict_at = i;
+        if (tx_log[i].opcode == LC_OP_WRITE_BACK && tx_log[i].line == {RemotePage, 6'd57}) wb_at = i;
+        if (tx_log[i].htn == 7'd28 && tx_log[i].opcode inside {LC_OP_SNP_RSP, LC_OP_SNP_RSP_DAT})
+          answer_own_at = i;
+        if (tx_log[i].htn == 7'd29 && tx_log[i].opcode == LC_OP_SNP_RSP_DAT) answer_other_at = i;
+      end
+      if (reads_out != 23 || evict_at < 0 || wb_at >= 0 || answer_own_at >= 0 || answer_other_at < 0)
+        fail($sformatf(
+             "trackers held: %0d reads, evict %0d, write-back %0d, answers %0d (own line) %0d",
+             reads_out, evict_at, wb_at, answer_own_at, answer_other_at));
+    end
+    foreach (held_q[i]) begin
+      held_q[i].due = cycle + PeerLatency;
+      rx_q.push_back(held_q[i]);
+    end
+    held_q.delete();
+    held_lines.delete();
+    repeat (600) @(posedge clk);
+    begin
+      int wb_at;
+      int answer_own_at;
+      wb_at = -1;
+      answer_own_at = -1;
+      foreach (tx_log[i]) begin
+        if (tx_log[i].opcode == LC_OP_WRITE_BACK && tx_log[i].line == {RemotePage, 6'd57}) wb_at = i;
+        if (tx_log[i].htn == 7'd28 && tx_log[i].opcode == LC_OP_SNP_RSP) answer_own_at = i;
+      end
+      if (wb_at < 0 || answer_own_at < wb_at)
+        fail($sformatf("write-back at packet %0d, the answer for its line at %0d", wb_at,
+                       answer_own_at));
+    end
+
     // The peer die resets with a write-back and a read outstanding: the read
     // ends with SLVERR and the write-back is sent again
     cluster_state[{RemotePage, 6'd10}] = LC_MESI_M;
@@ -791,26 +952,58 @@ module tb_coh_smoke;
     request(LC_COH_RD_SHARED, 8'h52, line_addr(RemotePage, 11), LC_RESP_SLVERR, LC_MESI_I, 0, '0);
     wait (lost_lines == 2);
     repeat (10) @(posedge clk);
+
+    // Two snoops reach the port just before the reset and are answered after
+    // it. The dirty answer leaves as an orphaned write-back, the clean one
+    // is dropped.
+    cluster_state[{RemotePage, 6'd14}] = LC_MESI_M;
+    cluster_state[{RemotePage, 6'd15}] = LC_MESI_E;
+    link_htn[{RemotePage, 6'd14}] = 7'd26;
+    link_htn[{RemotePage, 6'd15}] = 7'd27;
+    stale_lines[{RemotePage, 6'd14}] = 1;
+    stale_lines[{RemotePage, 6'd15}] = 1;
+    rx_q.push_back(link_snoop(LC_OP_SNP_INV, {RemotePage, 6'd14}, 7'd26, cycle));
+    rx_q.push_back(link_snoop(LC_OP_SNP_SHARED, {RemotePage, 6'd15}, 7'd27, cycle));
+    wait (rx_q.size() == 0);
+    repeat (2) @(posedge clk);
     @(negedge clk);
     session_reset = 1'b1;
     peer_fresh = 1'b1;
+    peer_reset_at = cycle;
     @(negedge clk);
     session_reset = 1'b0;
     peer_fresh = 1'b0;
+
+    // Software declares recovery done at once, so RECOVERED must wait for the
+    // orphaned write-backs and the write-back sent again
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    coh_recovery = 4'b0001;
+    @(negedge clk);
+    coh_recovery = '0;
     repeat (300) @(posedge clk);
+    for (int h = 0; h < 128; h++)
+    if (link_expected[h].valid) fail($sformatf("no answer for htn %0d", h));
+    if (orphans != 2 || orphans_wanted.size() != 0)
+      fail($sformatf("%0d orphaned write-backs, %0d wanted lines left", orphans, orphans_wanted.size()));
+    if (recovered != 1) fail($sformatf("%0d RECOVERED packets, expected 1", recovered));
+    else if (recovered_at <= orphan_last || recovered_at <= done_rx_last ||
+             done_rx_last <= peer_reset_at)
+      fail($sformatf("RECOVERED in cycle %0d, last orphan %0d, last done packet %0d",
+                     recovered_at, orphan_last, done_rx_last));
     if (lost_lines != 3) fail($sformatf("%0d packets for lines 10 and 11, expected 3", lost_lines));
     for (int t = 0; t < 256; t++)
     if (expected[t].valid) fail($sformatf("no response for tag %02h", t));
     if (delivered_wanted.size() != 0) fail("local responses without a delivered pulse");
     if (snoop_wanted.size() != 0) fail("home snoops without an answer");
-    if (cluster_snoops != 5)
-      fail($sformatf("%0d snoops reached the cluster, expected 5", cluster_snoops));
+    if (cluster_snoops != 11)
+      fail($sformatf("%0d snoops reached the cluster, expected 11", cluster_snoops));
     if (local_wbs != 1) fail($sformatf("%0d local write-backs handed over, expected 1", local_wbs));
     $display(
         "responses %0d, packets %0d, delivered pulses %0d, snoop answers %0d, link answers %0d",
         responses, packets, delivered_seen, snoop_answers, link_answers);
-    if (errors == 0 && responses == 17 && packets == 14 && delivered_seen == 3 &&
-        snoop_answers == 3 && link_answers == 4)
+    if (errors == 0 && responses == 43 && packets == 47 && delivered_seen == 3 &&
+        snoop_answers == 3 && link_answers == 8)
       $display("TEST PASSED coh_smoke");
     else $display("TEST FAILED coh_smoke, %0d errors", errors);
     $finish;
