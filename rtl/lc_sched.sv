@@ -160,6 +160,7 @@ module lc_sched
   count_t s1_count_q;
 
   for (genvar d = 0; d < NumDomains; d++) begin : g_queue
+    logic push_cycle;
     logic [NumProducers-1:0] producer_valid;
     logic [QueueLanes-1:0] push_valid;
     tx_pkt_t [QueueLanes-1:0] push_pkt;
@@ -167,6 +168,8 @@ module lc_sched
     for (genvar p = 0; p < NumProducers; p++) begin : g_push
       assign producer_valid[p] = prod_valid_i[p] && prod_pkt_i[p].domain == domain_t'(d);
     end
+
+    assign push_cycle = time_i.run && time_i.turn_cycle == TurnCycleWidth'(d);
 
     // On the shared lane the lower producer number goes first, which is
     // arbitration inside the domain only
@@ -199,6 +202,7 @@ module lc_sched
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .flush_i        (session_reset_i),
+        .push_cycle_i   (push_cycle),
         .push_valid_i   (push_valid),
         .push_pkt_i     (push_pkt),
         .push_ready_o   (queue_ready[d]),

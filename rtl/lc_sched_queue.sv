@@ -28,7 +28,8 @@ module lc_sched_queue
     /* verilator lint_on SYNCASYNCNET */
     input logic flush_i,
 
-    // Producers, already filtered to this domain
+    // Producers, already filtered to this domain, push only in push cycles
+    input  logic                       push_cycle_i,
     input  logic    [NumProducers-1:0] push_valid_i,
     input  tx_pkt_t [NumProducers-1:0] push_pkt_i,
     output logic    [NumProducers-1:0] push_ready_o,
@@ -138,15 +139,21 @@ module lc_sched_queue
   end
 
   // Bank writes
+  //
+  // A bank is written in every push cycle in which its next entry is free,
+  // with or without a push. The producers' valid signals come too late to
+  // drive the enable of a 13-macro bank, so they only select the data. An
+  // entry written without a push is outside the queue and is written again
+  // before it is read.
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
-      bank_we_o[b] = 1'b0;
-      bank_waddr_o[b] = '0;
+      bank_t offset;
+      offset = (bank_t'(b) - bank_of(tail_q)) & BankMask;
+      bank_we_o[b] = push_cycle_i && !flush_i && space > ptr_t'(offset);
+      bank_waddr_o[b] = bank_addr_of(tail_q + ptr_t'(offset));
       bank_wdata_o[b] = '0;
       for (int p = 0; p < NumProducers; p++) begin
-        if (accept[p] && bank_of(tail_q + position[p]) == bank_t'(b)) begin
-          bank_we_o[b] = 1'b1;
-          bank_waddr_o[b] = bank_addr_of(tail_q + position[p]);
+        if (accept[p] && position[p] == ptr_t'(offset)) begin
           bank_wdata_o[b] = {push_pkt_i[p].pkt, push_pkt_i[p].data};
         end
       end
@@ -263,6 +270,17 @@ module lc_sched_queue
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       read_next_i || read_again_i |-> ptr_t'(read_entry - release_q) < used)
   else $error("lc_sched_queue: read of a free entry");
+
+  a_push_in_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |accept |-> push_cycle_i)
+  else $error("lc_sched_queue: push outside a push cycle");
+
+  for (genvar p = 0; p < NumProducers; p++) begin : g_push_check
+    a_push_written :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        accept[p] |-> bank_we_o[bank_of(tail_q + position[p])])
+    else $error("lc_sched_queue: push %0d without a bank write", p);
+  end
 
   a_one_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(

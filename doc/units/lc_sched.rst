@@ -51,6 +51,13 @@ when a slot takes packets. The release pointer follows the head once the
 slot's last queue read is done, and only released entries count as free. This
 keeps a push from overwriting a packet that has been taken but not yet read.
 
+A bank is written in every rotation cycle of its domain in which the bank's
+next entry (the tail, or the entry after it) is free, whether or not a
+producer pushes. The producers' valid signals arrive late in the cycle, and as
+write enables they missed timing at the 13 macros of a bank RAM, so they only
+select the write data. An entry written without a push holds zeros, lies
+outside the queue and is written again before it is read.
+
 Slot decision
 -------------
 
@@ -260,5 +267,6 @@ Assertions
    * - ``a_bank_one_writer``, ``a_bank_one_reader``
      - At most one domain writes and one domain reads each queue RAM in a cycle
    * - ``lc_sched_queue`` checks
-     - No push without room, no take past the tail, no release of an entry not
-       taken, no read of a free entry, at most one read per cycle
+     - No push without room or outside the rotation cycle, a bank write for
+       every push, no take past the tail, no release of an entry not taken, no
+       read of a free entry, at most one read per cycle
