@@ -25,8 +25,9 @@ the design configuration and ``build/syn`` as ``WORK_HOME``, so nothing is
 written into the repository or the flow. It then runs
 ``syn/report_timing.tcl`` in OpenROAD on the synthesized netlist. Every step
 gets ``TMPDIR=/tmp``, because ABC hangs when the temporary path is long. A
-full run takes about 20 to 30 minutes, most of it in ABC, and yosys peaks at
-about 1.2 GB. The flow only reruns yosys when the RTL, a library or a
+full run of the design without the coherent units takes about 20 to 30
+minutes, most of it in ABC, and yosys peaks at about 1.2 GB. The coherent
+design does not finish yet (see the results). The flow only reruns yosys when the RTL, a library or a
 mapping file has changed.
 
 .. list-table:: Outputs under ``build/syn``
@@ -243,11 +244,12 @@ checked cycles and on fewer than 500 same-address reads.
 Results
 -------
 
-The last run of ``make synth`` covers the full-size design with semaphores
-and live reconfiguration, before the coherent home, the coherent port and
-the snoop filter were joined to it. The coherent design has not been
-synthesized yet, so its snoop filter macros (128 ``fakeregfile_128x64``) and
-its coherent logic are missing from these figures.
+The last run of ``make synth`` that finished covers the full-size design with
+semaphores and live reconfiguration, before the coherent home, the coherent
+port and the snoop filter were joined to it, so its snoop filter macros (128
+``fakeregfile_128x64``) and its coherent logic are missing from these
+figures. The transmit queue enables have changed since (see the failing
+paths below).
 
 .. list-table::
    :header-rows: 1
@@ -280,6 +282,27 @@ its coherent logic are missing from these figures.
 The areas are LEF footprints. Yosys, which uses the liberty areas, reports
 94,230.8 um2 for the whole chip.
 
+The coherent design has not been synthesized to the end. ``make synth`` of
+commit ``0e510e2`` was stopped after 22 minutes, still in the coarse part of
+yosys ``synth``, where the ``check`` pass of the unflattened design alone took
+about 14 minutes. An earlier run of the same design reached ABC and sat at
+"Extracting gate netlist of module lc_bridge" for over 85 minutes before it was
+stopped. Without the coherent units, yosys needs about 3 minutes.
+
+The cause is the way the home transaction tables are updated and read.
+``lc_sf_table`` keeps the tables of the four domains (64 entries of 42 bits
+each, 10,752 bits in all) in one array and updates it in one ``always_comb``
+block that starts from a copy of the array and then writes single fields at
+variable indexes, such as ``table_d[event_i[p].domain][event_i[p].htn]``. Yosys
+turns each of these writes into a multiplexer over the whole array, so the
+nine event ports, stage 3, the dirty write start, the cancel and the two
+allocations become a long chain of whole-array multiplexers.
+``lc_home_coh`` reads one flag of the table for each of its 128 remote IDs
+(``entries[domain_q[i]][htn_q[i]].in_pipe``), and each of these reads selects a
+whole 2,688-bit domain table first. The table update must compute every entry
+from decoded hits, and the flag reads must use a vector of that flag alone,
+before the coherent design can be synthesized.
+
 The earlier runs give the history of the repair. With only the parallel CRC
 in place the worst slack was -241.9 ps at 182 endpoints of the page tag store.
 After the link and label changes it was +129.4 ps, and the same design
@@ -291,13 +314,20 @@ give the paths below.
 Failing paths
 -------------
 
-All 13 failing endpoints are the write enables of the macros of one
-transmit queue RAM in ``lc_sched``, reached from ``u_lctl.turn_cycle_q`` in
-21 logic levels. The enable is the OR of the four domains' push decisions,
-which now include the lane merge of the third producer, and it drives 13
-macros from one net. Resizing alone (``repair_design``) closes it with
-+131.4 ps, but the fix belongs in the RTL: the enable and address should
-leave a flop, duplicated per column, one cycle after the push decision.
+In the last run that finished, all 13 failing endpoints were the write enables
+of the macros of one transmit queue RAM in ``lc_sched``, reached from
+``u_lctl.turn_cycle_q`` in 21 logic levels. The enable was the OR of the four
+domains' push decisions, which include the lane merge of the third producer,
+and it drove 13 macros from one net. Resizing alone (``repair_design``) closed
+it with +131.4 ps.
+
+``lc_sched_queue`` now writes each bank in every rotation cycle of its domain in
+which the bank's next entry is free, with or without a push, so the enable
+depends only on the turn cycle and the queue pointers. The producers' valid
+signals only select the write data, whose pins have a fanout of one. An entry
+written without a push lies outside the queue and is written again before it
+is read, so the queue behaves exactly as before. No run that finished has
+timed this change yet.
 
 The closest passing paths of the run before (+52.4 ps) ran from the same
 flop into the read address of the home read buffer (``u_home.u_rdbuf``) in

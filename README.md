@@ -121,9 +121,10 @@ With the PHY model at 16 cycles each way and memory at 100 cycles.
 
 Synthesis with the stock OpenROAD flow on ASAP7 (`make synth`, timing of the
 synthesized netlist before placement, ideal clocks, no wire parasitics). The
-last run covers the full-size design with semaphores and live
-reconfiguration, before the coherent units were joined; the coherent design
-has not been synthesized.
+last run that finished covers the full-size design with semaphores and live
+reconfiguration, before the coherent units were joined and before the
+transmit queue enables changed. Synthesis of the coherent design does not
+finish (see the known issues).
 
 | Figure | Target | Measured |
 |---|---|---|
@@ -192,10 +193,17 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   (`lc_port_coh`, a tie-off in the generate branch for unused domains)
   survive their tests and stay out of the CI run. The second cannot act at
   the full size, and neither has an equivalence proof or a catching test yet.
-- Timing at 533 MHz is missed by 56.1 ps in synthesis (`make synth`) on the
-  write enables of one transmit queue RAM, which one net drives into 13
-  macros. Resizing closes it, but the enable should be registered and
-  duplicated. The coherent design has not been synthesized, and no run has
+- Synthesis of the coherent design does not finish. `make synth` of commit
+  `0e510e2` was stopped after 22 minutes in the coarse part of yosys, and an
+  earlier run sat in ABC for over 85 minutes. `lc_sf_table` updates the
+  10,752-bit transaction table array with field writes at variable indexes,
+  each of which yosys builds as a multiplexer over the whole array, and
+  `lc_home_coh` reads the `in_pipe` flag of 128 entries through whole-table
+  selects. `doc/synthesis.rst` gives the details.
+- Timing at 533 MHz was missed by 56.1 ps in the last finished synthesis
+  (`make synth`) on the write enables of one transmit queue RAM, which one net
+  drove into 13 macros. The enables now depend only on the rotation cycle and
+  the queue pointers, but no finished run has timed that yet, and no run has
   wire parasitics or placed clocks.
 - `.ci/run` took 44 minutes on a clean clone of this tree, well over the
   ten-minute aim. Most of it is the 37 mutant builds, about 90 top-level tests
