@@ -1997,11 +1997,6 @@ at epochs`_.
      - RW
      - 0
      - bit 31 valid, bits 9:8 domain, bits 7:0 label index
-   * - 0x0C0
-     - ``COH_RECOVERY``
-     - WO
-     - 0
-     - bit d: recovery done for domain d after a peer die reset (pulse). The offset is shared with ``SWITCH_EPOCH``, so every write there that is taken also sets ``SWITCH_EPOCH``, and every write of ``SWITCH_EPOCH`` is a recovery pulse for the domains of its bits 3:0. A pulse counts only for a domain that has not sent recovery done since the last peer die reset, and the first session after the die's own reset is not counted as one
    * - 0x100 + 16r
      - ``REGION_BASE[r]``
      - RW
@@ -2042,6 +2037,11 @@ at epochs`_.
      - WO
      - 0
      - bits 3:0 region, bit 8 start, bit 9 release (pulses, see `Recall before a table switch`_)
+   * - 0x218
+     - ``COH_RECOVERY``
+     - WO
+     - 0
+     - bit d: recovery done for domain d after a peer die reset (pulse). A pulse counts only for a domain that has not sent recovery done since the last peer die reset, and the first session after the die's own reset is not counted as one
    * - 0x400 + 4i
      - ``LABEL[i]``
      - RW

@@ -670,8 +670,7 @@ module lc_cfg
     end
   end
 
-  // COH_RECOVERY shares its offset with SWITCH_EPOCH, so every write taken
-  // there is also a recovery pulse for the domains of its low bits
+  // Recovery done, a pulse per domain
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) coh_recovery_o <= '0;
     else if (reg_write && addr_q == OffsetCohRecovery) coh_recovery_o <= wdata_q[MaxDomains-1:0];

@@ -35,7 +35,7 @@ package lc_cfg_pkg;
   localparam logic [ApbAddrWidth-1:0] OffsetTagCmd = 16'h20C;
   localparam logic [ApbAddrWidth-1:0] OffsetRecallStatus = 16'h210;
   localparam logic [ApbAddrWidth-1:0] OffsetSwitchEpoch = 16'h0C0;
-  localparam logic [ApbAddrWidth-1:0] OffsetCohRecovery = 16'h0C0;
+  localparam logic [ApbAddrWidth-1:0] OffsetCohRecovery = 16'h218;
   localparam logic [ApbAddrWidth-1:0] OffsetSwitchCtrl = 16'h0C4;
   localparam logic [ApbAddrWidth-1:0] OffsetSwitchStatus = 16'h0C8;
   localparam logic [ApbAddrWidth-1:0] OffsetPeerWordLo = 16'h0CC;

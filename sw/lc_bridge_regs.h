@@ -303,9 +303,8 @@
 #define LC_BRIDGE_SWITCH_MIN_LEAD 12u
 #define LC_BRIDGE_SWITCH_MAX_LEAD 32768u
 
-/* Recovery done after a peer die reset, bit d for domain d. It shares the
-   offset of SWITCH_EPOCH, so every write there is also a recovery pulse. */
-#define LC_BRIDGE_COH_RECOVERY_OFFSET UINT32_C(0x0C0)
+/* Recovery done after a peer die reset, bit d for domain d */
+#define LC_BRIDGE_COH_RECOVERY_OFFSET UINT32_C(0x218)
 #define LC_BRIDGE_COH_RECOVERY_MASK UINT32_C(0x0000000F)
 
 #define LC_BRIDGE_SWITCH_CTRL_OFFSET UINT32_C(0x0C4)

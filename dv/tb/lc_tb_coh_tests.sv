@@ -7,7 +7,7 @@ package lc_tb_coh_tests_pkg;
   import lc_tb_port_tests_pkg::*;
   import lc_tb_coh_pkg::*;
 
-  localparam bit [15:0] RegCohRecovery = 16'h0C0;
+  localparam bit [15:0] RegCohRecovery = 16'h218;
   localparam bit [15:0] RegRecallStatus = 16'h210;
   localparam int QuietCycles = 600;
   localparam longint StepTimeout = 20000;
