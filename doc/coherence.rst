@@ -412,11 +412,11 @@ domain to about one set of ways per read latency. The home also sends its
 snoops in runs of five, ahead of the domain's grants once five are waiting,
 so each snoop does not take a header slot of its own between two grants.
 
-Over the test's window of 4,800 cycles the domains reach 88%, 84%, 87% and
-85% of k/80 (53%, 53%, 76% and 73% before these two changes). Domain 0
-comes out above its bound, so some of its back-invalidations were still
-waiting in its table at the end of the window, and the window does not show
-a sustained rate for it.
+Over the test's window of 4,800 cycles the domains reach 88%, 86%, 88% and
+85% of k/80 (53%, 53%, 76% and 73% before these two changes). Domains 0 and
+2 come out above their bounds, so some of their back-invalidations were still
+waiting in their tables at the end of the window, and the window does not
+show a sustained rate for them.
 
 Domain 1 stays below its bound. In our run of the test it kept nearly all
 of its ``PeerSnoopLimit`` (16) peer snoops outstanding and sent about 0.05

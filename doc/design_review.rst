@@ -58,7 +58,7 @@ Limits, errors and mode changes
    * - After a peer reset the survivor keeps copies of the reset die's lines that nobody tracks
      - High
      - Unacknowledged write-backs are resent in the new session, and the reset die snoops the survivor on every coherent access until software reports recovery
-     - ``coh_reset_die0``, ``coh_reset_die1``. Both fail, because peer die reset handling is not built (known issue)
+     - ``coh_peer_reset_answer_written``, ``coh_recovery_done_crosses_snoop``, ``coh_recall_in_recovery`` pass. ``coh_reset_die0``, ``coh_reset_die1``, ``coh_home_reset_after_shared_snoop``, ``coh_home_reset_dirty_answer`` and ``coh_orphan_meets_clean_answer`` fail: a line loses its last write across the reset (known issue)
    * - A link-down timeout frees a tracker number while its old transaction is still alive, and the old response later completes a new request
      - High
      - A timeout forces a new session on both sides, timed-out numbers stay out of use until it is established, and the home drops old-session responses
@@ -66,11 +66,11 @@ Limits, errors and mode changes
    * - Handing trackers or filter ways to another domain "once empty" leaks the loser's traffic and may never finish
      - High
      - Two-step handover at two epochs, with a drained status and a refused commit when not drained. Tracker groups drain as their requests complete, and filter ways through a walk that back-invalidates their lines in the losing domain's home turns
-     - ``handover`` (commit refused while the group is in use, taken once drained, and the gaining domain's port trace compared in paired runs that differ only in the losing domain's traffic), ``switch_directed``. For filter ways ``sf_drain`` and ``sf_drain_random`` in the snoop filter testbench. No top-level test of the filter way handover has run yet
+     - ``handover`` (commit refused while the group is in use, taken once drained, and the gaining domain's port trace compared in paired runs that differ only in the losing domain's traffic), ``switch_directed``. For filter ways ``sf_drain`` and ``sf_drain_random`` in the snoop filter testbench, and ``handover_ways`` (drained and not drained, with the peer holding lines) and ``handover_ways_isolation`` (the gaining domain's trace in paired runs) at the top level
    * - A write-back denied after a page tag change drops the last copy of a dirty line
      - High
      - A tag write to a coherent page recalls its lines before the new tag applies
-     - ``coh_recall_read_unique_wb``, ``coh_tag_change_in_flight``, and ``make test-recall`` for the sequencer alone. Both top-level tests fail, on the ``coh_deny_timing`` fault and on a tag write that the running recall refuses (known issue)
+     - ``coh_tag_change_in_flight``, ``coh_recall_in_recovery``, and ``make test-recall`` for the sequencer alone. ``coh_recall_read_unique_wb`` fails on the assertion ``a_local_miss_hold_known`` of ``lc_home_coh`` (known issue)
    * - Two dies with different schedules keep passing the CRC and deliver slots to the wrong domain
      - Medium
      - The CRC seed includes the slot's owner, and training carries the schedule
@@ -94,7 +94,7 @@ Budgets
    * - Coherent reads from the peer need two non-memory home cycles per line against one per turn, capping domain 0 at about 2 lines per frame
      - High
      - The local snoop answer is part of the read's own pipeline, and evicts complete on link acknowledgement
-     - ``coh_perf_throughput``. It fails: with filter evictions domains 0 to 3 reach 88%, 84%, 87% and 85% of k/80, against a link bound of 86%, 89%, 87% and 86% for this traffic (known issue, see the Coherence document)
+     - ``coh_perf_throughput``. It fails: with filter evictions domains 0 to 3 reach 88%, 86%, 88% and 85% of k/80, against a link bound of 86%, 89%, 87% and 86% for this traffic (known issue, see the Coherence document)
    * - Semaphore latency measured from the home turn hides up to 40 cycles of turn wait for domain 3
      - Medium
      - Latency is given at the port as a function of arrival phase
@@ -130,12 +130,12 @@ Second review of the plan
    * - A coherent request for an already recalled line of a page is granted under the old tag during the recall, and its later write-back is denied
      - High
      - New coherent requests to every page of the tag word are held from the start of its recall until the new word is written
-     - ``coh_recall_read_unique_wb`` fails (known issue). In its log the peer's read-uniques sent across the tag write are granted only after the recall has snooped their lines
+     - ``coh_recall_read_unique_wb`` fails (known issue) on a local snoop miss that meets a hold the home does not merge. ``coh_tag_change_in_flight`` passes
    * - A tag write that waits for a recall makes the APB latency depend on another domain's traffic and can hang while the link is down
      - High
      - Tag writes complete in a fixed time (at most 16 cycles). The recall runs in the background with ``RECALL_STATUS.tag``, and further tag writes are refused until it ends
-     - ``apb_timing`` measures every APB transfer against the bound in paired runs with and without traffic and in each link state. ``apb_timing_bringup`` measures them while die 1 comes up alone. Neither writes a tag word of a coherent region, so no recall is measured
+     - ``apb_timing`` measures every APB transfer against the bound in paired runs with and without traffic and in each link state. ``apb_timing_bringup`` measures them while die 1 comes up alone. ``apb_timing_recall`` measures tag writes that start a recall and tag writes refused while it runs, in paired runs and each link state
    * - A new session drops dirty data that is still in a replay buffer as a snoop response
      - High
-     - Not built yet. Dirty snoop data and write-backs are kept until acknowledged and resent as write-backs in any new session
-     - ``coh_session_timeout_dirty_answer``. It fails, because coherent traffic is not kept across a new session (known issue)
+     - Write-backs and answers not yet sent are kept and resent in a new session. A dirty answer already sent and not yet acknowledged is not kept, because ``lc_trk`` does not see the link acknowledgements
+     - ``coh_session_timeout_dirty_answer``. It fails on that answer (known issue)

@@ -46,15 +46,15 @@ die against per-page information-flow labels.
 - Link bring-up with PHY deskew, training, frame alignment of die 1 to die 0,
   sessions that survive a short link loss and restart after a peer reset or a
   timeout.
-- Cross-die MESI coherence for coherent regions, partly built: the cluster's
-  coherent port with snoops answered at a fixed bound, coherent trackers, a
-  coherent home with a 16,384-line snoop filter (1,024 sets of 16 ways split
-  by domain) and a home transaction table per domain, snoop-shared to the
-  peer, denied requests that answer at the allowed time, the recall of a
-  coherent page's lines before its tag changes, and both sides of die resets
-  (recovery mode, answer buffers, orphaned write-backs, clearing after a peer
-  reset). The region recall before a table switch is not built yet (see the
-  known issues).
+- Cross-die MESI coherence for coherent regions: the cluster's coherent port
+  with snoops answered at a fixed bound, coherent trackers, a coherent home
+  with a 16,384-line snoop filter (1,024 sets of 16 ways split by domain)
+  and a home transaction table per domain, snoop-shared to the peer, denied
+  requests that answer at the allowed time, the recall of a coherent page's
+  lines before its tag changes, and both sides of die resets (recovery mode,
+  answer buffers, orphaned write-backs, recovery done, clearing after a peer
+  reset). The region recall before a table switch is not built, and the
+  reset cases do not all pass yet (see the known issues).
 - 64 hardware semaphores, 32 homed on each die, reached by single-beat AXI
   accesses to a semaphore region: try-acquire answered at a fixed latency,
   release by the owner, label checks at the home and release notifications
@@ -71,7 +71,8 @@ The specification is `doc/interface.rst`. The unit contracts are in
 
 ## Building and testing
 
-The tools are Verilator 5, slang, Yosys with read_slang and Python 3. The test
+The tools are Verilator 5, slang, Yosys with read_slang, SymbiYosys with its
+solvers and Python 3. The test
 command is `make ci`, which `.ci/run` calls.
 
 | Command | What it does |
@@ -123,7 +124,8 @@ With the PHY model at 16 cycles each way and memory at 100 cycles.
 | Added packet delay from one CRC error, link layer alone, domains 0 to 3 | at most 160 cycles | 80, 70, 120 and 160 cycles | `test-link` (`link_crc_penalty`) |
 | Other domains' timing under one CRC error | unchanged | unchanged, cycle for cycle | `test-top` (`perf_crc_*`), `test-link` (`link_crc_penalty`) |
 | Domain 0 coherent read-shared from die 0, request accepted to response | | 211 to 230 cycles with the home on die 1, 131 to 150 with the home on die 0, 191 to 210 when die 1 holds the line dirty, over 80 arrival phases | `test-top` (`coh_perf_latency`) |
-| Coherent read-shared throughput from die 0, home on die 1, with filter evictions | 95% of k/80 lines per cycle | 88%, 84%, 87% and 85% of k/80 in domains 0 to 3, against 100% in every domain without evictions. The link carries at most 86%, 89%, 87% and 86% with this traffic | `test-top` (`coh_perf_throughput`, failing) |
+| Coherent read-shared throughput from die 0, home on die 1, with filter evictions | 95% of k/80 lines per cycle | 88%, 86%, 88% and 85% of k/80 in domains 0 to 3, against 100% in every domain without evictions. The link carries at most 86%, 89%, 87% and 86% with this traffic | `test-top` (`coh_perf_throughput`, failing) |
+| Line and branch coverage of the RTL over the three test lists (Verilator `--coverage-line`) | 90% each | 98.0% of lines, 97.4% of branches | `coverage` after `test` |
 | Isolation: each domain's port trace against paired runs with other traffic | identical | identical for every domain, with and without link errors | `test-top` (`isolation_*`, `max_burst`), `test-link` (`link_isolation`) |
 
 Synthesis with the stock OpenROAD flow on ASAP7 (`make synth`, timing of the
@@ -154,85 +156,83 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
 
 ## Known issues
 
-- Parts of coherence are not built (answer buffers and orphaned write-backs,
-  home recovery mode, everything after a peer die reset, the region recall
-  before a table switch,
-  and coherent traffic across a new session), and their tests fail.
-  `dv/known_issues.txt` lists every failing coherence test with its reason.
-  Coherent read-shared throughput with filter evictions stays below its
+- Die resets under coherent traffic lose the last write. After a home die
+  reset the orphaned write-back of a peer's dirty answer does not reach
+  memory, and a read in recovery returns memory instead of it
+  (`coh_home_reset_after_shared_snoop`, `coh_home_reset_dirty_answer`,
+  `coh_orphan_meets_clean_answer`). A reset of either die in mid-traffic
+  leaves a stale line (`coh_reset_die0`, `coh_reset_die1`). The requester
+  and home sides of resets were built separately from one contract and have
+  not been debugged together. The home also holds at most four orphaned
+  write-backs of a domain at a time, freed at their memory B, while the
+  requester can send up to 18 after one home die reset, so a burst of them
+  can overrun it (`a_orphan_room`).
+- Coherent traffic does not survive a new session after a link-down
+  timeout. A dirty answer that was sent and not yet acknowledged is dropped
+  with the replay buffer and nothing resends it
+  (`coh_session_timeout_dirty_answer`). Coherent peer reads are flushed like
+  plain ones.
+- `coh_recall_read_unique_wb` fires `a_local_miss_hold_known` of
+  `lc_home_coh`: a local snoop miss meets a hold that the home does not
+  merge. While a page tag recall runs, a held coherent read at the head of
+  its domain's read queue also holds up the reads behind it.
+- The region recall before a table switch (`REGION_RECALL`) is not built.
+  An arm whose shadow changes a coherent region of this home is therefore
+  always refused (reason 6), and `switch_revoke_dirty` fails. Label and
+  partition switches that remove a permission are not checked by the
+  hardware, and software must recall first.
+- Coherent read-shared throughput with filter evictions stays below its
   target (`coh_perf_throughput`), which the link format cannot reach: every
   back-invalidation is a header packet next to a grant that fills a slot
   (`doc/coherence.rst`, "Throughput with filter evictions"). Domain 1 also
   stays below that link bound, limited by its 16 outstanding peer snoops.
-- While a page tag recall runs, a held coherent read at the head of its
-  domain's local or remote read queue also holds up the reads behind it in
-  that queue. Because the region recall is not built, an arm whose shadow
-  changes a coherent region of this home is always refused (reason 6).
 - Tables are shadowed and switched at an agreed epoch (`doc/interface.rst`,
   "Reconfiguration at epochs"). Direct writes of the active tables still take
   effect at once and are meant for the first configuration, and a direct
-  write of `SF_WAYS` moves a filter way together with its lines. A CRC error that hides the control word
-  from one die only can leave the dies with different tables, which the link
-  then reports as a schedule mismatch at training.
+  write of `SF_WAYS` moves a filter way together with its lines. A CRC error
+  that hides the control word from one die only can leave the dies with
+  different tables, which the link then reports as a schedule mismatch at
+  training.
 - A cluster that stalls R, B or the coherent answers delays the responses of
   every domain, and a memory that drops its ready signals delays every
   domain's home turns, so both break isolation (see the rules in
   `doc/interface.rst`). No response is lost, and each stall of the cluster is
   logged as a `PORT` fault.
-- Coherence hazards found by reading the design and not yet covered by a
-  test: on the requester side a snoop answer waits behind an earlier
-  write-back that has no tracker yet, which can lock a domain whose trackers
-  are all held. Returned tracker numbers travel only in `COH_DONE`, and the
-  home raises no error for an untracked peer request. The home holds at most
-  four orphaned write-backs of a domain, and a write-back of a reset peer
-  keeps its tracker number's remote entry until the clearing sweep has
-  ended, which relies on the fresh peer sending nothing during its own tag
-  sweep.
-- `make test-coh-smoke` runs from zero initial state. From a random initial
-  state (`+verilator+rand+reset+2`) the assertion `a_answer_known` of
-  `lc_port_snp` fires at cycle 135, and the cause has not been found. The
-  top-level tests, which run from a random initial state, do not show it.
+- The home returns tracker numbers only in `COH_DONE`, although grants and
+  errors may carry them too, and it raises no error for an untracked peer
+  write-back or evict outside recovery, because a back-invalidation that
+  crosses an evict looks the same.
 - `lc_home_coh` holds about 1,150 lines of logic in one module and should be
   split.
-- Mutant 13 of `dv/mutants/table.tsv` (the arrival-order count of remote
-  writes in `lc_home`) survives every top-level test, `write_order` included,
-  which makes the order of a remote and a later local write of one line
-  visible in memory. Read against the design, the count only breaks ties
-  between a remote write and the next local write, which the remote write
-  wins in either case, so the mutant looks equivalent. An eqy run of the
-  mutated `lc_home` against the original at full size, with the coherent
-  home, line buffer, write path, response queues and RAM wrappers as black
-  boxes common to both, does not prove it. The count itself differs from the
-  cycle after a remote write arrives (partitions `rx_write` and `order_q`).
-  With the count and the stored orders left unmatched, the write pick of
-  domain 0 passes a 10-cycle base case, but its induction step fails, so
-  the result is unknown. A proof needs an invariant
-  that every remote and local order keeps its sign, and removing the count
-  is the likely fix. The row stays out of the CI run until then.
-- Mutant 37 (`lc_home_coh`, a cancelled peer read marked for retry) acts
-  only when a new session starts while a cancelled peer read waits for its
-  retry. The read is then closed later by a done event sent to its old
-  transaction number, which by then may belong to another transaction of
-  the domain. It survives `coh_random`, `coh_victim_busy`,
-  `coh_filter_back_to_back` and `coh_random_s142`, none of which starts a
-  new session, and the tests that carry coherent traffic across a new
-  session fail for missing features. It stays out of the CI run.
-- Mutant 39 (`lc_port_coh`, a tie-off in the generate branch for unused
-  domains) cannot act at the full size, has no equivalence proof and stays
-  out of the CI run.
-- Synthesis of the coherent design does not finish. `make synth` of commit
-  `0e510e2` was stopped after 22 minutes in the coarse part of yosys, and an
-  earlier run sat in ABC for over 85 minutes. `lc_sf_table` updates the
-  10,752-bit transaction table array with field writes at variable indexes,
-  each of which yosys builds as a multiplexer over the whole array, and
-  `lc_home_coh` reads the `in_pipe` flag of 128 entries through whole-table
-  selects. `doc/synthesis.rst` gives the details.
+- Synthesis of the coherent design does not finish. `make synth` of an
+  earlier commit with the coherent units was stopped after 22 minutes in the
+  coarse part of yosys, and an earlier run sat in ABC for over 85 minutes.
+  `lc_sf_table` updates its 10,752-bit transaction table array with field
+  writes at variable indexes, each of which yosys builds as a multiplexer
+  over the whole array, and `lc_home_coh` reads table fields through
+  whole-table selects. `doc/synthesis.rst` gives the numbers and the fix,
+  per-entry next-state logic and per-field vectors.
 - Timing at 533 MHz was missed by 56.1 ps in the last finished synthesis
   (`make synth`) on the write enables of one transmit queue RAM, which one net
   drove into 13 macros. The enables now depend only on the rotation cycle and
   the queue pointers, but no finished run has timed that yet, and no run has
-  wire parasitics or placed clocks.
-- `.ci/run` took 44 minutes on a clean clone of this tree, well over the
-  ten-minute aim. Most of it is the 37 mutant builds, about 90 top-level tests
-  and the Yosys elaboration of the whole design.
-- There is no layout target (`make pnr`).
+  wire parasitics or placed clocks. There is no layout target (`make pnr`).
+- Mutant 13 of `dv/mutants/table.tsv` (the arrival-order count of remote
+  writes in `lc_home`) survives every top-level test, `write_order` included.
+  Read against the design, the count only breaks ties between a remote write
+  and the next local write, which the remote write wins in either case. An
+  eqy run of the mutated `lc_home` against the original at full size, with
+  the coherent home, line buffer, write path, response queues and RAM
+  wrappers as common black boxes, does not prove it: with the count and the
+  stored orders unmatched, the write pick of domain 0 passes a 10-cycle base
+  case and fails induction, so the result is unknown. Removing the count is
+  the likely fix. The row stays out of the CI run.
+- Mutant 37 (`lc_home_coh`, a cancelled peer read marked for retry) acts
+  only when a new session starts while a cancelled peer read waits for its
+  retry, and no passing test starts a new session with coherent traffic.
+  Mutant 39 (`lc_port_coh`, a tie-off in the generate branch for unused
+  domains) cannot act at the full size and has no equivalence proof. Both
+  stay out of the CI run.
+- `.ci/run` is well over the ten-minute aim (see "Building and testing").
+  Most of it is the mutant builds, about 95 top-level tests on a coverage
+  build, the proofs and the Yosys elaboration of the whole design.
