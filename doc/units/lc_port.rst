@@ -391,12 +391,8 @@ These points are not fixed by the interface specification.
 Not built
 ---------
 
-These parts of the coherent port are not built yet.
-
-* Answer buffers. A dirty answer to a snoop-shared from the link is sent once
-  and not kept, and ``ANSWER_WRITTEN`` is not taken. The home side counts its
-  buffers by itself, so normal operation does not need them, but nothing is
-  left to resend after a home die reset.
-* Kept answers resent as ``ORPHAN_WB`` after a peer die reset, and
-  ``COH_RECOVERY`` with the ``RECOVERED`` message. The register is not
-  decoded by ``lc_cfg``. ``lc_trk`` resends write-backs and evicts.
+The answer buffers, orphaned write-backs and ``RECOVERED`` live in
+``lc_trk`` (``lc_trk_keep``), and ``COH_RECOVERY`` is decoded by ``lc_cfg``.
+One part is not built. A dirty answer that was sent and not yet
+acknowledged by the link is not kept, because ``lc_trk`` does not see the
+link acknowledgements, so a home die reset or a new session loses it.
