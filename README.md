@@ -233,6 +233,12 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   Mutant 39 (`lc_port_coh`, a tie-off in the generate branch for unused
   domains) cannot act at the full size and has no equivalence proof. Both
   stay out of the CI run.
+- Mutants 43 to 45, drawn for the recall sequencer and the recovery flags,
+  survive and stay out of the CI run. Row 44 keeps a home in recovery mode
+  for ever, which only adds peer snoops, and no test checks that a home
+  outside recovery leaves an idle peer alone. Rows 43 and 45 have no
+  catching test or equivalence proof yet (reasons in the table). The orphan
+  store has no rows yet, because its tests do not pass.
 - `.ci/run` is well over the ten-minute aim (see "Building and testing").
   Most of it is the mutant builds, about 95 top-level tests on a coverage
   build, the proofs and the Yosys elaboration of the whole design.
