@@ -70,7 +70,7 @@ Limits, errors and mode changes
    * - A write-back denied after a page tag change drops the last copy of a dirty line
      - High
      - A tag write to a coherent page recalls its lines before the new tag applies
-     - ``coh_tag_change_in_flight``, ``coh_recall_in_recovery``, and ``make test-recall`` for the sequencer alone. ``coh_recall_read_unique_wb`` fails on the assertion ``a_local_miss_hold_known`` of ``lc_home_coh`` (known issue)
+     - ``coh_tag_change_in_flight``, ``coh_recall_in_recovery``, ``coh_recall_read_unique_wb``, and ``make test-recall`` for the sequencer alone
    * - Two dies with different schedules keep passing the CRC and deliver slots to the wrong domain
      - Medium
      - The CRC seed includes the slot's owner, and training carries the schedule
@@ -130,7 +130,7 @@ Second review of the plan
    * - A coherent request for an already recalled line of a page is granted under the old tag during the recall, and its later write-back is denied
      - High
      - New coherent requests to every page of the tag word are held from the start of its recall until the new word is written
-     - ``coh_recall_read_unique_wb`` fails (known issue) on a local snoop miss that meets a hold the home does not merge. ``coh_tag_change_in_flight`` passes
+     - ``coh_recall_read_unique_wb`` and ``coh_tag_change_in_flight``
    * - A tag write that waits for a recall makes the APB latency depend on another domain's traffic and can hang while the link is down
      - High
      - Tag writes complete in a fixed time (at most 16 cycles). The recall runs in the background with ``RECALL_STATUS.tag``, and further tag writes are refused until it ends

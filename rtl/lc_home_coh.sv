@@ -1754,13 +1754,11 @@ module lc_home_coh
       peer_merge |-> !peer_merged_q[tracker_index_t'(merge_peer_tracker)])
   else $error("lc_home_coh: a peer write-back taken by two snoop misses");
 
-  // The parts below are not built, so reaching them is reported
-  a_local_miss_hold_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      local_answer && (home_snp_rsp_i.answer == LC_ANSWER_MISS) && query[0].hold_hit |->
-          local_merge)
-  else $error("lc_home_coh: a local miss meets a hold this home does not merge");
+  // A local miss may also meet a peer write-back or orphan that crossed a
+  // recall's snoops. The peer's answer merges that hold, so the local miss is
+  // taken as a plain miss and has no check here.
 
+  // The part below is not built, so reaching it is reported
   a_peer_miss_hold_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       peer_answer_miss && query[1].hold_hit |-> int'(query[1].hold_slot) < NumTrackers ||

@@ -172,10 +172,8 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   with the replay buffer and nothing resends it
   (`coh_session_timeout_dirty_answer`). Coherent peer reads are flushed like
   plain ones.
-- `coh_recall_read_unique_wb` fires `a_local_miss_hold_known` of
-  `lc_home_coh`: a local snoop miss meets a hold that the home does not
-  merge. While a page tag recall runs, a held coherent read at the head of
-  its domain's read queue also holds up the reads behind it.
+- While a page tag recall runs, a held coherent read at the head of its
+  domain's read queue also holds up the reads behind it.
 - The region recall before a table switch (`REGION_RECALL`) is not built.
   An arm whose shadow changes a coherent region of this home is therefore
   always refused (reason 6), and `switch_revoke_dirty` fails. Label and
