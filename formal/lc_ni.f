@@ -7,6 +7,7 @@ rtl/lc_rply.sv
 rtl/lc_trk_pick.sv
 rtl/lc_trk_list.sv
 rtl/lc_trk_dispatch.sv
+rtl/lc_trk_keep.sv
 rtl/lc_trk.sv
 formal/lc_fv_pkg.sv
 formal/lc_ni_tx.sv
