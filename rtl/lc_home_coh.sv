@@ -753,10 +753,12 @@ module lc_home_coh
 
   // A back-invalidation that waited for its line's peer read leaves when no
   // stage 3 snoop of the domain is queued in the same cycle, and keeps the two
-  // places of the reads that may not be counted yet.
+  // places of the reads that may not be counted yet. It is not taken in the
+  // cycle of a peer reset, because the snoop queues drop what they get then
+  // and the lost-snoop marks only see stage 3 snoops.
   for (genvar d = 0; d < MaxDomains; d++) begin : g_back_inv_take
     if (d < NumDomains) begin : g_domain
-      assign back_inv_take[d] = back_inv_valid[d] &&
+      assign back_inv_take[d] = back_inv_valid[d] && !peer_reset &&
           !(act_peer_snoop && (act.domain == domain_t'(d))) &&
           ({1'b0, peer_count_q[d]} + (PeerCountWidth + 1)'(2) < (PeerCountWidth + 1)'(PeerSnoopLimit));
     end else begin : g_none
@@ -1184,8 +1186,8 @@ module lc_home_coh
     logic [3:0] unused_full;
     lc_grant_body_t done_body;
 
-    assign snoop_push = ((act_peer_snoop && (act.domain == domain_t'(d))) || back_inv_take[d]) &&
-        !peer_reset;
+    assign snoop_push = (act_peer_snoop && (act.domain == domain_t'(d)) && !peer_reset) ||
+        back_inv_take[d];
     assign written_push = answer_written && (write_done_domain_i == domain_t'(d));
     assign wb_return_push = peer_wb_done && (write_done_domain_i == domain_t'(d)) &&
         !old_peer_q[tracker_index_t'(write_done_i.tracker)] && !peer_reset;
