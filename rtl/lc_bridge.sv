@@ -148,6 +148,7 @@ module lc_bridge
   logic session_reset;
   logic session_timeout;
   logic [MaxDomains-1:0] coh_recovery;
+  logic home_enable;
   logic init_done;
 
   // lc_port and lc_trk
@@ -516,6 +517,7 @@ module lc_bridge
       .session_reset_i    (session_reset),
       .peer_fresh_i       (link_status.peer_fresh),
       .init_done_i        (init_done),
+      .home_enable_i      (home_enable),
       .req_valid_i        (trk_home_req_valid),
       .req_i              (trk_home_req),
       .req_ready_o        (trk_home_req_ready),
@@ -907,7 +909,8 @@ module lc_bridge
       .recall_busy_i    (recall_busy),
       .recall_pages_i   (recall_pages),
       .irq_o            (irq_o),
-      .coh_recovery_o   (coh_recovery)
+      .coh_recovery_o   (coh_recovery),
+      .home_enable_o    (home_enable)
   );
 
 endmodule

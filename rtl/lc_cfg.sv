@@ -102,7 +102,10 @@ module lc_cfg
     output logic irq_o,
 
     // Recovery done after a peer die reset, a pulse per domain to lc_trk
-    output logic [MaxDomains-1:0] coh_recovery_o
+    output logic [MaxDomains-1:0] coh_recovery_o,
+
+    // Home may start requests from the link
+    output logic home_enable_o
 );
 
   localparam lc_tables_t TablesReset = lc_default_tables();
@@ -298,6 +301,7 @@ module lc_cfg
         OffsetPeerWordHi: read_word = peer_word_i[63:32];
         OffsetTrkDrained: read_word[MaxGroups-1:0] = group_drained_i;
         OffsetSfDrained: read_word[MaxWays-1:0] = sf_drained_i;
+        OffsetHomeCtrl: read_word[0] = home_enable_o;
         default: read_word = '0;
       endcase
     end
@@ -675,6 +679,12 @@ module lc_cfg
     if (!rst_ni) coh_recovery_o <= '0;
     else if (reg_write && addr_q == OffsetCohRecovery) coh_recovery_o <= wdata_q[MaxDomains-1:0];
     else coh_recovery_o <= '0;
+  end
+
+  // Home enable
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) home_enable_o <= 1'b0;
+    else if (reg_write && addr_q == OffsetHomeCtrl) home_enable_o <= wdata_q[0];
   end
 
   assign switch_armed_o = armed_q;

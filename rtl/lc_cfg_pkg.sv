@@ -45,6 +45,7 @@ package lc_cfg_pkg;
   localparam logic [ApbAddrWidth-1:0] OffsetSfWays = 16'h0DC;
   localparam logic [ApbAddrWidth-1:0] OffsetSfDrain = 16'h0E0;
   localparam logic [ApbAddrWidth-1:0] OffsetSfDrained = 16'h0E4;
+  localparam logic [ApbAddrWidth-1:0] OffsetHomeCtrl = 16'h0E8;
 
   // Shadows sit at the active offset plus 0x1000
   localparam logic [3:0] ShadowPage = 4'h1;

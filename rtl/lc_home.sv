@@ -34,6 +34,7 @@ module lc_home
     input logic       session_reset_i,
     input logic       peer_fresh_i,
     input logic       init_done_i,
+    input logic       home_enable_i,
 
     // Local requests and responses, lc_trk
     input  logic                       req_valid_i,
@@ -353,7 +354,8 @@ module lc_home
     assign local_read_ok = local_read_valid[d] && read_room[d][0] &&
         !line_busy[{1'b0, local_read_head[d].tracker[TrackerIndexWidth-1:0]}] &&
         (!local_read_head[d].coh || coh_room[d]) && !local_held;
-    assign remote_read_ok = remote_read_valid[d] && read_room[d][1] && !session_reset_i &&
+    assign remote_read_ok = remote_read_valid[d] && home_enable_i && read_room[d][1] &&
+        !session_reset_i &&
         !line_busy[{1'b1, remote_read_head[d].tracker[TrackerIndexWidth-1:0]}] &&
         !coh_dropped[{1'b1, remote_read_head[d].tracker}] &&
         (!remote_read_head[d].coh || coh_room[d]) && !remote_held;
@@ -365,8 +367,9 @@ module lc_home
     assign write_pick_remote = remote_write_ok && (!local_write_ok || order_before(
         remote_write_head[d].order, local_write_head[d].order
     ));
+    // A held peer write also holds the younger local writes behind it
     assign write_ok = (local_write_ok || remote_write_ok) && outstanding_room[d] &&
-        (write_pick_remote ? write_room[d][1] : write_room[d][0]);
+        (write_pick_remote ? write_room[d][1] && home_enable_i : write_room[d][0]);
     assign coh_write_ok = coh_write_valid[d] && outstanding_room[d];
 
     // A cancelled peer read goes first. Its AR, line buffer entry and response
@@ -774,6 +777,7 @@ module lc_home
       .tables_i               (tables_i),
       .session_reset_i        (session_reset_i),
       .peer_fresh_i           (peer_fresh_i),
+      .home_enable_i          (home_enable_i),
       .dropped_o              (coh_dropped),
       .offer_i                (coh_offer),
       .offer_domain_i         (read_prep_domain_q),

@@ -46,6 +46,7 @@ module lc_home_coh
     input lc_tables_t tables_i,
     input logic session_reset_i,
     input logic peer_fresh_i,
+    input logic home_enable_i,
     output logic [(1 << IdWidth)-1:0] dropped_o,
 
     // Coherent read offered in a read cycle, started in the same cycle
@@ -292,7 +293,7 @@ module lc_home_coh
         .full_o     (unused_full)
     );
 
-    assign evict_valid[d] = !empty;
+    assign evict_valid[d] = !empty && home_enable_i;
   end
 
   always_ff @(posedge clk_i) begin
@@ -913,8 +914,10 @@ module lc_home_coh
   htn_t orphan_done_htn;
   line_data_t orphan_line;
 
-  assign orphan_write_addr = {write_domain_i, write_head_i.tracker[OrphanSlotWidth-1:0]};
-  assign orphan_done_addr = {write_done_domain_i, write_done_i.tracker[OrphanSlotWidth-1:0]};
+  assign orphan_write_addr = orphan_addr_t'(OrphanSlots * int'(write_domain_i)) +
+      orphan_addr_t'(write_head_i.tracker[OrphanSlotWidth-1:0]);
+  assign orphan_done_addr = orphan_addr_t'(OrphanSlots * int'(write_done_domain_i)) +
+      orphan_addr_t'(write_done_i.tracker[OrphanSlotWidth-1:0]);
   assign orphan_start = write_offer_i && sf_start.started && (write_kind_i == LC_HOME_WR_ORPHAN);
   assign orphan_done = write_done_valid_i && (write_done_kind_i == LC_HOME_WR_ORPHAN);
 
@@ -923,6 +926,7 @@ module lc_home_coh
   ) u_orphan (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .enable_i       (home_enable_i),
       .arrive_i       (rx_orphan),
       .arrive_domain_i(rx_pkt_i.domain),
       .arrive_line_i  (rx_body.line),
@@ -932,12 +936,14 @@ module lc_home_coh
       .head_place_o   (orphan_head_place),
       .head_line_o    (orphan_head_line),
       .read_i         (write_offer_i),
+      .read_domain_i  (write_domain_i),
       .read_addr_i    (orphan_write_addr),
       .read_line_o    (orphan_line),
       .read_taken_o   (orphan_taken),
       .start_i        (orphan_start),
       .start_htn_i    (sf_start.htn),
       .done_i         (orphan_done),
+      .done_domain_i  (write_done_domain_i),
       .done_addr_i    (orphan_done_addr),
       .done_htn_o     (orphan_done_htn),
       .hit_i          (orphan_hit),
