@@ -1,9 +1,11 @@
 // Orphaned write-backs held at the home
 //
-// Each domain has four line places, filled in arrival order, started in that
-// order and freed at the B of their write. A place is addressed as the
-// domain above the place number, which is also its offset among the orphan
-// hold slots of lc_sf.
+// Each domain has one line place per answer slot of the requester
+// (SfOrphanHolds), so every orphaned write-back sent after one reset finds
+// room. Places fill in arrival order, start in that order once the home is
+// enabled, and are freed at the B of their write. Place p of domain d sits at
+// d * SfOrphanHolds + p, which is also its offset among the orphan hold slots
+// of lc_sf.
 
 module lc_home_orphan
   import lc_pkg::*;
@@ -20,6 +22,7 @@ module lc_home_orphan
     // The assertions read the reset in their disable condition
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
+    input logic enable_i,
 
     // Arrival from the link
     input  logic                              arrive_i,
@@ -35,6 +38,7 @@ module lc_home_orphan
 
     // Write offered and started in turn cycle 1, line in the next cycle
     input  logic                            read_i,
+    input  domain_t                         read_domain_i,
     input  logic       [PlaceAddrWidth-1:0] read_addr_i,
     output line_data_t                      read_line_o,
     output logic                            read_taken_o,
@@ -43,6 +47,7 @@ module lc_home_orphan
 
     // B of the write
     input  logic                      done_i,
+    input  domain_t                   done_domain_i,
     input  logic [PlaceAddrWidth-1:0] done_addr_i,
     output htn_t                      done_htn_o,
 
@@ -59,6 +64,14 @@ module lc_home_orphan
   typedef logic [PlaceWidth-1:0] place_t;
   typedef logic [PlaceAddrWidth-1:0] addr_t;
 
+  function automatic addr_t place_addr(input domain_t domain, input place_t place);
+    return addr_t'(SfOrphanHolds * int'(domain)) + addr_t'(place);
+  endfunction
+
+  function automatic place_t next_place(input place_t place);
+    return (place == place_t'(SfOrphanHolds - 1)) ? '0 : place + 1'b1;
+  endfunction
+
   place_t [NumDomains-1:0] in_q;
   place_t [NumDomains-1:0] out_q;
   logic [NumDomains-1:0][CountWidth-1:0] waiting_q;
@@ -66,12 +79,8 @@ module lc_home_orphan
   line_offset_t [Places-1:0] line_q;
   htn_t [Places-1:0] htn_q;
   logic [Places-1:0] taken_q;
-  domain_t start_domain;
-  domain_t done_domain;
 
-  assign arrive_addr_o = {arrive_domain_i, in_q[arrive_domain_i]};
-  assign start_domain  = domain_t'(read_addr_i >> PlaceWidth);
-  assign done_domain   = domain_t'(done_addr_i >> PlaceWidth);
+  assign arrive_addr_o = place_addr(arrive_domain_i, in_q[arrive_domain_i]);
 
   // Places
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -84,12 +93,12 @@ module lc_home_orphan
     end else begin
       for (int d = 0; d < NumDomains; d++) begin
         waiting_q[d] <= waiting_q[d] + CountWidth'(arrive_i && (arrive_domain_i == domain_t'(d))) -
-            CountWidth'(start_i && (start_domain == domain_t'(d)));
+            CountWidth'(start_i && (read_domain_i == domain_t'(d)));
         held_q[d] <= held_q[d] + CountWidth'(arrive_i && (arrive_domain_i == domain_t'(d))) -
-            CountWidth'(done_i && (done_domain == domain_t'(d)));
+            CountWidth'(done_i && (done_domain_i == domain_t'(d)));
       end
-      if (arrive_i) in_q[arrive_domain_i] <= in_q[arrive_domain_i] + 1'b1;
-      if (start_i) out_q[start_domain] <= out_q[start_domain] + 1'b1;
+      if (arrive_i) in_q[arrive_domain_i] <= next_place(in_q[arrive_domain_i]);
+      if (start_i) out_q[read_domain_i] <= next_place(out_q[read_domain_i]);
       if (done_i) taken_q[done_addr_i] <= 1'b0;
       if (hit_i) taken_q[hit_addr_i] <= 1'b1;
     end
@@ -100,10 +109,12 @@ module lc_home_orphan
     if (start_i) htn_q[read_addr_i] <= start_htn_i;
   end
 
+  // Nothing is offered before software enables the home, because the write
+  // would use MEM_BASE and the labels before they are set
   for (genvar d = 0; d < NumDomains; d++) begin : g_head
-    assign waiting_o[d] = waiting_q[d] != '0;
+    assign waiting_o[d] = enable_i && (waiting_q[d] != '0);
     assign head_place_o[d] = out_q[d];
-    assign head_line_o[d] = line_q[{domain_t'(d), out_q[d]}];
+    assign head_line_o[d] = line_q[place_addr(domain_t'(d), out_q[d])];
   end
 
   assign read_taken_o = taken_q[read_addr_i];
@@ -145,9 +156,19 @@ module lc_home_orphan
 
   a_start_waiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      start_i |-> waiting_q[start_domain] != '0 &&
-          read_addr_i == addr_t'({start_domain, out_q[start_domain]}))
+      start_i |-> waiting_q[read_domain_i] != '0 &&
+          read_addr_i == place_addr(read_domain_i, out_q[read_domain_i]))
   else $error("lc_home_orphan: start of an orphan out of order");
+
+  a_start_enabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> enable_i)
+  else $error("lc_home_orphan: orphan started before the home was enabled");
+
+  a_done_addr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      done_i |-> done_addr_i >= place_addr(done_domain_i, '0) &&
+          done_addr_i <= place_addr(done_domain_i, place_t'(SfOrphanHolds - 1)))
+  else $error("lc_home_orphan: B of an orphan outside its domain's places");
 
   a_take_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hit_i |-> !taken_q[hit_addr_i])
