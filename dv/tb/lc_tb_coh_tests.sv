@@ -43,8 +43,9 @@ package lc_tb_coh_tests_pkg;
 
     task coh_start(bit [1:0] systems);
       bring_up(systems);
-      std_tables(systems);
+      std_tables(systems, 2'b11, 1'b0);
       coh_regions(systems);
+      home_enable(systems);
       for (int s = 0; s < 2; s++) begin
         if (!systems[s]) continue;
         coh_env(s).on = 1'b1;
@@ -210,8 +211,9 @@ package lc_tb_coh_tests_pkg;
       wait_cycles(hold);
       envs[sys].model.die_reset(victim, cycle_now);
       envs[sys].rst_n[victim] = 1'b1;
-      std_tables(2'(1 << sys), 2'(1 << victim));
+      std_tables(2'(1 << sys), 2'(1 << victim), 1'b0);
       coh_regions(2'(1 << sys), 2'(1 << victim));
+      home_enable(2'(1 << sys), 2'(1 << victim));
       envs[sys].mem_range_check[victim] = 1'b1;
       wait_link_up(2'(1 << sys), "die reset");
     endtask
@@ -856,8 +858,9 @@ package lc_tb_coh_tests_pkg;
       // Accesses presented from the first cycle after the reset, under their flags
       first[0] = issue(0, survivor, OpReadUnique, line_of(0, 1, survivor, 9000), cycle_now + 1);
       first[1] = issue(0, victim, OpReadShared, line_of(0, 1, victim, 9001), cycle_now + 1);
-      std_tables(2'b01, 2'(1 << victim));
+      std_tables(2'b01, 2'(1 << victim), 1'b0);
       coh_regions(2'b01, 2'(1 << victim));
+      home_enable(2'b01, 2'(1 << victim));
       envs[0].mem_range_check[victim] = 1'b1;
       wait_link_up(2'b01, "die reset");
       wait_steps('{first[0], first[1]}, "accesses in the first cycle after the reset", 40000);

@@ -103,6 +103,7 @@ package lc_tb_pkg;
   localparam bit [15:0] RegSfWays = 16'h0DC;
   localparam bit [15:0] RegSfDrain = 16'h0E0;
   localparam bit [15:0] RegSfDrained = 16'h0E4;
+  localparam bit [15:0] RegHomeCtrl = 16'h0E8;
   localparam bit [15:0] RegIrqStatus = 16'h048;
   localparam bit [15:0] RegIrqEnable = 16'h04C;
   localparam bit [15:0] RegFaultStatus = 16'h050;
@@ -696,6 +697,7 @@ package lc_tb_pkg;
           end
           RegSfWays: rw_value[addr] = data;
           RegSfDrain: rw_value[addr] = data & 32'hFFFF;
+          RegHomeCtrl: rw_value[addr] = data & 32'h1;
           RegSemIrqEnable: rw_value[addr] = data & 32'hF;
           RegTagIndex: begin
             tag_index = data[12:0];
@@ -769,6 +771,7 @@ package lc_tb_pkg;
         RegSwitchEpoch: return 32'hFFFF;
         RegTrkDrain, RegSfDrain: return 32'hFFFF;
         RegSfWays: return '1;
+        RegHomeCtrl: return 32'h1;
         RegSemIrqEnable: return 32'hF;
         RegTagIndex: return 32'h1FFF;
         default: return 32'h0;
@@ -777,7 +780,7 @@ package lc_tb_pkg;
 
     static function bit defined_reg(bit [15:0] addr);
       if (addr <= RegReplays + 16'hC) return 1'b1;
-      if (addr >= RegSwitchEpoch && addr <= RegSfDrained) return 1'b1;
+      if (addr >= RegSwitchEpoch && addr <= RegHomeCtrl) return 1'b1;
       if (addr >= RegShadow && addr < RegShadow + RegShadow) return shadowed(addr - RegShadow);
       if (addr >= RegPartition && addr < RegPartition + 16'h40) return 1'b1;
       if (addr >= RegRegionBase && addr < RegRegionBase + 16'h100) return addr[3:0] != 4'hC;

@@ -234,7 +234,12 @@ package lc_tb_tests_pkg;
       wait_link_up(systems, "reset");
     endtask
 
-    task std_tables(bit [1:0] systems, bit [1:0] dies = 2'b11);
+    // Set by a driver once every table of the die is written
+    task home_enable(bit [1:0] systems, bit [1:0] dies = 2'b11);
+      cfg_write(systems, dies, RegHomeCtrl, 32'h1);
+    endtask
+
+    task std_tables(bit [1:0] systems, bit [1:0] dies = 2'b11, bit enable = 1'b1);
       lc_tb_apb_cmd cmds[$];
       bit [31:0] attr[8];
       bit [15:0] base[8];
@@ -285,6 +290,7 @@ package lc_tb_tests_pkg;
         cfg_write(systems, dies, RegRegionBase + 16'(16 * r + 4), {16'd0, limit[r]});
         cfg_write(systems, dies, RegRegionBase + 16'(16 * r + 8), attr[r]);
       end
+      if (enable) home_enable(systems, dies);
     endtask
 
     // Requests
@@ -557,6 +563,7 @@ package lc_tb_tests_pkg;
           RegTagIndex,
           RegTagDataLo,
           RegTagDataHi,
+          RegHomeCtrl,
           16'h0FC,
           16'h300,
           16'h800,
@@ -588,6 +595,7 @@ package lc_tb_tests_pkg;
         cfg_write(2'b01, 2'b11, RegWindowBaseHi, $urandom);
         cfg_write(2'b01, 2'b11, RegMemBaseLo, $urandom);
         cfg_write(2'b01, 2'b11, RegMemBaseHi, $urandom);
+        cfg_write(2'b01, 2'b11, RegHomeCtrl, $urandom);
         for (int i = 0; i < 6; i++) begin
           bit [15:0] a;
           a = RegPartition + 16'(4 * $urandom_range(0, 14));
@@ -1258,6 +1266,63 @@ package lc_tb_tests_pkg;
         end
       end
       wait_idle(2'b11, 200000, "maximum bursts");
+    endtask
+
+    // Test: a peer write that reaches a home before HOME_CTRL.enable waits for it
+    task test_home_gate();
+      lc_tb_txn write;
+      lc_tb_txn read;
+      bit [47:0] offset;
+      bit [47:0] expect_addr;
+      longint enable_start;
+      int written;
+      bring_up(2'b01);
+      envs[0].log_mem_aw = 1'b1;
+
+      // Die 1 is ready, die 0 has no tables and no enable yet
+      std_tables(2'b01, 2'b10);
+      offset = {20'd0, PagesHome0 + 16'h123, 12'h0} + 48'h40;
+      write = make_txn(0, 1, 1'b1, window_addr(0, 1, PagesHome0 + 16'h123, 'h40), 4, 3'd4,
+                       BurstIncr, 4'd1);
+      envs[0].push(write);
+      wait_cycles(3000);
+      if (write.accept_cycle < 0) tb_error("peer write not accepted by its own die");
+      if (write.done_cycle >= 0) tb_error("peer write answered before the home was enabled");
+
+      // Tables first, then the enable
+      std_tables(2'b01, 2'b01, 1'b0);
+      wait_cycles(500);
+      if (write.done_cycle >= 0) tb_error("peer write answered before the home was enabled");
+      enable_start = cycle_now;
+      home_enable(2'b01, 2'b01);
+      wait_txns('{write}, 5000, "peer write after the enable");
+      if (write.resp != RespOkay) tb_error($sformatf("peer write answered %s", resp_name(write.resp)));
+
+      // Written once, after the enable, at MEM_BASE plus the window offset
+      expect_addr = StdMemBase0 + offset;
+      written = 0;
+      foreach (envs[0].mem_aw_log[i]) begin
+        if (envs[0].mem_aw_log[i].die != 0) continue;
+        if (envs[0].mem_aw_log[i].cycle < enable_start)
+          tb_error($sformatf("die0 AW at %012h in cycle %0d, before the enable write in cycle %0d",
+                             envs[0].mem_aw_log[i].addr, envs[0].mem_aw_log[i].cycle,
+                             enable_start));
+        else if (envs[0].mem_aw_log[i].addr != expect_addr)
+          tb_error($sformatf("die0 AW at %012h, expected %012h", envs[0].mem_aw_log[i].addr,
+                             expect_addr));
+        else written++;
+      end
+      if (written != 1) tb_error($sformatf("die0 wrote the line %0d times, expected once", written));
+      figures.push_back($sformatf("peer write accepted in cycle %0d, enable written from cycle %0d, done in cycle %0d",
+                                  write.accept_cycle, enable_start, write.done_cycle));
+
+      // The data reads back from both dies
+      for (int die = 0; die < 2; die++) begin
+        read = make_txn(0, die, 1'b0, window_addr(0, die, PagesHome0 + 16'h123, 'h40), 4, 3'd4,
+                        BurstIncr, 4'd1);
+        envs[0].push(read);
+        wait_txns('{read}, 5000, "read-back of the peer write");
+      end
     endtask
 
     // Test: one die reset in mid-traffic, the other keeps running
@@ -2191,6 +2256,7 @@ package lc_tb_tests_pkg;
         "max_burst": test_max_burst();
         "reset_die0": test_reset(0);
         "reset_die1": test_reset(1);
+        "home_gate": test_home_gate();
         "link_resume": test_link_resume();
         "realign_local": test_realign_local();
         "link_timeout": test_link_timeout();

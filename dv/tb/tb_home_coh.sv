@@ -42,6 +42,9 @@ module tb_home_coh;
   logic peer_fresh = 1'b0;
   initial tables = lc_default_tables();
 
+  // Set once the tables are in place, as software would
+  logic home_enable = 1'b0;
+
   // Home
   logic req_valid;
   lc_home_req_t req;
@@ -91,6 +94,7 @@ module tb_home_coh;
       .session_reset_i        (session_reset),
       .peer_fresh_i           (peer_fresh),
       .init_done_i            (cycle > 20),
+      .home_enable_i          (home_enable),
       .req_valid_i            (req_valid),
       .req_i                  (req),
       .req_ready_o            (req_ready),
@@ -626,6 +630,7 @@ module tb_home_coh;
     rst_n = 1'b1;
     // The filter's initialization sweep takes 4,096 cycles
     repeat (4200) @(negedge clk);
+    home_enable = 1'b1;
 
     // The home starts in recovery. A local read snoops the peer although the
     // filter is empty, and an orphaned write-back of the line that arrives
