@@ -584,8 +584,10 @@ The protocol rests on the rules below, each given with its reason.
    have no response with SLVERR. It sends again the write-backs and evicts
    the home has not received. It sends the dirty snoop-invalidate answers
    the home has not received, and every kept snoop-shared answer, as
-   orphaned write-backs. The reset die's home runs in recovery mode until
-   recovery done arrives. In recovery mode every local coherent request
+   orphaned write-backs. The reset die's home starts none of them until its
+   software has written the tables and set ``HOME_CTRL.enable``, and it has
+   a place for every orphaned write-back the peer can send. The reset die's
+   home runs in recovery mode until recovery done arrives. In recovery mode every local coherent request
    invalidates the peer, misses without a held write-back are accepted, and
    untracked write-backs, evicts and orphaned write-backs are accepted. A
    transaction that snoops the peer takes a held orphaned write-back of the

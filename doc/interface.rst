@@ -35,6 +35,30 @@ can-accept flag and ``apb_pready_o`` stay low, so an APB transfer started
 during the sweep completes after it. ``STATUS.init_done`` reads 1 afterwards.
 The link bring-up runs during the sweep.
 
+The home serves the peer's memory requests with this die's tables
+(``MEM_BASE``, partitions, label table and page tags), and after reset these
+hold their reset values. The peer can already send requests then, for example
+the write-backs it resends after a reset of this die. The home therefore
+starts no request that arrived from the link until software sets
+``HOME_CTRL.enable``, which resets to 0. Software sets it once it has written
+``WINDOW_BASE``, ``MEM_BASE``, the region table, the partitions, the label
+table and any page tags. The requests held this way are reads, writes,
+coherent requests, write-backs, evicts and orphaned write-backs of every
+domain. They wait in the home and start in arrival order once the bit is set.
+None is refused. Semaphore operations from the peer are not held.
+
+While the bit is 0 the peer sees its requests to this die wait in its
+trackers without a response. No timeout applies to them beyond the link rules
+of `Sessions`_. If software never sets the bit, these requests never complete,
+and as the peer's trackers fill, its own can-accept flags fall in the domains
+concerned. Holding needs no room beyond what the home already has, because
+each request from the peer is stored in the home entry of its tracker number
+and each orphaned write-back in a place of its own (see `Sessions and
+resets`_), so the receiver still never pushes back. Requests from the local
+cluster are not held. They use the same tables, and software must not issue
+them before the tables are written. Clearing the bit again holds the peer's
+requests that have not started yet, while those already started finish.
+
 Nothing in the bridge relies on initial values. All control state is reset.
 RAM contents other than the tag store and the label table are undefined after
 reset and are never read before they are written.
@@ -725,6 +749,16 @@ message once none of the domain's coherent requests to the peer is
 outstanding, and the peer home leaves its recovery mode. Requests for lines homed on the surviving die
 continue as usual through a peer reset, and the home treats the peer's
 copies as gone.
+
+The reset die's home holds the resent write-backs and evicts, the orphaned
+write-backs and any new requests of the survivor until software on the reset
+die sets ``HOME_CTRL.enable`` (see `Clock, reset and initialization`_). A port
+sends at most 18 orphaned write-backs per domain after one home die reset,
+one for each of the two kept snoop-shared answers and one for each of the 16
+snoops that can be outstanding at it per domain (``PeerSnoopLimit``). The home
+has 18 places per domain for them, each freed at the B of its memory write,
+so an orphaned write-back never waits for room and no acknowledgement is sent
+for it.
 
 Calendars
 ---------
@@ -1992,6 +2026,11 @@ at epochs`_.
      - RO
      - 0
      - Bit w, way w draining and empty
+   * - 0x0E8
+     - ``HOME_CTRL``
+     - RW
+     - 0
+     - bit 0 enable, the home starts requests from the peer (see `Clock, reset and initialization`_)
    * - 0x080 + 4p
      - ``PARTITION[p]``
      - RW

@@ -390,10 +390,14 @@ the receiver never pushes back.
 ``RECOVERED``. ``lc_home`` sends its grants, errors, done packets, snoops, probes and
 ``ANSWER_WRITTEN`` as transmit producer 1, and ``lc_trk`` sends the rest as producer 0.
 
-The home has four places per domain for orphaned write-backs
-(``SfOrphanHolds``). It fills them in arrival order, does not read the
-tracker field of ``ORPHAN_WB`` and sends nothing back, so the port must send
-at most four ``ORPHAN_WB`` of a domain after one home die reset.
+The home has 18 places per domain for orphaned write-backs
+(``SfOrphanHolds``, equal to ``AnswerBuffers + PeerSnoopLimit``), which is
+every keep slot of a domain in ``lc_trk_keep``. It fills them in arrival
+order, does not read the tracker field of ``ORPHAN_WB`` and sends nothing
+back. We size the home for the port's worst case rather than pace the port,
+because pacing would need a new acknowledgement packet from the home and a
+credit count in ``lc_trk_keep``. The cost is 56 more hold slots in
+``lc_sf`` (216 in all) and 56 more lines in each of the two orphan line RAMs.
 
 Page tag recall
 ---------------

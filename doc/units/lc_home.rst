@@ -447,9 +447,11 @@ the first session). ``lc_sf`` records in each table entry whether it started
 in recovery, and in recovery a local read or a recall snoops the peer
 whatever the filter shows.
 
-An ``ORPHAN_WB`` is placed in one of four line places of its domain, in
-arrival order, and held in ``lc_sf`` on the orphan hold slot of that place
-(144 + 4d + place). Its tracker field is not used. Each orphan is started in
+An ``ORPHAN_WB`` is placed in one of 18 line places of its domain
+(``SfOrphanHolds``, one per answer slot of the requester), in arrival order,
+and held in ``lc_sf`` on the orphan hold slot of that place
+(144 + 18d + place). The places of a domain form a ring, so the place number
+wraps from 17 to 0. Its tracker field is not used. Each orphan is started in
 turn cycle 1 as a write-back of source orphan, after the domain's dirty
 writes and before its local write-backs, and freed at its B. The packet
 carries no partition ID, so the write ignores its label result like a dirty
@@ -464,9 +466,23 @@ Initialization
 
 The home starts nothing until ``init_done_i`` from ``lc_label`` is set, which
 happens after the 8,192 cycles of its tag sweep. ``req_ready_o`` stays low
-during the sweep. Remote requests that arrive during the sweep are stored and start after
-it. ``m_axi_rready_o`` and ``m_axi_bready_o`` are high from the first cycle
-after reset.
+during the sweep. ``m_axi_rready_o`` and ``m_axi_bready_o`` are high from the
+first cycle after reset.
+
+Requests from the peer also wait for ``home_enable_i`` (``HOME_CTRL.enable``),
+which software sets once ``MEM_BASE`` and the tables are written. They are
+stored as usual, during the sweep or after it, and held at these points:
+
+* peer reads, in their candidate (``remote_read_ok``),
+* peer writes and write-backs, at the write candidate. The older of the
+  local and remote write heads is still chosen first, so a held peer write
+  also holds the younger local writes of its domain,
+* peer evicts, in the evict queue of ``lc_home_coh`` (``evict_valid``),
+* orphaned write-backs, in ``lc_home_orphan``, which offers no head.
+
+Nothing else is needed. Retries, dirty writes and answers only follow
+transactions that already started, and the entries and places that hold the
+waiting requests already exist for every tracker number and answer slot.
 
 Memory that drops a ready
 -------------------------
@@ -494,8 +510,6 @@ handled silently.
   coherent peer reads that have not started, and the responses of started
   ones, are flushed by ``session_reset_i`` like plain ones. Only write-backs
   are kept.
-* More than four orphaned write-backs of a domain held at once. The fifth
-  fires ``a_orphan_room``.
 * The region recall before a table switch (``REGION_RECALL``, arm refusal
   for a changed coherent region). Only the refusal of the arm while a page
   tag recall runs is built.

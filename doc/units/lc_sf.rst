@@ -538,8 +538,8 @@ Holds
 ``hold_i`` records a write-back or evict held at the home: a local write-back
 from the cycle the port stages it, a peer write-back or evict from its arrival,
 and an orphaned write-back. Slots 0 to 127 are the peer tracker numbers, 128
-to 143 the four local write lines of each domain and 144 to 159 four orphan
-buffers per domain. Each slot belongs to one domain at a time, so holds do not
+to 143 the four local write lines of each domain and 144 to 215 the 18
+orphan buffers of each domain. Each slot belongs to one domain at a time, so holds do not
 interfere either. A hold placed in cycle n is seen by starts from cycle n+1,
 and a release in cycle n frees the line from cycle n+1. A write-back staged in
 the same cycle as a start therefore counts as staged after it, and the
