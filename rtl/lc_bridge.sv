@@ -289,7 +289,8 @@ module lc_bridge
   logic recall_busy;
   logic [TagsPerWord-1:0] recall_pages;
   logic recall_hold_valid;
-  logic [TagWordIndexWidth-1:0] recall_hold_word;
+  logic [PageWidth-1:0] recall_hold_base;
+  logic [PageWidth-1:0] recall_hold_limit;
   logic recall_offer;
   line_offset_t recall_line;
   logic recall_started;
@@ -297,6 +298,16 @@ module lc_bridge
   logic recall_apply_valid;
   lc_lbl_cfg_req_t recall_apply;
   logic recall_apply_done;
+
+  // Region recall
+  logic region_start;
+  logic [$clog2(MaxRegions)-1:0] region_index;
+  logic region_end;
+  logic region_busy;
+  logic region_done;
+  logic [$clog2(MaxRegions)-1:0] region_last;
+  lc_sf_pkg::lc_sf_region_walk_t region_walk;
+  lc_sf_pkg::lc_sf_region_find_t region_find;
 
   // Fault reports: 0 lc_port failed bursts, 1 lc_label, 2 to 4 lc_port stalls
   // of R, B and coherent answers, 5 and 6 lc_sem (link, local), 7 lc_lctl
@@ -540,11 +551,14 @@ module lc_bridge
       .coh_delivered_domain_i(coh_delivered_domain),
       .coh_delivered_tracker_i(coh_delivered_tracker),
       .recall_hold_valid_i(recall_hold_valid),
-      .recall_hold_word_i (recall_hold_word),
+      .recall_hold_base_i (recall_hold_base),
+      .recall_hold_limit_i(recall_hold_limit),
       .recall_offer_i     (recall_offer),
       .recall_line_i      (recall_line),
       .recall_started_o   (recall_started),
       .recall_open_o      (recall_open),
+      .region_walk_i      (region_walk),
+      .region_find_o      (region_find),
       .label_req_valid_o  (label_req_valid),
       .label_req_o        (label_req),
       .label_ahead_valid_o(label_ahead_valid),
@@ -665,10 +679,19 @@ module lc_bridge
       .start_i        (recall_start),
       .start_req_i    (recall_req),
       .start_old_i    (recall_old),
+      .region_start_i (region_start),
+      .region_i       (region_index),
+      .region_end_i   (region_end),
       .busy_o         (recall_busy),
       .pages_o        (recall_pages),
+      .region_busy_o  (region_busy),
+      .region_done_o  (region_done),
+      .region_last_o  (region_last),
+      .walk_o         (region_walk),
+      .find_i         (region_find),
       .hold_valid_o   (recall_hold_valid),
-      .hold_word_o    (recall_hold_word),
+      .hold_base_o    (recall_hold_base),
+      .hold_limit_o   (recall_hold_limit),
       .offer_valid_o  (recall_offer),
       .offer_line_o   (recall_line),
       .offer_started_i(recall_started),
@@ -906,6 +929,12 @@ module lc_bridge
       .recall_old_o     (recall_old),
       .recall_busy_i    (recall_busy),
       .recall_pages_i   (recall_pages),
+      .region_start_o   (region_start),
+      .region_o         (region_index),
+      .region_end_o     (region_end),
+      .region_busy_i    (region_busy),
+      .region_done_i    (region_done),
+      .region_last_i    (region_last),
       .irq_o            (irq_o),
       .coh_recovery_o   (coh_recovery)
   );

@@ -98,6 +98,14 @@ module lc_cfg
     input  logic                              recall_busy_i,
     input  logic            [TagsPerWord-1:0] recall_pages_i,
 
+    // Region recall: start, end at the switch epoch or on release, status
+    output logic                          region_start_o,
+    output logic [$clog2(MaxRegions)-1:0] region_o,
+    output logic                          region_end_o,
+    input  logic                          region_busy_i,
+    input  logic                          region_done_i,
+    input  logic [$clog2(MaxRegions)-1:0] region_last_i,
+
     // Interrupts
     output logic irq_o,
 
@@ -283,7 +291,10 @@ module lc_cfg
         OffsetTagDataHi: read_word = tag_data_q[63:32];
         OffsetRecallStatus: begin
           read_word[0] = recall_busy_i;
+          read_word[1] = region_busy_i;
+          read_word[2] = region_done_i;
           read_word[15:8] = recall_pages_i;
+          read_word[19:16] = region_last_i;
         end
         OffsetSwitchEpoch: read_word = switch_epoch_q;
         OffsetSwitchStatus: begin
@@ -358,7 +369,7 @@ module lc_cfg
   end
 
   assign tag_refused = write_allowed && tag_cmd_write &&
-      (recall_busy_i || (tag_word_coherent_q && (armed_q || staging)));
+      (recall_busy_i || (tag_word_coherent_q && (armed_q || staging || region_busy_i)));
   assign recall_read = label_done && lbl_req_q.op == LC_LBL_TAG_READ && tag_cmd_write;
 
   assign recall_start_o = recall_read;
@@ -582,6 +593,10 @@ module lc_cfg
   logic link_is_up;
   logic recall_ok;
   logic region_revoked_q;
+  logic region_write;
+  logic region_ok;
+  logic region_refused;
+  logic frame_new_last_q;
 
   assign link_is_up = link_status_i.state == LC_LINK_UP;
 
@@ -609,9 +624,8 @@ module lc_cfg
     end
   end
 
-  // A switch may not change a coherent region of this home before its lines
-  // are recalled. The region recall is not built, so such a switch is
-  // refused.
+  // A switch may not change a coherent region of this home unless a
+  // completed region recall holds it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       region_revoked_q <= 1'b0;
@@ -619,24 +633,51 @@ module lc_cfg
       region_revoked_q <= 1'b0;
       for (int r = 0; r < Cfg.region_entries; r++) begin
         if (tables_q.region[r].valid && tables_q.region[r].cls == LC_CLASS_COHERENT &&
-            tables_q.region[r].home_die == die_id_i && shadow_q.region[r] != tables_q.region[r]) begin
+            tables_q.region[r].home_die == die_id_i && shadow_q.region[r] != tables_q.region[r] &&
+            !(region_done_i && region_last_i == ($clog2(MaxRegions))'(r))) begin
           region_revoked_q <= 1'b1;
         end
       end
     end
   end
 
-  assign recall_ok = !recall_busy_i && !region_revoked_q;
+  assign recall_ok = !recall_busy_i && !(region_busy_i && !region_done_i) && !region_revoked_q;
   assign idle_ok = !armed_q && !staging && !label_busy_i;
   assign arm_write = write_allowed && addr_q == OffsetSwitchCtrl && wdata_q[0];
   assign local_write = write_allowed && addr_q == OffsetSwitchCtrl && wdata_q[2];
   assign write_blocked = write_table && (armed_q || staging || label_busy_i);
   assign arm_refused = (arm_write && !(lead_ok && link_is_up && idle_ok && drained_ok && recall_ok)) ||
       (local_write && !(!link_is_up && idle_ok && drained_ok && recall_ok));
-  assign write_refused = write_blocked || arm_refused || tag_refused;
+  assign write_refused = write_blocked || arm_refused || tag_refused || region_refused;
   assign arm_reason = (idle_ok && (arm_write ? lead_ok && link_is_up : !link_is_up)) ?
       (drained_ok ? SwitchRecall : SwitchNotDrained) : SwitchArm;
   assign local_go = reg_write && addr_q == OffsetSwitchCtrl && wdata_q[2];
+
+  // Region recall. A start needs a valid coherent region of this home, no
+  // recall, no switch and no way drain, so that the walk has the filter walker
+  // and one region table to itself. A release is refused while a switch is
+  // armed or busy, because the arm relied on the hold.
+  assign region_write = write_allowed && addr_q == OffsetRegionRecall;
+  assign region_ok = ({1'b0, wdata_q[3:0]} < 5'(Cfg.region_entries)) &&
+      tables_q.region[wdata_q[3:0]].valid &&
+      tables_q.region[wdata_q[3:0]].cls == LC_CLASS_COHERENT &&
+      tables_q.region[wdata_q[3:0]].home_die == die_id_i;
+  assign region_refused = region_write && ((wdata_q[8] && wdata_q[9]) ||
+      (wdata_q[8] && (!region_ok || recall_busy_i || region_busy_i || !idle_ok ||
+                      (|tables_q.sf_way_drain))) || (wdata_q[9] && !idle_ok));
+
+  assign region_start_o = reg_write && addr_q == OffsetRegionRecall && wdata_q[8];
+  assign region_o = wdata_q[$clog2(MaxRegions)-1:0];
+
+  // The hold ends where the new tables take over: frame cycle 0 of the
+  // switch epoch, or the end of the frame of a local switch
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) frame_new_last_q <= 1'b0;
+    else frame_new_last_q <= frame_new;
+  end
+
+  assign region_end_o = (reg_write && addr_q == OffsetRegionRecall && wdata_q[9]) ||
+      (frame_new && !frame_new_last_q) || (commit && !frame_new);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -747,7 +788,7 @@ module lc_cfg
       cfg_fault.line[CtlEpochWidth-1:0] = switch_epoch_q[CtlEpochWidth-1:0];
       cfg_fault.line[CtlEpochWidth+:SwitchReasonWidth] = arm_reason;
     end
-    source_valid = {write_denied || arm_refused || tag_refused, fault_valid_i};
+    source_valid = {write_denied || arm_refused || tag_refused || region_refused, fault_valid_i};
     source_fault = {cfg_fault, fault_i};
 
     first_fault  = '0;

@@ -34,6 +34,7 @@ package lc_cfg_pkg;
   localparam logic [ApbAddrWidth-1:0] OffsetTagDataHi = 16'h208;
   localparam logic [ApbAddrWidth-1:0] OffsetTagCmd = 16'h20C;
   localparam logic [ApbAddrWidth-1:0] OffsetRecallStatus = 16'h210;
+  localparam logic [ApbAddrWidth-1:0] OffsetRegionRecall = 16'h214;
   localparam logic [ApbAddrWidth-1:0] OffsetSwitchEpoch = 16'h0C0;
   localparam logic [ApbAddrWidth-1:0] OffsetCohRecovery = 16'h218;
   localparam logic [ApbAddrWidth-1:0] OffsetSwitchCtrl = 16'h0C4;

@@ -68,13 +68,17 @@ module lc_home
     input domain_t  coh_delivered_domain_i,
     input tracker_t coh_delivered_tracker_i,
 
-    // Page tag recall: held word, line starts and open recall transactions
+    // Tag and region recalls: held pages, line starts, open recall
+    // transactions and the region walk of the filter
     input  logic                                 recall_hold_valid_i,
-    input  logic         [TagWordIndexWidth-1:0] recall_hold_word_i,
+    input  logic         [        PageWidth-1:0] recall_hold_base_i,
+    input  logic         [        PageWidth-1:0] recall_hold_limit_i,
     input  logic                                 recall_offer_i,
     input  line_offset_t                         recall_line_i,
     output logic                                 recall_started_o,
     output logic                                 recall_open_o,
+    input  lc_sf_pkg::lc_sf_region_walk_t        region_walk_i,
+    output lc_sf_pkg::lc_sf_region_find_t        region_find_o,
 
     // Label check, and the check that may start in the next cycle
     output logic       label_req_valid_o,
@@ -323,12 +327,13 @@ module lc_home
   lc_home_head_t [NumDomains-1:0] coh_write_head;
   lc_home_wr_kind_e [NumDomains-1:0] coh_write_kind;
 
-  // Coherent reads of a word under recall wait until its new tags apply
+  // Coherent reads of pages under recall wait until the recall ends
   // verilator lint_off UNUSEDSIGNAL
-  // Only the tag word of the line is compared
+  // Only the page of the line is compared
   function automatic logic recall_held(input logic coh, input line_offset_t line);
     return coh && recall_hold_valid_i &&
-        (line[LineOffsetWidth-1-:TagWordIndexWidth] == recall_hold_word_i);
+        (line[LineOffsetWidth-1-:PageWidth] >= recall_hold_base_i) &&
+        (line[LineOffsetWidth-1-:PageWidth] <= recall_hold_limit_i);
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
@@ -838,7 +843,9 @@ module lc_home
       .recall_offer_i         (recall_offer_i),
       .recall_line_i          (recall_line_i),
       .recall_started_o       (recall_started_o),
-      .recall_open_o          (recall_open_o)
+      .recall_open_o          (recall_open_o),
+      .region_walk_i          (region_walk_i),
+      .region_find_o          (region_find_o)
   );
 
   // Peer snoops take the domain's rotation cycle when no response is offered,

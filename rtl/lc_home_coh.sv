@@ -136,7 +136,9 @@ module lc_home_coh
     input  logic         recall_offer_i,
     input  line_offset_t recall_line_i,
     output logic         recall_started_o,
-    output logic         recall_open_o
+    output logic         recall_open_o,
+    input  lc_sf_pkg::lc_sf_region_walk_t region_walk_i,
+    output lc_sf_pkg::lc_sf_region_find_t region_find_o
 );
 
   localparam int unsigned Ids = 1 << IdWidth;
@@ -400,6 +402,8 @@ module lc_home_coh
       .sweep_busy_o    (sweep_busy),
       .drained_o       (sf_drained_o),
       .drain_room_i    (drain_room),
+      .region_walk_i   (region_walk_i),
+      .region_find_o   (region_find_o),
       .req_valid_i     (offer_i || write_offer_i || evict_offer || recall_offer),
       .req_i           (sf_req),
       .start_o         (sf_start),

@@ -1,4 +1,4 @@
-// Page tag recall sequencer
+// Page tag and region recall sequencer
 //
 // A tag write to a word with a coherent page homed here comes to us with the
 // old and the new word instead of going to the tag store. We first decide, one
@@ -6,13 +6,17 @@
 // home, then offer one recall line start per home turn of the page's domain
 // in its non-memory cycle, until all 64 lines of every such page have started.
 // Once no recall transaction is open the new word goes to the tag store. Reads
-// of every page of the word are held from the start to that write.
+// of every page of the word are held from the start to that write. A region
+// recall instead has the filter walk report the peer's lines of the region,
+// starts each of them the same way, and holds the region's pages until the
+// switch epoch or a release.
 
 module lc_home_recall
   import lc_pkg::*;
 #(
     parameter lc_cfg_t Cfg = LcDefaultCfg,
-    localparam int unsigned TagWordWidth = TagWidth * TagsPerWord
+    localparam int unsigned TagWordWidth = TagWidth * TagsPerWord,
+    localparam int unsigned RegionIndexWidth = $clog2(MaxRegions)
 ) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -31,13 +35,26 @@ module lc_home_recall
     input lc_lbl_cfg_req_t                    start_req_i,
     input logic            [TagWordWidth-1:0] start_old_i,
 
-    // Status
-    output logic                   busy_o,
-    output logic [TagsPerWord-1:0] pages_o,
+    // Region recall from lc_cfg, and its end at the switch epoch or release
+    input logic                        region_start_i,
+    input logic [RegionIndexWidth-1:0] region_i,
+    input logic                        region_end_i,
 
-    // Coherent reads of the word wait while the hold is up
-    output logic                         hold_valid_o,
-    output logic [TagWordIndexWidth-1:0] hold_word_o,
+    // Status
+    output logic                        busy_o,
+    output logic [     TagsPerWord-1:0] pages_o,
+    output logic                        region_busy_o,
+    output logic                        region_done_o,
+    output logic [RegionIndexWidth-1:0] region_last_o,
+
+    // Filter walk of the region
+    output lc_sf_pkg::lc_sf_region_walk_t walk_o,
+    input  lc_sf_pkg::lc_sf_region_find_t find_i,
+
+    // Coherent reads of these pages wait while the hold is up
+    output logic                 hold_valid_o,
+    output logic [PageWidth-1:0] hold_base_o,
+    output logic [PageWidth-1:0] hold_limit_o,
 
     // Line starts, offered in turn cycle 2 of the page's domain
     output logic         offer_valid_o,
@@ -149,18 +166,21 @@ module lc_home_recall
   logic offer_ready_q;
   line_offset_t offer_line_q;
 
+  logic region_offer;
+  line_offset_t line_found_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       offer_ready_q <= 1'b0;
     end else begin
-      offer_ready_q <= (state_q == StLines) &&
-          (time_i.turn_cycle == TurnCycleWidth'(NoMemoryCycle - 1)) &&
-          (tables_i.home_owner[time_i.turn] == page_domain_q[page]);
+      offer_ready_q <= (time_i.turn_cycle == TurnCycleWidth'(NoMemoryCycle - 1)) &&
+          (((state_q == StLines) && (tables_i.home_owner[time_i.turn] == page_domain_q[page])) ||
+           region_offer);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    offer_line_q <= {word_q, page, line_q};
+    offer_line_q <= region_offer ? line_found_q : {word_q, page, line_q};
   end
 
   assign offer_line_o = offer_line_q;
@@ -244,10 +264,104 @@ module lc_home_recall
     end
   end
 
+  // Region recall
+  typedef enum logic [1:0] {
+    RgIdle,
+    RgWalk,
+    RgClose,
+    RgHeld
+  } region_state_e;
+
+  region_state_e region_state_q;
+  logic [RegionIndexWidth-1:0] region_q;
+  domain_t region_domain_q;
+  page_t region_base_q;
+  page_t region_limit_q;
+  logic line_waits_q;
+  logic [$clog2(SettleCycles+1)-1:0] region_settle_q;
+  logic region_started;
+  domain_t start_domain;
+
+  always_comb begin
+    start_domain = '0;
+    for (int d = MaxDomains - 1; d >= 0; d--) begin
+      if (tables_i.region[region_i].domain_mask[d]) start_domain = domain_t'(d);
+    end
+  end
+
+  assign region_offer = (region_state_q == RgWalk) && line_waits_q &&
+      (tables_i.home_owner[time_i.turn] == region_domain_q);
+  assign region_started = (region_state_q == RgWalk) && offer_valid_o && offer_started_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      region_state_q  <= RgIdle;
+      region_q        <= '0;
+      line_waits_q    <= 1'b0;
+      region_settle_q <= '0;
+    end else begin
+      unique case (region_state_q)
+        RgIdle: begin
+          if (region_start_i) begin
+            region_state_q <= RgWalk;
+            region_q       <= region_i;
+            line_waits_q   <= 1'b0;
+          end
+        end
+
+        RgWalk: begin
+          if (find_i.found) line_waits_q <= 1'b1;
+          else if (region_started) line_waits_q <= 1'b0;
+          if (find_i.walked && !line_waits_q) begin
+            region_state_q  <= RgClose;
+            region_settle_q <= '0;
+          end
+        end
+
+        RgClose: begin
+          if (region_settle_q != ($clog2(SettleCycles + 1))'(SettleCycles)) begin
+            region_settle_q <= region_settle_q + 1'b1;
+          end else if (!open_i) begin
+            region_state_q <= RgHeld;
+          end
+        end
+
+        RgHeld: ;
+
+        default: region_state_q <= RgIdle;
+      endcase
+
+      if (region_end_i) region_state_q <= RgIdle;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (region_state_q == RgIdle && region_start_i) begin
+      region_domain_q <= start_domain;
+      region_base_q   <= tables_i.region[region_i].base_page;
+      region_limit_q  <= tables_i.region[region_i].limit_page;
+    end
+    if (find_i.found) line_found_q <= find_i.line;
+  end
+
+  always_comb begin
+    walk_o = '0;
+    walk_o.valid = region_state_q == RgWalk;
+    walk_o.domain = region_domain_q;
+    walk_o.base_page = region_base_q;
+    walk_o.limit_page = region_limit_q;
+    walk_o.line_waits = line_waits_q;
+  end
+
+  assign region_busy_o = region_state_q != RgIdle;
+  assign region_done_o = region_state_q == RgHeld;
+  assign region_last_o = region_q;
+
   assign busy_o = state_q != StIdle;
   assign pages_o = pages_q;
-  assign hold_valid_o = state_q != StIdle;
-  assign hold_word_o = word_q;
+  assign hold_valid_o = (state_q != StIdle) || (region_state_q != RgIdle);
+  assign hold_base_o = (region_state_q != RgIdle) ? region_base_q : {word_q, 3'b000};
+  assign hold_limit_o = (region_state_q != RgIdle) ? region_limit_q : {word_q, 3'b111};
   assign apply_valid_o = state_q == StApply;
   assign apply_o = '{op: LC_LBL_TAG_WRITE, index: word_q, wdata: new_q};
 
@@ -270,6 +384,21 @@ module lc_home_recall
   a_lines_have_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == StLines |-> mask_q != '0)
   else $error("lc_home_recall: line starts with no page left");
+
+  a_one_recall :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !((state_q != StIdle) && (region_state_q != RgIdle)))
+  else $error("lc_home_recall: tag recall and region recall at once");
+
+  a_region_start_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      region_start_i |-> region_state_q == RgIdle && state_q == StIdle && !start_i)
+  else $error("lc_home_recall: region recall started while a recall runs or holds");
+
+  a_found_while_walking :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      find_i.found && region_state_q == RgWalk |-> !line_waits_q)
+  else $error("lc_home_recall: filter walk found a line while another waits");
 
   a_apply_done_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) apply_done_i |-> state_q == StApply)

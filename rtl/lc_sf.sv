@@ -7,7 +7,8 @@
 // filter and hands the actions back. Each filter way is its own RAM bank, so
 // a domain reads and writes only the banks of the ways SF_WAYS gives it. A
 // way with its drain bit set takes no new line, and a walk in turn cycle 3
-// back-invalidates the lines left in it.
+// back-invalidates the lines left in it. A region recall uses the same walk
+// to find the peer's lines of one region.
 
 module lc_sf
   import lc_pkg::*;
@@ -31,6 +32,8 @@ module lc_sf
     parameter type query_t = lc_sf_query_t,
     parameter type entry_t = lc_sf_entry_t,
     parameter type back_inv_t = lc_sf_back_inv_t,
+    parameter type region_walk_t = lc_sf_region_walk_t,
+    parameter type region_find_t = lc_sf_region_find_t,
     localparam int unsigned HoldPorts = 2
 ) (
     input logic clk_i,
@@ -49,6 +52,10 @@ module lc_sf
     output logic [MaxDomains-1:0] sweep_busy_o,
     output logic [   MaxWays-1:0] drained_o,
     input  logic [MaxDomains-1:0] drain_room_i,
+
+    // Region recall walk
+    input  region_walk_t region_walk_i,
+    output region_find_t region_find_o,
 
     // Stage 0
     input  logic   req_valid_i,
@@ -126,6 +133,7 @@ module lc_sf
     way_mask_t             alloc;
     way_mask_t             sweep_mask;
     logic                  drain;
+    logic                  region;
   } stage1_t;
 
   // Operation in stages 2 and 3
@@ -331,6 +339,8 @@ module lc_sf
   logic drain_op;
   set_t drain_set;
   way_mask_t drain_ways;
+  logic drain_region;
+  logic region_walked;
   logic drain_result;
   logic drain_next;
   logic drain_last;
@@ -347,9 +357,15 @@ module lc_sf
                        drain_room_i[turn_owner]),
       .draining_i(draining),
       .drain_i(tables_i.sf_way_drain[Ways-1:0]),
+      .own_i(own),
+      .region_i(region_walk_i.valid),
+      .region_domain_i(region_walk_i.domain),
+      .region_wait_i(region_walk_i.line_waits),
+      .region_walked_o(region_walked),
       .op_o(drain_op),
       .op_set_o(drain_set),
       .op_ways_o(drain_ways),
+      .op_region_o(drain_region),
       .result_i(drain_result),
       .result_domain_i(s1_q.domain),
       .result_set_i(s1_set),
@@ -398,6 +414,7 @@ module lc_sf
       end else if (drain_op) begin
         s1_q.valid <= 1'b1;
         s1_q.drain <= 1'b1;
+        s1_q.region <= drain_region;
         s1_q.domain <= turn_owner;
         s1_q.op <= LC_SF_OP_DRAIN;
         s1_q.source <= LC_SF_SRC_PEER;
@@ -463,6 +480,9 @@ module lc_sf
       .drain_way_o   (drain_way),
       .drain_tag_o   (drain_tag),
       .drain_more_o  (drain_more),
+      .region_i      (s1_q.region),
+      .region_base_i (region_walk_i.base_page),
+      .region_limit_i(region_walk_i.limit_page),
       .check_i       (s1_op && decision.filter_read),
       .new_way_i     (decision.new_way),
       .pending_ways_i(pending_ways)
@@ -497,11 +517,19 @@ module lc_sf
 
   // A drain walk back-invalidates the first line left in its ways, like a
   // victim, and leaves the set once that was the last one. A busy line or a
-  // full table holds the walk on the set.
+  // full table holds the walk on the set. A region walk only reports the
+  // line it found, and reads the set again once the line has started.
   assign drain_result = s1_q.valid && s1_q.drain;
-  assign drain_alloc = drain_result && drain_found && !victim_busy && victim_free;
+  assign drain_alloc = drain_result && !s1_q.region && drain_found && !victim_busy && victim_free;
   assign drain_next = !drain_found || (drain_alloc && !drain_more);
   assign victim_alloc = (use_victim && !cancel && !victim_behind) || drain_alloc;
+
+  always_comb begin
+    region_find_o = '0;
+    region_find_o.found = drain_result && s1_q.region && drain_found;
+    region_find_o.line = {drain_tag, s1_set};
+    region_find_o.walked = region_walked;
+  end
 
   // A snoop-shared takes one of the peer port's answer buffers when decided
   assign buffer_take = s1_op && (decision.snoop_peer == LC_SF_SNP_SHARED) &&
@@ -555,7 +583,7 @@ module lc_sf
     if (s1_q.drain) begin
       s2_d.drain = 1'b1;
       s2_d.drain_last = drain_last;
-      s2_d.drain_ways = s1_q.sweep_mask;
+      s2_d.drain_ways = s1_q.region ? '0 : s1_q.sweep_mask;
       if (drain_alloc) s2_d.mask = way_mask_t'(1) << drain_way;
       s2_d.victim = drain_alloc;
       s2_d.victim_line = victim_line;

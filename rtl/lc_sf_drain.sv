@@ -1,11 +1,12 @@
-// Drain walk of the filter ways that a domain hands over
+// Filter walk for way handover drains and region recalls
 //
 // While a domain owns ways with the drain bit set, it walks the filter sets
 // in turn cycle 3 of its own home turns, one set per operation, and moves on
 // once stage 1 reports the set clear of lines in those ways. A way reads
 // drained once a walk that covered it has passed the last set, until its
 // drain bit falls, and a change of the domain's draining ways restarts the
-// walk at set 0.
+// walk at set 0. A region recall walks the domain's own ways the same way,
+// matching lines of the region instead of lines in draining ways.
 
 module lc_sf_drain
   import lc_pkg::*;
@@ -26,11 +27,19 @@ module lc_sf_drain
     input logic                            issue_ok_i,
     input logic    [Domains-1:0][Ways-1:0] draining_i,
     input logic    [   Ways-1:0]           drain_i,
+    input logic    [Domains-1:0][Ways-1:0] own_i,
+
+    // Region recall walk
+    input  logic    region_i,
+    input  domain_t region_domain_i,
+    input  logic    region_wait_i,
+    output logic    region_walked_o,
 
     // Walk operation of this cycle
     output logic                op_o,
     output logic [SetWidth-1:0] op_set_o,
     output logic [    Ways-1:0] op_ways_o,
+    output logic                op_region_o,
 
     // Stage 1 result of a walk operation
     input  logic                   result_i,
@@ -54,25 +63,37 @@ module lc_sf_drain
   way_mask_t [Domains-1:0] mask_q;
   set_t [Domains-1:0] set_q;
   logic [Domains-1:0] walking_q;
+  logic [Domains-1:0] region_q;
+  logic [Domains-1:0] region_want;
   way_mask_t drained_q;
   logic [Domains-1:0] changed;
 
   always_comb begin
-    for (int d = 0; d < Domains; d++) changed[d] = draining_i[d] != mask_q[d];
+    for (int d = 0; d < Domains; d++) begin
+      region_want[d] = region_i && (region_domain_i == domain_t'(d));
+      changed[d] = (draining_i[d] != mask_q[d]) || (region_want[d] != region_q[d]);
+    end
   end
 
   assign result_last_o = result_i && result_next_i && !changed[result_domain_i] &&
       (result_set_i == set_t'(Sets - 1));
 
-  assign op_o = config_cycle_i && issue_ok_i && walking_q[turn_owner_i] && !changed[turn_owner_i];
+  // A region walk reads whatever ways the domain owns at the time
+  assign op_o = config_cycle_i && issue_ok_i && walking_q[turn_owner_i] &&
+      !changed[turn_owner_i] && !(region_q[turn_owner_i] && region_wait_i);
   assign op_set_o = set_q[turn_owner_i];
-  assign op_ways_o = mask_q[turn_owner_i];
+  assign op_ways_o = region_q[turn_owner_i] ? own_i[turn_owner_i] : mask_q[turn_owner_i];
+  assign op_region_o = region_q[turn_owner_i];
+
+  assign region_walked_o = region_q[region_domain_i] && !walking_q[region_domain_i] &&
+      !changed[region_domain_i];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mask_q <= '0;
       set_q <= '0;
       walking_q <= '0;
+      region_q <= '0;
       drained_q <= '0;
     end else begin
       if (result_i && result_next_i && !changed[result_domain_i]) begin
@@ -83,8 +104,9 @@ module lc_sf_drain
       for (int d = 0; d < Domains; d++) begin
         if (changed[d]) begin
           mask_q[d] <= draining_i[d];
+          region_q[d] <= region_want[d];
           set_q[d] <= '0;
-          walking_q[d] <= |draining_i[d];
+          walking_q[d] <= (|draining_i[d]) || region_want[d];
         end
       end
 
@@ -102,8 +124,13 @@ module lc_sf_drain
   else $error("lc_sf_drain: walk result for a set other than the current one");
 
   a_op_draining :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) op_o |-> op_ways_o != '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) op_o && !op_region_o |-> op_ways_o != '0)
   else $error("lc_sf_drain: walk operation without a draining way");
+
+  a_region_not_draining :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      region_q[turn_owner_i] |-> mask_q[turn_owner_i] == '0)
+  else $error("lc_sf_drain: region walk in a domain that drains ways");
 `endif
 
 endmodule

@@ -5,7 +5,8 @@
 // write of this cycle and the write of the previous cycle, which the read
 // missed, then finds the hit way, the lowest free way and the victim way.
 // New lines go only to the ways in alloc_i, which leaves out draining ways,
-// and a drain walk finds the first line left in its ways.
+// and a drain walk finds the first line left in its ways. A region walk
+// finds the first line of its page range instead.
 
 module lc_sf_filter
   import lc_pkg::*;
@@ -59,6 +60,9 @@ module lc_sf_filter
     output logic [      WayWidth-1:0] drain_way_o,
     output logic [FilterTagWidth-1:0] drain_tag_o,
     output logic                      drain_more_o,
+    input  logic                      region_i,
+    input  logic [     PageWidth-1:0] region_base_i,
+    input  logic [     PageWidth-1:0] region_limit_i,
 
     // Checks of the stage 1 view
     input logic            check_i,
@@ -212,8 +216,23 @@ module lc_sf_filter
   way_mask_t drain_lines;
   way_mask_t drain_others;
 
+  // A region walk skips a way that stage 2 is about to write, because that
+  // is the line start of the line it found last time.
   always_comb begin
-    for (int w = 0; w < Ways; w++) drain_lines[w] = drain_ways_i[w] && (view[w].state != LC_SF_I);
+    for (int w = 0; w < Ways; w++) begin
+      // verilator lint_off UNUSEDSIGNAL
+      // Only the page of the line is compared
+      logic [LineOffsetWidth-1:0] line;
+      // verilator lint_on UNUSEDSIGNAL
+      logic [PageWidth-1:0] page;
+      line = {view[w].tag, set_i};
+      page = line[LineOffsetWidth-1-:PageWidth];
+      drain_lines[w] = drain_ways_i[w] && (view[w].state != LC_SF_I);
+      if (region_i) begin
+        drain_lines[w] = drain_lines[w] && !pending_ways_i[w] && (page >= region_base_i) &&
+            (page <= region_limit_i);
+      end
+    end
   end
 
   lc_sf_first #(

@@ -222,4 +222,20 @@ package lc_sf_pkg;
     htn_t    victim_htn;
   } lc_sf_finish_t;
 
+  // Region recall walk of the filter, asked for by lc_home_recall. While a
+  // found line waits for its start the walk reads no further set.
+  typedef struct packed {
+    logic                 valid;
+    domain_t              domain;
+    logic [PageWidth-1:0] base_page;
+    logic [PageWidth-1:0] limit_page;
+    logic                 line_waits;
+  } lc_sf_region_walk_t;
+
+  typedef struct packed {
+    logic         found;
+    line_offset_t line;
+    logic         walked;
+  } lc_sf_region_find_t;
+
 endpackage

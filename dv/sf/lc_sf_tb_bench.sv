@@ -55,6 +55,8 @@ module lc_sf_tb_bench
       .sweep_busy_o   (sweep_busy),
       .drained_o      (drained),
       .drain_room_i   ('1),
+      .region_walk_i  ('0),
+      .region_find_o  (),
       .req_valid_i    (req_valid),
       .req_i          (req),
       .start_o        (start),
