@@ -596,7 +596,6 @@ module lc_cfg
   logic region_write;
   logic region_ok;
   logic region_refused;
-  logic frame_new_last_q;
 
   assign link_is_up = link_status_i.state == LC_LINK_UP;
 
@@ -669,15 +668,11 @@ module lc_cfg
   assign region_start_o = reg_write && addr_q == OffsetRegionRecall && wdata_q[8];
   assign region_o = wdata_q[$clog2(MaxRegions)-1:0];
 
-  // The hold ends where the new tables take over: frame cycle 0 of the
-  // switch epoch, or the end of the frame of a local switch
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) frame_new_last_q <= 1'b0;
-    else frame_new_last_q <= frame_new;
-  end
-
+  // The hold ends as the new tables take over in frame cycle 0 of the
+  // switch epoch, or after the frame end of a local switch
   assign region_end_o = (reg_write && addr_q == OffsetRegionRecall && wdata_q[9]) ||
-      (frame_new && !frame_new_last_q) || (commit && !frame_new);
+      (staging && !frame_new && time_i.run &&
+       (time_i.frame_cycle == FrameCycleWidth'(Cfg.slots_per_frame * Cfg.beats_per_slot - 1)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
