@@ -71,6 +71,10 @@ Limits, errors and mode changes
      - High
      - A tag write to a coherent page recalls its lines before the new tag applies
      - ``coh_tag_change_in_flight``, ``coh_recall_in_recovery``, ``coh_recall_read_unique_wb``, and ``make test-recall`` for the sequencer alone
+   * - A switch that takes a coherent region or permission away leaves a dirty copy whose write-back the new tables deny
+     - High
+     - A region recall takes the peer's copies of the region from the snoop filter and holds new coherent requests to it until the switch epoch. The arm is refused (reason 6) when a coherent region of this home changes without a completed recall
+     - ``switch_revoke_dirty``, and ``make test-recall`` for the sequencer with ``lc_cfg`` (each refusal, release, the end of the hold)
    * - Two dies with different schedules keep passing the CRC and deliver slots to the wrong domain
      - Medium
      - The CRC seed includes the slot's owner, and training carries the schedule

@@ -1746,7 +1746,8 @@ domain 0 holding 300 lines is drained after at most 1,324 turns of domain 0,
 which is 331 frames or 26,480 cycles, when no turn has to wait.
 
 A walk never takes a slot, turn or table entry of another domain, so it is
-invisible to them. A direct write of ``SF_WAYS`` or ``SF_DRAIN`` moves a way
+invisible to them. A region recall cannot start while any drain bit is set
+in the active ``SF_DRAIN`` (see `Recall before a table switch`_). A direct write of ``SF_WAYS`` or ``SF_DRAIN`` moves a way
 at once with whatever lines it holds, and is meant for the first
 configuration, before coherent traffic starts. A switch that takes a coherent
 region away from its domain, or changes its home die or class, must follow a
@@ -1774,9 +1775,10 @@ cluster. The steps on the home die of region r are:
    table). ``RECALL_STATUS.region`` reads 1.
 #. Clean and invalidate the local cluster's copies of the region with
    write-backs and evicts. They are not held.
-#. The home walks the snoop filter in the region's domain's home turns. In
-   turn cycle 3 of each turn it reads one set of the domain's ways, from set
-   0 to the last set, and every way of that set that holds a line of the
+#. The home walks the snoop filter in the region's domain's home turns (the
+   lowest set bit of its domain set, as for a tag recall). In turn cycle 3 of
+   each turn it reads one set of the domain's ways, from set 0 to the last
+   set, and every way of that set that holds a line of the
    region (``S`` or ``U``) is recalled with a line start in turn cycle 2 of a
    later turn of the domain, one line per turn, with the refusals of a tag
    recall. A line start snoop-invalidates the local cluster as well, which
@@ -1789,13 +1791,31 @@ cluster. The steps on the home die of region r are:
 #. Write the new tables into the shadows and arm the switch for epoch E as
    usual. The hold stays in place until frame cycle 0 of frame E, when the
    new tables take over and ``RECALL_STATUS.region`` and ``region_done``
-   clear. A refused or disarmed switch keeps the hold. Writing
+   read 0. A refused or disarmed switch keeps the hold. Writing
    ``REGION_RECALL`` with ``release`` = 1 ends the hold without a switch.
+
+The walk uses the filter walker of the way handover drain, and like it waits
+in a turn where the domain has more than 13 of its 16 peer snoops
+outstanding. While a found line waits for its start (a refused start is
+offered again in the next turn), the walk reads no further set. The walk and
+the hold use the region's base and limit as they were when the recall
+started. ``RECALL_STATUS`` bits 19:16 keep the region number after the
+recall has ended. A local switch ends the hold in the same way, in frame
+cycle 0 of the frame after its frame end.
 
 ``REGION_RECALL`` with ``start`` = 1 returns PSLVERR, changes nothing and logs
 a ``CFG_WRITE`` fault when region r of the active table is not valid,
 coherent and homed on this die, when a tag or region recall runs or holds,
-or when a switch is armed or busy.
+when a switch is armed or busy, or when any filter way has its drain bit set
+in the active ``SF_DRAIN``. The last rule covers the drain phase of a way
+handover, which runs between two switches with none armed, because the drain
+walk and the region walk share one walker.
+
+A write with ``release`` = 1 is refused in the same way while a switch is
+armed or busy, because the arm relied on the hold. Otherwise it ends a region
+recall in any step: a walk still running stops, and line starts already made
+finish on their own. With no region recall it changes nothing. A write with
+both ``start`` and ``release`` set is refused.
 
 The arm (``SWITCH_CTRL.arm``, or ``local``) is refused with PSLVERR and reason
 6 when a tag recall runs, when a region recall runs without
@@ -2036,7 +2056,7 @@ at epochs`_.
      - ``REGION_RECALL``
      - WO
      - 0
-     - bits 3:0 region, bit 8 start, bit 9 release (pulses, see `Recall before a table switch`_)
+     - bits 3:0 region, bit 8 start, bit 9 release (pulses, see `Recall before a table switch`_). Reads 0
    * - 0x218
      - ``COH_RECOVERY``
      - WO

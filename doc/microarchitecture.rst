@@ -58,7 +58,8 @@ The snoop filter in ``lc_home`` reads ``tables_o.sf_way_owner`` and
 ``tables_o.sf_way_drain`` in the same way. It places no new line in a
 draining way, back-invalidates the way's lines in the losing domain's turns
 and reports ``sf_drained``, one bit per way, to the ``sf_drained_i`` port of
-``lc_cfg``.
+``lc_cfg``. The same walker finds the lines of a region recall (see `Region
+recall`_).
 
 The label table is switched inside ``lc_label``, which keeps it in two banks.
 ``lc_cfg`` pulses ``label_swap`` in the last cycle of the frame before the
@@ -411,6 +412,38 @@ sequencer gives the new word to ``lc_label`` on ``apply_valid_i`` and
 ``apply_done_o`` in the configuration cycle that writes it. ``busy_o`` goes
 back to ``lc_cfg`` as ``RECALL_STATUS.tag`` and refuses further tag writes
 and arms.
+
+Region recall
+-------------
+
+The region recall lives in the same module, next to the tag recall, and the
+two never run at once because ``lc_cfg`` refuses either while the other runs
+or holds. ``lc_cfg`` checks a ``REGION_RECALL`` start against its active
+table and pulses ``region_start_o`` with the region number. The sequencer
+copies the region's base, limit and first domain, raises the hold over that
+page range on the same ``recall_hold_*`` ports (a tag recall holds the eight
+pages of its word), and asks ``lc_sf`` for a walk on ``region_walk_i``.
+
+The walk is the drain walker ``lc_sf_drain``. A domain with a region walk
+reads all its own ways in turn cycle 3 instead of its draining ways, and
+``lc_sf_filter`` matches a way when it holds a line whose page lies in the
+region, leaving out a way that stage 2 is about to write. Stage 1 reports
+the first such line on ``region_find_o`` and, unlike a drain, allocates
+nothing and stays on the set. The sequencer keeps the line and offers it as
+an ordinary recall line start in turn cycle 2 of the domain, and while it
+waits (``line_waits``) the walker reads no further set. The line start then
+writes the filter way to ``I`` in stage 3, so the read of the same set in
+turn cycle 3 right after the start sees that way in stage 2 and skips it.
+When the walker reports ``walked`` with no line waiting, the sequencer
+waits for the open recall transactions to close, as the tag recall does,
+and then shows ``region_done``.
+
+``lc_cfg`` ends the recall with ``region_end_o`` on a release, or in the
+last cycle of the frame before the new tables take over (the frame end
+where ``staging`` is set and ``frame_new`` not yet), which covers a local
+switch too. The arm check compares each coherent region of this home in the
+active and shadow tables and lets a change through only when
+``region_done`` is set for that region.
 
 Semaphores
 ----------

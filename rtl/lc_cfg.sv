@@ -14,7 +14,8 @@ module lc_cfg
   import lc_cfg_pkg::*;
 #(
     parameter lc_cfg_t Cfg = LcDefaultCfg,
-    parameter int unsigned NumFaultSources = 2
+    parameter int unsigned NumFaultSources = 2,
+    localparam int unsigned RegionIndexWidth = $clog2(MaxRegions)
 ) (
     input logic clk_i,
     /* verilator lint_off SYNCASYNCNET */
@@ -99,12 +100,12 @@ module lc_cfg
     input  logic            [TagsPerWord-1:0] recall_pages_i,
 
     // Region recall: start, end at the switch epoch or on release, status
-    output logic                          region_start_o,
-    output logic [$clog2(MaxRegions)-1:0] region_o,
-    output logic                          region_end_o,
-    input  logic                          region_busy_i,
-    input  logic                          region_done_i,
-    input  logic [$clog2(MaxRegions)-1:0] region_last_i,
+    output logic                        region_start_o,
+    output logic [RegionIndexWidth-1:0] region_o,
+    output logic                        region_end_o,
+    input  logic                        region_busy_i,
+    input  logic                        region_done_i,
+    input  logic [RegionIndexWidth-1:0] region_last_i,
 
     // Interrupts
     output logic irq_o,
@@ -633,7 +634,7 @@ module lc_cfg
       for (int r = 0; r < Cfg.region_entries; r++) begin
         if (tables_q.region[r].valid && tables_q.region[r].cls == LC_CLASS_COHERENT &&
             tables_q.region[r].home_die == die_id_i && shadow_q.region[r] != tables_q.region[r] &&
-            !(region_done_i && region_last_i == ($clog2(MaxRegions))'(r))) begin
+            !(region_done_i && region_last_i == RegionIndexWidth'(r))) begin
           region_revoked_q <= 1'b1;
         end
       end
@@ -666,7 +667,7 @@ module lc_cfg
                       (|tables_q.sf_way_drain))) || (wdata_q[9] && !idle_ok));
 
   assign region_start_o = reg_write && addr_q == OffsetRegionRecall && wdata_q[8];
-  assign region_o = wdata_q[$clog2(MaxRegions)-1:0];
+  assign region_o = wdata_q[RegionIndexWidth-1:0];
 
   // The hold ends as the new tables take over in frame cycle 0 of the
   // switch epoch, or after the frame end of a local switch

@@ -68,17 +68,19 @@ module lc_home
     input domain_t  coh_delivered_domain_i,
     input tracker_t coh_delivered_tracker_i,
 
-    // Tag and region recalls: held pages, line starts, open recall
-    // transactions and the region walk of the filter
-    input  logic                                 recall_hold_valid_i,
-    input  logic         [        PageWidth-1:0] recall_hold_base_i,
-    input  logic         [        PageWidth-1:0] recall_hold_limit_i,
-    input  logic                                 recall_offer_i,
-    input  line_offset_t                         recall_line_i,
-    output logic                                 recall_started_o,
-    output logic                                 recall_open_o,
-    input  lc_sf_pkg::lc_sf_region_walk_t        region_walk_i,
-    output lc_sf_pkg::lc_sf_region_find_t        region_find_o,
+    // Tag and region recalls: held pages, line starts and open recall
+    // transactions
+    input  logic                         recall_hold_valid_i,
+    input  logic         [PageWidth-1:0] recall_hold_base_i,
+    input  logic         [PageWidth-1:0] recall_hold_limit_i,
+    input  logic                         recall_offer_i,
+    input  line_offset_t                 recall_line_i,
+    output logic                         recall_started_o,
+    output logic                         recall_open_o,
+
+    // Region recall walk of the filter
+    input  lc_sf_pkg::lc_sf_region_walk_t region_walk_i,
+    output lc_sf_pkg::lc_sf_region_find_t region_find_o,
 
     // Label check, and the check that may start in the next cycle
     output logic       label_req_valid_o,

@@ -137,6 +137,8 @@ module lc_home_coh
     input  line_offset_t recall_line_i,
     output logic         recall_started_o,
     output logic         recall_open_o,
+
+    // Region recall walk of the filter
     input  lc_sf_pkg::lc_sf_region_walk_t region_walk_i,
     output lc_sf_pkg::lc_sf_region_find_t region_find_o
 );

@@ -297,15 +297,21 @@ module lc_home_recall
     if (!rst_ni) begin
       region_state_q  <= RgIdle;
       region_q        <= '0;
+      region_domain_q <= '0;
+      region_base_q   <= '0;
+      region_limit_q  <= '0;
       line_waits_q    <= 1'b0;
       region_settle_q <= '0;
     end else begin
       unique case (region_state_q)
         RgIdle: begin
           if (region_start_i) begin
-            region_state_q <= RgWalk;
-            region_q       <= region_i;
-            line_waits_q   <= 1'b0;
+            region_state_q  <= RgWalk;
+            region_q        <= region_i;
+            region_domain_q <= start_domain;
+            region_base_q   <= tables_i.region[region_i].base_page;
+            region_limit_q  <= tables_i.region[region_i].limit_page;
+            line_waits_q    <= 1'b0;
           end
         end
 
@@ -336,11 +342,6 @@ module lc_home_recall
   end
 
   always_ff @(posedge clk_i) begin
-    if (region_state_q == RgIdle && region_start_i) begin
-      region_domain_q <= start_domain;
-      region_base_q   <= tables_i.region[region_i].base_page;
-      region_limit_q  <= tables_i.region[region_i].limit_page;
-    end
     if (find_i.found) line_found_q <= find_i.line;
   end
 

@@ -51,10 +51,11 @@ die against per-page information-flow labels.
   with a 16,384-line snoop filter (1,024 sets of 16 ways split by domain)
   and a home transaction table per domain, snoop-shared to the peer, denied
   requests that answer at the allowed time, the recall of a coherent page's
-  lines before its tag changes, and both sides of die resets (recovery mode,
-  answer buffers, orphaned write-backs, recovery done, clearing after a peer
-  reset). The region recall before a table switch is not built, and the
-  reset cases do not all pass yet (see the known issues).
+  lines before its tag changes, the recall of a coherent region's lines
+  before a table switch that revokes it (`REGION_RECALL`), and both sides of
+  die resets (recovery mode, answer buffers, orphaned write-backs, recovery
+  done, clearing after a peer reset). The reset cases do not all pass yet
+  (see the known issues).
 - 64 hardware semaphores, 32 homed on each die, reached by single-beat AXI
   accesses to a semaphore region: try-acquire answered at a fixed latency,
   release by the owner, label checks at the home and release notifications
@@ -82,7 +83,7 @@ command is `make ci`, which `.ci/run` calls.
 | `make test` | The link-layer testbench (`dv/link`), the snoop filter testbench (`dv/sf`), the top-level two-die testbench (`dv/tb`), every listed test, and the three directed checks below |
 | `make test-coh-smoke` | A directed check of the coherent requester side (`lc_port` and `lc_trk`) against behavioral homes (`dv/coh_smoke`) |
 | `make test-home-coh` | A directed check of the coherent home (`lc_home` with `lc_sf`) against a scripted port, peer, label check and memory (`dv/tb/tb_home_coh.sv`) |
-| `make test-recall` | A directed check of the page tag recall sequencer (`lc_home_recall`) against a reference of the recalled pages, with refused starts and open transactions (`dv/recall`) |
+| `make test-recall` | A directed check of the tag and region recall sequencer (`lc_home_recall`) with `lc_cfg`: recalled pages and lines against a reference, refused starts and open transactions, every refusal of `REGION_RECALL`, the arm's reason 6, release, and the end of the hold at a switch (`dv/recall`) |
 | `make elab` | Yosys elaboration of the full design with checks for latches, loops, undriven and multiply driven nets |
 | `make mutants` | The planted faults that have joined, each applied to a copy of the RTL and run against its test |
 | `make formal` | SymbiYosys noninterference and safety proofs on two copies of `lc_sched`, `lc_rply` and `lc_trk` at 2 domains, 4 slots and 4 trackers, and the same properties as SVA in Verilator |
@@ -187,13 +188,13 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   with the replay buffer and nothing resends it
   (`coh_session_timeout_dirty_answer`). Coherent peer reads are flushed like
   plain ones.
-- While a page tag recall runs, a held coherent read at the head of its
-  domain's read queue also holds up the reads behind it.
-- The region recall before a table switch (`REGION_RECALL`) is not built.
-  An arm whose shadow changes a coherent region of this home is therefore
-  always refused (reason 6), and `switch_revoke_dirty` fails. Label and
-  partition switches that remove a permission are not checked by the
-  hardware, and software must recall first.
+- While a page tag or region recall holds, a held coherent read at the head
+  of its domain's read queue also holds up the reads behind it. A region
+  recall holds for at least 1,024 of the domain's home turns, and until the
+  switch epoch after that.
+- Label and partition switches that remove a permission on coherent lines
+  are not checked by the hardware, and software must run a region recall
+  first.
 - Coherent read-shared throughput with filter evictions stays below its
   target (`coh_perf_throughput`), which the link format cannot reach: every
   back-invalidation is a header packet next to a grant that fills a slot
