@@ -137,7 +137,11 @@ module lc_home_coh
     input  logic         recall_offer_i,
     input  line_offset_t recall_line_i,
     output logic         recall_started_o,
-    output logic         recall_open_o
+    output logic         recall_open_o,
+
+    // Region recall walk of the filter
+    input  lc_sf_pkg::lc_sf_region_walk_t region_walk_i,
+    output lc_sf_pkg::lc_sf_region_find_t region_find_o
 );
 
   localparam int unsigned Ids = 1 << IdWidth;
@@ -401,6 +405,8 @@ module lc_home_coh
       .sweep_busy_o    (sweep_busy),
       .drained_o       (sf_drained_o),
       .drain_room_i    (drain_room),
+      .region_walk_i   (region_walk_i),
+      .region_find_o   (region_find_o),
       .req_valid_i     (offer_i || write_offer_i || evict_offer || recall_offer),
       .req_i           (sf_req),
       .start_o         (sf_start),
