@@ -44,8 +44,9 @@ starts no request that arrived from the link until software sets
 ``WINDOW_BASE``, ``MEM_BASE``, the region table, the partitions, the label
 table and any page tags. The requests held this way are reads, writes,
 coherent requests, write-backs, evicts and orphaned write-backs of every
-domain. They wait in the home and start in arrival order once the bit is set.
-None is refused. Semaphore operations from the peer are not held.
+domain. They wait in the home, in the order they would have started in, and
+start once the bit is set. None is refused. Semaphore operations from the
+peer are not held.
 
 While the bit is 0 the peer sees its requests to this die wait in its
 trackers without a response. No timeout applies to them beyond the link rules
@@ -757,7 +758,7 @@ sends at most 18 orphaned write-backs per domain after one home die reset,
 one for each of the two kept snoop-shared answers and one for each of the 16
 snoops that can be outstanding at it per domain (``PeerSnoopLimit``). The home
 has 18 places per domain for them, each freed at the B of its memory write,
-so an orphaned write-back never waits for room and no acknowledgement is sent
+so an orphaned write-back always finds a place and no acknowledgement is sent
 for it.
 
 Calendars

@@ -62,6 +62,8 @@ die against per-page information-flow labels.
 - APB4 registers for every table, shadow tables switched at an epoch that
   both dies agree on over a control bit in every slot, two-step handover of
   tracker groups, a configuration label, fault log, counters and interrupts.
+  After reset the home holds the peer's requests until software has written
+  the tables and set `HOME_CTRL.enable`.
   Filter ways are handed over in two steps as well, with a drain walk that
   back-invalidates a way's lines in the losing domain's home turns. The
   register header is `sw/lc_bridge_regs.h`.
