@@ -935,7 +935,7 @@ module lc_home_coh
       .waiting_o      (orphan_waiting),
       .head_place_o   (orphan_head_place),
       .head_line_o    (orphan_head_line),
-      .read_i         (write_offer_i),
+      .read_i         (write_offer_i && (write_kind_i == LC_HOME_WR_ORPHAN)),
       .read_domain_i  (write_domain_i),
       .read_addr_i    (orphan_write_addr),
       .read_line_o    (orphan_line),
