@@ -245,7 +245,7 @@ a test that hangs.
    * - ``max_burst``
      - Paired systems where domain 1 sends 256-beat bursts in one only, domains 0, 2 and 3 compared every cycle
    * - ``reset_die0``, ``reset_die1``
-     - One die reset in mid-traffic. The survivor's local traffic completes normally, its requests to the peer complete or answer SLVERR, a new session with an incremented number and a peer-reset interrupt follow, the reset die's first APB read and AXI request (presented in the first cycle after reset) complete after its sweep, and later traffic is correct
+     - One die reset in mid-traffic. The survivor's local traffic completes normally (a local write presented at the reset may wait until the victim's tables and ``HOME_CTRL.enable`` are written, because the survivor's trackers of its domain can all be waiting on the victim's home), its requests to the peer complete or answer SLVERR, a new session with an incremented number and a peer-reset interrupt follow, the reset die's first APB read and AXI request (presented in the first cycle after reset) complete after its sweep, and later traffic is correct
    * - ``home_gate``
      - Die 1 configured and enabled, die 0 not yet. A write from die 1 to memory homed on die 0 gets no response and no AW at die 0 for 3,500 cycles, through die 0's table writes. After ``HOME_CTRL.enable`` is set on die 0 it is written exactly once, at ``MEM_BASE`` plus its window offset, answers OKAY and reads back from both dies
    * - ``link_resume``

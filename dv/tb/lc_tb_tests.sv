@@ -1417,10 +1417,6 @@ package lc_tb_tests_pkg;
                  "AR accepted %0d cycles after reset, inside the sweep",
                  first[0].accept_cycle - release_cycle
                  ));
-      wait_txns('{first[2]}, 20000, "survivor's local write at reset end");
-      if (first[2].resp != RespOkay)
-        tb_error("survivor's local write failed during the peer reset");
-
       // New session, then the victim's tables again
       wait_link_up(2'b01, "die reset");
       read_regs(2'b01, 2'b11, RegStatus, status);
@@ -1433,6 +1429,12 @@ package lc_tb_tests_pkg;
       expect_field(0, survivor, RegIrqStatus, 32'h10, 32'h10, "IRQ_STATUS.peer_reset");
       std_tables(2'b01, 2'(1 << victim));
       envs[0].mem_range_check[victim] = 1'b1;
+
+      // The survivor's trackers can all be waiting on the victim's home, which
+      // holds them until its tables are written, so its local write may too
+      wait_txns('{first[2]}, 20000, "survivor's local write at reset end");
+      if (first[2].resp != RespOkay)
+        tb_error("survivor's local write failed during the peer reset");
       wait_idle(2'b01, 100000, "traffic in flight at the reset");
 
       // Later traffic is served normally
