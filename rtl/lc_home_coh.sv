@@ -23,6 +23,7 @@ module lc_home_coh
   import lc_sf_pkg::lc_sf_query_t;
   import lc_sf_pkg::lc_sf_entry_t;
   import lc_sf_pkg::lc_sf_back_inv_t;
+  import lc_sf_pkg::lc_sf_fields_t;
   import lc_sf_pkg::hold_slot_t;
   import lc_sf_pkg::htn_t;
   import lc_sf_pkg::SfEntries;
@@ -335,6 +336,7 @@ module lc_home_coh
   line_offset_t [1:0] query_line;
   lc_sf_query_t [1:0] query;
   lc_sf_entry_t [MaxDomains-1:0][SfEntries-1:0] entries;
+  lc_sf_fields_t sf_fields;
   logic [MaxDomains-1:0] back_inv_valid;
   lc_sf_back_inv_t [MaxDomains-1:0] back_inv;
   logic [MaxDomains-1:0] back_inv_take;
@@ -420,7 +422,8 @@ module lc_home_coh
       .query_domain_i  (query_domain),
       .query_line_i    (query_line),
       .query_o         (query),
-      .entry_o         (entries)
+      .entry_o         (entries),
+      .fields_o        (sf_fields)
   );
 
   assign started_o = sf_start.started;
@@ -542,7 +545,7 @@ module lc_home_coh
   assign peer_answer_domain = rx_answer ? rx_pkt_i.domain : lost_miss_domain;
   assign peer_answer_htn = rx_answer ? htn_t'(rx_pkt_i.pkt.tracker) : lost_miss_htn;
   assign peer_answer_dirty = rx_answer && (rx_pkt_i.pkt.opcode == LC_OP_SNP_RSP_DAT);
-  assign peer_answer_miss = (lost_miss && !entries[lost_miss_domain][lost_miss_htn].denied) ||
+  assign peer_answer_miss = (lost_miss && !sf_fields.denied[{lost_miss_domain, lost_miss_htn}]) ||
       (rx_answer && (rx_pkt_i.pkt.opcode == LC_OP_SNP_RSP) &&
        (peer_answer_body.answer == LC_ANSWER_MISS));
 
@@ -995,7 +998,7 @@ module lc_home_coh
       write_head_o[d].op = LC_COH_WRITE_BACK;
       if (dirty_any) begin
         write_head_o[d].tracker = tracker_t'(dirty_htn);
-        write_head_o[d].line = entries[d][dirty_htn].line;
+        write_head_o[d].line = sf_fields.line[{domain_t'(d), dirty_htn}];
       end else if (orphan_any) begin
         write_head_o[d].tracker = tracker_t'(orphan_head_place[d]);
         write_head_o[d].line = orphan_head_line[d];
@@ -1106,7 +1109,8 @@ module lc_home_coh
   // closes only once that packet is in the transmit queue, so every later
   // packet of the line follows it
   logic answer_written;
-  assign answer_written = dirty_done && entries[write_done_domain_i][write_done_htn].answer_buffer;
+  assign answer_written = dirty_done &&
+      sf_fields.answer_buffer[{write_done_domain_i, write_done_htn}];
 
   // Write-backs and evicts of a reset peer still finish, but their numbers
   // are not returned to the new peer
@@ -1393,17 +1397,17 @@ module lc_home_coh
   assign local_merge_id = id_of_htn_q[local_merge_head.domain][local_merge_head.htn];
   assign peer_merge_id = id_of_htn_q[peer_merge_head.domain][peer_merge_head.htn];
   assign local_merge_read = local_merge_pop &&
-      (entries[local_merge_head.domain][local_merge_head.htn].kind ==
+      (sf_fields.kind[{local_merge_head.domain, local_merge_head.htn}] ==
        lc_sf_pkg::LC_SF_KIND_PEER_READ);
   assign peer_merge_read = peer_merge_pop &&
-      (entries[peer_merge_head.domain][peer_merge_head.htn].kind ==
+      (sf_fields.kind[{peer_merge_head.domain, peer_merge_head.htn}] ==
        lc_sf_pkg::LC_SF_KIND_LOCAL_READ);
 
   // Answers to a read's own snoop, not to a back-invalidation
   assign local_answer_read = local_direct &&
-      (entries[local_answer_domain][local_answer_htn].kind == lc_sf_pkg::LC_SF_KIND_PEER_READ);
+      (sf_fields.kind[{local_answer_domain, local_answer_htn}] == lc_sf_pkg::LC_SF_KIND_PEER_READ);
   assign peer_answer_read = peer_direct &&
-      (entries[peer_answer_domain][peer_answer_htn].kind == lc_sf_pkg::LC_SF_KIND_LOCAL_READ);
+      (sf_fields.kind[{peer_answer_domain, peer_answer_htn}] == lc_sf_pkg::LC_SF_KIND_LOCAL_READ);
   assign act_clear = act_read && (act.snoop_local == lc_sf_pkg::LC_SF_SNP_NONE) &&
       (act.snoop_peer == lc_sf_pkg::LC_SF_SNP_NONE);
 
@@ -1445,10 +1449,11 @@ module lc_home_coh
   logic peer_merge_modified;
   logic done_modified;
 
-  assign peer_answer_modified = entries[peer_answer_domain][peer_answer_htn].writable &&
-      !entries[peer_answer_domain][peer_answer_htn].snoop_shared;
-  assign peer_merge_modified = entries[peer_merge_head.domain][peer_merge_head.htn].writable &&
-      !entries[peer_merge_head.domain][peer_merge_head.htn].snoop_shared;
+  assign peer_answer_modified = sf_fields.writable[{peer_answer_domain, peer_answer_htn}] &&
+      !sf_fields.snoop_shared[{peer_answer_domain, peer_answer_htn}];
+  assign peer_merge_modified =
+      sf_fields.writable[{peer_merge_head.domain, peer_merge_head.htn}] &&
+      !sf_fields.snoop_shared[{peer_merge_head.domain, peer_merge_head.htn}];
   assign done_modified = modified_q[done_id] ||
       (peer_answer_read && peer_answer_dirty && (peer_answer_id == done_id) &&
        peer_answer_modified) ||
@@ -1590,7 +1595,7 @@ module lc_home_coh
     drop_any = 1'b0;
     drop_id  = '0;
     for (int i = Ids - 1; i >= Ids / 2; i--) begin
-      if (dropped_q[i] && !entries[domain_q[i]][htn_q[i]].in_pipe) begin
+      if (dropped_q[i] && !sf_fields.in_pipe[{domain_q[i], htn_q[i]}]) begin
         drop_any = 1'b1;
         drop_id  = id_t'(i);
       end
@@ -1660,9 +1665,9 @@ module lc_home_coh
   // Lines of the misses, looked up among the holds
   always_comb begin
     query_domain[0] = local_answer_domain;
-    query_line[0]   = entries[local_answer_domain][local_answer_htn].line;
+    query_line[0]   = sf_fields.line[{local_answer_domain, local_answer_htn}];
     query_domain[1] = peer_answer_domain;
-    query_line[1]   = entries[peer_answer_domain][peer_answer_htn].line;
+    query_line[1]   = sf_fields.line[{peer_answer_domain, peer_answer_htn}];
   end
 
 `ifndef SYNTHESIS

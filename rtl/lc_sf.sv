@@ -31,6 +31,7 @@ module lc_sf
     parameter type query_t = lc_sf_query_t,
     parameter type entry_t = lc_sf_entry_t,
     parameter type back_inv_t = lc_sf_back_inv_t,
+    parameter type fields_t = lc_sf_fields_t,
     localparam int unsigned HoldPorts = 2
 ) (
     input logic clk_i,
@@ -84,7 +85,8 @@ module lc_sf
     input  line_offset_t [Queries-1:0] query_line_i,
     output query_t       [Queries-1:0] query_o,
 
-    output entry_t [MaxDomains-1:0][Entries-1:0] entry_o
+    output entry_t  [MaxDomains-1:0][Entries-1:0] entry_o,
+    output fields_t                               fields_o
 );
 
   localparam int unsigned Domains = Cfg.num_domains;
@@ -700,7 +702,8 @@ module lc_sf
       .hold_t       (hold_t),
       .query_t      (query_t),
       .entry_t      (entry_t),
-      .back_inv_t   (back_inv_t)
+      .back_inv_t   (back_inv_t),
+      .fields_t     (fields_t)
   ) u_table (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -746,7 +749,8 @@ module lc_sf
       .query_domain_i      (query_domain_i),
       .query_line_i        (query_line_i),
       .query_o             (query_o),
-      .entry_o             (entry_o)
+      .entry_o             (entry_o),
+      .fields_o            (fields_o)
   );
 
 `ifndef SYNTHESIS

@@ -182,6 +182,20 @@ package lc_sf_pkg;
     logic         back_inv_probe;
   } lc_sf_entry_t;
 
+  // Fields of all tables that are read at a variable entry, one vector each,
+  // indexed by {domain, htn}
+  localparam int unsigned SfTableEntries = MaxDomains * SfEntries;
+
+  typedef struct packed {
+    line_offset_t [SfTableEntries-1:0] line;
+    lc_sf_kind_e [SfTableEntries-1:0]  kind;
+    logic [SfTableEntries-1:0]         denied;
+    logic [SfTableEntries-1:0]         writable;
+    logic [SfTableEntries-1:0]         snoop_shared;
+    logic [SfTableEntries-1:0]         answer_buffer;
+    logic [SfTableEntries-1:0]         in_pipe;
+  } lc_sf_fields_t;
+
   // Back-invalidation of a victim that waited for its own line's peer read
   typedef struct packed {
     htn_t         htn;

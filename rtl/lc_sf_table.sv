@@ -25,6 +25,7 @@ module lc_sf_table
     parameter type entry_t = lc_sf_entry_t,
     parameter type finish_t = lc_sf_finish_t,
     parameter type back_inv_t = lc_sf_back_inv_t,
+    parameter type fields_t = lc_sf_fields_t,
     localparam int unsigned Domains = Cfg.num_domains,
     localparam int unsigned BufferCountWidth = $clog2(AnswerBuffers + 1)
 ) (
@@ -96,7 +97,8 @@ module lc_sf_table
     input  line_offset_t [Queries-1:0] query_line_i,
     output query_t       [Queries-1:0] query_o,
 
-    output entry_t [MaxDomains-1:0][Entries-1:0] entry_o
+    output entry_t  [MaxDomains-1:0][Entries-1:0] entry_o,
+    output fields_t                               fields_o
 );
 
   typedef struct packed {
@@ -107,6 +109,30 @@ module lc_sf_table
 
   entry_t [Domains-1:0][Entries-1:0] table_q;
   hold_entry_t [HoldSlots-1:0] holds_q;
+
+  // Per-field views
+  //
+  // Single fields read at a variable {domain, htn} come from these vectors. A
+  // select on the entry array would make yosys build a multiplexer over the
+  // whole table for every read.
+  fields_t fields;
+
+  always_comb begin
+    fields = '0;
+    for (int d = 0; d < Domains; d++) begin
+      for (int e = 0; e < Entries; e++) begin
+        fields.line[d*Entries+e] = table_q[d][e].line;
+        fields.kind[d*Entries+e] = table_q[d][e].kind;
+        fields.denied[d*Entries+e] = table_q[d][e].denied;
+        fields.writable[d*Entries+e] = table_q[d][e].writable;
+        fields.snoop_shared[d*Entries+e] = table_q[d][e].snoop_shared;
+        fields.answer_buffer[d*Entries+e] = table_q[d][e].answer_buffer;
+        fields.in_pipe[d*Entries+e] = table_q[d][e].in_pipe;
+      end
+    end
+  end
+
+  assign fields_o = fields;
 
   // Line search in one domain
   function automatic logic [Entries-1:0] entry_matches(input entry_t [Entries-1:0] entries,
@@ -246,6 +272,7 @@ module lc_sf_table
   // Back-invalidations ready to leave, lowest entry first
   for (genvar d = 0; d < Domains; d++) begin : g_back_inv
     logic [Entries-1:0] ready;
+    logic [Entries-1:0] probe;
     htn_t htn;
 
     always_comb begin
@@ -255,6 +282,7 @@ module lc_sf_table
             !table_q[d][e].local_snoop && !table_q[d][e].peer_snoop &&
             !table_q[d][e].write_needed && !table_q[d][e].write_busy &&
             !table_q[d][e].rsp_pending;
+        probe[e] = table_q[d][e].back_inv_probe;
       end
     end
 
@@ -269,8 +297,8 @@ module lc_sf_table
     always_comb begin
       back_inv_o[d] = '0;
       back_inv_o[d].htn = htn;
-      back_inv_o[d].line = table_q[d][htn].line;
-      back_inv_o[d].probe = table_q[d][htn].back_inv_probe;
+      back_inv_o[d].line = fields.line[{domain_t'(d), htn}];
+      back_inv_o[d].probe = probe[htn];
     end
   end
 
@@ -320,9 +348,9 @@ module lc_sf_table
   always_comb begin
     for (int p = 0; p < EventPorts; p++) begin
       dirty_as_modified[p] =
-          table_q[event_i[p].domain][event_i[p].htn].kind == LC_SF_KIND_LOCAL_READ &&
-          table_q[event_i[p].domain][event_i[p].htn].writable &&
-          !table_q[event_i[p].domain][event_i[p].htn].snoop_shared;
+          fields.kind[{event_i[p].domain, event_i[p].htn}] == LC_SF_KIND_LOCAL_READ &&
+          fields.writable[{event_i[p].domain, event_i[p].htn}] &&
+          !fields.snoop_shared[{event_i[p].domain, event_i[p].htn}];
     end
   end
 
@@ -333,7 +361,7 @@ module lc_sf_table
   always_comb begin
     for (int p = 0; p < EventPorts; p++) begin
       buffer_return[p] = event_valid_i[p] &&
-          table_q[event_i[p].domain][event_i[p].htn].answer_buffer &&
+          fields.answer_buffer[{event_i[p].domain, event_i[p].htn}] &&
           ((event_i[p].kind == LC_SF_EV_PEER_ANSWER && (!event_i[p].dirty || event_i[p].miss)) ||
            event_i[p].kind == LC_SF_EV_WRITE_DONE);
     end
@@ -341,105 +369,135 @@ module lc_sf_table
 
   // Entry updates
   //
-  // Closes and events clear, then stage 0, 1 and 3 set. They never meet on one
-  // flag of one entry: a closing entry has nothing outstanding, and an event
-  // answers something that stage 3 sent earlier.
+  // Every entry decodes the ports that address it and applies them in a fixed
+  // order, later ones winning: the close and the events clear, then stage 3,
+  // the back-invalidation take, the buffer reset, the dirty write start and
+  // stages 1 and 0 set. They never meet on one flag of one entry, because a
+  // closing entry has nothing outstanding and an event answers something that
+  // stage 3 sent earlier.
   entry_t [Domains-1:0][Entries-1:0] table_d;
 
-  always_comb begin
-    table_d = table_q;
+  for (genvar d = 0; d < Domains; d++) begin : g_domain
+    for (genvar e = 0; e < Entries; e++) begin : g_entry
+      entry_t entry;
+      entry_t entry_d;
+      logic closing;
+      logic [EventPorts-1:0] event_hit;
+      logic finish_hit;
+      logic finish_victim_hit;
+      logic back_inv_hit;
+      logic dirty_hit;
+      logic cancel_hit;
+      logic victim_hit;
+      logic alloc_hit;
 
-    for (int d = 0; d < Domains; d++) begin
-      for (int e = 0; e < Entries; e++) begin
-        if (table_q[d][e].valid && !table_q[d][e].in_pipe && !table_q[d][e].local_snoop &&
-            !table_q[d][e].peer_snoop && !table_q[d][e].write_needed &&
-            !table_q[d][e].write_busy && !table_q[d][e].rsp_pending &&
-            !table_q[d][e].back_inv_wait && !table_q[d][e].back_inv_next) begin
-          table_d[d][e] = '0;
+      assign entry = table_q[d][e];
+
+      // Decoded ports
+      always_comb begin
+        for (int p = 0; p < EventPorts; p++) begin
+          event_hit[p] = event_valid_i[p] && event_i[p].domain == domain_t'(d) &&
+              event_i[p].htn == htn_t'(e);
         end
       end
-    end
 
-    // Events
-    for (int p = 0; p < EventPorts; p++) begin
-      if (event_valid_i[p]) begin
-        unique case (event_i[p].kind)
-          LC_SF_EV_PEER_ANSWER: begin
-            table_d[event_i[p].domain][event_i[p].htn].peer_snoop = 1'b0;
-            if (buffer_return[p]) table_d[event_i[p].domain][event_i[p].htn].answer_buffer = 1'b0;
-            if (event_i[p].dirty && !dirty_as_modified[p]) begin
-              table_d[event_i[p].domain][event_i[p].htn].write_needed = 1'b1;
-            end
+      assign closing = entry.valid && !entry.in_pipe && !entry.local_snoop &&
+          !entry.peer_snoop && !entry.write_needed && !entry.write_busy && !entry.rsp_pending &&
+          !entry.back_inv_wait && !entry.back_inv_next;
+      assign finish_hit = finish_i && finish_info_i.domain == domain_t'(d) &&
+          finish_info_i.htn == htn_t'(e);
+      assign finish_victim_hit = finish_i && finish_info_i.domain == domain_t'(d) &&
+          finish_info_i.victim_htn == htn_t'(e);
+      assign back_inv_hit = back_inv_take_i[d] && back_inv_o[d].htn == htn_t'(e);
+      assign dirty_hit = dirty_start_i && dirty_domain_i == domain_t'(d) &&
+          dirty_htn_i == htn_t'(e);
+      assign cancel_hit = cancel_i && cancel_domain_i == domain_t'(d) &&
+          cancel_htn_i == htn_t'(e);
+      assign victim_hit = victim_domain_i == domain_t'(d) && victim_htn_o == htn_t'(e);
+      assign alloc_hit = alloc_i && lookup_domain_i == domain_t'(d) &&
+          alloc_htn_o == htn_t'(e);
+
+      always_comb begin
+        entry_d = entry;
+
+        if (closing) entry_d = '0;
+
+        // Events
+        for (int p = 0; p < EventPorts; p++) begin
+          if (event_hit[p]) begin
+            unique case (event_i[p].kind)
+              LC_SF_EV_PEER_ANSWER: begin
+                entry_d.peer_snoop = 1'b0;
+                if (buffer_return[p]) entry_d.answer_buffer = 1'b0;
+                if (event_i[p].dirty && !dirty_as_modified[p]) entry_d.write_needed = 1'b1;
+              end
+              LC_SF_EV_LOCAL_ANSWER: begin
+                entry_d.local_snoop = 1'b0;
+                if (event_i[p].dirty) entry_d.write_needed = 1'b1;
+              end
+              LC_SF_EV_DONE: begin
+                entry_d.rsp_pending = 1'b0;
+              end
+              default: begin
+                entry_d.write_busy = 1'b0;
+                if (buffer_return[p]) entry_d.answer_buffer = 1'b0;
+              end
+            endcase
           end
-          LC_SF_EV_LOCAL_ANSWER: begin
-            table_d[event_i[p].domain][event_i[p].htn].local_snoop = 1'b0;
-            if (event_i[p].dirty) table_d[event_i[p].domain][event_i[p].htn].write_needed = 1'b1;
-          end
-          LC_SF_EV_DONE: begin
-            table_d[event_i[p].domain][event_i[p].htn].rsp_pending = 1'b0;
-          end
-          default: begin
-            table_d[event_i[p].domain][event_i[p].htn].write_busy = 1'b0;
-            if (buffer_return[p]) table_d[event_i[p].domain][event_i[p].htn].answer_buffer = 1'b0;
-          end
-        endcase
+        end
+
+        // Stage 3
+        if (finish_hit) begin
+          entry_d.in_pipe = 1'b0;
+          entry_d.denied = finish_info_i.denied;
+          entry_d.writable = finish_info_i.writable;
+          entry_d.local_snoop = finish_info_i.local_snoop;
+          entry_d.peer_snoop = finish_info_i.peer_snoop;
+          entry_d.snoop_shared = finish_info_i.snoop_shared;
+          entry_d.answer_buffer = finish_info_i.answer_buffer;
+          entry_d.write_busy = finish_info_i.write_busy;
+          entry_d.rsp_pending = finish_info_i.rsp_pending;
+        end
+        if (finish_victim_hit && finish_info_i.victim) begin
+          entry_d.in_pipe = 1'b0;
+          entry_d.peer_snoop = 1'b1;
+        end
+        if (finish_victim_hit && finish_info_i.victim_behind) begin
+          entry_d.back_inv_wait = 1'b0;
+          entry_d.back_inv_next = 1'b1;
+          entry_d.back_inv_probe = finish_info_i.denied;
+        end
+
+        // The entry of a finished peer read becomes its line's back-invalidation
+        if (back_inv_hit) begin
+          entry_d.kind = LC_SF_KIND_BACK_INV;
+          entry_d.denied = 1'b0;
+          entry_d.writable = 1'b0;
+          entry_d.back_inv_next = 1'b0;
+          entry_d.back_inv_probe = 1'b0;
+          entry_d.peer_snoop = 1'b1;
+        end
+
+        // The buffers are gone with a reset peer
+        if (buffer_reset_i[d]) entry_d.answer_buffer = 1'b0;
+
+        // Dirty write start
+        if (dirty_hit) begin
+          entry_d.write_needed = 1'b0;
+          entry_d.write_busy   = 1'b1;
+        end
+
+        // Stage 1
+        if (cancel_hit) entry_d = '0;
+        if (victim_alloc_i && victim_hit) entry_d = victim_entry_i;
+        if (victim_behind_i && victim_hit) entry_d.back_inv_wait = 1'b1;
+
+        // Stage 0
+        if (alloc_hit) entry_d = alloc_entry_i;
       end
+
+      assign table_d[d][e] = entry_d;
     end
-
-    // Stage 3
-    if (finish_i) begin
-      table_d[finish_info_i.domain][finish_info_i.htn].in_pipe = 1'b0;
-      table_d[finish_info_i.domain][finish_info_i.htn].denied = finish_info_i.denied;
-      table_d[finish_info_i.domain][finish_info_i.htn].writable = finish_info_i.writable;
-      table_d[finish_info_i.domain][finish_info_i.htn].local_snoop = finish_info_i.local_snoop;
-      table_d[finish_info_i.domain][finish_info_i.htn].peer_snoop = finish_info_i.peer_snoop;
-      table_d[finish_info_i.domain][finish_info_i.htn].snoop_shared = finish_info_i.snoop_shared;
-      table_d[finish_info_i.domain][finish_info_i.htn].answer_buffer = finish_info_i.answer_buffer;
-      table_d[finish_info_i.domain][finish_info_i.htn].write_busy = finish_info_i.write_busy;
-      table_d[finish_info_i.domain][finish_info_i.htn].rsp_pending = finish_info_i.rsp_pending;
-      if (finish_info_i.victim) begin
-        table_d[finish_info_i.domain][finish_info_i.victim_htn].in_pipe = 1'b0;
-        table_d[finish_info_i.domain][finish_info_i.victim_htn].peer_snoop = 1'b1;
-      end
-      if (finish_info_i.victim_behind) begin
-        table_d[finish_info_i.domain][finish_info_i.victim_htn].back_inv_wait = 1'b0;
-        table_d[finish_info_i.domain][finish_info_i.victim_htn].back_inv_next = 1'b1;
-        table_d[finish_info_i.domain][finish_info_i.victim_htn].back_inv_probe = finish_info_i.denied;
-      end
-    end
-
-    // The entry of a finished peer read becomes its line's back-invalidation
-    for (int d = 0; d < Domains; d++) begin
-      if (back_inv_take_i[d]) begin
-        table_d[d][back_inv_o[d].htn].kind = LC_SF_KIND_BACK_INV;
-        table_d[d][back_inv_o[d].htn].denied = 1'b0;
-        table_d[d][back_inv_o[d].htn].writable = 1'b0;
-        table_d[d][back_inv_o[d].htn].back_inv_next = 1'b0;
-        table_d[d][back_inv_o[d].htn].back_inv_probe = 1'b0;
-        table_d[d][back_inv_o[d].htn].peer_snoop = 1'b1;
-      end
-    end
-
-    // The buffers are gone with a reset peer
-    for (int d = 0; d < Domains; d++) begin
-      if (buffer_reset_i[d]) begin
-        for (int e = 0; e < Entries; e++) table_d[d][e].answer_buffer = 1'b0;
-      end
-    end
-
-    // Dirty write start
-    if (dirty_start_i) begin
-      table_d[dirty_domain_i][dirty_htn_i].write_needed = 1'b0;
-      table_d[dirty_domain_i][dirty_htn_i].write_busy   = 1'b1;
-    end
-
-    // Stage 1
-    if (cancel_i) table_d[cancel_domain_i][cancel_htn_i] = '0;
-    if (victim_alloc_i) table_d[victim_domain_i][victim_htn_o] = victim_entry_i;
-    if (victim_behind_i) table_d[victim_domain_i][victim_htn_o].back_inv_wait = 1'b1;
-
-    // Stage 0
-    if (alloc_i) table_d[lookup_domain_i][alloc_htn_o] = alloc_entry_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
