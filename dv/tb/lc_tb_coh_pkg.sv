@@ -56,6 +56,7 @@ package lc_tb_coh_pkg;
     int latest;
     int next_version;
     bit uncertain;
+    int choices[$];
     lc_mesi_e state[2];
     int held[2];
     bit busy[2];
@@ -65,6 +66,8 @@ package lc_tb_coh_pkg;
     int snoops_dirty[2];
     int grants[2];
     bit dirty_taken[2];
+    bit answer_open[2];
+    longint snoop_cycle[2];
     longint grant_cycle[2];
     longint release_cycle[2];
     longint last_change;
@@ -85,6 +88,8 @@ package lc_tb_coh_pkg;
       snoops_dirty = '{0, 0};
       grants = '{0, 0};
       dirty_taken = '{0, 0};
+      answer_open = '{0, 0};
+      snoop_cycle = '{-1000, -1000};
       grant_cycle = '{-1000, -1000};
       release_cycle = '{-1000, -1000};
     endfunction
@@ -124,6 +129,7 @@ package lc_tb_coh_pkg;
     int grant_to_snoop;
     int snoop_after_release;
     int snoop_kind[2];
+    int lost_answers;
 
     function new(lc_tb_env e);
       env = e;
@@ -184,6 +190,7 @@ package lc_tb_coh_pkg;
       end
       e.latest = e.next_version++;
       e.uncertain = 1'b0;
+      e.choices.delete();
       e.held[die] = e.latest;
       e.state[die] = LC_MESI_M;
       store_count++;
@@ -211,6 +218,9 @@ package lc_tb_coh_pkg;
       if (prior == LC_MESI_I && cycle_now - e.release_cycle[die] < 150) snoop_after_release++;
       // Dirty data the home may hold unwritten; a kept snoop-shared answer of the peer is never lost
       if (prior == LC_MESI_M && (op == LC_SNP_INV || die == e.home)) e.dirty_taken[die] = 1'b1;
+      // A peer's dirty answer dies with the peer until the home has it
+      if (prior == LC_MESI_M && die != e.home) e.answer_open[die] = 1'b1;
+      e.snoop_cycle[die] = cycle_now;
       hit = prior != LC_MESI_I;
       dirty = prior == LC_MESI_M;
       data = dirty ? e.data_of(e.held[die]) : '0;
@@ -277,6 +287,7 @@ package lc_tb_coh_pkg;
         end
       endcase
       e.copy_lost[die] = 1'b0;
+      e.answer_open = '{0, 0};
       granted++;
       e.grant_cycle[die] = cycle_now;
       if (has_data) begin
@@ -285,8 +296,12 @@ package lc_tb_coh_pkg;
           fail($sformatf("%s: data matches no write of the line: %s", what, e.describe()));
           version = e.latest;
         end else if (e.uncertain) begin
+          if (e.choices.size() > 0 && !(version inside {e.choices}))
+            fail($sformatf("%s: data of v%0d, a reset left only v%0d or v%0d: %s", what, version,
+                           e.choices[0], e.choices[$], e.describe()));
           e.latest = version;
           e.uncertain = 1'b0;
+          e.choices.delete();
         end else if (version != e.latest) begin
           fail($sformatf("%s: data of v%0d, last write v%0d: %s", what, version, e.latest,
                          e.describe()));
@@ -327,20 +342,47 @@ package lc_tb_coh_pkg;
     function void die_reset(int die);
       foreach (entries[l]) begin
         lc_tb_coh_entry e;
+        bit any_version;
         e = entries[l];
-        if (e.state[die] == LC_MESI_M || (e.busy[die] && e.busy_op[die] == OpWriteBack))
+        any_version = e.state[die] == LC_MESI_M || (e.busy[die] && e.busy_op[die] == OpWriteBack) ||
+                      (e.home == die && (e.dirty_taken[0] || e.dirty_taken[1]));
+        if (any_version) begin
           e.uncertain = 1'b1;
-        if (e.home == die && (e.dirty_taken[0] || e.dirty_taken[1]))
-          e.uncertain = 1'b1;
+          e.choices.delete();
+        end else if (e.answer_open[die] && !e.uncertain) begin
+          lost_answer(e);
+        end
         e.state[die] = LC_MESI_I;
         e.busy[die] = 1'b0;
         e.copy_lost[die] = 1'b0;
+        e.answer_open[die] = 1'b0;
       end
+    endfunction
+
+    // The reset peer had answered a snoop dirty and the home may not have the
+    // answer yet. The line then holds either that answer or what memory holds
+    // now. A line caught half written can only be taking the answer.
+    function void lost_answer(lc_tb_coh_entry e);
+      bit [511:0] line;
+      bit [47:0] a;
+      int version;
+      a = mem_addr(e.home, e.line);
+      for (int w = 0; w < 4; w++) line[128*w+:128] = env.mem_word(e.home, a + 48'(16 * w));
+      version = e.version_of(line);
+      e.uncertain = 1'b1;
+      e.choices = '{e.latest};
+      if (version >= 0 && version != e.latest) e.choices.push_back(version);
+      lost_answers++;
     endfunction
 
     // After a quiet period no snoop-invalidate data is still on its way to memory
     function void settled();
-      foreach (entries[l]) entries[l].dirty_taken = '{0, 0};
+      foreach (entries[l]) begin
+        lc_tb_coh_entry e;
+        e = entries[l];
+        e.dirty_taken = '{0, 0};
+        e.answer_open = '{0, 0};
+      end
     endfunction
 
     function int count(int die, lc_mesi_e s);

@@ -175,13 +175,12 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   bit that software sets after configuring them, which gates those writes.
   A dirty answer to a snoop-invalidate leaves its keep slot once queued, so
   a home die reset before it arrives loses it
-  (`coh_home_reset_dirty_answer`). In `coh_reset_die1` the first error is
-  the reference model flagging the loss of a snoop answer that the reset die
-  had not sent, which the specification allows, and the resent write-back
-  problem follows. The home also holds at most four orphaned write-backs of
-  a domain, freed at their memory B, while the requester can send up to 18
-  after one home die reset, so a burst of them can overrun it
-  (`a_orphan_room`).
+  (`coh_home_reset_dirty_answer`). `coh_reset_die1` fails the same way
+  with die 1 as the reset home. After its resent write-backs, a line that
+  was written back and a line that was never written both hold data of no
+  write. The home also holds at most four orphaned write-backs of a domain,
+  freed at their memory B, while the requester can send up to 18 after one
+  home die reset, so a burst of them can overrun it (`a_orphan_room`).
 - Coherent traffic does not survive a new session after a link-down
   timeout. A dirty answer that was sent and not yet acknowledged is dropped
   with the replay buffer and nothing resends it
