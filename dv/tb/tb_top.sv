@@ -8,6 +8,7 @@ module tb_top;
   import lc_tb_sem_tests_pkg::*;
   import lc_tb_reconf_tests_pkg::*;
   import lc_tb_reconf2_tests_pkg::*;
+  import lc_tb_coh3_tests_pkg::*;
 
   bit clk;
   lc_tb_trace_t [1:0][3:0] trace_a;
@@ -23,6 +24,7 @@ module tb_top;
   lc_tb_sem_tests sem_tests;
   lc_tb_reconf_tests reconf_tests;
   lc_tb_reconf2_tests reconf2_tests;
+  lc_tb_coh3_tests coh3_tests;
 
   lc_tb_system #(
       .Sys(0)
@@ -124,7 +126,9 @@ module tb_top;
     sem_tests = new(seed);
     reconf_tests = new(seed);
     reconf2_tests = new(seed);
+    coh3_tests = new(seed);
     if (sem_tests.owns(test_name)) tests = sem_tests;
+    else if (coh3_tests.owns_coh3(test_name)) tests = coh3_tests;
     else if (reconf2_tests.owns_reconf2(test_name)) tests = reconf2_tests;
     else if (reconf_tests.owns_reconf(test_name)) tests = reconf_tests;
     else tests = coh_tests;
@@ -134,6 +138,7 @@ module tb_top;
     fork
       if (reconf2_tests.owns_reconf2(test_name)) reconf2_tests.run_reconf2(test_name);
       else if (reconf_tests.owns_reconf(test_name)) reconf_tests.run_reconf(test_name);
+      else if (coh3_tests.owns_coh3(test_name)) coh3_tests.run_coh3(test_name);
       else if (coh_tests.owns_coh(test_name)) coh_tests.run_coh(test_name);
       else if (port_tests.owns(test_name)) port_tests.run_port(test_name);
       else if (sem_tests.owns(test_name)) sem_tests.run_sem(test_name);
