@@ -166,6 +166,10 @@ write-back completes at the cluster before its memory write. A die reset
 drops the die's copies. A line the reset die held dirty or was writing back,
 or a line homed there whose dirty snoop data had not settled, may then come
 back at any earlier version, and the first data read afterwards sets it.
+A dirty snoop answer of the peer die is lost with the peer until the home
+has it. When the peer resets after such a snoop and before the line's next
+grant or the next quiet period, the first data read must return either the
+answer's version or the version that memory held at the reset.
 
 Semaphores
 ~~~~~~~~~~
@@ -352,6 +356,10 @@ each line from both dies.
      - Home die reset around a dirty snoop answer or a recall, the survivor's clean-up and ``COH_RECOVERY``
    * - ``coh_peer_reset_answer_written``, ``coh_peer_reset_stale_filter_write``
      - Peer die reset while a local read-shared snoops it or has read the filter
+   * - ``coh_peer_reset_snoop_d0``
+     - Die 1 reset while a domain 0 local read-unique, read-shared or clean-unique snoops its ``M``, ``E`` or ``S`` copy, at 32 offsets. The request completes OKAY with data (``S`` after a snoop-shared), the line then reads the last write from both dies, and in each kind at least one reset falls within the snoop bound of the peer's snoop
+   * - ``coh_recovery_ends``
+     - Die 0 reset, then ``COH_RECOVERY`` written for one domain at a time. In recovery a local read-shared snoops the peer once. After recovery done, read-shared and read-unique of lines the peer never held are granted ``E`` without a peer snoop, and a line the peer owns is still snooped. Latencies before the reset and after recovery are printed, because the specification gives no figure for a local home
    * - ``coh_session_timeout_dirty_answer``
      - Link down past a 3,000-cycle timeout while a dirty snoop answer is in flight. The read-unique still gets ``M`` with the data
    * - ``coh_random``, ``coh_random_errors``
