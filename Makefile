@@ -13,7 +13,22 @@ SF_F := dv/sf/tb.f
 VERILATOR ?= verilator
 VERILATOR_SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal \
 	--x-assign unique --x-initial unique \
-	--output-split 20000 --output-split-cfuncs 500 -CFLAGS -O1
+	--output-split 20000 --output-split-cfuncs 500 --output-groups 0 \
+	-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+
+# Compiler cache in the build folder
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR := $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+endif
+
+# Tests that start first because they run longest (sem_latency about eight
+# minutes on a loaded machine)
+LONG_TESTS := sem_latency apb_timing_recall coh_local_wb_vs_peer_snoop \
+	coh_snoop_overtakes_response coh_snoop_meets_peer_wb coh_clean_unique_after_copy_lost \
+	coh_local_grant_vs_peer_snoop coh_peer_reset_answer_written handover_ways \
+	handover_ways_isolation coh_stale_shared_entry_miss realign_local
 
 # The three test lists run on builds with line coverage, and make coverage
 # merges what they wrote
@@ -60,7 +75,8 @@ test-sf: $(BUILD)/sf/obj/Vtb_sf
 
 test-top: $(BUILD)/top/obj/Vtb_top
 	rm -rf $(COV)/top && mkdir -p $(COV)/top
-	JOBS=$(JOBS) COVERAGE_DIR=$(abspath $(COV)/top) scripts/run_tests.sh $< dv/tb/tests.txt \
+	JOBS=$(JOBS) LONG_TESTS="$(LONG_TESTS)" COVERAGE_DIR=$(abspath $(COV)/top) \
+		scripts/run_tests.sh $< dv/tb/tests.txt \
 		dv/known_issues.txt $(BUILD)/top/logs
 
 $(BUILD)/coh_smoke/obj/Vtb_coh_smoke: $(shell cat $(RTL_F) $(COH_SMOKE_F) 2>/dev/null | grep -v '^[-+]')
@@ -73,7 +89,12 @@ test-coh-smoke: $(BUILD)/coh_smoke/obj/Vtb_coh_smoke
 	$< +verilator+rand+reset+2 > $(BUILD)/coh_smoke/run.log 2>&1; tail -n 4 $(BUILD)/coh_smoke/run.log
 	grep -q '^TEST PASSED coh_smoke' $(BUILD)/coh_smoke/run.log
 
-test: test-link test-sf test-top test-coh-smoke test-home-coh test-recall
+# Every bench builds at once and the three lists run side by side, so the
+# short lists and directed tests finish while the top list still runs. Each
+# target prints its output when it ends.
+test:
+	$(MAKE) --no-print-directory -O -j 6 test-top test-sf test-link test-coh-smoke \
+		test-home-coh test-recall
 
 # Directed test of the coherent home alone
 $(BUILD)/home_coh/obj/Vtb_home_coh: $(shell cat $(RTL_F) 2>/dev/null | grep -v '^[-+]') dv/tb/tb_home_coh.sv

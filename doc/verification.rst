@@ -493,6 +493,13 @@ only added by later draws. A row leaves the run only when it does not build
 or its line is gone, and a survivor is either caught by a new test or shown
 equivalent, with at most two waived and the reason written in the row.
 
+Every row is a full Verilator build of its bench, which is most of the run
+time. The run first builds each bench once from the unchanged RTL, and every
+mutant build then goes through ccache with its store under the build folder.
+Verilator writes one C++ file per module part (``--output-groups 0``), so a
+mutant recompiles only the files that its changed line reaches. Rows of the
+top-level bench start first because they take longest.
+
 Coverage
 --------
 

@@ -134,10 +134,23 @@ def draw(args):
     write_table(args.table, rows)
 
 
-def apply_mutant(row, workdir):
+# The flags of the test builds in the Makefile, without line coverage
+BUILD_FLAGS = [
+    "--binary", "--timing", "--assert", "-j", "2", "-Wno-fatal",
+    "--x-assign", "unique", "--x-initial", "unique",
+    "--output-split", "20000", "--output-split-cfuncs", "500", "--output-groups", "0",
+    "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O1",
+]
+
+
+def copy_rtl(workdir):
     if os.path.exists(workdir):
         shutil.rmtree(workdir)
     shutil.copytree("rtl", os.path.join(workdir, "rtl"))
+
+
+def apply_mutant(row, workdir):
+    copy_rtl(workdir)
     path = os.path.join(workdir, row["file"])
     lines = open(path).read().split("\n")
     index = int(row["line"]) - 1
@@ -158,17 +171,9 @@ def apply_mutant(row, workdir):
     return True
 
 
-def run_one(row, build, bench):
-    workdir = os.path.abspath(os.path.join(build, f"m{row['id']}"))
-    if not apply_mutant(row, workdir):
-        return row["id"], "line-gone", ""
-    top, filelist, tests = bench
-    test = row["test"]
-    plusargs = ""
-    for line in open(tests):
-        parts = line.split(None, 1)
-        if parts and parts[0] == test:
-            plusargs = parts[1].strip() if len(parts) > 1 else ""
+def build_copy(workdir, build, bench):
+    """Verilates and compiles the RTL copy in workdir with the bench around it."""
+    top, filelist, _ = bench
     # The build runs inside the copy with relative paths, so every mutant
     # generates the same code for the files it leaves alone
     root = os.path.relpath(os.getcwd(), workdir)
@@ -183,28 +188,47 @@ def run_one(row, build, bench):
             elif line and not line.startswith(("-", "+", "#", "//")):
                 line = os.path.join(root, line)
             handle.write(line + "\n")
-    obj = os.path.join(workdir, "obj")
     # Verilator's parallel writer does not create the output folder itself
-    os.makedirs(obj, exist_ok=True)
-    build_cmd = [
-        "verilator", "--binary", "--timing", "--assert", "-j", "2", "-Wno-fatal",
-        "--x-assign", "unique", "--x-initial", "unique", "-CFLAGS", "-O1",
-        "--output-split", "20000", "--output-split-cfuncs", "500",
+    os.makedirs(os.path.join(workdir, "obj"), exist_ok=True)
+    command = ["verilator"] + BUILD_FLAGS + [
         "-f", "rtl.f", "-f", "tb.f", "--top-module", top, "-Mdir", "obj",
     ]
-    # Generated code of the modules a mutant leaves alone repeats, so the
-    # compiler cache skips most of each build
+    # Each generated file is compiled on its own (no output groups), so the
+    # compiler cache serves every file that a mutant leaves alone
     env = dict(os.environ)
     if shutil.which("ccache"):
         env["OBJCACHE"] = "ccache"
         env.setdefault("CCACHE_DIR", os.path.abspath(os.path.join(build, "ccache")))
         env.setdefault("CCACHE_BASEDIR", os.path.abspath(build))
-    result = subprocess.run(build_cmd, capture_output=True, text=True, env=env, cwd=workdir)
+    return subprocess.run(command, capture_output=True, text=True, env=env, cwd=workdir)
+
+
+def warm_cache(build, bench):
+    """Builds the unchanged RTL once so that mutant builds find its objects cached."""
+    workdir = os.path.abspath(os.path.join(build, f"base_{bench[0]}"))
+    copy_rtl(workdir)
+    result = build_copy(workdir, build, bench)
+    if result.returncode != 0:
+        raise SystemExit(f"unchanged {bench[0]} does not build:\n{result.stderr[-400:]}")
+
+
+def run_one(row, build, bench):
+    workdir = os.path.abspath(os.path.join(build, f"m{row['id']}"))
+    if not apply_mutant(row, workdir):
+        return row["id"], "line-gone", ""
+    top, _, tests = bench
+    test = row["test"]
+    plusargs = ""
+    for line in open(tests):
+        parts = line.split(None, 1)
+        if parts and parts[0] == test:
+            plusargs = parts[1].strip() if len(parts) > 1 else ""
+    result = build_copy(workdir, build, bench)
     if result.returncode != 0:
         return row["id"], "no-build", result.stderr[-400:]
     try:
         sim = subprocess.run(
-            [os.path.join(obj, f"V{top}")] + plusargs.split() + ["+verilator+rand+reset+2"],
+            [os.path.join(workdir, "obj", f"V{top}")] + plusargs.split() + ["+verilator+rand+reset+2"],
             capture_output=True, text=True, timeout=900,
         )
     except subprocess.TimeoutExpired:
@@ -232,13 +256,17 @@ def run(args):
         ("tb_sf", "dv/sf/tb.f", "dv/sf/tests.txt"),
     ]
     joined = [row for row in rows if row["status"] in ("joined", "waived")]
+    bench = {row["id"]: bench_of(row["test"], benches) for row in joined}
     os.makedirs(args.build, exist_ok=True)
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        used = [b for b in benches if b in bench.values()]
+        list(pool.map(lambda b: warm_cache(args.build, b), used))
+
+        # Top-level builds and tests take longest, so they start first
         futures = {}
-        for row in joined:
-            bench = bench_of(row["test"], benches)
-            futures[pool.submit(run_one, row, args.build, bench)] = row
+        for row in sorted(joined, key=lambda row: benches.index(bench[row["id"]])):
+            futures[pool.submit(run_one, row, args.build, bench[row["id"]])] = row
         for future in concurrent.futures.as_completed(futures):
             ident, outcome, detail = future.result()
             results[ident] = (outcome, detail)

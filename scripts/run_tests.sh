@@ -13,10 +13,27 @@ coverage_dir=${COVERAGE_DIR:-}
 mkdir -p "$logdir"
 rm -f "$logdir"/*.log "$logdir"/*.status
 
+# Tests named in LONG_TESTS start first, in that order, so that no long test
+# is left running alone at the end
+grep -v -e '^#' -e '^[[:space:]]*$' "$list" | awk -v long="${LONG_TESTS:-}" '
+  BEGIN { count = split(long, first, " ") }
+  { line[NR] = $0; row[$1] = NR }
+  END {
+    for (i = 1; i <= count; i++) {
+      if (first[i] in row) {
+        print line[row[first[i]]]
+        done[row[first[i]]] = 1
+      }
+    }
+    for (n = 1; n <= NR; n++) {
+      if (!(n in done)) print line[n]
+    }
+  }' >"$logdir/order.txt"
+
 # Tests run in parallel, each with its own log and exit status
-grep -v -e '^#' -e '^[[:space:]]*$' "$list" | while read -r name args; do
+while read -r name args; do
   echo "$name $args"
-done | xargs -P "$jobs" -L 1 bash -c '
+done <"$logdir/order.txt" | xargs -P "$jobs" -L 1 bash -c '
   name=$0
   coverage=()
   if [ -n "'"$coverage_dir"'" ]; then
