@@ -127,7 +127,7 @@ coverage:
 
 # Planted faults, each applied to a copy of the RTL
 mutants:
-	python3 scripts/mutants.py run --table dv/mutants/table.tsv --build $(BUILD)/mutants --jobs $(shell echo $$(( ($(JOBS) + 1) / 2 )))
+	python3 scripts/mutants.py run --table dv/mutants/table.tsv --build $(BUILD)/mutants --jobs $(JOBS)
 
 # Noninterference and safety proofs at the small configuration
 formal:

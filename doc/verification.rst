@@ -497,8 +497,9 @@ Every row is a full Verilator build of its bench, which is most of the run
 time. The run first builds each bench once from the unchanged RTL, and every
 mutant build then goes through ccache with its store under the build folder.
 Verilator writes one C++ file per module part (``--output-groups 0``), so a
-mutant recompiles only the files that its changed line reaches. Rows of the
-top-level bench start first because they take longest.
+mutant recompiles only the files that its changed line reaches. Each mutant
+then builds on one core, ``JOBS`` of them at once, and rows of the top-level
+bench start first because they take longest.
 
 Coverage
 --------

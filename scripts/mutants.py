@@ -136,7 +136,7 @@ def draw(args):
 
 # The flags of the test builds in the Makefile, without line coverage
 BUILD_FLAGS = [
-    "--binary", "--timing", "--assert", "-j", "2", "-Wno-fatal",
+    "--binary", "--timing", "--assert", "-Wno-fatal",
     "--x-assign", "unique", "--x-initial", "unique",
     "--output-split", "20000", "--output-split-cfuncs", "500", "--output-groups", "0",
     "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O1",
@@ -171,7 +171,7 @@ def apply_mutant(row, workdir):
     return True
 
 
-def build_copy(workdir, build, bench):
+def build_copy(workdir, build, bench, jobs):
     """Verilates and compiles the RTL copy in workdir with the bench around it."""
     top, filelist, _ = bench
     # The build runs inside the copy with relative paths, so every mutant
@@ -191,7 +191,7 @@ def build_copy(workdir, build, bench):
     # Verilator's parallel writer does not create the output folder itself
     os.makedirs(os.path.join(workdir, "obj"), exist_ok=True)
     command = ["verilator"] + BUILD_FLAGS + [
-        "-f", "rtl.f", "-f", "tb.f", "--top-module", top, "-Mdir", "obj",
+        "-j", str(jobs), "-f", "rtl.f", "-f", "tb.f", "--top-module", top, "-Mdir", "obj",
     ]
     # Each generated file is compiled on its own (no output groups), so the
     # compiler cache serves every file that a mutant leaves alone
@@ -203,11 +203,11 @@ def build_copy(workdir, build, bench):
     return subprocess.run(command, capture_output=True, text=True, env=env, cwd=workdir)
 
 
-def warm_cache(build, bench):
+def warm_cache(build, bench, jobs):
     """Builds the unchanged RTL once so that mutant builds find its objects cached."""
     workdir = os.path.abspath(os.path.join(build, f"base_{bench[0]}"))
     copy_rtl(workdir)
-    result = build_copy(workdir, build, bench)
+    result = build_copy(workdir, build, bench, jobs)
     if result.returncode != 0:
         raise SystemExit(f"unchanged {bench[0]} does not build:\n{result.stderr[-400:]}")
 
@@ -223,7 +223,8 @@ def run_one(row, build, bench):
         parts = line.split(None, 1)
         if parts and parts[0] == test:
             plusargs = parts[1].strip() if len(parts) > 1 else ""
-    result = build_copy(workdir, build, bench)
+    # A mutant compiles few files, so each build takes one core
+    result = build_copy(workdir, build, bench, 1)
     if result.returncode != 0:
         return row["id"], "no-build", result.stderr[-400:]
     try:
@@ -259,10 +260,9 @@ def run(args):
     bench = {row["id"]: bench_of(row["test"], benches) for row in joined}
     os.makedirs(args.build, exist_ok=True)
     results = {}
+    for used in [b for b in benches if b in bench.values()]:
+        warm_cache(args.build, used, args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        used = [b for b in benches if b in bench.values()]
-        list(pool.map(lambda b: warm_cache(args.build, b), used))
-
         # Top-level builds and tests take longest, so they start first
         futures = {}
         for row in sorted(joined, key=lambda row: benches.index(bench[row["id"]])):

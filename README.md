@@ -101,12 +101,34 @@ it. Two rows are waived as equivalent, with the reason in the table, one
 row left the run because its line is gone, and six survivors stay out of the
 run until a test catches them (see the known issues).
 
-On a clean clone with an empty HOME and a loaded machine, `.ci/run` took 39
-minutes through `lint`, `test`, `coverage` and `elab`, and then stopped in
-`formal` on a file list that lacked `lc_trk_keep`. After that fix `make
-formal` took 6 minutes (nine tasks pass) and `make mutants` 29 minutes (41
-rows run, 39 killed, 2 waived) on the same tree, so a full run is about 75
-minutes.
+`.ci/run` runs `lint` first, then `test` and `coverage` while `elab` and
+`formal` run beside them (their output is printed when they end), and
+`mutants` last, with `JOBS` set to the core count. `make test` builds the six
+benches at once and runs the three test lists side by side. The top-level
+list starts the tests named in `LONG_TESTS` in the Makefile first, longest
+first, because `sem_latency` alone runs about eight minutes. Every Verilator
+build writes one C++ file per part of a module (`--output-groups 0`) and
+compiles it through ccache, whose store is `$(BUILD)/ccache`. Hot code is
+compiled with `-O1` and the constructors and coverage setup with `-O0`.
+`make mutants` builds each bench once from the unchanged RTL before the
+mutants, so a mutant build recompiles only the files its line reaches.
+
+The last CI run before this arrangement passed in 3318 s (55 minutes). We
+measured the parts on a shared 8-core machine at a load of about 20, so the
+times below compare like with like rather than predict CI.
+
+| Step | Before | After |
+|---|---|---|
+| Build of a top-level mutant (row 1) at `-j 2` | 7 min 34 s | 78 s |
+| Generated C++ compiled for that mutant | all of it, in 4 grouped files | 4 of 205 files |
+| Largest cold C++ file of the coverage build, CPU time | 40 s at `-O1` | 13 s at `-O0` |
+| Top-level test list at 8 jobs, scheduled from the test times of an earlier run | 14 minutes | 9 minutes |
+
+The old top-level mutant builds found nothing in ccache because Verilator
+grouped the generated files into one fast and one cold file per build job. The schedule
+row counts the 87 tests that passed in that run and leaves out the failing
+ones. A full `.ci/run` with these changes has not been timed yet. From the
+parts we expect about 30 minutes on an unloaded 8-core machine.
 
 `make model` checks the cross-die protocol model of one domain (two dies, one
 home, the per-domain ordered link with loss and go-back-N replay) in four
@@ -252,7 +274,7 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   outside recovery leaves an idle peer alone. Rows 43 and 45 have no
   catching test or equivalence proof yet (reasons in the table). The orphan
   store has no rows yet, because its tests do not pass.
-- `.ci/run` takes about 75 minutes, well over the half-hour aim (see
-  "Building and testing"). Most of it is the 41 mutant builds and about 95
-  top-level tests on a coverage build, of which `sem_latency` alone runs
-  about eight minutes.
+- A full `.ci/run` has not been timed since the build changes (see
+  "Building and testing"). `sem_latency` still runs about eight minutes on
+  the coverage build, because its sweep of 80 arrival phases in every case is
+  sequential, and it sets the floor of `make test`.
