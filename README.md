@@ -246,11 +246,13 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   domains) cannot act at the full size and has no equivalence proof. Both
   stay out of the CI run.
 - Mutants 43 to 45, drawn for the recall sequencer and the recovery flags,
-  survive and stay out of the CI run. Row 44 keeps a home in recovery mode
-  for ever, which only adds peer snoops, and no test checks that a home
-  outside recovery leaves an idle peer alone. Rows 43 and 45 have no
-  catching test or equivalence proof yet (reasons in the table). The orphan
-  store has no rows yet, because its tests do not pass.
+  are marked survived in the table and stay out of the CI run. Row 44 keeps
+  a home in recovery mode for ever, and `coh_recovery_ends` fails on it.
+  Row 45 fails `coh_peer_reset_snoop_d0`, where the local read-unique never
+  completes. Both rows still name `coh_peer_reset_answer_written`, which
+  passes on them. Row 43 has no catching test or equivalence proof yet
+  (reason in the table). The orphan store has no rows yet, because its
+  tests do not pass.
 - `.ci/run` takes about 75 minutes, well over the half-hour aim (see
   "Building and testing"). Most of it is the 41 mutant builds and about 95
   top-level tests on a coverage build, of which `sem_latency` alone runs
