@@ -271,11 +271,13 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   domains) cannot act at the full size and has no equivalence proof. Both
   stay out of the CI run.
 - Mutants 43 to 45, drawn for the recall sequencer and the recovery flags,
-  survive and stay out of the CI run. Row 44 keeps a home in recovery mode
-  for ever, which only adds peer snoops, and no test checks that a home
-  outside recovery leaves an idle peer alone. Rows 43 and 45 have no
-  catching test or equivalence proof yet (reasons in the table). The orphan
-  store has no rows yet, because its tests do not pass.
+  are marked survived in the table and stay out of the CI run. Row 44 keeps
+  a home in recovery mode for ever, and `coh_recovery_ends` fails on it.
+  Row 45 fails `coh_peer_reset_snoop_d0`, where the local read-unique never
+  completes. Both rows still name `coh_peer_reset_answer_written`, which
+  passes on them. Row 43 has no catching test or equivalence proof yet
+  (reason in the table). The orphan store has no rows yet, because its
+  tests do not pass.
 - A full `.ci/run` has not been timed since the build changes (see
   "Building and testing"). `sem_latency` still runs about eight minutes on
   the coverage build, because its sweep of 80 arrival phases in every case is
