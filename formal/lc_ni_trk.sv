@@ -359,7 +359,14 @@ module lc_ni_trk
         .tx_ready_i       (tx_ready[c]),
         .rx_valid_i       (rx_valid[c]),
         .rx_pkt_i         (rx_pkt[c]),
-        .coh_recovery_i   ('0)
+        .coh_recovery_i   ('0),
+        .rply_store_valid_i(1'b0),
+        .rply_store_domain_i('0),
+        .rply_store_seq_i('0),
+        .rply_store_beat_i('0),
+        .rply_store_data_i('0),
+        .rply_oldest_seq_i('0),
+        .rply_next_seq_i('0)
     );
   end
 

@@ -247,6 +247,7 @@ module lc_bridge
   logic [MaxDomains-1:0] rply_pending;
   seq_t [MaxDomains-1:0] rply_resend_seq;
   seq_t [MaxDomains-1:0] rply_next_seq;
+  seq_t [MaxDomains-1:0] rply_oldest_seq;
   logic [MaxDomains-1:0] rply_window_full;
   logic rply_resent_valid;
   domain_t rply_resent_domain;
@@ -492,7 +493,14 @@ module lc_bridge
       .rx_valid_i        (rx_valid),
       .rx_pkt_i          (rx_pkt),
       .group_drained_o   (group_drained),
-      .coh_recovery_i    (coh_recovery)
+      .coh_recovery_i    (coh_recovery),
+      .rply_store_valid_i(rply_store_valid),
+      .rply_store_domain_i(rply_store_domain),
+      .rply_store_seq_i(rply_store_seq),
+      .rply_store_beat_i(rply_store_beat),
+      .rply_store_data_i(rply_store_data),
+      .rply_oldest_seq_i(rply_oldest_seq),
+      .rply_next_seq_i(rply_next_seq)
   );
 
   // Home agent
@@ -752,6 +760,7 @@ module lc_bridge
       .pending_o        (rply_pending),
       .resend_seq_o     (rply_resend_seq),
       .next_seq_o       (rply_next_seq),
+      .oldest_seq_o     (rply_oldest_seq),
       .window_full_o    (rply_window_full),
       .replay_event_o   (rply_event)
   );

@@ -532,12 +532,14 @@ module lc_home_coh
   assign local_answer_dirty = local_answer && (home_snp_rsp_i.answer == LC_ANSWER_DIRTY);
 
   // A snoop lost with a reset peer is answered as a miss in a cycle without
-  // a peer answer from the link
+  // a peer answer from the link. An answer for an entry without a peer snoop
+  // is one sent again after a new session and is dropped.
   logic rx_answer;
 
   assign peer_answer_body = lc_answer_body_t'(rx_pkt_i.pkt.body);
   assign rx_answer = rx_valid_i && rx_domain_ok &&
-      (rx_pkt_i.pkt.opcode inside {LC_OP_SNP_RSP, LC_OP_SNP_RSP_DAT, LC_OP_PROBE_RSP});
+      (rx_pkt_i.pkt.opcode inside {LC_OP_SNP_RSP, LC_OP_SNP_RSP_DAT, LC_OP_PROBE_RSP}) &&
+      entries[rx_pkt_i.domain][htn_t'(rx_pkt_i.pkt.tracker)].peer_snoop;
   assign peer_answer = rx_answer || lost_miss;
   assign peer_answer_domain = rx_answer ? rx_pkt_i.domain : lost_miss_domain;
   assign peer_answer_htn = rx_answer ? htn_t'(rx_pkt_i.pkt.tracker) : lost_miss_htn;

@@ -49,6 +49,7 @@ module lc_rply
     output logic    [MaxDomains-1:0] pending_o,
     output seq_t    [MaxDomains-1:0] resend_seq_o,
     output seq_t    [MaxDomains-1:0] next_seq_o,
+    output seq_t    [MaxDomains-1:0] oldest_seq_o,
     output logic    [MaxDomains-1:0] window_full_o,
     output logic    [MaxDomains-1:0] replay_event_o
 );
@@ -221,12 +222,14 @@ module lc_rply
     pending_o = '0;
     resend_seq_o = '0;
     next_seq_o = '0;
+    oldest_seq_o = '0;
     window_full_o = '0;
     replay_event_o = '0;
     for (int d = 0; d < NumDomains; d++) begin
       pending_o[d] = pending_q[d];
       resend_seq_o[d] = resend_q[d];
       next_seq_o[d] = next_q[d];
+      oldest_seq_o[d] = oldest_q[d];
       window_full_o[d] = count[d] == seq_t'(ReplayDepth);
       replay_event_o[d] = rewind[d] && !session_reset_i;
     end

@@ -109,7 +109,17 @@ module lc_trk
     output logic [MaxGroups-1:0] group_drained_o,
 
     // Recovery done after a peer die reset, a pulse per domain from lc_cfg
-    input logic [MaxDomains-1:0] coh_recovery_i
+    input logic [MaxDomains-1:0] coh_recovery_i,
+
+    // Fresh slots stored in the replay buffer and the replay windows, for
+    // the acknowledgement of dirty snoop answers
+    input logic                         rply_store_valid_i,
+    input domain_t                      rply_store_domain_i,
+    input seq_t                         rply_store_seq_i,
+    input logic    [BeatIndexWidth-1:0] rply_store_beat_i,
+    input logic    [     DataWidth-1:0] rply_store_data_i,
+    input seq_t    [    MaxDomains-1:0] rply_oldest_seq_i,
+    input seq_t    [    MaxDomains-1:0] rply_next_seq_i
 );
 
   localparam int unsigned NumDomains = Cfg.num_domains;
@@ -424,7 +434,7 @@ module lc_trk
   end
 
   // Dirty answers, orphaned write-backs and recovery done
-  localparam int unsigned KeepSlotWidth = $clog2(AnswerBuffers + PeerSnoopLimit);
+  localparam int unsigned KeepSlotWidth = $clog2(AnswerBuffers + PeerSnoopLimit + Cfg.replay_depth);
 
   typedef logic [KeepSlotWidth-1:0] keep_slot_t;
 
@@ -434,6 +444,8 @@ module lc_trk
   keep_slot_t [MaxDomains-1:0] orphan_slot;
   line_offset_t [MaxDomains-1:0] orphan_line;
   logic [MaxDomains-1:0] recovered_valid;
+  logic [MaxDomains-1:0] answer_again;
+  htn_field_t [MaxDomains-1:0] answer_again_htn;
   logic keep_read;
   domain_t keep_read_domain;
   keep_slot_t keep_read_slot;
@@ -467,40 +479,49 @@ module lc_trk
   lc_trk_keep #(
       .Cfg(Cfg)
   ) u_keep (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .session_reset_i  (session_reset_i),
-      .peer_fresh_i     (peer_fresh_i),
-      .link_snp_valid_i (link_snp_valid_o),
-      .link_snp_domain_i(link_snp_o.domain),
-      .answer_valid_i   (coh_answer),
-      .answer_domain_i  (coh_req_i.domain),
-      .answer_htn_i     (coh_req_i.htn),
-      .answer_kind_i    (coh_req_i.answer_kind),
-      .answer_probe_i   (coh_req_i.probe),
-      .answer_shared_i  (coh_req_i.shared),
-      .answer_line_i    (coh_req_i.line),
-      .answer_data_i    (coh_req_i.data),
-      .answer_stale_o   (answer_stale),
-      .answer_slot_o    (answer_slot),
-      .written_valid_i  (written_valid),
-      .written_domain_i (rx_pkt_i.domain),
-      .written_htn_i    (rx_pkt_i.pkt.tracker),
-      .recovery_i       (coh_recovery_i),
-      .peer_busy_i      (peer_busy_q),
-      .orphan_valid_o   (orphan_valid),
-      .orphan_slot_o    (orphan_slot),
-      .orphan_line_o    (orphan_line),
-      .recovered_valid_o(recovered_valid),
-      .read_i           (keep_read),
-      .read_domain_i    (keep_read_domain),
-      .read_slot_i      (keep_read_slot),
-      .read_data_o      (keep_data),
-      .answer_sent_i    (answer_sent),
-      .orphan_sent_i    (orphan_sent),
-      .recovered_sent_i (recovered_sent),
-      .sent_domain_i    (tx_domain),
-      .sent_slot_i      (sent_slot)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .session_reset_i   (session_reset_i),
+      .peer_fresh_i      (peer_fresh_i),
+      .link_snp_valid_i  (link_snp_valid_o),
+      .link_snp_domain_i (link_snp_o.domain),
+      .answer_valid_i    (coh_answer),
+      .answer_domain_i   (coh_req_i.domain),
+      .answer_htn_i      (coh_req_i.htn),
+      .answer_kind_i     (coh_req_i.answer_kind),
+      .answer_probe_i    (coh_req_i.probe),
+      .answer_shared_i   (coh_req_i.shared),
+      .answer_line_i     (coh_req_i.line),
+      .answer_data_i     (coh_req_i.data),
+      .answer_stale_o    (answer_stale),
+      .answer_slot_o     (answer_slot),
+      .written_valid_i   (written_valid),
+      .written_domain_i  (rx_pkt_i.domain),
+      .written_htn_i     (rx_pkt_i.pkt.tracker),
+      .recovery_i        (coh_recovery_i),
+      .peer_busy_i       (peer_busy_q),
+      .orphan_valid_o    (orphan_valid),
+      .orphan_slot_o     (orphan_slot),
+      .orphan_line_o     (orphan_line),
+      .recovered_valid_o (recovered_valid),
+      .answer_again_o    (answer_again),
+      .answer_again_htn_o(answer_again_htn),
+      .read_i            (keep_read),
+      .read_domain_i     (keep_read_domain),
+      .read_slot_i       (keep_read_slot),
+      .read_data_o       (keep_data),
+      .answer_sent_i     (answer_sent),
+      .orphan_sent_i     (orphan_sent),
+      .recovered_sent_i  (recovered_sent),
+      .sent_domain_i     (tx_domain),
+      .sent_slot_i       (sent_slot),
+      .store_valid_i     (rply_store_valid_i),
+      .store_domain_i    (rply_store_domain_i),
+      .store_seq_i       (rply_store_seq_i),
+      .store_beat_i      (rply_store_beat_i),
+      .store_data_i      (rply_store_data_i),
+      .oldest_seq_i      (rply_oldest_seq_i),
+      .next_seq_i        (rply_next_seq_i)
   );
 
   // After a reset of the peer die, write-backs and evicts that the peer had
@@ -565,6 +586,8 @@ module lc_trk
       .orphan_slot_i(orphan_slot),
       .orphan_line_i(orphan_line),
       .recovered_valid_i(recovered_valid),
+      .answer_again_i(answer_again),
+      .answer_again_htn_i(answer_again_htn),
       .keep_read_o(keep_read),
       .keep_read_domain_o(keep_read_domain),
       .keep_read_slot_o(keep_read_slot),

@@ -222,6 +222,37 @@ module tb_coh_smoke;
       .stall_fault_o         ()
   );
 
+  // Link stand-in: each dirty answer is stored as a fresh data slot in the
+  // cycle after it is queued and acknowledged two cycles later
+  logic store_valid_q;
+  domain_t store_domain_q;
+  lc_pkt_t store_pkt_q;
+  lc_slot_ctrl_t store_ctrl;
+  seq_t [MaxDomains-1:0] oldest_seq_q;
+  seq_t [MaxDomains-1:0] next_seq_q;
+
+  always_comb begin
+    store_ctrl = '0;
+    store_ctrl.kind = LC_SLOT_DATA;
+    store_ctrl.seq = next_seq_q[store_domain_q];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || session_reset) begin
+      store_valid_q <= 1'b0;
+      store_domain_q <= '0;
+      store_pkt_q <= '0;
+      oldest_seq_q <= '0;
+      next_seq_q <= '0;
+    end else begin
+      store_valid_q <= tx_valid && tx_pkt.pkt.opcode == LC_OP_SNP_RSP_DAT;
+      store_domain_q <= tx_pkt.domain;
+      store_pkt_q <= tx_pkt.pkt;
+      oldest_seq_q <= next_seq_q;
+      if (store_valid_q) next_seq_q[store_domain_q] <= next_seq_q[store_domain_q] + 1'b1;
+    end
+  end
+
   lc_trk u_trk (
       .clk_i                  (clk),
       .rst_ni                 (rst_n),
@@ -270,7 +301,14 @@ module tb_coh_smoke;
       .rx_valid_i             (rx_valid),
       .rx_pkt_i               (rx_pkt),
       .group_drained_o        (),
-      .coh_recovery_i         (coh_recovery)
+      .coh_recovery_i         (coh_recovery),
+      .rply_store_valid_i     (store_valid_q),
+      .rply_store_domain_i    (store_domain_q),
+      .rply_store_seq_i       (next_seq_q[store_domain_q]),
+      .rply_store_beat_i      ('0),
+      .rply_store_data_i      ({store_ctrl, store_pkt_q}),
+      .rply_oldest_seq_i      (oldest_seq_q),
+      .rply_next_seq_i        (next_seq_q)
   );
 
   task automatic fail(string what);
