@@ -583,8 +583,8 @@ The protocol rests on the rules below, each given with its reason.
 #. When the home die resets, the surviving peer completes its reads that
    have no response with SLVERR. It sends again the write-backs and evicts
    the home has not received. It sends the dirty snoop-invalidate answers
-   the home has not received, and every kept snoop-shared answer, as
-   orphaned write-backs. The reset die's home runs in recovery mode until
+   whose link slots the home had not acknowledged, and every kept
+   snoop-shared answer, as orphaned write-backs. The reset die's home runs in recovery mode until
    recovery done arrives. In recovery mode every local coherent request
    invalidates the peer, misses without a held write-back are accepted, and
    untracked write-backs, evicts and orphaned write-backs are accepted. A
@@ -598,8 +598,8 @@ The protocol rests on the rules below, each given with its reason.
    once its trackers are free.
 #. A die reset loses only the dirty data held on that die. For the home die
    that includes write-backs and snoop-invalidate data it had received and
-   not yet written, because the survivor keeps only what the home has not
-   received. Snoop-shared data is not lost, because the survivor keeps it
+   not yet written, because the survivor keeps only what the link has not
+   acknowledged. Snoop-shared data is not lost, because the survivor keeps it
    until it is written. For the peer die it is the peer's own dirty lines,
    unsent write-backs and unsent snoop answers. The models allow exactly
    these losses and no others.
@@ -640,12 +640,16 @@ takes a held orphaned write-back even when the peer's copy answers clean
 (tests ``coh_home_reset_after_shared_snoop`` and
 ``coh_orphan_meets_clean_answer``).
 
-Dirty snoop data must not be lost to a new session. No coherent packet is
-dropped by a new session after a link-down timeout. Unreceived packets,
-dirty snoop answers among them, are resent, and the home's transaction
-stays open until its answer arrives. After a home die reset the home's
-transaction is gone, so the survivor resends the dirty answer as an
-orphaned write-back (tests ``coh_session_timeout_dirty_answer`` and
+Dirty snoop data must not be lost to a new session. A dirty answer that
+has entered the transmit queue can still be lost with the link, so the
+peer port holds its line until the link acknowledges the slot that carried
+it. A new session after a link-down timeout empties the queues and replay
+buffers, and the port then sends every unacknowledged dirty answer again.
+The home's transaction stays open until its answer arrives, and the home
+drops an answer for a transaction that no longer waits for one, which is
+what a second copy meets. After a home die reset the home's transaction is
+gone, so the survivor sends each unacknowledged dirty answer as an orphaned
+write-back instead (tests ``coh_session_timeout_dirty_answer`` and
 ``coh_home_reset_dirty_answer``).
 
 Models

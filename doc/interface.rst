@@ -716,7 +716,8 @@ response yet with SLVERR, state ``I`` and no data, in the usual response
 turns. It sends again every write-back and evict whose tracker number the
 peer had not returned, and every snoop-shared answer with dirty data that
 the old home had not confirmed written, as orphaned write-backs, together
-with every dirty snoop answer that had not left before the reset. The
+with every other dirty snoop answer whose link slot the old home had not
+acknowledged before the reset. The
 cluster's copies of lines homed on the reset die may then be stale.
 Software cleans and invalidates them (write-backs and evicts), makes no
 coherent read of those lines, and then writes 1 to the domain's bit of
@@ -725,6 +726,25 @@ message once none of the domain's coherent requests to the peer is
 outstanding, and the peer home leaves its recovery mode. Requests for lines homed on the surviving die
 continue as usual through a peer reset, and the home treats the peer's
 copies as gone.
+
+The port holds the line of every dirty snoop answer until the link has
+acknowledged the slot that carried it, and a snoop-shared answer also until
+the home confirms it written. In a new session after a link-down timeout the
+port sends every dirty answer that was not acknowledged again, with the same
+home transaction number, ahead of its other answers. The home may have
+received such an answer before the link failed, so it takes a snoop answer
+only for a transaction whose snoop of the peer is outstanding. Any other
+answer is dropped and changes nothing, whether it arrives twice or after its
+transaction has completed. A snoop from the home travels in a slot that
+acknowledges every answer the home had received before it, so the port no
+longer holds an old answer by the time it sees a later snoop with the same
+transaction number.
+
+For example, the home snoops the peer for a read-unique, and the link fails
+after the peer's dirty answer was sent but before its acknowledgement
+returned. If the home had received the answer, the read-unique has
+completed and the copy sent in the new session is dropped. Otherwise the
+copy completes the read-unique.
 
 Calendars
 ---------
@@ -1306,7 +1326,7 @@ Packets are 84 bits: opcode in bits 83:79, tracker number in bits 78:72 and a
    * - 22
      - ``ORPHAN_WB``
      - data
-     - line offset (22), zero, and the line. Tracker field holds the answer buffer number (0 to ``AnswerBuffers`` - 1) of a kept snoop-shared answer, or a number from ``AnswerBuffers`` up (at most ``AnswerBuffers`` + ``PeerSnoopLimit`` - 1) for another dirty answer that had not left before the reset
+     - line offset (22), zero, and the line. Tracker field holds the answer buffer number (0 to ``AnswerBuffers`` - 1) of a kept snoop-shared answer, or a number from ``AnswerBuffers`` up (at most ``AnswerBuffers`` + ``PeerSnoopLimit`` + 7) for another dirty answer that the link had not acknowledged before the reset
    * - 23
      - ``ANSWER_WRITTEN``
      - header

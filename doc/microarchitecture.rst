@@ -442,6 +442,31 @@ keeps its tracker number out of use until the next ``session_reset_o``.
 and notifications on ``session_reset_o``, and when ``status_o.peer_fresh`` is
 set in that cycle it also frees the semaphores the peer held.
 
+``lc_trk_keep`` holds the line of each dirty snoop answer in a slot of its
+domain until the link has acknowledged it. A domain has ``AnswerBuffers`` +
+``PeerSnoopLimit`` + ``Cfg.replay_depth`` (26) slots. The first
+``AnswerBuffers`` take snoop-shared answers, which also wait for
+``ANSWER_WRITTEN``. The rest cover the 16 answers the home can still be
+waiting for and the 8 that can sit in the replay window. We learn which
+link slot carried an answer without tagging the packet. ``lc_trk`` is the
+only producer of ``SNP_RSP_DAT``, each such packet fills a data slot of its
+own, and the transmit queue keeps its order, so ``lc_trk_keep`` queues the
+keep slot numbers in the order the answers enter the transmit queue. It
+pops one whenever ``lc_sched`` stores beat 0 of a fresh ``SNP_RSP_DAT`` data
+slot (``rply_store_*``), recording that slot's sequence number. An answer
+is acknowledged once its sequence number has left the window between
+``oldest_seq_o`` and ``next_seq_o`` of ``lc_rply``.
+
+On ``session_reset_o`` the order queue empties. After a peer reset every
+held slot becomes an orphaned write-back. After a timeout every slot whose
+answer was queued, or built and not acknowledged, is offered again as an
+answer on the orphan path, and ``lc_trk_dispatch`` sends it as
+``SNP_RSP_DAT`` ahead of the answer pool. A snoop-shared answer that was
+acknowledged is not sent again and still waits for ``ANSWER_WRITTEN``. When
+``ANSWER_WRITTEN`` meets an answer that is queued or about to be sent again,
+the slot waits for that copy's acknowledgement instead, because freeing it
+at once could place its number in the order queue twice.
+
 RAMs
 ----
 
