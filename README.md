@@ -173,20 +173,22 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   `coh_orphan_meets_clean_answer`, `coh_reset_die0`). The contract does not
   say when a reset home may use its tables, and the likely fix is a control
   bit that software sets after configuring them, which gates those writes.
-  A dirty answer to a snoop-invalidate leaves its keep slot once queued, so
-  a home die reset before it arrives loses it
-  (`coh_home_reset_dirty_answer`). In `coh_reset_die1` the first error is
-  the reference model flagging the loss of a snoop answer that the reset die
-  had not sent, which the specification allows, and the resent write-back
-  problem follows. The home also holds at most four orphaned write-backs of
-  a domain, freed at their memory B, while the requester can send up to 18
+  The survivor now holds a dirty snoop answer until the link acknowledges
+  it and sends it as an orphaned write-back after a home die reset, but
+  `coh_home_reset_dirty_answer` still finds the old value in memory, which
+  matches the orphan landing at the wrong address. In `coh_reset_die1` the
+  first error is the reference model flagging the loss of a snoop answer
+  that the reset die had not sent, which the specification allows, and the
+  resent write-back problem follows. The home also holds at most four orphaned write-backs of
+  a domain, freed at their memory B, while the requester can send up to 26
   after one home die reset, so a burst of them can overrun it
   (`a_orphan_room`).
 - Coherent traffic does not survive a new session after a link-down
-  timeout. A dirty answer that was sent and not yet acknowledged is dropped
-  with the replay buffer and nothing resends it
-  (`coh_session_timeout_dirty_answer`). Coherent peer reads are flushed like
-  plain ones.
+  timeout. Dirty snoop answers are sent again, but a snoop that the home
+  sent just before the link failed is dropped with the replay buffer and
+  never sent again, so its transaction never completes
+  (`coh_session_timeout_dirty_answer`). Clean answers, answer written,
+  write-backs and coherent peer reads are lost or flushed like plain ones.
 - While a page tag recall runs, a held coherent read at the head of its
   domain's read queue also holds up the reads behind it.
 - The region recall before a table switch (`REGION_RECALL`) is not built.
