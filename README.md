@@ -166,24 +166,14 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
 
 ## Known issues
 
-- Die resets under coherent traffic lose the last write. Orphaned
-  write-backs and resent write-backs reach the reset die's home during its
-  tag sweep and are written in its first write turns after the sweep, before
-  software has written `MEM_BASE` and the region table, so the orphan lands
-  at the wrong address and the resent write-backs are denied with every
-  strobe low (`coh_home_reset_after_shared_snoop`,
-  `coh_orphan_meets_clean_answer`, `coh_reset_die0`). The contract does not
-  say when a reset home may use its tables, and the likely fix is a control
-  bit that software sets after configuring them, which gates those writes.
-  A dirty answer to a snoop-invalidate leaves its keep slot once queued, so
+- A dirty answer to a snoop-invalidate leaves its keep slot once queued, so
   a home die reset before it arrives loses it
-  (`coh_home_reset_dirty_answer`). In `coh_reset_die1` the first error is
-  the reference model flagging the loss of a snoop answer that the reset die
-  had not sent, which the specification allows, and the resent write-back
-  problem follows. The home also holds at most four orphaned write-backs of
-  a domain, freed at their memory B, while the requester can send up to 18
-  after one home die reset, so a burst of them can overrun it
-  (`a_orphan_room`).
+  (`coh_home_reset_dirty_answer`). In `coh_reset_die0` and `coh_reset_die1`
+  the survivor, at the other die's reset, reads a line it homes and gets
+  memory data where the reference model expects the last write of the reset
+  die. For `coh_reset_die1` the model is known to flag the loss of a snoop
+  answer that the reset die had not sent, which the specification allows.
+  `coh_reset_die0` fails the same way and has not been diagnosed further.
 - Coherent traffic does not survive a new session after a link-down
   timeout. A dirty answer that was sent and not yet acknowledged is dropped
   with the replay buffer and nothing resends it
