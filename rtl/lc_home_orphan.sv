@@ -46,10 +46,10 @@ module lc_home_orphan
     input  htn_t                            start_htn_i,
 
     // B of the write
-    input  logic                      done_i,
-    input  domain_t                   done_domain_i,
-    input  logic [PlaceAddrWidth-1:0] done_addr_i,
-    output htn_t                      done_htn_o,
+    input  logic                         done_i,
+    input  domain_t                      done_domain_i,
+    input  logic    [PlaceAddrWidth-1:0] done_addr_i,
+    output htn_t                         done_htn_o,
 
     // A snoop answer that meets the orphan, and its line in the next cycle
     input  logic                            hit_i,
@@ -157,7 +157,9 @@ module lc_home_orphan
   a_start_waiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       start_i |-> waiting_q[read_domain_i] != '0 &&
-          read_addr_i == place_addr(read_domain_i, out_q[read_domain_i]))
+          read_addr_i == place_addr(
+      read_domain_i, out_q[read_domain_i]
+  ))
   else $error("lc_home_orphan: start of an orphan out of order");
 
   a_start_enabled :
@@ -165,9 +167,11 @@ module lc_home_orphan
   else $error("lc_home_orphan: orphan started before the home was enabled");
 
   a_done_addr :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      done_i |-> done_addr_i >= place_addr(done_domain_i, '0) &&
-          done_addr_i <= place_addr(done_domain_i, place_t'(SfOrphanHolds - 1)))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_i |-> done_addr_i >= place_addr(
+      done_domain_i, '0
+  ) && done_addr_i <= place_addr(
+      done_domain_i, place_t'(SfOrphanHolds - 1)
+  ))
   else $error("lc_home_orphan: B of an orphan outside its domain's places");
 
   a_take_once :
