@@ -23,8 +23,7 @@ export CCACHE_DIR := $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR := $(CURDIR)
 endif
 
-# Tests that start first because they run longest (sem_latency about eight
-# minutes on a loaded machine)
+# Top-level tests that start first, longest first
 LONG_TESTS := sem_latency apb_timing_recall coh_local_wb_vs_peer_snoop \
 	coh_snoop_overtakes_response coh_snoop_meets_peer_wb coh_clean_unique_after_copy_lost \
 	coh_local_grant_vs_peer_snoop coh_peer_reset_answer_written handover_ways \
