@@ -391,14 +391,16 @@ the receiver never pushes back.
 ``RECOVERED``. ``lc_home`` sends its grants, errors, done packets, snoops, probes and
 ``ANSWER_WRITTEN`` as transmit producer 1, and ``lc_trk`` sends the rest as producer 0.
 
-The home has 18 places per domain for orphaned write-backs
-(``SfOrphanHolds``, equal to ``AnswerBuffers + PeerSnoopLimit``), which is
+The home has 26 places per domain for orphaned write-backs
+(``SfOrphanHolds``, equal to ``AnswerBuffers + PeerSnoopLimit`` plus the
+replay depth), which is
 every keep slot of a domain in ``lc_trk_keep``. It fills them in arrival
 order, does not read the tracker field of ``ORPHAN_WB`` and sends nothing
 back. We size the home for the port's worst case rather than pace the port,
 because pacing would need a new acknowledgement packet from the home and a
-credit count in ``lc_trk_keep``. The cost is 56 more hold slots in
-``lc_sf`` (216 in all) and 56 more lines in each of the two orphan line RAMs.
+credit count in ``lc_trk_keep``. The cost is 88 more hold slots in
+``lc_sf`` (248 in all) and 88 more lines in each of the two orphan line RAMs
+than the four places per domain of the first design.
 
 Page tag recall
 ---------------

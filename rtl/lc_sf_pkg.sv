@@ -12,10 +12,10 @@ package lc_sf_pkg;
   /* verilator lint_on VARHIDDEN */
 
   // Holders of a write-back or evict: one per tracker number, then four local
-  // write lines and one orphan buffer per answer slot of the requester in
-  // each domain
+  // write lines and one orphan buffer per keep slot of the requester in each
+  // domain (answer buffers, outstanding snoops and the replay window)
   localparam int unsigned SfLocalHolds = 4;
-  localparam int unsigned SfOrphanHolds = AnswerBuffers + PeerSnoopLimit;
+  localparam int unsigned SfOrphanHolds = AnswerBuffers + PeerSnoopLimit + LcDefaultCfg.replay_depth;
   localparam int unsigned SfHoldSlots = 128 + MaxDomains * (SfLocalHolds + SfOrphanHolds);
   localparam int unsigned HoldSlotWidth = $clog2(SfHoldSlots);
 

@@ -447,11 +447,11 @@ the first session). ``lc_sf`` records in each table entry whether it started
 in recovery, and in recovery a local read or a recall snoops the peer
 whatever the filter shows.
 
-An ``ORPHAN_WB`` is placed in one of 18 line places of its domain
-(``SfOrphanHolds``, one per answer slot of the requester), in arrival order,
+An ``ORPHAN_WB`` is placed in one of 26 line places of its domain
+(``SfOrphanHolds``, one per keep slot of the requester), in arrival order,
 and held in ``lc_sf`` on the orphan hold slot of that place
-(144 + 18d + place). The places of a domain form a ring, so the place number
-wraps from 17 to 0. Its tracker field is not used. Each orphan is started in
+(144 + 26d + place). The places of a domain form a ring, so the place number
+wraps from 25 to 0. Its tracker field is not used. Each orphan is started in
 turn cycle 1 as a write-back of source orphan, after the domain's dirty
 writes and before its local write-backs, and freed at its B. The packet
 carries no partition ID, so the write ignores its label result like a dirty
