@@ -65,7 +65,7 @@ A write-back or evict first places its hold, and is offered only from the
 cycle after. Peer holds use the tracker slots of the domain's groups, local
 write-backs the slots 128 + 4d to 131 + 4d, and orphaned write-backs the
 slots 144 + 4d to 147 + 4d. The home numbers its orphan slots differently
-(18 per domain), which does not matter to ``lc_sf``. Each domain has
+(26 per domain), which does not matter to ``lc_sf``. Each domain has
 one hold port in every other cycle, alternating between the two ports. Events
 take the free event ports in turn, several per domain in one cycle. In the
 paired runs each domain instead sends at most one event per cycle, on a port
