@@ -12,7 +12,8 @@ package lc_tb_coh3_tests_pkg;
   // the recovery-done packet a dozen frames to reach the home
   localparam int RecoveryDoneWait = 1000;
   localparam int ReadsPerDomain = 8;
-  localparam int ResetTrials = 32;
+  localparam int ResetTrials = 16;
+  localparam int SnoopWait = 200;
   localparam longint ResetStepTimeout = 60000;
 
   class lc_tb_coh3_tests extends lc_tb_coh_tests;
@@ -156,9 +157,17 @@ package lc_tb_coh3_tests_pkg;
         if (kind == 3) make_state(0, 0, e, LC_MESI_S);
         if (kind == 3 && e.state[1] != LC_MESI_S) run_op(0, 1, OpReadShared, e, s);
 
+        // The first two rounds reset the peer while the snoop is on its way,
+        // the last two while the peer's cluster holds it, so every kind gets
+        // both without a long sweep of offsets
         issued = cycle_now;
         s = issue(0, 0, ops[kind], e, cycle_now + 1);
-        wait_cycles(10 + 10 * (trial / 4) + 3 * kind);
+        if (trial / 4 < 2) begin
+          wait_cycles(8 + 12 * (trial / 4) + 3 * kind);
+        end else begin
+          while (e.snoop_cycle[1] <= issued && cycle_now < issued + SnoopWait) wait_cycles(1);
+          wait_cycles(2 + 14 * (trial / 4 - 2) + 2 * kind);
+        end
         reset_cycle = cycle_now;
         snooped = e.snoop_cycle[1] > issued;
         if (snooped && reset_cycle < e.snoop_cycle[1] + SnoopBound) caught[kind]++;
