@@ -189,20 +189,19 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
 
 ## Known issues
 
-- A dirty answer to a snoop-invalidate leaves its keep slot once queued, so
-  a home die reset before it arrives loses it
-  (`coh_home_reset_dirty_answer`). In `coh_reset_die0` and `coh_reset_die1`
-  the survivor, at the other die's reset, reads a line it homes and gets
-  memory data where the reference model expects the last write of the reset
-  die. For `coh_reset_die1` the model is known to flag the loss of a snoop
-  answer that the reset die had not sent, which the specification allows.
-  `coh_reset_die0` fails the same way and has not been diagnosed further.
+- A die reset in mid coherent random traffic still corrupts memory. In
+  `coh_reset_die0` and `coh_reset_die1` a line homed on the reset die that
+  was never written ends with data of no write. The directed reset cases
+  (`coh_home_reset_after_shared_snoop`, `coh_orphan_meets_clean_answer`,
+  `coh_home_reset_dirty_answer`, `coh_peer_reset_snoop_d0`) pass.
 - Coherent traffic does not survive a new session after a link-down
-  timeout. Dirty snoop answers are sent again, but a snoop that the home
-  sent just before the link failed is dropped with the replay buffer and
-  never sent again, so its transaction never completes
-  (`coh_session_timeout_dirty_answer`). Clean answers, answer written,
-  write-backs and coherent peer reads are lost or flushed like plain ones.
+  timeout, although the specification says it does. Dirty snoop answers are
+  sent again, but a snoop that the home sent just before the link failed is
+  dropped with the replay buffer and never sent again, so its transaction
+  never completes (`coh_session_timeout_dirty_answer`). Clean answers,
+  `ANSWER_WRITTEN`, home snoops and done packets lost in the old session are
+  not sent again either, and coherent write-backs and reads sent to the peer
+  complete with SLVERR.
 - While a page tag or region recall holds, a held coherent read at the head
   of its domain's read queue also holds up the reads behind it. A region
   recall holds for at least 1,024 of the domain's home turns, and until the
