@@ -411,11 +411,9 @@ module lc_sf_table
       assign back_inv_hit = back_inv_take_i[d] && back_inv_o[d].htn == htn_t'(e);
       assign dirty_hit = dirty_start_i && dirty_domain_i == domain_t'(d) &&
           dirty_htn_i == htn_t'(e);
-      assign cancel_hit = cancel_i && cancel_domain_i == domain_t'(d) &&
-          cancel_htn_i == htn_t'(e);
+      assign cancel_hit = cancel_i && cancel_domain_i == domain_t'(d) && cancel_htn_i == htn_t'(e);
       assign victim_hit = victim_domain_i == domain_t'(d) && victim_htn_o == htn_t'(e);
-      assign alloc_hit = alloc_i && lookup_domain_i == domain_t'(d) &&
-          alloc_htn_o == htn_t'(e);
+      assign alloc_hit = alloc_i && lookup_domain_i == domain_t'(d) && alloc_htn_o == htn_t'(e);
 
       always_comb begin
         entry_d = entry;
@@ -463,8 +461,8 @@ module lc_sf_table
           entry_d.peer_snoop = 1'b1;
         end
         if (finish_victim_hit && finish_info_i.victim_behind) begin
-          entry_d.back_inv_wait = 1'b0;
-          entry_d.back_inv_next = 1'b1;
+          entry_d.back_inv_wait  = 1'b0;
+          entry_d.back_inv_next  = 1'b1;
           entry_d.back_inv_probe = finish_info_i.denied;
         end
 
