@@ -282,26 +282,101 @@ paths below).
 The areas are LEF footprints. Yosys, which uses the liberty areas, reports
 94,230.8 um2 for the whole chip.
 
-The coherent design has not been synthesized to the end. ``make synth`` of
-commit ``0e510e2`` was stopped after 22 minutes, still in the coarse part of
+The coherent design has not been synthesized to the end yet. ``make synth``
+of commit ``0e510e2`` was stopped after 22 minutes, still in the coarse part of
 yosys ``synth``, where the ``check`` pass of the unflattened design alone took
 about 14 minutes. An earlier run of the same design reached ABC and sat at
 "Extracting gate netlist of module lc_bridge" for over 85 minutes before it was
 stopped. Without the coherent units, yosys needs about 3 minutes.
 
-The cause is the way the home transaction tables are updated and read.
-``lc_sf_table`` keeps the tables of the four domains (64 entries of 42 bits
-each, 10,752 bits in all) in one array and updates it in one ``always_comb``
-block that starts from a copy of the array and then writes single fields at
-variable indexes, such as ``table_d[event_i[p].domain][event_i[p].htn]``. Yosys
-turns each of these writes into a multiplexer over the whole array, so the
-nine event ports, stage 3, the dirty write start, the cancel and the two
-allocations become a long chain of whole-array multiplexers.
-``lc_home_coh`` reads one flag of the table for each of its 128 remote IDs
-(``entries[domain_q[i]][htn_q[i]].in_pipe``), and each of these reads selects a
-whole 2,688-bit domain table first. The table update must compute every entry
-from decoded hits, and the flag reads must use a vector of that flag alone,
-before the coherent design can be synthesized.
+The cause was the way the home transaction tables were updated and read.
+``lc_sf_table`` keeps the tables of the four domains (64 entries of 45 bits
+each, 11,520 bits in all) in one array. It used to update the array in one
+``always_comb`` block that started from a copy of the array and then wrote
+single fields at variable indexes, such as
+``table_d[event_i[p].domain][event_i[p].htn]``. Yosys turns each of these
+writes into a multiplexer over the whole array, so the nine event ports,
+stage 3, the dirty write start, the cancel and the two allocations became a
+long chain of whole-array multiplexers. ``lc_home_coh`` read one flag of the
+table for each of its 128 remote IDs
+(``entries[domain_q[i]][htn_q[i]].in_pipe``), and each of these reads
+selected a whole 2,880-bit domain table first.
+
+Both are now built the way yosys handles well. Each entry of the table
+decodes the ports that address it (for example, event port ``p`` hits entry
+``e`` of domain ``d`` when it is valid and its domain and HTN are ``d`` and
+``e``) and computes its own next value. The ports are applied in the order
+of the old block, so the table behaves exactly as before. Fields that are
+read at a variable domain and HTN come from ``fields_o``
+(``lc_sf_fields_t``), which holds one vector per field indexed by
+``{domain, htn}``, so the ``in_pipe`` read of a remote ID is a 256-to-1
+multiplexer of one bit.
+
+``make synth`` of commit ``bf3db6d``, which has the new table, ran on a
+machine shared with other builds (load average near 30 on 8 cores). Yosys
+finished the coarse pass of the hierarchical design (``synth -run :fine``) in
+about 45 minutes, past the point where the run of ``0e510e2`` had been
+stopped. The flattened second pass (``synth -flatten -run coarse:fine``) was
+still in its first ``opt_expr`` 80 minutes after the start, when these
+results were written. It had not reached ABC, so there are no cell counts or
+timing figures for the coherent design yet.
+
+To look for other large structures we ran plain yosys on single units, with
+``SYNTHESIS`` defined and the RAM models of ``syn/models`` read as in
+``syn/elab.ys``. The multiplexer input bits below add up the data inputs of
+every ``$mux``, ``$pmux``, ``$bmux``, ``$bwmux`` and ``$demux`` cell, each
+times its width.
+
+.. list-table:: Single units, word-level cells
+   :header-rows: 1
+
+   * - Unit
+     - Yosys passes
+     - Cells
+     - Multiplexer input bits
+   * - ``lc_home_coh`` with ``lc_sf``, old table (``5a1761c``)
+     - ``proc``, ``opt -fast``
+     - 37,698
+     - 5,183,628
+   * - ``lc_home_coh`` with ``lc_sf``
+     - ``proc``, ``opt -fast``
+     - 82,360
+     - 654,668
+   * - ``lc_sf``
+     - ``synth -run coarse``
+     - 41,704
+     - 313,818
+   * - ``lc_trk``
+     - ``synth -run coarse``
+     - 22,881
+     - 86,686
+   * - ``lc_cfg``
+     - ``proc``, ``opt -fast``
+     - 2,264
+     - 106,726
+   * - ``lc_sem``
+     - ``proc``, ``opt -fast``
+     - 2,692
+     - 56,620
+   * - ``lc_trk_dispatch``
+     - ``proc``, ``opt -fast``
+     - 1,536
+     - 25,219
+   * - ``lc_label``
+     - ``proc``, ``opt -fast``
+     - 1,280
+     - 23,788
+   * - ``lc_port_coh``
+     - ``proc``, ``opt -fast``
+     - 1,693
+     - 16,494
+
+No single multiplexer of these units has more than 12,544 input bits. The
+line searches of ``lc_sf_table`` still select a whole 2,880-bit domain table
+each (four such selects in ``lc_sf``), and ``lc_home_coh`` reads a 22-bit
+line out of ``fields_o`` through ten 256-to-1 selects. The other units show
+no multiplexer of that kind, so they were left as they are. ``lc_home`` as a
+whole was not run to the end.
 
 The earlier runs give the history of the repair. With only the parallel CRC
 in place the worst slack was -241.9 ps at 182 endpoints of the page tag store.

@@ -140,8 +140,8 @@ Synthesis with the stock OpenROAD flow on ASAP7 (`make synth`, timing of the
 synthesized netlist before placement, ideal clocks, no wire parasitics). The
 last run that finished covers the full-size design with semaphores and live
 reconfiguration, before the coherent units were joined and before the
-transmit queue enables changed. Synthesis of the coherent design does not
-finish (see the known issues).
+transmit queue enables changed. Synthesis of the coherent design has not
+finished yet (see the known issues).
 
 | Figure | Target | Measured |
 |---|---|---|
@@ -217,14 +217,12 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   crosses an evict looks the same.
 - `lc_home_coh` holds about 1,150 lines of logic in one module and should be
   split.
-- Synthesis of the coherent design does not finish. `make synth` of an
-  earlier commit with the coherent units was stopped after 22 minutes in the
-  coarse part of yosys, and an earlier run sat in ABC for over 85 minutes.
-  `lc_sf_table` updates its 10,752-bit transaction table array with field
-  writes at variable indexes, each of which yosys builds as a multiplexer
-  over the whole array, and `lc_home_coh` reads table fields through
-  whole-table selects. `doc/synthesis.rst` gives the numbers and the fix,
-  per-entry next-state logic and per-field vectors.
+- Synthesis of the coherent design has not finished yet. The transaction
+  table in `lc_sf_table` is now updated entry by entry and read through
+  per-field vectors, and a plain yosys run of `lc_home_coh` shows no
+  whole-array multiplexer any more. The `make synth` run of that design got through the coarse part
+  of yosys but had not reached ABC after 80 minutes, so there are no
+  timing figures for it (see `doc/synthesis.rst`).
 - Timing at 533 MHz was missed by 56.1 ps in the last finished synthesis
   (`make synth`) on the write enables of one transmit queue RAM, which one net
   drove into 13 macros. The enables now depend only on the rotation cycle and
