@@ -314,12 +314,13 @@ multiplexer of one bit.
 
 ``make synth`` of commit ``bf3db6d``, which has the new table, ran on a
 machine shared with other builds (load average near 30 on 8 cores). Yosys
-finished the coarse pass of the hierarchical design (``synth -run :fine``) in
-about 45 minutes, past the point where the run of ``0e510e2`` had been
-stopped. The flattened second pass (``synth -flatten -run coarse:fine``) was
-still in its first ``opt_expr`` 80 minutes after the start, when these
-results were written. It had not reached ABC, so there are no cell counts or
-timing figures for the coherent design yet.
+finished the coarse pass of the hierarchical design (``synth -run :fine``),
+past the point where the run of ``0e510e2`` had been stopped. It was then
+killed by the kernel's out-of-memory killer, in the first ``opt_expr`` of the
+flattened second pass (``synth -flatten -run coarse:fine``), after 44 minutes
+with a peak of 2.8 GB, when the machine as a whole ran out of memory. It never
+reached ABC, so there are no cell counts or timing figures for the coherent
+design yet. The run should be repeated on a machine with memory to spare.
 
 To look for other large structures we ran plain yosys on single units, with
 ``SYNTHESIS`` defined and the RAM models of ``syn/models`` read as in

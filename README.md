@@ -220,8 +220,9 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
 - Synthesis of the coherent design has not finished yet. The transaction
   table in `lc_sf_table` is now updated entry by entry and read through
   per-field vectors, and a plain yosys run of `lc_home_coh` shows no
-  whole-array multiplexer any more. The `make synth` run of that design got through the coarse part
-  of yosys but had not reached ABC after 80 minutes, so there are no
+  whole-array multiplexer any more. The `make synth` run of that design got
+  through the coarse part of yosys and was then killed by the out-of-memory
+  killer of the shared machine after 44 minutes, before ABC, so there are no
   timing figures for it (see `doc/synthesis.rst`).
 - Timing at 533 MHz was missed by 56.1 ps in the last finished synthesis
   (`make synth`) on the write enables of one transmit queue RAM, which one net
