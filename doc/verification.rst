@@ -171,6 +171,12 @@ has it. When the peer resets after such a snoop and before the line's next
 grant or the next quiet period, the first data read must return either the
 answer's version or the version that memory held at the reset.
 
+The model reads a line's initial contents from the home's memory, at the
+base that the home's tables give. A die reset clears the model's copy of
+those tables until the test writes them again, so a test must name every
+line it uses on the reset die before the reset. The model fails a line that
+is first named while its home's memory base is unwritten.
+
 Semaphores
 ~~~~~~~~~~
 

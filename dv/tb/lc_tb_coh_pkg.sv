@@ -151,6 +151,11 @@ package lc_tb_coh_pkg;
       bit [47:0] a;
       l = coh_line(domain, home, index);
       if (!entries.exists(l)) begin
+        // A die reset clears the home's tables in this model until they are written again, and
+        // a line first named in that window would take its initial data from the wrong address.
+        if (env.model.cfg[home].mem_base == '0)
+          fail($sformatf("line %06h first used while the memory base of die%0d is not written", l,
+                         home));
         a = mem_addr(home, l);
         for (int w = 0; w < 4; w++) init[128*w+:128] = env.mem_word(home, a + 48'(16 * w));
         entries[l] = new(domain, home, l, init);

@@ -840,6 +840,7 @@ package lc_tb_coh_tests_pkg;
     // Die reset in mid-traffic, with requests waiting for the first cycle after it
     task test_random_reset(int victim);
       lc_tb_coh_step first[2];
+      lc_tb_coh_entry early[2];
       int survivor;
       survivor = 1 - victim;
       coh_start(2'b01);
@@ -849,6 +850,11 @@ package lc_tb_coh_tests_pkg;
         coh_env(0).agents[victim][d].random_left = 0;
         coh_env(0).agents[survivor][d].random_left = 0;
       end
+
+      // Lines named while the tables are still in force
+      early[0] = line_of(0, 1, survivor, 9000);
+      early[1] = line_of(0, 1, victim, 9001);
+
       envs[0].mem_range_check[victim] = 1'b0;
       envs[0].rst_n[victim] = 1'b0;
       envs[0].init_seen[victim] = 1'b0;
@@ -856,8 +862,8 @@ package lc_tb_coh_tests_pkg;
       envs[0].model.die_reset(victim, cycle_now);
       envs[0].rst_n[victim] = 1'b1;
       // Accesses presented from the first cycle after the reset, under their flags
-      first[0] = issue(0, survivor, OpReadUnique, line_of(0, 1, survivor, 9000), cycle_now + 1);
-      first[1] = issue(0, victim, OpReadShared, line_of(0, 1, victim, 9001), cycle_now + 1);
+      first[0] = issue(0, survivor, OpReadUnique, early[0], cycle_now + 1);
+      first[1] = issue(0, victim, OpReadShared, early[1], cycle_now + 1);
       std_tables(2'b01, 2'(1 << victim), 1'b0);
       coh_regions(2'b01, 2'(1 << victim));
       home_enable(2'b01, 2'(1 << victim));
