@@ -58,7 +58,7 @@ Limits, errors and mode changes
    * - After a peer reset the survivor keeps copies of the reset die's lines that nobody tracks
      - High
      - Unacknowledged write-backs are resent in the new session, and the reset die snoops the survivor on every coherent access until software reports recovery
-     - ``coh_peer_reset_answer_written``, ``coh_recovery_done_crosses_snoop``, ``coh_recall_in_recovery`` pass. ``coh_reset_die0``, ``coh_reset_die1``, ``coh_home_reset_after_shared_snoop``, ``coh_home_reset_dirty_answer`` and ``coh_orphan_meets_clean_answer`` fail: a line loses its last write across the reset (known issue)
+     - ``coh_peer_reset_answer_written``, ``coh_recovery_done_crosses_snoop``, ``coh_recall_in_recovery``, ``coh_reset_die0``, ``coh_reset_die1``, ``coh_home_reset_after_shared_snoop``, ``coh_home_reset_dirty_answer`` and ``coh_orphan_meets_clean_answer``
    * - A link-down timeout frees a tracker number while its old transaction is still alive, and the old response later completes a new request
      - High
      - A timeout forces a new session on both sides, timed-out numbers stay out of use until it is established, and the home drops old-session responses

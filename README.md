@@ -54,8 +54,7 @@ die against per-page information-flow labels.
   lines before its tag changes, the recall of a coherent region's lines
   before a table switch that revokes it (`REGION_RECALL`), and both sides of
   die resets (recovery mode, answer buffers, orphaned write-backs, recovery
-  done, clearing after a peer reset). The reset cases do not all pass yet
-  (see the known issues).
+  done, clearing after a peer reset).
 - 64 hardware semaphores, 32 homed on each die, reached by single-beat AXI
   accesses to a semaphore region: try-acquire answered at a fixed latency,
   release by the owner, label checks at the home and release notifications
@@ -189,14 +188,6 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
 
 ## Known issues
 
-- A dirty answer to a snoop-invalidate leaves its keep slot once queued, so
-  a home die reset before it arrives loses it
-  (`coh_home_reset_dirty_answer`). In `coh_reset_die0` and `coh_reset_die1`
-  the survivor, at the other die's reset, reads a line it homes and gets
-  memory data where the reference model expects the last write of the reset
-  die. For `coh_reset_die1` the model is known to flag the loss of a snoop
-  answer that the reset die had not sent, which the specification allows.
-  `coh_reset_die0` fails the same way and has not been diagnosed further.
 - Coherent traffic does not survive a new session after a link-down
   timeout. Dirty snoop answers are sent again, but a snoop that the home
   sent just before the link failed is dropped with the replay buffer and
@@ -268,8 +259,7 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   Row 45 fails `coh_peer_reset_snoop_d0`, where the local read-unique never
   completes. Both rows still name `coh_peer_reset_answer_written`, which
   passes on them. Row 43 has no catching test or equivalence proof yet
-  (reason in the table). The orphan store has no rows yet, because its
-  tests do not pass.
+  (reason in the table). The orphan store has no rows yet.
 - A full `.ci/run` has not been timed since the build changes (see
   "Building and testing"). `sem_latency` still runs about eight minutes on
   the coverage build, because its sweep of 80 arrival phases in every case is
