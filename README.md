@@ -54,8 +54,7 @@ die against per-page information-flow labels.
   lines before its tag changes, the recall of a coherent region's lines
   before a table switch that revokes it (`REGION_RECALL`), and both sides of
   die resets (recovery mode, answer buffers, orphaned write-backs, recovery
-  done, clearing after a peer reset). The reset cases do not all pass yet
-  (see the known issues).
+  done, clearing after a peer reset).
 - 64 hardware semaphores, 32 homed on each die, reached by single-beat AXI
   accesses to a semaphore region: try-acquire answered at a fixed latency,
   release by the owner, label checks at the home and release notifications
@@ -189,11 +188,6 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
 
 ## Known issues
 
-- A die reset in mid coherent random traffic still corrupts memory. In
-  `coh_reset_die0` and `coh_reset_die1` a line homed on the reset die that
-  was never written ends with data of no write. The directed reset cases
-  (`coh_home_reset_after_shared_snoop`, `coh_orphan_meets_clean_answer`,
-  `coh_home_reset_dirty_answer`, `coh_peer_reset_snoop_d0`) pass.
 - Coherent traffic does not survive a new session after a link-down
   timeout, although the specification says it does. Dirty snoop answers are
   sent again, but a snoop that the home sent just before the link failed is
@@ -266,8 +260,7 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   Row 45 fails `coh_peer_reset_snoop_d0`, where the local read-unique never
   completes. Both rows still name `coh_peer_reset_answer_written`, which
   passes on them. Row 43 has no catching test or equivalence proof yet
-  (reason in the table). The orphan store has no rows yet, because its
-  tests do not pass.
+  (reason in the table). The orphan store has no rows yet.
 - A full `.ci/run` has not been timed since the build changes (see
   "Building and testing"). `sem_latency` still runs about eight minutes on
   the coverage build, because its sweep of 80 arrival phases in every case is
