@@ -24,7 +24,7 @@ export CCACHE_BASEDIR := $(CURDIR)
 endif
 
 # Top-level tests that start first, longest first
-LONG_TESTS := sem_latency apb_timing_recall coh_local_wb_vs_peer_snoop \
+LONG_TESTS := sem_latency coh_peer_reset_snoop_d0 apb_timing_recall coh_recovery_ends coh_local_wb_vs_peer_snoop \
 	coh_snoop_overtakes_response coh_snoop_meets_peer_wb coh_clean_unique_after_copy_lost \
 	coh_local_grant_vs_peer_snoop coh_peer_reset_answer_written handover_ways \
 	handover_ways_isolation coh_stale_shared_entry_miss realign_local
@@ -35,7 +35,18 @@ TEST_FLAGS := $(VERILATOR_SIM_FLAGS) --coverage-line
 COV := $(BUILD)/cov
 
 # The command CI runs
-ci: lint test coverage elab formal mutants
+# Elaboration and the proofs need few cores, so they run beside the tests,
+# and a failed test still waits for them
+ci:
+	$(MAKE) lint
+	mkdir -p $(BUILD)
+	$(MAKE) elab formal > $(BUILD)/ci_elab_formal.log 2>&1 & side=$$!; \
+	status=0; \
+	{ $(MAKE) test && $(MAKE) coverage; } || status=1; \
+	wait $$side || status=1; \
+	cat $(BUILD)/ci_elab_formal.log; \
+	test $$status -eq 0
+	$(MAKE) mutants
 
 .PHONY: ci all formal lint test test-top test-link test-sf test-coh-smoke test-home-coh test-recall elab mutants model coverage clean
 

@@ -103,7 +103,7 @@ it. Two rows are waived as equivalent, with the reason in the table, one
 row left the run because its line is gone, and six survivors stay out of the
 run until a test catches them (see the known issues).
 
-`.ci/run` runs `lint` first, then `test` and `coverage` while `elab` and
+`make ci` runs `lint` first, then `test` and `coverage` while `elab` and
 `formal` run beside them (their output is printed when they end), and
 `mutants` last, with `JOBS` set to the core count. `make test` builds the six
 benches at once and runs the three test lists side by side. The top-level
@@ -254,13 +254,10 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   Mutant 39 (`lc_port_coh`, a tie-off in the generate branch for unused
   domains) cannot act at the full size and has no equivalence proof. Both
   stay out of the CI run.
-- Mutants 43 to 45, drawn for the recall sequencer and the recovery flags,
-  are marked survived in the table and stay out of the CI run. Row 44 keeps
-  a home in recovery mode for ever, and `coh_recovery_ends` fails on it.
-  Row 45 fails `coh_peer_reset_snoop_d0`, where the local read-unique never
-  completes. Both rows still name `coh_peer_reset_answer_written`, which
-  passes on them. Row 43 has no catching test or equivalence proof yet
-  (reason in the table). The orphan store has no rows yet.
+- Mutant 43 (the recall sequencer) has no catching test or equivalence
+  proof yet (reason in the table). Mutants 49 and 50, drawn for the orphan
+  store, survive because no test sends more than a few orphaned write-backs
+  of one domain, so no place is used twice. All three stay out of the CI run.
 - A full `.ci/run` has not been timed since the build changes (see
   "Building and testing"). `sem_latency` still runs about eight minutes on
   the coverage build, because its sweep of 80 arrival phases in every case is
