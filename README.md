@@ -256,8 +256,10 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   stay out of the CI run.
 - Mutant 43 (the recall sequencer) has no catching test or equivalence
   proof yet (reason in the table). Mutants 49 and 50, drawn for the orphan
-  store, survive because no test sends more than a few orphaned write-backs
-  of one domain, so no place is used twice. All three stay out of the CI run.
+  store, survive. The store is cleared by every reset of its die, and at most
+  26 orphaned write-backs of a domain follow one reset, so its ring of 26
+  places never comes round and its held count never reaches the limit that
+  the two faults need. Neither has an equivalence proof. All three stay out of the CI run.
 - A full `.ci/run` has not been timed since the build changes (see
   "Building and testing"). `sem_latency` still runs about eight minutes on
   the coverage build, because its sweep of 80 arrival phases in every case is
