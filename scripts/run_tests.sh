@@ -30,7 +30,10 @@ grep -v -e '^#' -e '^[[:space:]]*$' "$list" | awk -v long="${LONG_TESTS:-}" '
     }
   }' >"$logdir/order.txt"
 
-# Tests run in parallel, each with its own log and exit status
+# Tests run in parallel, each with its own log and exit status. Each
+# testbench ends a hung test with its cycle watchdog, so the wall-clock limit
+# is only a backstop, and it is generous because make test runs three lists
+# side by side on the same cores
 while read -r name args; do
   echo "$name $args"
 done <"$logdir/order.txt" | xargs -P "$jobs" -L 1 bash -c '
@@ -39,7 +42,7 @@ done <"$logdir/order.txt" | xargs -P "$jobs" -L 1 bash -c '
   if [ -n "'"$coverage_dir"'" ]; then
     coverage=(+verilator+coverage+file+'"$coverage_dir"'/$name.dat)
   fi
-  timeout 1200 '"$binary"' "$@" "${coverage[@]}" +verilator+rand+reset+2 >'"$logdir"'/$name.log 2>&1
+  timeout 3600 '"$binary"' "$@" "${coverage[@]}" +verilator+rand+reset+2 >'"$logdir"'/$name.log 2>&1
   echo $? >'"$logdir"'/$name.status
 '
 
