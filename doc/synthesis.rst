@@ -320,7 +320,20 @@ killed by the kernel's out-of-memory killer, in the first ``opt_expr`` of the
 flattened second pass (``synth -flatten -run coarse:fine``), after 44 minutes
 with a peak of 2.8 GB, when the machine as a whole ran out of memory. It never
 reached ABC, so there are no cell counts or timing figures for the coherent
-design yet. The run should be repeated on a machine with memory to spare.
+design yet.
+
+A second ``make synth``, of the design with the region recall, the home
+enable and the larger keep and orphan stores joined to the new table, ran
+with less other load. Yosys got through both coarse passes, the flattening,
+the technology mapping of flops and the optimizations in about 31 minutes
+and reached the ABC pass. ABC then stayed in its first step, extracting the
+gate netlist of ``lc_bridge``, until the run was stopped after 33 more
+minutes to free the machine. Earlier designs without the coherent units
+finished ABC in about 20 minutes, so the flattened coherent design is still
+too large or too deep for ABC in one piece. Splitting the synthesis by unit,
+or finding the remaining wide logic (the per-entry line searches of
+``lc_sf_table`` still select whole domain tables), is the next step. There
+are no cell counts or timing figures for the coherent design.
 
 To look for other large structures we ran plain yosys on single units, with
 ``SYNTHESIS`` defined and the RAM models of ``syn/models`` read as in

@@ -229,10 +229,10 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
 - Synthesis of the coherent design has not finished yet. The transaction
   table in `lc_sf_table` is now updated entry by entry and read through
   per-field vectors, and a plain yosys run of `lc_home_coh` shows no
-  whole-array multiplexer any more. The `make synth` run of that design got
-  through the coarse part of yosys and was then killed by the out-of-memory
-  killer of the shared machine after 44 minutes, before ABC, so there are no
-  timing figures for it (see `doc/synthesis.rst`).
+  whole-array multiplexer any more. The last `make synth` run got through
+  every yosys pass in about 31 minutes and then sat in ABC's first step for
+  33 minutes before it was stopped, so there are no cell counts or timing
+  figures for the coherent design (see `doc/synthesis.rst`).
 - Timing at 533 MHz was missed by 56.1 ps in the last finished synthesis
   (`make synth`) on the write enables of one transmit queue RAM, which one net
   drove into 13 macros. The enables now depend only on the rotation cycle and
