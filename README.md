@@ -157,7 +157,7 @@ With the PHY model at 16 cycles each way and memory at 100 cycles.
 | Other domains' timing under one CRC error | unchanged | unchanged, cycle for cycle | `test-top` (`perf_crc_*`), `test-link` (`link_crc_penalty`) |
 | Domain 0 coherent read-shared from die 0, request accepted to response | | 211 to 230 cycles with the home on die 1, 131 to 150 with the home on die 0, 191 to 210 when die 1 holds the line dirty, over 80 arrival phases | `test-top` (`coh_perf_latency`) |
 | Coherent read-shared throughput from die 0, home on die 1, with filter evictions | 95% of k/80 lines per cycle | 88%, 86%, 88% and 85% of k/80 in domains 0 to 3, against 100% in every domain without evictions. The link carries at most 86%, 89%, 87% and 86% with this traffic | `test-top` (`coh_perf_throughput`, failing) |
-| Line and branch coverage of the RTL over the three test lists (Verilator `--coverage-line`) | 90% each | 98.0% of lines, 97.4% of branches | `coverage` after `test` |
+| Line and branch coverage of the RTL over the three test lists (Verilator `--coverage-line`) | 90% each | 98.8% of lines, 98.4% of branches | `coverage` after `test` |
 | Isolation: each domain's port trace against paired runs with other traffic | identical | identical for every domain, with and without link errors | `test-top` (`isolation_*`, `max_burst`), `test-link` (`link_isolation`) |
 
 Synthesis with the stock OpenROAD flow on ASAP7 (`make synth`, timing of the
