@@ -129,8 +129,12 @@ times below compare like with like rather than predict CI.
 The old top-level mutant builds found nothing in ccache because Verilator
 grouped the generated files into one fast and one cold file per build job. The schedule
 row counts the 87 tests that passed in that run and leaves out the failing
-ones. A full `.ci/run` with these changes has not been timed yet. From the
-parts we expect about 30 minutes on an unloaded 8-core machine.
+ones. The last full `.ci/run` on a clean clone, on an
+8-core machine with little other load, passed in 3915 s (65 minutes): about
+10 minutes of lint and builds, 18 minutes of the top-level list, and 37
+minutes of mutants (43 rows, 41 killed and 2 waived), whose Verilator runs
+take about 3 minutes of CPU each before the C++ cache helps. This is over the
+half-hour aim.
 
 `make model` checks the cross-die protocol model of one domain (two dies, one
 home, the per-domain ordered link with loss and go-back-N replay) in four
@@ -260,7 +264,6 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   26 orphaned write-backs of a domain follow one reset, so its ring of 26
   places never comes round and its held count never reaches the limit that
   the two faults need. Neither has an equivalence proof. All three stay out of the CI run.
-- A full `.ci/run` has not been timed since the build changes (see
-  "Building and testing"). `sem_latency` still runs about eight minutes on
-  the coverage build, because its sweep of 80 arrival phases in every case is
-  sequential, and it sets the floor of `make test`.
+- `.ci/run` takes about 65 minutes, over the half-hour aim, and the mutants
+  take more than half of it. `sem_latency` runs about eight minutes on the
+  coverage build, because its sweep of 80 arrival phases is sequential.
