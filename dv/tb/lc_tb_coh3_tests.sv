@@ -26,23 +26,6 @@ package lc_tb_coh3_tests_pkg;
       return test_name inside {"coh_recovery_ends", "coh_peer_reset_snoop_d0"};
     endfunction
 
-    // The survivor gives up its copies of the reset die's lines, without recovery done
-    task clean_survivor(int sys, int victim);
-      lc_tb_coh_step list[$];
-      lc_tb_coh_model m;
-      int survivor;
-      survivor = 1 - victim;
-      m = coh_env(sys).model;
-      foreach (m.entries[l]) begin
-        lc_tb_coh_entry e;
-        e = m.entries[l];
-        if (e.home != victim || e.busy[survivor]) continue;
-        if (e.state[survivor] == LC_MESI_M) list.push_back(issue(sys, survivor, OpWriteBack, e, 0, 1'b1));
-        else if (e.state[survivor] != LC_MESI_I) list.push_back(issue(sys, survivor, OpEvict, e, 0, 1'b1));
-      end
-      wait_steps(list, "survivor clean-up after the peer reset", 100000);
-    endtask
-
     // A read of the reset die's own line; returns the peer's snoops of the line
     task local_read(int d, int op, output lc_tb_coh_step s, output int snoops);
       lc_tb_coh_entry e;

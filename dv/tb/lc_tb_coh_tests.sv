@@ -218,8 +218,8 @@ package lc_tb_coh_tests_pkg;
       wait_link_up(2'(1 << sys), "die reset");
     endtask
 
-    // The survivor's recovery: clean its copies of the reset die's lines, then recovery done
-    task recover(int sys, int victim);
+    // The survivor gives up its copies of the reset die's lines, without recovery done
+    task clean_survivor(int sys, int victim);
       lc_tb_coh_step list[$];
       lc_tb_coh_model m;
       int survivor;
@@ -233,7 +233,12 @@ package lc_tb_coh_tests_pkg;
         else if (e.state[survivor] != LC_MESI_I) list.push_back(issue(sys, survivor, OpEvict, e, 0, 1'b1));
       end
       wait_steps(list, "survivor clean-up after the peer reset", 100000);
-      cfg_write(2'(1 << sys), 2'(1 << survivor), RegCohRecovery, 32'hF);
+    endtask
+
+    // The survivor's recovery: clean its copies of the reset die's lines, then recovery done
+    task recover(int sys, int victim);
+      clean_survivor(sys, victim);
+      cfg_write(2'(1 << sys), 2'(1 << (1 - victim)), RegCohRecovery, 32'hF);
     endtask
 
     function void start_random(int sys, int die, int d, int count, lc_tb_coh_entry pool[$],
