@@ -13,6 +13,11 @@ export SDC_FILE = $(SYN_DIR)constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
+# ABC stalls on the flattened design, so every module of more than
+# SYNTH_MINIMUM_KEEP_SIZE NAND2 equivalents is kept and mapped on its own
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 2000
+
 # Timing corners
 export CORNER = WC
 export CORNERS = WC BC
