@@ -34,6 +34,11 @@ rtl/lc_home_wrpath.sv
 rtl/lc_home_rsp.sv
 rtl/lc_home_recover.sv
 rtl/lc_home_orphan.sv
+rtl/lc_home_coh_snoop.sv
+rtl/lc_home_coh_wb.sv
+rtl/lc_home_coh_answer.sv
+rtl/lc_home_coh_tx.sv
+rtl/lc_home_coh_hold.sv
 rtl/lc_home_coh.sv
 rtl/lc_home_recall.sv
 rtl/lc_home.sv

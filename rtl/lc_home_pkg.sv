@@ -42,6 +42,12 @@ package lc_home_pkg;
     LC_HOME_WR_ORPHAN   = 3'd4
   } lc_home_wr_kind_e;
 
+  // Hold slots of lc_sf: peer tracker numbers first, then the local
+  // write-back slots of each domain, then the orphan places of each domain
+  localparam int unsigned LocalHoldBase = 128;
+  localparam int unsigned LocalHoldSlots = MaxDomains * LocalWriteBackSlots;
+  localparam int unsigned OrphanHoldBase = LocalHoldBase + LocalHoldSlots;
+
   // Write queue entries, byte mask above the line
   localparam int unsigned WriteEntryWidth = LineBytes + LineWidth;
 

@@ -12,7 +12,7 @@ after the start, when its label result arrives, so a denied write is sent with
 every strobe low. Finished operations wait in per-domain response queues and
 leave on the rotation channels to ``lc_trk`` and to the transmit queues.
 
-The unit is split into a top level and nine children.
+The unit is split into a top level and fourteen children.
 
 .. list-table::
    :header-rows: 1
@@ -32,7 +32,19 @@ The unit is split into a top level and nine children.
    * - ``lc_home_rsp``
      - Response queues, reservations, rotation offers
    * - ``lc_home_coh``
-     - Coherent part: ``lc_sf``, snoops, coherent writes, response hold-back
+     - Coherent part: ``lc_sf`` and its request port, peer evict queues,
+       table events
+   * - ``lc_home_coh_snoop``
+     - Snoop issue, snoop counts and room, answer decoding
+   * - ``lc_home_coh_wb``
+     - Write-back store: local write-back queues and lines, holds and
+       releases, merges of crossing write-backs, coherent write candidates
+   * - ``lc_home_coh_answer``
+     - Answer store: dirty answer lines and the merge queues
+   * - ``lc_home_coh_tx``
+     - Coherent packet queues to the peer
+   * - ``lc_home_coh_hold``
+     - Line buffer entries of coherent reads, response hold-back, retry queues
    * - ``lc_home_recover``
      - Recovery mode, stand-in misses for snoops lost with a reset peer
    * - ``lc_home_orphan``
@@ -498,7 +510,7 @@ Not built
 ---------
 
 The following parts of the coherent home are not built. Each one that a
-test can reach fires an assertion in ``lc_home_coh`` rather than being
+test can reach fires an assertion in the coherent home rather than being
 handled silently.
 
 * The error for an untracked request outside recovery (``act.untracked``) and
@@ -541,10 +553,6 @@ decided here.
 * A dirty write sends a label check like any write and ignores its result.
 * A merged write-back is written with every strobe low instead of being taken
   out of its queue, so its release and returned number use the normal path.
-* ``lc_home_coh`` is not split yet. It holds about 1,000 lines of logic,
-  above the 600 that one module should hold. The answer store with the merge
-  path, the write-back and evict queues and the packet queues are the parts
-  to move out.
 
 Checks
 ------
