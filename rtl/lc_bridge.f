@@ -1,4 +1,5 @@
 rtl/lc_pkg.sv
+rtl/lc_region_pkg.sv
 rtl/lc_cfg_pkg.sv
 rtl/lc_port_pkg.sv
 rtl/lc_home_pkg.sv
@@ -41,6 +42,7 @@ rtl/lc_home_coh_tx.sv
 rtl/lc_home_coh_hold.sv
 rtl/lc_home_coh.sv
 rtl/lc_home_recall.sv
+rtl/lc_home_pick.sv
 rtl/lc_home.sv
 rtl/lc_label.sv
 rtl/lc_sched_queue.sv

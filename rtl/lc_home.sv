@@ -183,28 +183,25 @@ module lc_home
   assign owner = tables_i.home_owner[time_i.turn];
   assign next_owner_ok = {1'b0, next_owner} < (DomainWidth + 1)'(NumDomains);
 
-  // Write arrival order, local and remote together
+  // Write arrival order. Only local writes are counted. A remote write takes
+  // the count of the local writes that arrived before it, and wins a tie,
+  // which also puts it first when both arrive in one cycle.
   order_t [NumDomains-1:0] order_q;
-  logic rx_write;
   logic local_write;
   order_t rx_order;
   order_t local_order;
 
-  assign rx_write = rx_valid_i && (rx_pkt_i.pkt.opcode inside {LC_OP_WR, LC_OP_WRITE_BACK}) &&
-      ({1'b0, rx_pkt_i.domain} < (DomainWidth + 1)'(NumDomains));
   assign local_write = req_valid_i && req_i.write && req_ready_o[req_i.domain] &&
       ({1'b0, req_i.domain} < (DomainWidth + 1)'(NumDomains));
   assign rx_order = order_q[rx_pkt_i.domain];
-  assign local_order = order_q[req_i.domain] +
-      OrderWidth'(rx_write && (rx_pkt_i.domain == req_i.domain));
+  assign local_order = order_q[req_i.domain];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       order_q <= '0;
     end else begin
       for (int d = 0; d < NumDomains; d++) begin
-        order_q[d] <= order_q[d] + OrderWidth'(rx_write && (rx_pkt_i.domain == domain_t'(d))) +
-            OrderWidth'(local_write && (req_i.domain == domain_t'(d)));
+        order_q[d] <= order_q[d] + OrderWidth'(local_write && (req_i.domain == domain_t'(d)));
       end
     end
   end
@@ -311,18 +308,6 @@ module lc_home
   logic [(1 << (TrackerWidth + 1))-1:0] coh_dropped;
   logic [NumDomains-1:0] coh_retry_valid;
   lc_home_head_t [NumDomains-1:0] coh_retry_head;
-  logic [NumDomains-1:0] read_cand_retry_q;
-
-  // Candidates, one read and one write per domain, registered every cycle
-  logic [NumDomains-1:0] read_prefer_remote_q;
-  logic [NumDomains-1:0] read_cand_valid_q;
-  logic [NumDomains-1:0] read_cand_remote_q;
-  lc_home_head_t [NumDomains-1:0] read_cand_head_q;
-  logic [NumDomains-1:0] write_cand_valid_q;
-  logic [NumDomains-1:0] write_cand_remote_q;
-  lc_home_head_t [NumDomains-1:0] write_cand_head_q;
-  logic [NumDomains-1:0][LocalSlotWidth-1:0] write_cand_slot_q;
-  lc_home_wr_kind_e [NumDomains-1:0] write_cand_kind_q;
 
   // Coherent writes that do not come from the queues: local write-backs and
   // the dirty data of open transactions
@@ -330,120 +315,58 @@ module lc_home
   lc_home_head_t [NumDomains-1:0] coh_write_head;
   lc_home_wr_kind_e [NumDomains-1:0] coh_write_kind;
 
-  // Coherent reads of pages under recall wait until the recall ends
-  // verilator lint_off UNUSEDSIGNAL
-  // Only the page of the line is compared
-  function automatic logic recall_held(input logic coh, input line_offset_t line);
-    return coh && recall_hold_valid_i &&
-        (line[LineOffsetWidth-1-:PageWidth] >= recall_hold_base_i) &&
-        (line[LineOffsetWidth-1-:PageWidth] <= recall_hold_limit_i);
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-
-  for (genvar d = 0; d < NumDomains; d++) begin : g_candidate
-    logic local_read_ok;
-    logic remote_read_ok;
-    logic read_pick_remote;
-    logic local_write_ok;
-    logic remote_write_ok;
-    logic write_pick_remote;
-    logic write_ok;
-    logic coh_write_ok;
-    logic retry_ok;
-    logic local_held;
-    logic remote_held;
-    logic retry_held;
-
-    assign local_held = recall_held(local_read_head[d].coh, local_read_head[d].line);
-    assign remote_held = recall_held(remote_read_head[d].coh, remote_read_head[d].line);
-    assign retry_held = recall_held(coh_retry_head[d].coh, coh_retry_head[d].line);
-
-    assign local_read_ok = local_read_valid[d] && read_room[d][0] &&
-        !line_busy[{1'b0, local_read_head[d].tracker[TrackerIndexWidth-1:0]}] &&
-        (!local_read_head[d].coh || coh_room[d]) && !local_held;
-    assign remote_read_ok = remote_read_valid[d] && home_enable_i && read_room[d][1] &&
-        !session_reset_i &&
-        !line_busy[{1'b1, remote_read_head[d].tracker[TrackerIndexWidth-1:0]}] &&
-        !coh_dropped[{1'b1, remote_read_head[d].tracker}] &&
-        (!remote_read_head[d].coh || coh_room[d]) && !remote_held;
-    assign read_pick_remote = remote_read_ok && (!local_read_ok || read_prefer_remote_q[d]);
-
-    // Writes leave in arrival order, so only the older head may go
-    assign local_write_ok = local_write_valid[d];
-    assign remote_write_ok = remote_write_valid[d] && !session_reset_i;
-    assign write_pick_remote = remote_write_ok && (!local_write_ok || order_before(
-        remote_write_head[d].order, local_write_head[d].order
-    ));
-    // A held peer write also holds the younger local writes behind it
-    assign write_ok = (local_write_ok || remote_write_ok) && outstanding_room[d] &&
-        (write_pick_remote ? write_room[d][1] && home_enable_i : write_room[d][0]);
-    assign coh_write_ok = coh_write_valid[d] && outstanding_room[d];
-
-    // A cancelled peer read goes first. Its AR, line buffer entry and response
-    // place are still its own.
-    assign retry_ok = coh_retry_valid[d] && coh_room[d] && !session_reset_i && !retry_held;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        read_cand_valid_q[d]  <= 1'b0;
-        write_cand_valid_q[d] <= 1'b0;
-      end else begin
-        read_cand_valid_q[d]  <= init_done_i && (local_read_ok || remote_read_ok || retry_ok);
-        write_cand_valid_q[d] <= init_done_i && (write_ok || coh_write_ok);
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      read_cand_remote_q[d] <= read_pick_remote || retry_ok;
-      read_cand_head_q[d]   <= read_pick_remote ? remote_read_head[d] : local_read_head[d];
-      read_cand_retry_q[d]  <= retry_ok;
-      if (retry_ok) read_cand_head_q[d] <= coh_retry_head[d];
-      write_cand_remote_q[d] <= write_pick_remote && !coh_write_ok;
-      write_cand_head_q[d] <= write_pick_remote ? remote_write_head[d] : local_write_head[d];
-      write_cand_slot_q[d] <= local_write_slot[d];
-      write_cand_kind_q[d]   <= (write_pick_remote && remote_write_head[d].coh) ?
-          LC_HOME_WR_PEER_WB : LC_HOME_WR_PLAIN;
-      if (coh_write_ok) begin
-        write_cand_head_q[d] <= coh_write_head[d];
-        write_cand_kind_q[d] <= coh_write_kind[d];
-      end
-    end
-  end
-
-  // Prepare the owner's operation in the cycle before it starts
-  logic read_prep_valid_d;
-  logic write_prep_valid_d;
-
-  assign read_prep_valid_d = (next_turn_cycle == TurnCycleWidth'(ReadCycle)) && next_owner_ok &&
-      read_cand_valid_q[next_owner] && !(read_cand_remote_q[next_owner] && session_reset_i);
-  assign write_prep_valid_d = (next_turn_cycle == TurnCycleWidth'(WriteCycle)) && next_owner_ok &&
-      write_cand_valid_q[next_owner] && !(write_cand_remote_q[next_owner] && session_reset_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_prep_valid_q  <= 1'b0;
-      write_prep_valid_q <= 1'b0;
-    end else begin
-      read_prep_valid_q  <= read_prep_valid_d;
-      write_prep_valid_q <= write_prep_valid_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (next_turn_cycle == TurnCycleWidth'(ReadCycle)) begin
-      read_prep_domain_q <= next_owner;
-      read_prep_remote_q <= read_cand_remote_q[next_owner];
-      read_prep_head_q   <= read_cand_head_q[next_owner];
-      read_prep_retry_q  <= read_cand_retry_q[next_owner];
-    end
-    if (next_turn_cycle == TurnCycleWidth'(WriteCycle)) begin
-      write_prep_domain_q <= next_owner;
-      write_prep_remote_q <= write_cand_remote_q[next_owner];
-      write_prep_head_q   <= write_cand_head_q[next_owner];
-      write_prep_slot_q   <= write_cand_slot_q[next_owner];
-      write_prep_kind_q   <= write_cand_kind_q[next_owner];
-    end
-  end
+  // Candidates and the prepared operation of the turn's owner
+  lc_home_pick #(
+      .Cfg           (Cfg),
+      .label_req_t   (label_req_t),
+      .WriteSlotWidth(LocalSlotWidth)
+  ) u_pick (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .init_done_i         (init_done_i),
+      .home_enable_i       (home_enable_i),
+      .session_reset_i     (session_reset_i),
+      .next_turn_cycle_i   (next_turn_cycle),
+      .next_owner_i        (next_owner),
+      .next_owner_ok_i     (next_owner_ok),
+      .local_read_valid_i  (local_read_valid),
+      .local_read_head_i   (local_read_head),
+      .local_write_valid_i (local_write_valid),
+      .local_write_head_i  (local_write_head),
+      .local_write_slot_i  (local_write_slot),
+      .remote_read_valid_i (remote_read_valid),
+      .remote_read_head_i  (remote_read_head),
+      .remote_write_valid_i(remote_write_valid),
+      .remote_write_head_i (remote_write_head),
+      .read_room_i         (read_room),
+      .write_room_i        (write_room),
+      .outstanding_room_i  (outstanding_room),
+      .line_busy_i         (line_busy),
+      .coh_room_i          (coh_room),
+      .coh_dropped_i       (coh_dropped),
+      .coh_retry_valid_i   (coh_retry_valid),
+      .coh_retry_head_i    (coh_retry_head),
+      .coh_write_valid_i   (coh_write_valid),
+      .coh_write_head_i    (coh_write_head),
+      .coh_write_kind_i    (coh_write_kind),
+      .recall_hold_valid_i (recall_hold_valid_i),
+      .recall_hold_base_i  (recall_hold_base_i),
+      .recall_hold_limit_i (recall_hold_limit_i),
+      .read_start_i        (read_start),
+      .read_prep_valid_o   (read_prep_valid_q),
+      .read_prep_domain_o  (read_prep_domain_q),
+      .read_prep_remote_o  (read_prep_remote_q),
+      .read_prep_head_o    (read_prep_head_q),
+      .read_prep_retry_o   (read_prep_retry_q),
+      .write_prep_valid_o  (write_prep_valid_q),
+      .write_prep_domain_o (write_prep_domain_q),
+      .write_prep_remote_o (write_prep_remote_q),
+      .write_prep_head_o   (write_prep_head_q),
+      .write_prep_slot_o   (write_prep_slot_q),
+      .write_prep_kind_o   (write_prep_kind_q),
+      .label_ahead_valid_o (label_ahead_valid_o),
+      .label_ahead_o       (label_ahead_o)
+  );
 
   // Start
   //
@@ -480,14 +403,6 @@ module lc_home
   assign remote_write_pop = write_start && write_prep_remote_q;
   assign local_line_read = local_write_pop;
   assign remote_line_read = remote_write_pop;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_prefer_remote_q <= '0;
-    end else if (read_start) begin
-      read_prefer_remote_q[read_prep_domain_q] <= !read_prep_remote_q;
-    end
-  end
 
   // Memory read address channel
   //
@@ -546,26 +461,6 @@ module lc_home
     end
   end
   assign label_req_valid_o = read_start || write_start;
-
-  // The check of the next cycle, if it starts, is the one being prepared now
-  always_comb begin
-    label_ahead_o = '0;
-    label_ahead_o.ownership = (next_turn_cycle != TurnCycleWidth'(WriteCycle)) &&
-        read_cand_head_q[next_owner].coh &&
-        (read_cand_head_q[next_owner].op inside {LC_COH_RD_UNIQUE, LC_COH_CLEAN_UNIQUE});
-    if (next_turn_cycle == TurnCycleWidth'(WriteCycle)) begin
-      label_ahead_o.domain = next_owner;
-      label_ahead_o.write  = 1'b1;
-      label_ahead_o.line   = write_cand_head_q[next_owner].line;
-      label_ahead_o.pid    = write_cand_head_q[next_owner].pid;
-    end else begin
-      label_ahead_o.domain = next_owner;
-      label_ahead_o.write  = 1'b0;
-      label_ahead_o.line   = read_cand_head_q[next_owner].line;
-      label_ahead_o.pid    = read_cand_head_q[next_owner].pid;
-    end
-  end
-  assign label_ahead_valid_o = read_prep_valid_d || write_prep_valid_d;
 
   // Operations waiting for their label result
   logic [LabelLatency-1:0] check_valid_q;

@@ -2,10 +2,11 @@
 //
 // Each domain has one line place per answer slot of the requester
 // (SfOrphanHolds), so every orphaned write-back sent after one reset finds
-// room. Places fill in arrival order, start in that order once the home is
-// enabled, and are freed at the B of their write. Place p of domain d sits at
-// d * SfOrphanHolds + p, which is also its offset among the orphan hold slots
-// of lc_sf.
+// room. Places fill in arrival order and start in that order once the home is
+// enabled. A place is used once per reset of this die, because orphans follow
+// only that reset, so nothing is freed at the B of a write. Place p of domain
+// d sits at d * SfOrphanHolds + p, which is also its offset among the orphan
+// hold slots of lc_sf.
 
 module lc_home_orphan
   import lc_pkg::*;
@@ -75,7 +76,6 @@ module lc_home_orphan
   place_t [NumDomains-1:0] in_q;
   place_t [NumDomains-1:0] out_q;
   logic [NumDomains-1:0][CountWidth-1:0] waiting_q;
-  logic [NumDomains-1:0][CountWidth-1:0] held_q;
   line_offset_t [Places-1:0] line_q;
   htn_t [Places-1:0] htn_q;
   logic [Places-1:0] taken_q;
@@ -88,18 +88,14 @@ module lc_home_orphan
       in_q <= '0;
       out_q <= '0;
       waiting_q <= '0;
-      held_q <= '0;
       taken_q <= '0;
     end else begin
       for (int d = 0; d < NumDomains; d++) begin
         waiting_q[d] <= waiting_q[d] + CountWidth'(arrive_i && (arrive_domain_i == domain_t'(d))) -
             CountWidth'(start_i && (read_domain_i == domain_t'(d)));
-        held_q[d] <= held_q[d] + CountWidth'(arrive_i && (arrive_domain_i == domain_t'(d))) -
-            CountWidth'(done_i && (done_domain_i == domain_t'(d)));
       end
       if (arrive_i) in_q[arrive_domain_i] <= next_place(in_q[arrive_domain_i]);
       if (start_i) out_q[read_domain_i] <= next_place(out_q[read_domain_i]);
-      if (done_i) taken_q[done_addr_i] <= 1'b0;
       if (hit_i) taken_q[hit_addr_i] <= 1'b1;
     end
   end
@@ -149,9 +145,16 @@ module lc_home_orphan
 
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET
+  // Places used since reset
+  logic [Places-1:0] used_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) used_q <= '0;
+    else if (arrive_i) used_q[arrive_addr_o] <= 1'b1;
+  end
+
   a_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      arrive_i |-> held_q[arrive_domain_i] != CountWidth'(SfOrphanHolds))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arrive_i |-> !used_q[arrive_addr_o])
   else $error("lc_home_orphan: more orphaned write-backs of a domain than line places");
 
   a_start_waiting :

@@ -118,9 +118,8 @@ module lc_home_recall
   always_ff @(posedge clk_i) begin
     if (scan_a_valid) begin
       for (int r = 0; r < NumRegions; r++) begin
-        hit_q[r] <= tables_i.region[r].valid &&
-            ({word_q, scan_a_page} >= tables_i.region[r].base_page) &&
-            ({word_q, scan_a_page} <= tables_i.region[r].limit_page);
+        hit_q[r] <= tables_i.region[r].valid && lc_region_pkg::page_in_range(
+            {word_q, scan_a_page}, tables_i.region[r].base_page, tables_i.region[r].limit_page);
       end
       changed_q <= old_q[TagWidth*scan_a_page+:TagWidth] != new_q[TagWidth*scan_a_page+:TagWidth];
       scan_b_page_q <= scan_a_page;

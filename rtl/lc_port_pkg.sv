@@ -206,8 +206,8 @@ package lc_port_pkg;
         tables.window_base[AddrWidth-1:WindowOffsetWidth];
     result.partition_ok = partition_valid(tables, pid, partitions);
     for (int r = 0; r < MaxRegions; r++) begin
-      result.hit[r] = tables.region[r].valid && page >= tables.region[r].base_page &&
-          page <= tables.region[r].limit_page;
+      result.hit[r] = tables.region[r].valid && lc_region_pkg::page_in_range(
+          page, tables.region[r].base_page, tables.region[r].limit_page);
       result.noncoherent[r] = tables.region[r].cls == LC_CLASS_NONCOH;
       result.coherent[r] = tables.region[r].cls == LC_CLASS_COHERENT;
       result.semaphore[r] = tables.region[r].cls == LC_CLASS_SEM;

@@ -12,7 +12,7 @@ after the start, when its label result arrives, so a denied write is sent with
 every strobe low. Finished operations wait in per-domain response queues and
 leave on the rotation channels to ``lc_trk`` and to the transmit queues.
 
-The unit is split into a top level and fourteen children.
+The unit is split into a top level and fifteen children.
 
 .. list-table::
    :header-rows: 1
@@ -20,7 +20,11 @@ The unit is split into a top level and fourteen children.
    * - Module
      - Contents
    * - ``lc_home``
-     - Calendar, candidates, start, AR, label check pipe, write arrival order
+     - Calendar, start, AR, label check pipe, write arrival order, transmit
+       arbitration
+   * - ``lc_home_pick``
+     - Read and write candidates, recall hold, prepared operation, announced
+       label check
    * - ``lc_home_local``
      - Local read and write queues, local write line RAM
    * - ``lc_home_remote``
@@ -77,10 +81,16 @@ write head is the write-back head when that list is not empty, and a pop
 names the tracker number, so it takes the right list even when the head
 changed since the candidate was chosen.
 
-Every write gets an arrival number of its domain (9 bits) when it arrives, a
-remote one on delivery and a local one on transfer. A remote and a local write
-of one domain in the same cycle are numbered remote first. Writes leave in
-this order, so of the two write heads the older one goes first.
+Writes of a domain leave in arrival order, so of the two write heads the
+older one goes first. We count only the local writes of each domain (9 bits).
+A local write takes the count on transfer, and a remote write takes it on
+delivery, that is, the number of local writes that arrived before it. The
+remote head goes first when its number is lower than or equal to the local
+head's. For example, with local writes L0 and L1 and a remote write R
+delivered between them, L0 gets 0, R gets 1 and L1 gets 1, so L0, R and L1
+leave in that order. A remote and a local write of one domain in the same
+cycle get the same number, and the remote one goes first. Remote writes are
+not counted because only a remote head and a local head are ever compared.
 
 Home turn pipeline
 ------------------
@@ -353,6 +363,57 @@ answers miss, and the port hands the write-back over before the answer. The
 miss takes the line, the grant carries it, the dirty write puts it in memory,
 and the write-back then leaves memory unchanged and frees its line slot.
 
+Units of the coherent home
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``lc_home_coh`` keeps ``lc_sf``, the mux of its request port, the peer evict
+queues and the table events, and passes everything else to five children.
+They hold no copy of the filter and read its table only through
+``entry_o`` and ``fields_o``. The contracts below are what each side relies
+on, and every path named here is combinational unless a cycle is given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Unit
+     - Contract
+   * - ``lc_home_coh_snoop``
+     - Takes the stage 3 action and drives ``home_snp_o`` in the same cycle.
+       Forms the peer snoop or back-invalidation of each domain for the
+       packet queues and counts every snoop from that cycle to its answer.
+       ``room_o`` and ``drain_room_o`` come from these counts in flops. Decodes
+       the local answer in the cycle the port delivers it and the peer answer
+       in the cycle the link does, and a stand-in miss from
+       ``lc_home_recover`` in a cycle without a link answer.
+   * - ``lc_home_coh_wb``
+     - Holds every write-back from arrival or hand-over to its B. Looks up
+       the misses among the holds in the cycle of the answer
+       (``local_merge_o``, ``peer_merge_o``, ``orphan_take_o``) and gives the
+       held line one cycle later. Offers the coherent write of each domain
+       from registered state and gives its line in the cycle after the
+       write offer. Returns the table entry of a finished write in the cycle
+       of its B, and the tracker numbers to return unless they belong to a
+       reset peer.
+   * - ``lc_home_coh_answer``
+     - Writes a dirty answer in the cycle it arrives, and a merged line when
+       no dirty answer of the same source arrives. Each merge queue holds
+       four lines and ``a_local_merge_room`` and ``a_peer_merge_room`` report
+       an overflow. Reads for a response and for a dirty write are answered
+       in the next cycle, from the copy of the source that wrote last.
+   * - ``lc_home_coh_tx``
+     - Offers each domain's answers written, then snoops, then returned
+       numbers, and pops one packet on ``tx_pop_i``. A peer reset empties the
+       snoop and number queues in its cycle and drops the answers written one
+       per cycle, each reported on ``written_sent_o`` as if sent.
+   * - ``lc_home_coh_hold``
+     - Owns the line buffer state of coherent reads by ARID. Pushes a
+       finished read in the cycle of its last beat when no snoop of its
+       transaction is outstanding, and otherwise one held read per cycle in a
+       cycle with no push from the line buffer. Keeps cancelled peer reads in
+       a retry queue of eight per domain and reports the done events of
+       delivered, granted and dropped reads.
+
 Page tag recall
 ---------------
 
@@ -388,7 +449,7 @@ nothing new: the recall's snoops, answers, merges with crossing write-backs
 and dirty writes go the way of a back-invalidation's. ``recall_open_o`` is a
 registered OR of every valid table entry of kind recall.
 
-The hold is applied where ``lc_home`` picks its read candidates. A coherent
+The hold is applied where ``lc_home_pick`` chooses the read candidates. A coherent
 head whose line lies in the held word is not eligible, whether it is the
 local head, the remote head or a cancelled read waiting for its retry, and
 the other head of the domain can go instead. A held head only waits, so its
@@ -462,16 +523,17 @@ whatever the filter shows.
 An ``ORPHAN_WB`` is placed in one of 26 line places of its domain
 (``SfOrphanHolds``, one per keep slot of the requester), in arrival order,
 and held in ``lc_sf`` on the orphan hold slot of that place
-(144 + 26d + place). The places of a domain form a ring, so the place number
-wraps from 25 to 0. Its tracker field is not used. Each orphan is started in
-turn cycle 1 as a write-back of source orphan, after the domain's dirty
-writes and before its local write-backs, and freed at its B. The packet
-carries no partition ID, so the write ignores its label result like a dirty
-write. A peer answer
-that finds an orphan held on its line takes the orphan's data, as a merge of
-a miss, when the answer is clean or a miss. A dirty answer is newer, so the
-orphan is then written with every strobe low, as is an orphan that was
-taken. Nothing is sent back for an orphan.
+(144 + 26d + place). A place is used once per reset of this die, because
+orphans follow only that reset and at most ``SfOrphanHolds`` of a domain do,
+and the assertion ``a_room`` reports an orphan that finds its place used. Its
+tracker field is not used. Each orphan is started in turn cycle 1 as a
+write-back of source orphan, after the domain's dirty writes and before its
+local write-backs, and its hold is released at its B. The packet carries no
+partition ID, so the write ignores its label result like a dirty write. A
+peer answer that finds an orphan held on its line takes the orphan's data, as
+a merge of a miss, when the answer is clean or a miss. A dirty answer is
+newer, so the orphan is then written with every strobe low, as is an orphan
+that was taken. Nothing is sent back for an orphan.
 
 Initialization
 --------------
@@ -574,4 +636,6 @@ entries with that snoop outstanding, no filter write and no snoop other than a
 probe in a denied operation, one coherent read per line buffer entry, one
 filter request per cycle, delivery pulses only for open local reads, local
 write-backs only on free slots, each held write-back taken by at most one
-miss, and cancels only of peer reads, within the retry queue.
+miss, cancels only of peer reads, within the retry queue, and orphans only
+on places not used since reset. The candidate pick asserts that a coherent
+write candidate is of a coherent kind and that a retried read is coherent.

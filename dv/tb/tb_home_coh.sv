@@ -193,6 +193,7 @@ module tb_home_coh;
   } mem_b_t;
   mem_b_t bs[$];
   line_offset_t written[$];
+  line_data_t written_data[line_offset_t][$];
 
   function automatic line_data_t memory_read(input line_offset_t line);
     return memory.exists(line) ? memory[line] : memory_line(line);
@@ -217,6 +218,7 @@ module tb_home_coh;
         if (wlast) begin
           memory[awvalid?awaddr[27:6] : write_line] = write_data;
           written.push_back(awvalid ? awaddr[27:6] : write_line);
+          written_data[awvalid?awaddr[27:6] : write_line].push_back(write_data);
         end
       end
       if (bs.size() != 0 && bs[0].due <= cycle) begin
@@ -457,6 +459,50 @@ module tb_home_coh;
     end
   endtask
 
+  // Plain full-line writes, local through the request port and remote from the peer
+  function automatic lc_home_req_t local_write(input domain_t domain, input tracker_t tracker,
+                                               input line_offset_t line, input line_data_t data);
+    lc_home_req_t write;
+    write = '0;
+    write.domain = domain;
+    write.tracker = tracker;
+    write.write = 1'b1;
+    write.line = line;
+    write.mask = '1;
+    write.data = data;
+    return write;
+  endfunction
+
+  function automatic lc_rx_pkt_t peer_write(input domain_t domain, input tracker_t tracker,
+                                            input line_offset_t line, input line_data_t data);
+    lc_req_body_t body;
+    lc_rx_pkt_t   write;
+    body = '0;
+    body.line = line;
+    write = '0;
+    write.domain = domain;
+    write.pkt.opcode = LC_OP_WR;
+    write.pkt.tracker = tracker;
+    write.pkt.body = body;
+    write.data = data;
+    return write;
+  endfunction
+
+  // A local write is taken in a rotation cycle of its domain, and a peer write
+  // in any cycle, so both can arrive together
+  task automatic send_writes(input logic send_local, input lc_home_req_t local_req,
+                             input logic send_remote, input lc_rx_pkt_t remote_pkt);
+    @(negedge clk);
+    while (!(now.turn_cycle == local_req.domain && req_ready[local_req.domain])) @(negedge clk);
+    req_valid = send_local;
+    req = local_req;
+    rx_valid = send_remote;
+    rx_pkt = remote_pkt;
+    @(negedge clk);
+    req_valid = 1'b0;
+    rx_valid  = 1'b0;
+  endtask
+
   task automatic expect_done(input string step, input domain_t domain, input lc_returned_t first,
                              input lc_returned_t second);
     lc_tx_pkt_t got;
@@ -610,6 +656,7 @@ module tb_home_coh;
   localparam line_offset_t LineS = 22'h103bb;
   localparam line_offset_t LineT = 22'h103cc;
   localparam line_offset_t LineU = 22'h103dd;
+  localparam line_offset_t LineW = 22'h20456;
   localparam line_data_t DataT = {16{32'h5a5a_0006}};
   localparam line_data_t DataU = {16{32'h5a5a_0007}};
   localparam line_data_t DataV = {16{32'h5a5a_0001}};
@@ -944,6 +991,49 @@ module tb_home_coh;
     send_local(2'd0, 7'd18, LC_COH_RD_UNIQUE, LineS);
     expect_local("line after the peer reset", 7'd18, LC_RESP_OKAY, LC_MESI_E, DataV);
     expect_quiet("line after the peer reset");
+
+    // Writes of one domain to one line reach memory in arrival order, local
+    // and remote mixed, and a remote write wins over a local write that
+    // arrives in the same cycle. The writes queue up behind the first, so
+    // the write pick compares a local and a remote head each time.
+    begin
+      line_data_t expected[$];
+      int unsigned limit;
+      send_writes(1'b1, local_write(2'd2, 7'd60, LineW, DataV), 1'b0, '0);
+      send_writes(1'b0, local_write(2'd2, 7'd0, LineW, '0), 1'b1,
+                  peer_write(2'd2, 7'd40, LineW, DataW));
+      send_writes(1'b1, local_write(2'd2, 7'd61, LineW, DataX), 1'b0, '0);
+      send_writes(1'b1, local_write(2'd2, 7'd62, LineW, DataY), 1'b1,
+                  peer_write(2'd2, 7'd41, LineW, DataZ));
+      send_writes(1'b0, local_write(2'd2, 7'd0, LineW, '0), 1'b1,
+                  peer_write(2'd2, 7'd42, LineW, DataT));
+      send_writes(1'b1, local_write(2'd2, 7'd63, LineW, DataU), 1'b0, '0);
+      expected = '{DataV, DataW, DataX, DataZ, DataY, DataT, DataU};
+      limit = 2000;
+      while (written.size() < expected.size() && limit != 0) begin
+        @(negedge clk);
+        limit--;
+      end
+      if (!written_data.exists(LineW) || written_data[LineW].size() != expected.size()) begin
+        fail("write order: writes missing");
+      end else begin
+        for (int i = 0; i < expected.size(); i++) begin
+          if (written_data[LineW][i] != expected[i]) begin
+            fail($sformatf("write order: write %0d out of arrival order", i));
+          end
+        end
+      end
+      repeat (200) @(negedge clk);
+      if (local_rsps.size() != 4) fail("write order: local responses missing");
+      if (tx_pkts.size() != 3) fail("write order: peer responses missing");
+      foreach (tx_pkts[i]) begin
+        if (tx_pkts[i].pkt.opcode != LC_OP_WR_RSP) fail("write order: peer response kind");
+      end
+      local_rsps.delete();
+      tx_pkts.delete();
+      written.delete();
+      expect_quiet("write order");
+    end
 
     if (errors == 0) $display("TEST PASSED home_coh");
     $finish;
