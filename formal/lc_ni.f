@@ -1,4 +1,5 @@
 rtl/lc_pkg.sv
+rtl/ram/lc_ram_pkg.sv
 rtl/ram/lc_ram_1rw.sv
 rtl/ram/lc_ram_1r1w.sv
 rtl/lc_sched_queue.sv

@@ -15,7 +15,7 @@ synth:
 
 # Mapped RAM wrappers against the behavioral ones
 SYN_EQUIV = $(SYN_BUILD)/equiv
-SYN_EQUIV_SOURCES = rtl/ram/lc_ram_1rw.sv rtl/ram/lc_ram_1r1w.sv \
+SYN_EQUIV_SOURCES = rtl/ram/lc_ram_pkg.sv rtl/ram/lc_ram_1rw.sv rtl/ram/lc_ram_1r1w.sv \
 	$(wildcard syn/models/*.sv) $(wildcard syn/tb/*.sv)
 
 $(SYN_EQUIV)/%_mapped.sv: rtl/ram/%.sv

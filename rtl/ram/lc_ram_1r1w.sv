@@ -1,12 +1,14 @@
 // Two-port RAM wrapper, one read port and one write port
 //
 // Simulation uses the behavioral array. Synthesis keeps arrays of up to
-// FlopMaxBits as flops and tiles larger ones with the 1R1W fakeregfile macro
-// whose grid has the smallest footprint, placement halo included. Read data
+// RamFlopMaxBits as flops and tiles larger ones with the 1R1W fakeregfile
+// macro that lc_ram_pkg picks, the grid with the smallest footprint. Read data
 // is defined only in the cycle after a read, as on the macros, and users
 // capture it there.
 
-module lc_ram_1r1w #(
+module lc_ram_1r1w
+  import lc_ram_pkg::*;
+#(
     parameter int unsigned Depth = 128,
     parameter int unsigned Width = 512,
     localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
@@ -20,58 +22,12 @@ module lc_ram_1r1w #(
     output logic [    Width-1:0] rdata_o
 );
 
-  localparam int unsigned FlopMaxBits = 4096;
-  localparam int unsigned NumMacros = 3;
-
-  typedef struct packed {
-    int unsigned depth;
-    int unsigned width;
-    int unsigned footprint;
-  } macro_t;
-
-  // Macro selection runs at elaboration only, so its lines never count as run
-  // verilator coverage_off
-  // Candidate macros, footprint in 0.01 um2 with a 2 um halo on every side
-  function automatic macro_t macro_shape(int unsigned index);
-    case (index)
-      0: return '{depth: 32, width: 46, footprint: 20966};
-      1: return '{depth: 64, width: 64, footprint: 39552};
-      default: return '{depth: 128, width: 64, footprint: 46474};
-    endcase
-  endfunction
-
-  function automatic int unsigned ceil_div(int unsigned numerator, int unsigned denominator);
-    return (numerator + denominator - 1) / denominator;
-  endfunction
-
-  // Smallest total footprint wins, ties go to the fewer tiles
-  function automatic int unsigned pick_macro();
-    longint unsigned best_cost = 0;
-    longint unsigned best_tiles = 0;
-    int unsigned best = 0;
-    for (int unsigned m = 0; m < NumMacros; m++) begin
-      macro_t shape;
-      longint unsigned tiles;
-      longint unsigned cost;
-      shape = macro_shape(m);
-      tiles = longint'(ceil_div(Depth, shape.depth)) * ceil_div(Width, shape.width);
-      cost  = tiles * shape.footprint;
-      if (m == 0 || cost < best_cost || (cost == best_cost && tiles < best_tiles)) begin
-        best_cost  = cost;
-        best_tiles = tiles;
-        best       = m;
-      end
-    end
-    return best;
-  endfunction
-  // verilator coverage_on
-
 `ifdef SYNTHESIS
   localparam bit Synthesis = 1'b1;
 `else
   localparam bit Synthesis = 1'b0;
 `endif
-  localparam bit UseMacros = Synthesis && (Depth * Width > FlopMaxBits);
+  localparam bit UseMacros = Synthesis && (Depth * Width > RamFlopMaxBits);
 
   // Output after a cycle without a read. With LC_RAM_POISON defined the
   // model returns a fixed byte pattern instead of X, which is easier to spot
@@ -92,13 +48,13 @@ module lc_ram_1r1w #(
       else rdata_o <= StaleWord;
     end
   end else begin : g_macros
-    localparam int unsigned Macro = pick_macro();
-    localparam macro_t Shape = macro_shape(Macro);
+    localparam int unsigned Macro = ram_pick_macro(1'b1, Depth, Width);
+    localparam lc_ram_macro_t Shape = ram_macro_shape(1'b1, Macro);
     localparam int unsigned TileDepth = Shape.depth;
     localparam int unsigned TileWidth = Shape.width;
     localparam int unsigned TileAddrWidth = $clog2(TileDepth);
-    localparam int unsigned Rows = ceil_div(Depth, TileDepth);
-    localparam int unsigned Cols = ceil_div(Width, TileWidth);
+    localparam int unsigned Rows = ram_ceil_div(Depth, TileDepth);
+    localparam int unsigned Cols = ram_ceil_div(Width, TileWidth);
     localparam int unsigned RowWidth = (Rows > 1) ? AddrWidth - TileAddrWidth : 1;
     localparam int unsigned PaddedWidth = Cols * TileWidth;
 

@@ -7,9 +7,9 @@ module tb_ram_equiv;
   localparam int unsigned SingleDepth[NumSingle] = '{8192, 256, 160, 300, 1000, 96, 64};
   localparam int unsigned SingleWidth[NumSingle] = '{64, 32, 128, 50, 9, 70, 32};
 
-  localparam int unsigned NumDual = 10;
-  localparam int unsigned DualDepth[NumDual] = '{128, 128, 16, 256, 65, 32, 200, 100, 40, 16};
-  localparam int unsigned DualWidth[NumDual] = '{512, 576, 576, 128, 594, 596, 70, 100, 46, 64};
+  localparam int unsigned NumDual = 11;
+  localparam int unsigned DualDepth[NumDual] = '{128, 128, 16, 256, 256, 65, 32, 200, 100, 40, 16};
+  localparam int unsigned DualWidth[NumDual] = '{512, 576, 576, 128, 56, 594, 596, 70, 100, 46, 64};
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
