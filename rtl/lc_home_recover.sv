@@ -122,12 +122,12 @@ module lc_home_recover
     end
   end
 
-  lc_sf_first #(
+  lc_trk_pick #(
       .Width(SfEntries)
   ) u_pick (
-      .bits_i (lost_q[pick_domain]),
-      .found_o(pick_found),
-      .index_o(pick_htn)
+      .request_i(lost_q[pick_domain]),
+      .valid_o  (pick_found),
+      .index_o  (pick_htn)
   );
 
   // The picked answer waits in a register for a free cycle

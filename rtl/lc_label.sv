@@ -489,20 +489,20 @@ module lc_label
 
   // Each copy read takes one stale entry of the lower half on the page side
   // and one of the upper half on the requester side
-  lc_sf_first #(
+  lc_trk_pick #(
       .Width(HalfEntries)
   ) u_low_pick (
-      .bits_i (stale_q[HalfEntries-1:0]),
-      .found_o(low_found),
-      .index_o(low_index)
+      .request_i(stale_q[HalfEntries-1:0]),
+      .valid_o  (low_found),
+      .index_o  (low_index)
   );
 
-  lc_sf_first #(
+  lc_trk_pick #(
       .Width(HalfEntries)
   ) u_high_pick (
-      .bits_i (stale_q[LabelEntries-1:HalfEntries]),
-      .found_o(high_found),
-      .index_o(high_index)
+      .request_i(stale_q[LabelEntries-1:HalfEntries]),
+      .valid_o  (high_found),
+      .index_o  (high_index)
   );
 
   // The pair read is registered before it is written, which keeps the macro
