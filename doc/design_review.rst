@@ -143,3 +143,7 @@ Second review of the plan
      - High
      - Write-backs and answers not yet sent are kept and resent in a new session. A dirty answer already sent and not yet acknowledged is not kept, because ``lc_trk`` does not see the link acknowledgements
      - ``coh_session_timeout_dirty_answer``. It fails on that answer (known issue)
+   * - A packed filter word loses an entry written between its read and its write-back. A peer read allocates a way in one set, a write-back of a neighbouring set in the same word and way follows one cycle behind, and its word, read before the allocation, writes the new line back as empty, so the home stops snooping a die that holds it
+     - High
+     - A word holds neighbouring sets of one way, so it carries one domain's entries only. Each operation reads the word in stage 0 and merges every filter write made before its own write-back, and a denied, cancelled or dropped operation writes nothing
+     - ``sf_packed_words`` in the snoop filter testbench, with operations on sets of one word one, two and three cycles apart, denials and a cancel, against the reference model. The unit also asserts that a word write leaves the word's other entries as written

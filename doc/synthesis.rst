@@ -92,8 +92,9 @@ RAM mapping
 The wrappers ``lc_ram_1rw`` and ``lc_ram_1r1w`` keep their behavioral array
 for simulation. With ``SYNTHESIS`` defined, an array of up to 4,096 bits stays
 in flops and a larger one is tiled with macros. A one-port RAM uses a
-fakeram, and a 1R1W RAM uses a fakeregfile. Among the macros of that kind the
-wrapper takes the one whose grid of ceil(Depth/d) x ceil(Width/w) tiles has
+fakeram, and a 1R1W RAM uses a fakeregfile. Both wrappers take their macro
+lists and the choice function from ``lc_ram_pkg``. Among the macros of that
+kind the choice takes the one whose grid of ceil(Depth/d) x ceil(Width/w) tiles has
 the smallest footprint, counting the 2 um halo on every side, so a better fit
 beats a bigger macro. For example, each 2,048 x 64 bank of the page tag store
 fits 8 fakeram_256x64 (7,625 um2 with halos) better than 2 fakeram7_2048x39
@@ -232,7 +233,7 @@ liberty files, but simulation must use ``syn/models``.
 ``make ram-equiv`` compiles each wrapper twice, as written and preprocessed
 with ``SYNTHESIS`` (renamed ``*_mapped``), and drives both with the same
 random traffic next to a reference array in the testbench. It covers the
-design's sizes and some odd shapes (300 x 50, 1000 x 9, 96 x 70, 200 x 70,
+design's sizes (the snoop filter's 256 x 56 among them) and some odd shapes (300 x 50, 1000 x 9, 96 x 70, 200 x 70,
 100 x 100, 40 x 46), plus a flop-sized array of each kind. Each configuration
 first writes every word, then runs 20,000 random cycles, and about one 1R1W
 read in eight hits the word written in the same cycle. In the cycle after

@@ -2,14 +2,18 @@ rtl/lc_pkg.sv
 rtl/lc_cfg_pkg.sv
 rtl/lc_port_pkg.sv
 rtl/lc_home_pkg.sv
+rtl/ram/lc_ram_pkg.sv
 rtl/ram/lc_ram_1rw.sv
 rtl/ram/lc_ram_1r1w.sv
 rtl/lc_sf_pkg.sv
-rtl/lc_sf_first.sv
 rtl/lc_sf_decide.sv
+rtl/lc_sf_start.sv
+rtl/lc_sf_act.sv
+rtl/lc_sf_hold.sv
 rtl/lc_sf_table.sv
 rtl/lc_sf_filter.sv
 rtl/lc_sf_sweep.sv
+rtl/lc_sf_issue.sv
 rtl/lc_sf_drain.sv
 rtl/lc_sf.sv
 rtl/lc_port_classify.sv

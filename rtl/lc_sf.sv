@@ -103,11 +103,6 @@ module lc_sf
   localparam int unsigned FilterTagWidth = LineOffsetWidth - SetWidth;
   localparam int unsigned WayWidth = $clog2(Ways);
 
-  localparam int unsigned ReadCycle = 0;
-  localparam int unsigned WriteCycle = 1;
-  localparam int unsigned NoMemoryCycle = 2;
-  localparam int unsigned ConfigCycle = 3;
-
   typedef logic [SetWidth-1:0] set_t;
   typedef logic [FilterTagWidth-1:0] tag_t;
   typedef logic [WayWidth-1:0] way_t;
@@ -120,50 +115,28 @@ module lc_sf
 
   // Operation in stage 1
   typedef struct packed {
-    logic                  valid;
-    logic                  sweep;
-    logic                  init;
-    logic                  kill;
-    domain_t               domain;
-    lc_sf_op_e             op;
-    lc_sf_src_e            source;
-    line_offset_t          line;
-    htn_t                  htn;
-    logic [AxiIdWidth-1:0] id;
-    logic                  recovery;
-    way_mask_t             own;
-    way_mask_t             alloc;
-    way_mask_t             sweep_mask;
-    logic                  drain;
-    logic                  region;
+    lc_sf_operation_t operation;
+    way_mask_t        own;
+    way_mask_t        alloc;
+    way_mask_t        sweep_mask;
+    logic             region;
   } stage1_t;
 
   // Operation in stages 2 and 3
   typedef struct packed {
-    logic                  valid;
-    logic                  sweep;
-    logic                  init;
-    logic                  kill;
-    domain_t               domain;
-    lc_sf_op_e             op;
-    lc_sf_src_e            source;
-    line_offset_t          line;
-    htn_t                  htn;
-    logic [AxiIdWidth-1:0] id;
-    logic                  recovery;
-    lc_sf_decision_t       decision;
-    lc_sf_state_e          state;
-    set_t                  set;
-    way_mask_t             mask;
-    filter_entry_t         value;
-    logic                  victim;
-    logic                  victim_behind;
-    line_offset_t          victim_line;
-    htn_t                  victim_htn;
-    logic                  buffer;
-    logic                  drain;
-    logic                  drain_last;
-    way_mask_t             drain_ways;
+    lc_sf_operation_t operation;
+    lc_sf_decision_t  decision;
+    lc_sf_state_e     state;
+    set_t             set;
+    way_mask_t        mask;
+    filter_entry_t    value;
+    logic             victim;
+    logic             victim_behind;
+    line_offset_t     victim_line;
+    htn_t             victim_htn;
+    logic             buffer;
+    logic             drain_last;
+    way_mask_t        drain_ways;
   } stage_t;
 
   typedef struct packed {
@@ -173,61 +146,18 @@ module lc_sf
     filter_entry_t value;
   } filter_write_t;
 
-  function automatic logic is_read(input lc_sf_op_e op);
-    return op inside {LC_SF_OP_READ_SHARED, LC_SF_OP_READ_UNIQUE, LC_SF_OP_CLEAN_UNIQUE};
-  endfunction
-
-  function automatic logic reads_filter(input lc_sf_op_e op, input lc_sf_src_e source);
-    return is_read(op) || op inside {LC_SF_OP_EVICT, LC_SF_OP_RECALL} ||
-        (op == LC_SF_OP_WRITE_BACK && source == LC_SF_SRC_PEER);
-  endfunction
-
-  function automatic lc_sf_kind_e kind_of(input lc_sf_op_e op, input lc_sf_src_e source);
-    if (is_read(op)) begin
-      return (source == LC_SF_SRC_PEER) ? LC_SF_KIND_PEER_READ : LC_SF_KIND_LOCAL_READ;
-    end
-    unique case (op)
-      LC_SF_OP_EVICT: return LC_SF_KIND_EVICT;
-      LC_SF_OP_RECALL: return LC_SF_KIND_RECALL;
-      default: return LC_SF_KIND_WRITE_BACK;
-    endcase
-  endfunction
-
-  function automatic logic [TurnCycleWidth-1:0] turn_cycle_of(input lc_sf_op_e op);
-    if (is_read(op)) return TurnCycleWidth'(ReadCycle);
-    if (op inside {LC_SF_OP_EVICT, LC_SF_OP_RECALL}) return TurnCycleWidth'(NoMemoryCycle);
-    return TurnCycleWidth'(WriteCycle);
-  endfunction
-
   // verilator lint_off UNUSEDSIGNAL
   // Only the turn, the turn cycle and two tables are read
   logic unused_inputs;
   assign unused_inputs = ^{time_i, tables_i};
   // verilator lint_on UNUSEDSIGNAL
 
-  // Ways of each domain, and those of them that may take a new line
-  way_mask_t [Domains-1:0] own;
-  way_mask_t [Domains-1:0] alloc_ways;
-  way_mask_t [Domains-1:0] draining;
-
-  always_comb begin
-    for (int d = 0; d < Domains; d++) begin
-      for (int w = 0; w < Ways; w++) begin
-        own[d][w] = tables_i.sf_way_owner[w] == domain_t'(d);
-      end
-      draining[d]   = own[d] & tables_i.sf_way_drain[Ways-1:0];
-      alloc_ways[d] = own[d] & ~tables_i.sf_way_drain[Ways-1:0];
-    end
-  end
-
-  // Sweeps
+  // Stage 1 issue, sweeps and walks
   logic init_done;
-  logic init_op;
-  logic sweep_op;
   logic s1_masked;
   logic [Domains-1:0] sweep_kill;
   logic [Domains-1:0] sweep_busy;
-  set_t sweep_set;
+  way_mask_t [Domains-1:0] own;
 
   stage1_t s1_q;
   set_t s1_set;
@@ -236,196 +166,104 @@ module lc_sf
   stage_t s3_q;
   filter_write_t write_now;
 
-  assign s1_set = s1_q.line[SetWidth-1:0];
-  assign s1_tag = s1_q.line[LineOffsetWidth-1:SetWidth];
+  assign s1_set = s1_q.operation.line[SetWidth-1:0];
+  assign s1_tag = s1_q.operation.line[LineOffsetWidth-1:SetWidth];
 
   // Stage 0: legality, lookup, allocation
-  logic req_turn_ok;
   logic req_legal;
   logic req_dirty;
-  logic req_release;
-  logic req_peer;
-  logic req_line_busy;
-  logic req_sweep_refused;
-  logic [1:0] req_needed;
-  logic [1:0] free_count;
+  logic req_read;
   logic lookup_entry_hit;
   logic lookup_hold_hit;
+  logic [1:0] free_count;
   logic alloc;
   htn_t alloc_htn;
   entry_t alloc_entry;
-  logic s1_peer_read;
-  logic req_started;
-  logic req_read;
-  logic req_cycle_ok;
-
-  assign req_cycle_ok = time_i.turn_cycle == turn_cycle_of(req_i.op);
-  assign req_turn_ok = time_i.run && req_cycle_ok &&
-      (tables_i.home_owner[time_i.turn] == req_i.domain);
-  assign req_legal = req_valid_i && req_turn_ok && init_done;
-  assign req_dirty = req_i.op == LC_SF_OP_DIRTY_WRITE;
-  assign req_release = req_i.op inside {LC_SF_OP_WRITE_BACK, LC_SF_OP_EVICT};
-  assign req_peer = req_i.source == LC_SF_SRC_PEER;
-
-  // A write-back or evict is held on its own line, so only a table entry stops it
-  assign req_line_busy = lookup_entry_hit || (lookup_hold_hit && !req_release);
-  assign req_sweep_refused = req_peer && (sweep_busy[req_i.domain] || sweep_kill[req_i.domain]);
-
-  // One entry, one more for a peer read's victim, one more for the victim
-  // that a peer read in stage 1 may take in this cycle
-  logic req_peer_read;
-  logic s1_same_domain;
-
-  assign req_peer_read = is_read(req_i.op) && req_peer;
-  assign s1_same_domain = s1_q.valid && !s1_q.sweep && (s1_q.domain == req_i.domain);
-  assign s1_peer_read = s1_same_domain && ((is_read(
-      s1_q.op
-  ) && (s1_q.source == LC_SF_SRC_PEER)) || s1_q.drain);
-  assign req_needed = 2'd1 + 2'(req_peer_read) + 2'(s1_peer_read);
-
-  assign alloc = req_legal && !req_dirty && !req_line_busy && !req_sweep_refused &&
-      (free_count >= req_needed);
-  assign req_started = alloc || (req_legal && req_dirty);
-  assign req_read = alloc && reads_filter(req_i.op, req_i.source);
-
-  always_comb begin
-    alloc_entry = '0;
-    alloc_entry.valid = 1'b1;
-    alloc_entry.line = req_i.line;
-    alloc_entry.kind = kind_of(req_i.op, req_i.source);
-    alloc_entry.op = req_i.op;
-    alloc_entry.source = req_i.source;
-    alloc_entry.recovery = recovery_i[req_i.domain];
-    alloc_entry.in_pipe = 1'b1;
-  end
-
-  always_comb begin
-    start_o = '0;
-    start_o.started = req_started;
-    start_o.busy = req_valid_i && !req_started && (!init_done ||
-        (req_legal && !req_dirty && (req_line_busy || req_sweep_refused)));
-    start_o.full = req_legal && !req_dirty && !req_line_busy && !req_sweep_refused &&
-        (free_count < req_needed);
-    start_o.htn = req_dirty ? req_i.htn : alloc_htn;
-  end
-
-  // Sweep operations in turn cycle 3
+  lc_sf_operation_t start_operation;
   domain_t turn_owner;
 
   assign turn_owner = tables_i.home_owner[time_i.turn];
 
-  lc_sf_sweep #(
-      .Cfg(Cfg)
-  ) u_sweep (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .config_cycle_i  (time_i.run && (time_i.turn_cycle == TurnCycleWidth'(ConfigCycle))),
-      .turn_owner_i    (turn_owner),
-      .start_i         (sweep_start_i[Domains-1:0]),
-      .init_op_o       (init_op),
-      .sweep_op_o      (sweep_op),
-      .op_set_o        (sweep_set),
-      .written_i       (write_now.valid && s3_q.sweep),
-      .written_init_i  (s3_q.init),
-      .written_domain_i(s3_q.domain),
-      .written_set_i   (s3_q.set),
-      .view_domain_i   (s1_q.domain),
-      .view_set_i      (s1_set),
-      .view_masked_o   (s1_masked),
-      .init_done_o     (init_done),
-      .kill_o          (sweep_kill),
-      .busy_o          (sweep_busy)
+  lc_sf_start #(
+      .Cfg    (Cfg),
+      .req_t  (req_t),
+      .start_t(start_t),
+      .entry_t(entry_t)
+  ) u_start (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .run_i        (time_i.run),
+      .turn_cycle_i (time_i.turn_cycle),
+      .turn_owner_i (turn_owner),
+      .recovery_i   (recovery_i),
+      .init_done_i  (init_done),
+      .sweep_busy_i (sweep_busy),
+      .sweep_kill_i (sweep_kill),
+      .stage1_i     (s1_q.operation),
+      .req_valid_i  (req_valid_i),
+      .req_i        (req_i),
+      .start_o      (start_o),
+      .entry_hit_i  (lookup_entry_hit),
+      .hold_hit_i   (lookup_hold_hit),
+      .free_count_i (free_count),
+      .alloc_htn_i  (alloc_htn),
+      .legal_o      (req_legal),
+      .dirty_o      (req_dirty),
+      .alloc_o      (alloc),
+      .read_o       (req_read),
+      .alloc_entry_o(alloc_entry),
+      .operation_o  (start_operation)
   );
 
-  // Drain walk in the turn cycles 3 that no sweep takes
-  logic drain_op;
-  set_t drain_set;
-  way_mask_t drain_ways;
-  logic drain_region;
+  logic filter_read;
+  set_t read_set;
+  way_mask_t read_ways;
   logic region_walked;
   logic drain_result;
   logic drain_next;
   logic drain_last;
   logic [Ways-1:0] drained;
 
-  lc_sf_drain #(
-      .Cfg(Cfg)
-  ) u_drain (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .config_cycle_i(time_i.run && (time_i.turn_cycle == TurnCycleWidth'(ConfigCycle))),
-      .turn_owner_i(turn_owner),
-      .issue_ok_i     (init_done && !init_op && !sweep_op && !sweep_busy[turn_owner] &&
-                       drain_room_i[turn_owner]),
-      .draining_i(draining),
-      .drain_i(tables_i.sf_way_drain[Ways-1:0]),
-      .own_i(own),
-      .region_i(region_walk_i.valid),
-      .region_domain_i(region_walk_i.domain),
-      .region_wait_i(region_walk_i.line_waits),
-      .region_walked_o(region_walked),
-      .op_o(drain_op),
-      .op_set_o(drain_set),
-      .op_ways_o(drain_ways),
-      .op_region_o(drain_region),
-      .result_i(drain_result),
-      .result_domain_i(s1_q.domain),
-      .result_set_i(s1_set),
-      .result_next_i(drain_next),
-      .result_last_o(drain_last),
-      .done_i(s3_q.valid && s3_q.drain && s3_q.drain_last),
-      .done_ways_i(s3_q.drain_ways),
-      .drained_o(drained)
+  lc_sf_issue #(
+      .Cfg     (Cfg),
+      .stage1_t(stage1_t)
+  ) u_issue (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .time_i          (time_i),
+      .turn_owner_i    (turn_owner),
+      .tables_i        (tables_i),
+      .recovery_i      (recovery_i),
+      .start_i         (start_operation),
+      .start_read_i    (req_read),
+      .read_o          (filter_read),
+      .read_set_o      (read_set),
+      .read_ways_o     (read_ways),
+      .stage1_o        (s1_q),
+      .own_o           (own),
+      .sweep_start_i   (sweep_start_i[Domains-1:0]),
+      .init_done_o     (init_done),
+      .sweep_kill_o    (sweep_kill),
+      .sweep_busy_o    (sweep_busy),
+      .masked_o        (s1_masked),
+      .written_i       (write_now.valid && s3_q.operation.sweep),
+      .written_init_i  (s3_q.operation.init),
+      .written_domain_i(s3_q.operation.domain),
+      .written_set_i   (s3_q.set),
+      .drain_room_i    (drain_room_i[Domains-1:0]),
+      .region_walk_i   (region_walk_i),
+      .region_walked_o (region_walked),
+      .walk_result_i   (drain_result),
+      .walk_next_i     (drain_next),
+      .walk_last_o     (drain_last),
+      .walk_done_i     (s3_q.operation.valid && s3_q.operation.drain && s3_q.drain_last),
+      .walk_done_ways_i(s3_q.drain_ways),
+      .drained_o       (drained)
   );
 
   always_comb begin
     drained_o = '0;
     drained_o[Ways-1:0] = drained;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s1_q <= '0;
-    end else begin
-      s1_q <= '0;
-      if (alloc || (req_legal && req_dirty)) begin
-        s1_q.valid <= 1'b1;
-        s1_q.kill <= sweep_kill[req_i.domain];
-        s1_q.domain <= req_i.domain;
-        s1_q.op <= req_i.op;
-        s1_q.source <= req_i.source;
-        s1_q.line <= req_i.line;
-        s1_q.htn <= req_dirty ? req_i.htn : alloc_htn;
-        s1_q.id <= req_i.id;
-        s1_q.recovery <= recovery_i[req_i.domain];
-        s1_q.own <= own[req_i.domain];
-        s1_q.alloc <= alloc_ways[req_i.domain];
-      end else if (init_op) begin
-        s1_q.valid <= 1'b1;
-        s1_q.sweep <= 1'b1;
-        s1_q.init <= 1'b1;
-        s1_q.line <= line_offset_t'(sweep_set);
-        s1_q.sweep_mask <= '1;
-      end else if (sweep_op) begin
-        s1_q.valid <= 1'b1;
-        s1_q.sweep <= 1'b1;
-        s1_q.domain <= turn_owner;
-        s1_q.line <= line_offset_t'(sweep_set);
-        s1_q.own <= own[turn_owner];
-        s1_q.sweep_mask <= own[turn_owner];
-      end else if (drain_op) begin
-        s1_q.valid <= 1'b1;
-        s1_q.drain <= 1'b1;
-        s1_q.region <= drain_region;
-        s1_q.domain <= turn_owner;
-        s1_q.op <= LC_SF_OP_DRAIN;
-        s1_q.source <= LC_SF_SRC_PEER;
-        s1_q.line <= line_offset_t'(drain_set);
-        s1_q.recovery <= recovery_i[turn_owner];
-        s1_q.own <= own[turn_owner];
-        s1_q.sweep_mask <= drain_ways;
-      end
-    end
   end
 
   // Filter banks, forwarding, hit, free way and victim
@@ -446,24 +284,24 @@ module lc_sf
   logic buffer_free;
   lc_sf_decision_t decision;
 
-  assign s1_op = s1_q.valid && !s1_q.sweep && !s1_q.drain;
+  assign s1_op = s1_q.operation.valid && !s1_q.operation.sweep && !s1_q.operation.drain;
 
   // Ways that the label-pending operation in stage 2 will write in this set
-  assign pending_ways = (s2_q.valid && !s2_q.sweep && (s2_q.set == s1_set)) ? s2_q.mask : '0;
+  assign pending_ways = (s2_q.operation.valid && !s2_q.operation.sweep && (s2_q.set == s1_set)) ? s2_q.mask : '0;
 
   lc_sf_filter #(
       .Cfg(Cfg)
   ) u_filter (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .read_i        (req_read || drain_op),
-      .read_set_i    (drain_op ? drain_set : req_i.line[SetWidth-1:0]),
-      .read_ways_i   (drain_op ? drain_ways : own[req_i.domain]),
+      .read_i        (filter_read),
+      .read_set_i    (read_set),
+      .read_ways_i   (read_ways),
       .write_i       (write_now.valid),
       .write_set_i   (write_now.set),
       .write_mask_i  (write_now.mask),
       .write_value_i (write_now.value),
-      .domain_i      (s1_q.domain),
+      .domain_i      (s1_q.operation.domain),
       .set_i         (s1_set),
       .tag_i         (s1_tag),
       .own_i         (s1_q.own),
@@ -477,7 +315,7 @@ module lc_sf
       .free_way_o    (free_way),
       .victim_way_o  (victim_way),
       .victim_tag_o  (victim_tag),
-      .drain_ways_i  (s1_q.drain ? s1_q.sweep_mask : '0),
+      .drain_ways_i  (s1_q.operation.drain ? s1_q.sweep_mask : '0),
       .drain_found_o (drain_found),
       .drain_way_o   (drain_way),
       .drain_tag_o   (drain_tag),
@@ -491,10 +329,10 @@ module lc_sf
   );
 
   lc_sf_decide u_decide (
-      .op_i                (s1_q.op),
-      .source_i            (s1_q.source),
+      .op_i                (s1_q.operation.op),
+      .source_i            (s1_q.operation.source),
       .state_i             (s1_state),
-      .recovery_i          (s1_q.recovery),
+      .recovery_i          (s1_q.operation.recovery),
       .answer_buffer_free_i(buffer_free),
       .decision_o          (decision)
   );
@@ -513,7 +351,7 @@ module lc_sf
   way_t target_way;
 
   assign use_victim = s1_op && decision.new_way && !s1_free;
-  assign victim_line = {s1_q.drain ? drain_tag : victim_tag, s1_set};
+  assign victim_line = {s1_q.operation.drain ? drain_tag : victim_tag, s1_set};
   assign cancel = use_victim && ((victim_busy && !victim_behind_ok) || !(|s1_q.alloc));
   assign victim_behind = use_victim && !cancel && victim_behind_ok;
 
@@ -521,7 +359,7 @@ module lc_sf
   // victim, and leaves the set once that was the last one. A busy line or a
   // full table holds the walk on the set. A region walk only reports the
   // line it found, and reads the set again once the line has started.
-  assign drain_result = s1_q.valid && s1_q.drain;
+  assign drain_result = s1_q.operation.valid && s1_q.operation.drain;
   assign drain_alloc = drain_result && !s1_q.region && drain_found && !victim_busy && victim_free;
   assign drain_next = !drain_found || (drain_alloc && !drain_more);
   assign victim_alloc = (use_victim && !cancel && !victim_behind) || drain_alloc;
@@ -535,7 +373,7 @@ module lc_sf
 
   // A snoop-shared takes one of the peer port's answer buffers when decided
   assign buffer_take = s1_op && (decision.snoop_peer == LC_SF_SNP_SHARED) &&
-      !sweep_kill[s1_q.domain];
+      !sweep_kill[s1_q.operation.domain];
 
   always_comb begin
     if (s1_hit) target_way = hit_way;
@@ -548,19 +386,19 @@ module lc_sf
     victim_entry.valid = 1'b1;
     victim_entry.line = victim_line;
     victim_entry.kind = LC_SF_KIND_BACK_INV;
-    victim_entry.op = s1_q.op;
+    victim_entry.op = s1_q.operation.op;
     victim_entry.source = LC_SF_SRC_PEER;
-    victim_entry.recovery = s1_q.recovery;
+    victim_entry.recovery = s1_q.operation.recovery;
     victim_entry.in_pipe = 1'b1;
   end
 
   always_comb begin
     cancel_o = '0;
-    cancel_o.domain = s1_q.domain;
-    cancel_o.op = s1_q.op;
-    cancel_o.source = s1_q.source;
-    cancel_o.line = s1_q.line;
-    cancel_o.id = s1_q.id;
+    cancel_o.domain = s1_q.operation.domain;
+    cancel_o.op = s1_q.operation.op;
+    cancel_o.source = s1_q.operation.source;
+    cancel_o.line = s1_q.operation.line;
+    cancel_o.id = s1_q.operation.id;
   end
 
   assign cancel_valid_o = cancel;
@@ -570,27 +408,19 @@ module lc_sf
 
   always_comb begin
     s2_d = '0;
-    s2_d.valid = s1_q.valid && !cancel;
-    s2_d.sweep = s1_q.sweep;
-    s2_d.init = s1_q.init;
-    s2_d.kill = s1_q.kill || (!s1_q.init && sweep_kill[s1_q.domain]);
-    s2_d.domain = s1_q.domain;
-    s2_d.op = s1_q.op;
-    s2_d.source = s1_q.source;
-    s2_d.line = s1_q.line;
-    s2_d.htn = s1_q.htn;
-    s2_d.id = s1_q.id;
-    s2_d.recovery = s1_q.recovery;
+    s2_d.operation = s1_q.operation;
+    s2_d.operation.valid = s1_q.operation.valid && !cancel;
+    s2_d.operation.kill = s1_q.operation.kill ||
+        (!s1_q.operation.init && sweep_kill[s1_q.operation.domain]);
     s2_d.set = s1_set;
-    if (s1_q.drain) begin
-      s2_d.drain = 1'b1;
+    if (s1_q.operation.drain) begin
       s2_d.drain_last = drain_last;
       s2_d.drain_ways = s1_q.region ? '0 : s1_q.sweep_mask;
       if (drain_alloc) s2_d.mask = way_mask_t'(1) << drain_way;
       s2_d.victim = drain_alloc;
       s2_d.victim_line = victim_line;
       s2_d.victim_htn = victim_htn;
-    end else if (s1_q.sweep) begin
+    end else if (s1_q.operation.sweep) begin
       s2_d.mask = s1_q.sweep_mask;
     end else begin
       s2_d.decision = decision;
@@ -616,88 +446,43 @@ module lc_sf
     end else begin
       s2_q <= s2_d;
       s3_q <= s2_q;
-      s3_q.kill <= s2_q.kill || (!s2_q.init && sweep_kill[s2_q.domain]);
-      s3_q.buffer <= s2_q.buffer && !sweep_kill[s2_q.domain];
+      s3_q.operation.kill <= s2_q.operation.kill || (!s2_q.operation.init && sweep_kill[s2_q.operation.domain]);
+      s3_q.buffer <= s2_q.buffer && !sweep_kill[s2_q.operation.domain];
     end
   end
 
   // Stage 3: label result, filter write, actions
-  logic s3_op;
-  logic denied;
-
-  assign s3_op  = s3_q.valid && !s3_q.sweep && !s3_q.drain;
-  assign denied = s3_op && s3_q.decision.checked && !label_i.allow;
-
-  always_comb begin
-    write_now.valid = s3_q.valid && (|s3_q.mask) && !denied && !s3_q.kill &&
-        !(!s3_q.init && sweep_kill[s3_q.domain]);
-    write_now.set = s3_q.set;
-    write_now.mask = s3_q.mask;
-    write_now.value = s3_q.value;
-  end
-
-  function automatic lc_sf_snoop_e probe_if(input lc_sf_snoop_e snoop, input logic probe);
-    return (probe && snoop != LC_SF_SNP_NONE) ? LC_SF_SNP_PROBE : snoop;
-  endfunction
-
-  always_comb begin
-    act_o = '0;
-    act_o.domain = s3_q.domain;
-    act_o.op = s3_q.op;
-    act_o.source = s3_q.source;
-    act_o.line = s3_q.line;
-    act_o.htn = s3_q.htn;
-    act_o.id = s3_q.id;
-    act_o.denied = denied;
-    act_o.recovery = s3_q.recovery;
-    act_o.untracked = s3_q.decision.untracked;
-    act_o.filter_old = s3_q.state;
-    act_o.filter_write = write_now.valid;
-    act_o.filter_new = s3_q.decision.filter_new;
-    act_o.snoop_local = probe_if(s3_q.decision.snoop_local, denied);
-    act_o.snoop_peer = probe_if(s3_q.decision.snoop_peer, denied);
-    act_o.mem_data = s3_q.decision.mem_data;
-    act_o.mem_write = s3_q.decision.mem_write;
-    act_o.grant = label_i.write_allow ? s3_q.decision.grant_writable :
-        s3_q.decision.grant_read_only;
-    act_o.victim = s3_q.victim;
-    act_o.victim_line = s3_q.victim_line;
-    act_o.victim_htn = s3_q.victim_htn;
-    act_o.victim_snoop = s3_q.victim ? (denied ? LC_SF_SNP_PROBE : LC_SF_SNP_INV) : LC_SF_SNP_NONE;
-  end
-
-  assign act_valid_o = s3_op || (s3_q.valid && s3_q.drain && s3_q.victim);
-
-  // Table flags of what stage 3 sent. A denied snoop-shared goes out as a
-  // probe and gives its answer buffer back, and so does one dropped by a
-  // peer reset, because the count restarted with the new peer.
+  logic write_valid;
   logic finish;
   logic buffer_held;
   logic buffer_keep;
   lc_sf_finish_t finish_info;
 
-  assign buffer_held = s3_q.buffer && !sweep_kill[s3_q.domain];
-  assign buffer_keep = buffer_held && !denied && !s3_q.kill;
-
-  // A drain walk has no entry of its own, so it finishes its victim's entry
-  assign finish = (s3_op && (s3_q.op != LC_SF_OP_DIRTY_WRITE)) ||
-      (s3_q.valid && s3_q.drain && s3_q.victim);
+  lc_sf_act #(
+      .Cfg    (Cfg),
+      .stage_t(stage_t),
+      .label_t(label_t),
+      .act_t  (act_t)
+  ) u_act (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .stage_i      (s3_q),
+      .label_i      (label_i),
+      .sweep_kill_i (sweep_kill),
+      .write_o      (write_valid),
+      .act_valid_o  (act_valid_o),
+      .act_o        (act_o),
+      .finish_o     (finish),
+      .finish_info_o(finish_info),
+      .buffer_held_o(buffer_held),
+      .buffer_keep_o(buffer_keep)
+  );
 
   always_comb begin
-    finish_info = '0;
-    finish_info.domain = s3_q.domain;
-    finish_info.htn = s3_q.drain ? s3_q.victim_htn : s3_q.htn;
-    finish_info.denied = denied;
-    finish_info.writable = s3_q.decision.checked && label_i.write_allow;
-    finish_info.local_snoop = act_o.snoop_local != LC_SF_SNP_NONE;
-    finish_info.peer_snoop = act_o.snoop_peer != LC_SF_SNP_NONE;
-    finish_info.snoop_shared = act_o.snoop_peer == LC_SF_SNP_SHARED;
-    finish_info.answer_buffer = buffer_keep;
-    finish_info.write_busy = s3_q.decision.mem_write;
-    finish_info.rsp_pending = is_read(s3_q.op);
-    finish_info.victim = s3_q.victim;
-    finish_info.victim_behind = s3_q.victim_behind;
-    finish_info.victim_htn = s3_q.victim_htn;
+    write_now.valid = write_valid;
+    write_now.set   = s3_q.set;
+    write_now.mask  = s3_q.mask;
+    write_now.value = s3_q.value;
   end
 
   assign init_done_o = init_done;
@@ -746,7 +531,7 @@ module lc_sf
       .dirty_start_i       (req_legal && req_dirty),
       .dirty_domain_i      (req_i.domain),
       .dirty_htn_i         (req_i.htn),
-      .victim_domain_i     (s1_q.domain),
+      .victim_domain_i     (s1_q.operation.domain),
       .victim_line_i       (victim_line),
       .victim_busy_o       (victim_busy),
       .victim_behind_o     (victim_behind_ok),
@@ -756,14 +541,14 @@ module lc_sf
       .victim_entry_i      (victim_entry),
       .victim_htn_o        (victim_htn),
       .cancel_i            (cancel),
-      .cancel_domain_i     (s1_q.domain),
-      .cancel_htn_i        (s1_q.htn),
+      .cancel_domain_i     (s1_q.operation.domain),
+      .cancel_htn_i        (s1_q.operation.htn),
       .finish_i            (finish),
       .finish_info_i       (finish_info),
       .buffer_free_o       (buffer_free),
       .buffer_take_i       (buffer_take),
       .buffer_give_i       (buffer_held && !buffer_keep),
-      .buffer_give_domain_i(s3_q.domain),
+      .buffer_give_domain_i(s3_q.operation.domain),
       .buffer_reset_i      (sweep_kill),
       .back_inv_valid_o    (back_inv_valid),
       .back_inv_o          (back_inv),
@@ -784,35 +569,17 @@ module lc_sf
 `ifndef SYNTHESIS
   a_own_ways_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      write_now.valid && !s3_q.init |-> (write_now.mask & ~own[s3_q.domain]) == '0)
+      write_now.valid && !s3_q.operation.init |-> (write_now.mask & ~own[s3_q.operation.domain]) == '0)
   else $error("lc_sf: filter write to a way of another domain");
-
-  a_no_denied_write :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) denied |-> !write_now.valid)
-  else $error("lc_sf: filter written by a denied operation");
 
   a_cancel_busy_victim :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cancel_valid_o |-> use_victim && (victim_busy || s1_q.alloc == '0))
   else $error("lc_sf: cancel without a busy victim");
 
-  a_start_in_turn :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_i && init_done |-> req_turn_ok)
-  else $error("lc_sf: operation offered outside its turn cycle");
-
-  a_start_excl :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {start_o.started, start_o.busy, start_o.full}
-  ))
-  else $error("lc_sf: start result not exclusive");
-
-  a_no_sweep_with_op :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_started |-> !init_op && !sweep_op)
-  else $error("lc_sf: operation started in a sweep cycle");
-
   a_victim_owned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      victim_alloc && !s1_q.drain |-> s1_q.alloc[victim_way])
+      victim_alloc && !s1_q.operation.drain |-> s1_q.alloc[victim_way])
   else $error("lc_sf: victim way not owned or draining");
 
   a_no_line_to_draining_way :

@@ -1,12 +1,12 @@
 // Snoop filter banks with the stage 1 view of one set
 //
-// Every way is its own lc_ram_1r1w bank of one entry per set. Stage 0 reads
-// the set from the ways of the operation's domain, and stage 1 overlays the
-// write of this cycle and the write of the previous cycle, which the read
-// missed, then finds the hit way, the lowest free way and the victim way.
-// New lines go only to the ways in alloc_i, which leaves out draining ways,
-// and a drain walk finds the first line left in its ways. A region walk
-// finds the first line of its page range instead.
+// Every way is its own lc_ram_1r1w bank, and a bank word packs the entries
+// of SetsPerWord neighbouring sets of that way. Stage 0 reads the word, and
+// each later stage merges the filter write of its cycle into the word it
+// carries, so stage 1 sees the set as written and stage 3 writes the word
+// back with only its own entry changed. Stage 1 also finds the hit way, the
+// lowest free way and the victim way, and the first line left in the ways of
+// a drain or region walk.
 
 module lc_sf_filter
   import lc_pkg::*;
@@ -29,7 +29,10 @@ module lc_sf_filter
 
     // Stage 0 read
     input logic                read_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // A read covers the whole word of the set
     input logic [SetWidth-1:0] read_set_i,
+    // verilator lint_on UNUSEDSIGNAL
     input logic [    Ways-1:0] read_ways_i,
 
     // Stage 3 write
@@ -70,14 +73,24 @@ module lc_sf_filter
     input logic [Ways-1:0] pending_ways_i
 );
 
+  localparam int unsigned MacroWidth = 64;
+  localparam int unsigned SetsPerWord = 4;
+  localparam int unsigned WordSlotWidth = $clog2(SetsPerWord);
+  localparam int unsigned Words = Sets / SetsPerWord;
+  localparam int unsigned WordAddrWidth = SetWidth - WordSlotWidth;
+
   typedef logic [SetWidth-1:0] set_t;
   typedef logic [WayWidth-1:0] way_t;
   typedef logic [Ways-1:0] way_mask_t;
+  typedef logic [WordAddrWidth-1:0] word_addr_t;
+  typedef logic [WordSlotWidth-1:0] slot_t;
 
   typedef struct packed {
     lc_sf_state_e              state;
     logic [FilterTagWidth-1:0] tag;
   } filter_entry_t;
+
+  typedef filter_entry_t [SetsPerWord-1:0] filter_word_t;
 
   typedef struct packed {
     logic          valid;
@@ -86,10 +99,21 @@ module lc_sf_filter
     filter_entry_t value;
   } filter_write_t;
 
-  // Banks
+  // A write replaces one entry of the word in the ways of its mask
+  function automatic filter_word_t merge(filter_word_t word, word_addr_t address, way_t way,
+                                         filter_write_t write);
+    filter_word_t result;
+    result = word;
+    if (write.valid && write.mask[way] && (write.set[SetWidth-1:WordSlotWidth] == address)) begin
+      result[write.set[WordSlotWidth-1:0]] = write.value;
+    end
+    return result;
+  endfunction
+
   filter_write_t write_now;
   filter_write_t last_write_q;
-  filter_entry_t [Ways-1:0] bank_rdata;
+  filter_word_t [Ways-1:0] bank_rdata;
+  filter_word_t [Ways-1:0] bank_wdata;
 
   always_comb begin
     write_now.valid = write_i;
@@ -98,26 +122,27 @@ module lc_sf_filter
     write_now.value = write_value_i;
   end
 
+  // Banks
   for (genvar w = 0; w < Ways; w++) begin : g_bank
-    logic [FilterEntryWidth-1:0] rdata;
+    logic [$bits(filter_word_t)-1:0] rdata;
 
     lc_ram_1r1w #(
-        .Depth(Sets),
-        .Width(FilterEntryWidth)
+        .Depth(Words),
+        .Width($bits(filter_word_t))
     ) u_ram (
         .clk_i  (clk_i),
         .we_i   (write_i && write_mask_i[w]),
-        .waddr_i(write_set_i),
-        .wdata_i(write_value_i),
+        .waddr_i(write_set_i[SetWidth-1:WordSlotWidth]),
+        .wdata_i(bank_wdata[w]),
         .re_i   (read_i && read_ways_i[w]),
-        .raddr_i(read_set_i),
+        .raddr_i(read_set_i[SetWidth-1:WordSlotWidth]),
         .rdata_o(rdata)
     );
 
     assign bank_rdata[w] = rdata;
   end
 
-  // The read of a set written in the same cycle returned the old entry
+  // The read of a word written in the same cycle returned the old word
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_write_q <= '0;
@@ -126,19 +151,55 @@ module lc_sf_filter
     end
   end
 
-  // Forwarding, newest first
+  // Stage 1 words, the older write merged first
+  word_addr_t set_word;
+  filter_word_t [Ways-1:0] stage1_word;
+
+  assign set_word = set_i[SetWidth-1:WordSlotWidth];
+
   filter_entry_t [Ways-1:0] view;
 
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
-      view[w] = bank_rdata[w];
-      if (last_write_q.valid && (last_write_q.set == set_i) && last_write_q.mask[w]) begin
-        view[w] = last_write_q.value;
-      end
-      if (write_now.valid && (write_now.set == set_i) && write_now.mask[w]) begin
-        view[w] = write_now.value;
-      end
+      stage1_word[w] = merge(merge(bank_rdata[w], set_word, way_t'(w), last_write_q), set_word,
+                             way_t'(w), write_now);
+      view[w] = stage1_word[w][set_i[WordSlotWidth-1:0]];
       if (masked_i) view[w] = '0;
+    end
+  end
+
+  // Words carried to the write stage. The write of stage 3 in each cycle is
+  // merged into the word of stage 2, so the word that stage 3 writes back
+  // holds every write made since its read, and no neighbouring entry of it
+  // goes back to an older value.
+  word_addr_t stage2_word_addr_q;
+  filter_word_t [Ways-1:0] stage2_word_q;
+  filter_word_t [Ways-1:0] stage2_word;
+  filter_word_t [Ways-1:0] stage3_word_q;
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      stage2_word[w] = merge(stage2_word_q[w], stage2_word_addr_q, way_t'(w), write_now);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage2_word_addr_q <= '0;
+    end else begin
+      stage2_word_addr_q <= set_word;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    stage2_word_q <= stage1_word;
+    stage3_word_q <= stage2_word;
+  end
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      bank_wdata[w] = stage3_word_q[w];
+      bank_wdata[w][write_set_i[WordSlotWidth-1:0]] = write_value_i;
     end
   end
 
@@ -160,20 +221,20 @@ module lc_sf_filter
 
   assign state_o = lc_sf_state_e'(hit_state);
 
-  lc_sf_first #(
+  lc_trk_pick #(
       .Width(Ways)
   ) u_hit_pick (
-      .bits_i (hit),
-      .found_o(hit_o),
-      .index_o(hit_way_o)
+      .request_i(hit),
+      .valid_o  (hit_o),
+      .index_o  (hit_way_o)
   );
 
-  lc_sf_first #(
+  lc_trk_pick #(
       .Width(Ways)
   ) u_free_pick (
-      .bits_i (free_ways),
-      .found_o(free_o),
-      .index_o(free_way_o)
+      .request_i(free_ways),
+      .valid_o  (free_o),
+      .index_o  (free_way_o)
   );
 
   // Victim, the first owned way at or after the domain's pointer. The owned
@@ -196,12 +257,12 @@ module lc_sf_filter
     end
   end
 
-  lc_sf_first #(
+  lc_trk_pick #(
       .Width(Ways)
   ) u_victim_pick (
-      .bits_i (own_rotated),
-      .found_o(owned_found),
-      .index_o(owned_offset)
+      .request_i(own_rotated),
+      .valid_o  (owned_found),
+      .index_o  (owned_offset)
   );
 
   always_comb begin
@@ -235,12 +296,12 @@ module lc_sf_filter
     end
   end
 
-  lc_sf_first #(
+  lc_trk_pick #(
       .Width(Ways)
   ) u_drain_pick (
-      .bits_i (drain_lines),
-      .found_o(drain_found_o),
-      .index_o(drain_way_o)
+      .request_i(drain_lines),
+      .valid_o  (drain_found_o),
+      .index_o  (drain_way_o)
   );
 
   assign drain_others = drain_lines & ~(way_mask_t'(1) << drain_way_o);
@@ -256,14 +317,53 @@ module lc_sf_filter
   end
 
 `ifndef SYNTHESIS
-  // Shadow of the banks
+  // Shadow of the banks, by entry
   filter_entry_t shadow[Sets][Ways];
+  logic [Ways-1:0] shadow_known[Sets];
 
   always_ff @(posedge clk_i) begin
     if (write_now.valid) begin
       for (int w = 0; w < Ways; w++) begin
         if (write_now.mask[w]) shadow[write_now.set][w] <= write_now.value;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < Sets; i++) shadow_known[i] <= '0;
+    end else if (write_now.valid) begin
+      shadow_known[write_now.set] <= shadow_known[write_now.set] | write_now.mask;
+    end
+  end
+
+  // A word write must leave the other sets of the word as they were
+  logic neighbour_mismatch;
+
+  always_comb begin
+    neighbour_mismatch = 1'b0;
+    for (int w = 0; w < Ways; w++) begin
+      for (int j = 0; j < SetsPerWord; j++) begin
+        set_t neighbour;
+        neighbour = {write_set_i[SetWidth-1:WordSlotWidth], slot_t'(j)};
+        if (write_i && write_mask_i[w] && (slot_t'(j) != write_set_i[WordSlotWidth-1:0]) &&
+            shadow_known[neighbour][w] && (bank_wdata[w][j] != shadow[neighbour][w])) begin
+          neighbour_mismatch = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Ways that the operation now in stage 3 read in stage 0
+  way_mask_t read_ways_q[3];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_ways_q <= '{default: '0};
+    end else begin
+      read_ways_q[0] <= read_i ? read_ways_i : '0;
+      read_ways_q[1] <= read_ways_q[0];
+      read_ways_q[2] <= read_ways_q[1];
     end
   end
 
@@ -288,6 +388,20 @@ module lc_sf_filter
   a_forwarded_set :
   assert property (@(posedge clk_i) disable iff (!rst_ni) check_i && !masked_i |-> !forward_mismatch)
   else $error("lc_sf_filter: forwarded set differs from the filter after earlier writes");
+
+  a_word_neighbours_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !neighbour_mismatch)
+  else $error("lc_sf_filter: word write changes another set of the word");
+
+  a_write_after_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_i |-> (write_mask_i & ~read_ways_q[2]) == '0)
+  else $error("lc_sf_filter: word written in a way that its operation did not read");
+
+  a_word_fits :
+  assert property (@(posedge clk_i) SetsPerWord * FilterEntryWidth <= MacroWidth &&
+      Sets % SetsPerWord == 0)
+  else $error("lc_sf_filter: packed word does not fit the register-file width");
 
   a_pending_unused :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

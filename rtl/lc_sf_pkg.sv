@@ -237,6 +237,54 @@ package lc_sf_pkg;
     htn_t    victim_htn;
   } lc_sf_finish_t;
 
+  // Operation in the home pipeline, carried by every stage
+  typedef struct packed {
+    logic                  valid;
+    logic                  sweep;
+    logic                  init;
+    logic                  drain;
+    logic                  kill;
+    domain_t               domain;
+    lc_sf_op_e             op;
+    lc_sf_src_e            source;
+    line_offset_t          line;
+    htn_t                  htn;
+    logic [AxiIdWidth-1:0] id;
+    logic                  recovery;
+  } lc_sf_operation_t;
+
+  // Turn cycles of the home turn
+  localparam int unsigned SfReadCycle = 0;
+  localparam int unsigned SfWriteCycle = 1;
+  localparam int unsigned SfNoMemoryCycle = 2;
+  localparam int unsigned SfConfigCycle = 3;
+
+  function automatic logic sf_is_read(input lc_sf_op_e op);
+    return op inside {LC_SF_OP_READ_SHARED, LC_SF_OP_READ_UNIQUE, LC_SF_OP_CLEAN_UNIQUE};
+  endfunction
+
+  function automatic logic sf_reads_filter(input lc_sf_op_e op, input lc_sf_src_e source);
+    return sf_is_read(op) || op inside {LC_SF_OP_EVICT, LC_SF_OP_RECALL} ||
+        (op == LC_SF_OP_WRITE_BACK && source == LC_SF_SRC_PEER);
+  endfunction
+
+  function automatic lc_sf_kind_e sf_kind_of(input lc_sf_op_e op, input lc_sf_src_e source);
+    if (sf_is_read(op)) begin
+      return (source == LC_SF_SRC_PEER) ? LC_SF_KIND_PEER_READ : LC_SF_KIND_LOCAL_READ;
+    end
+    unique case (op)
+      LC_SF_OP_EVICT: return LC_SF_KIND_EVICT;
+      LC_SF_OP_RECALL: return LC_SF_KIND_RECALL;
+      default: return LC_SF_KIND_WRITE_BACK;
+    endcase
+  endfunction
+
+  function automatic logic [TurnCycleWidth-1:0] sf_turn_cycle_of(input lc_sf_op_e op);
+    if (sf_is_read(op)) return TurnCycleWidth'(SfReadCycle);
+    if (op inside {LC_SF_OP_EVICT, LC_SF_OP_RECALL}) return TurnCycleWidth'(SfNoMemoryCycle);
+    return TurnCycleWidth'(SfWriteCycle);
+  endfunction
+
   // Region recall walk of the filter, asked for by lc_home_recall. While a
   // found line waits for its start the walk reads no further set.
   typedef struct packed {

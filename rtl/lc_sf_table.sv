@@ -101,14 +101,7 @@ module lc_sf_table
     output fields_t                               fields_o
 );
 
-  typedef struct packed {
-    logic         valid;
-    domain_t      domain;
-    line_offset_t line;
-  } hold_entry_t;
-
   entry_t [Domains-1:0][Entries-1:0] table_q;
-  hold_entry_t [HoldSlots-1:0] holds_q;
 
   // Per-field views
   //
@@ -144,15 +137,6 @@ module lc_sf_table
     return found;
   endfunction
 
-  function automatic logic [HoldSlots-1:0] hold_matches(
-      input hold_entry_t [HoldSlots-1:0] holds, input domain_t domain, input line_offset_t line);
-    logic [HoldSlots-1:0] found;
-    for (int h = 0; h < HoldSlots; h++) begin
-      found[h] = holds[h].valid && (holds[h].domain == domain) && (holds[h].line == line);
-    end
-    return found;
-  endfunction
-
   // Free entries
   logic [Domains-1:0][Entries-1:0] free;
 
@@ -171,7 +155,35 @@ module lc_sf_table
   assign lookup_entries = entry_matches(table_q[lookup_domain_i], lookup_line_i);
   assign lookup_free = free[lookup_domain_i];
   assign lookup_entry_hit_o = |lookup_entries;
-  assign lookup_hold_hit_o = |hold_matches(holds_q, lookup_domain_i, lookup_line_i);
+  // Held write-backs and evicts
+  logic victim_hold_hit;
+  logic [Queries-1:0] query_hold_hit;
+  hold_slot_t [Queries-1:0] query_hold_slot;
+
+  lc_sf_hold #(
+      .HoldSlots(HoldSlots),
+      .HoldPorts(HoldPorts),
+      .Queries  (Queries),
+      .hold_t   (hold_t)
+  ) u_hold (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .hold_valid_i   (hold_valid_i),
+      .hold_i         (hold_i),
+      .release_valid_i(release_valid_i),
+      .release_slot_i (release_slot_i),
+      .lookup_domain_i(lookup_domain_i),
+      .lookup_line_i  (lookup_line_i),
+      .lookup_hit_o   (lookup_hold_hit_o),
+      .victim_domain_i(victim_domain_i),
+      .victim_line_i  (victim_line_i),
+      .victim_hit_o   (victim_hold_hit),
+      .query_domain_i (query_domain_i),
+      .query_line_i   (query_line_i),
+      .query_hit_o    (query_hold_hit),
+      .query_slot_o   (query_hold_slot)
+  );
+
   // Free entries of the domain, counted up to three in a tree
   localparam int unsigned CountLevels = $clog2(Entries);
   localparam int unsigned CountLeaves = 1 << CountLevels;
@@ -204,25 +216,23 @@ module lc_sf_table
   // Lowest free entry for stage 0
   logic alloc_found;
 
-  lc_sf_first #(
+  lc_trk_pick #(
       .Width(Entries)
   ) u_alloc_pick (
-      .bits_i (lookup_free),
-      .found_o(alloc_found),
-      .index_o(alloc_htn_o)
+      .request_i(lookup_free),
+      .valid_o  (alloc_found),
+      .index_o  (alloc_htn_o)
   );
 
   // Stage 1 victim, which also sees this cycle's stage 0 allocation
   logic victim_alloc_bypass;
   logic [Entries-1:0] victim_entries;
   logic victim_entry_hit;
-  logic victim_hold_hit;
 
   assign victim_alloc_bypass = alloc_i && (lookup_domain_i == victim_domain_i) &&
       (alloc_entry_i.line == victim_line_i);
   assign victim_entries = entry_matches(table_q[victim_domain_i], victim_line_i);
   assign victim_entry_hit = |victim_entries;
-  assign victim_hold_hit = |hold_matches(holds_q, victim_domain_i, victim_line_i);
   assign victim_busy_o = victim_entry_hit || victim_hold_hit || victim_alloc_bypass;
 
   // A victim whose own peer read is past stage 3 can be back-invalidated
@@ -250,21 +260,21 @@ module lc_sf_table
   htn_t victim_free_htn;
   htn_t victim_match_htn;
 
-  lc_sf_first #(
+  lc_trk_pick #(
       .Width  (Entries),
       .Highest(1'b1)
   ) u_victim_pick (
-      .bits_i (free[victim_domain_i]),
-      .found_o(victim_found),
-      .index_o(victim_free_htn)
+      .request_i(free[victim_domain_i]),
+      .valid_o  (victim_found),
+      .index_o  (victim_free_htn)
   );
 
-  lc_sf_first #(
+  lc_trk_pick #(
       .Width(Entries)
   ) u_victim_match (
-      .bits_i (victim_entries),
-      .found_o(victim_match_found),
-      .index_o(victim_match_htn)
+      .request_i(victim_entries),
+      .valid_o  (victim_match_found),
+      .index_o  (victim_match_htn)
   );
 
   assign victim_htn_o = victim_entry_hit ? victim_match_htn : victim_free_htn;
@@ -286,12 +296,12 @@ module lc_sf_table
       end
     end
 
-    lc_sf_first #(
+    lc_trk_pick #(
         .Width(Entries)
     ) u_pick (
-        .bits_i (ready),
-        .found_o(back_inv_valid_o[d]),
-        .index_o(htn)
+        .request_i(ready),
+        .valid_o  (back_inv_valid_o[d]),
+        .index_o  (htn)
     );
 
     always_comb begin
@@ -306,38 +316,26 @@ module lc_sf_table
 
   // Queries
   for (genvar q = 0; q < Queries; q++) begin : g_query
-    logic       [  Entries-1:0] entries;
-    logic       [HoldSlots-1:0] holds;
-    logic                       entry_hit;
-    logic                       hold_hit;
-    htn_t                       htn;
-    hold_slot_t                 hold_slot;
+    logic [Entries-1:0] entries;
+    logic entry_hit;
+    htn_t htn;
 
     assign entries = entry_matches(table_q[query_domain_i[q]], query_line_i[q]);
-    assign holds   = hold_matches(holds_q, query_domain_i[q], query_line_i[q]);
 
-    lc_sf_first #(
+    lc_trk_pick #(
         .Width(Entries)
     ) u_entry_pick (
-        .bits_i (entries),
-        .found_o(entry_hit),
-        .index_o(htn)
-    );
-
-    lc_sf_first #(
-        .Width(HoldSlots)
-    ) u_hold_pick (
-        .bits_i (holds),
-        .found_o(hold_hit),
-        .index_o(hold_slot)
+        .request_i(entries),
+        .valid_o  (entry_hit),
+        .index_o  (htn)
     );
 
     always_comb begin
       query_o[q] = '0;
       query_o[q].entry_hit = entry_hit;
       query_o[q].htn = htn;
-      query_o[q].hold_hit = hold_hit;
-      query_o[q].hold_slot = hold_slot;
+      query_o[q].hold_hit = query_hold_hit[q];
+      query_o[q].hold_slot = query_hold_slot[q];
     end
   end
 
@@ -540,31 +538,6 @@ module lc_sf_table
     end
   end
 
-  // Holds, release before hold
-  hold_entry_t [HoldSlots-1:0] holds_d;
-
-  always_comb begin
-    holds_d = holds_q;
-    for (int p = 0; p < HoldPorts; p++) begin
-      if (release_valid_i[p]) holds_d[release_slot_i[p]].valid = 1'b0;
-    end
-    for (int p = 0; p < HoldPorts; p++) begin
-      if (hold_valid_i[p]) begin
-        holds_d[hold_i[p].slot].valid  = 1'b1;
-        holds_d[hold_i[p].slot].domain = hold_i[p].domain;
-        holds_d[hold_i[p].slot].line   = hold_i[p].line;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      holds_q <= '0;
-    end else begin
-      holds_q <= holds_d;
-    end
-  end
-
   always_comb begin
     for (int d = 0; d < MaxDomains; d++) begin
       for (int e = 0; e < Entries; e++) begin
@@ -674,20 +647,6 @@ module lc_sf_table
       dirty_start_i |-> table_q[dirty_domain_i][dirty_htn_i].write_needed &&
       !table_q[dirty_domain_i][dirty_htn_i].write_busy)
   else $error("lc_sf_table: dirty write without dirty data");
-
-  for (genvar p = 0; p < HoldPorts; p++) begin : g_hold_checks
-    a_hold_free :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        hold_valid_i[p] |-> !holds_q[hold_i[p].slot].valid ||
-        (release_valid_i[0] && release_slot_i[0] == hold_i[p].slot) ||
-        (release_valid_i[HoldPorts-1] && release_slot_i[HoldPorts-1] == hold_i[p].slot))
-    else $error("lc_sf_table: hold on an occupied slot");
-
-    a_release_held :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        release_valid_i[p] |-> holds_q[release_slot_i[p]].valid)
-    else $error("lc_sf_table: release of a free slot");
-  end
 `endif
 
 endmodule

@@ -550,17 +550,27 @@ Filter RAM
 
 An entry is a 12-bit tag and a 2-bit state (``I`` is 0), 14 bits. A way is
 owned by the domain that ``SF_WAYS`` names for it
-(``tables_i.sf_way_owner[w]``), and the wrapper has no write mask, so each way
-is its own bank. A lookup sees every way the domain owns, but a new line (a
-free way or a victim) goes only into an owned way whose drain bit is clear. A
-domain whose owned ways all drain cannot take a peer read that misses, which
-is cancelled like one of a domain without ways. A domain reads and writes only the banks it owns, so domains
-never share a RAM port.
+(``tables_i.sf_way_owner[w]``), and each way is its own bank. A lookup sees
+every way the domain owns, but a new line (a free way or a victim) goes only
+into an owned way whose drain bit is clear. A domain whose owned ways all
+drain cannot take a peer read that misses, which is cancelled like one of a
+domain without ways. A domain reads and writes only the banks it owns, so
+domains never share a RAM port.
 
 Stage 3 of one operation falls in the same cycle as stage 0 of another, so a
 bank must read and write in one cycle, and the banks are ``lc_ram_1r1w``. A
-read and a write of one address in one cycle return the old word, and stage 1
-forwarding covers it. Read data is used only in the cycle after the read.
+read and a write of one address in one cycle return the old word. Read data
+is used only in the cycle after the read.
+
+Packed words
+~~~~~~~~~~~~
+
+A bank word holds the entries of four neighbouring sets of its way, so a
+bank is 256 words of 56 bits and fills most of a 64-bit register file. Set
+``s`` is in word ``s[9:2]`` at slot ``s[1:0]``, and slot ``k`` takes bits
+``14k+13`` to ``14k``, the state in the top two. Because a word belongs to
+one way, it holds entries of one domain only, and a write of one domain
+never carries another domain's entries.
 
 .. list-table::
    :header-rows: 1
@@ -569,19 +579,70 @@ forwarding covers it. Read data is used only in the cycle after the read.
    * - Item
      - Value
    * - Banks
-     - 16, one per way, ``lc_ram_1r1w`` of 1,024 x 14 bits
-   * - Macro picked by ``pick_macro``
-     - ``fakeregfile_128x64``, 8 rows x 1 column per bank
+     - 16, one per way, ``lc_ram_1r1w`` of 256 x 56 bits
+   * - Macro picked by the wrapper
+     - ``fakeregfile_128x64``, 2 rows x 1 column per bank
    * - Candidates per bank (0.01 um2)
-     - 32x46: 32 tiles, 670,912. 64x64: 16 tiles, 632,832. 128x64: 8 tiles,
-       371,792
+     - 32x46: 16 tiles, 335,456. 64x64: 4 tiles, 158,208. 128x64: 2 tiles,
+       92,948
    * - Total
-     - 128 macros, 59,487 um2 with halos
+     - 32 macros, 14,872 um2 with halos (128 macros and 59,487 um2 with one
+       set per word)
 
-Only 14 of 64 bits are used. Four sets per word (256 x 56 bits) would fit two
-macros per bank, a quarter of the area, but a write would then carry three
-neighbouring entries and need forwarding at the write stage as well. We left
-that for later.
+The wrapper has no write mask, so a filter write rewrites the whole word,
+and the three entries it does not change must be current. Every writer reads
+the word in its stage 0: operations read the domain's ways, the
+initialization sweep reads every way, a clearing sweep reads the domain's
+ways and a drain walk its draining ways. The word then travels with the
+operation, and in every cycle the filter write of that cycle is merged into
+the words of stages 1 and 2 when it falls in the same word and way. In stage
+3 the operation's own entry replaces its slot, and the word is written back
+in the ways of the write mask. Writes merge one entry each (set, way mask and
+value), so a merge never needs the written word itself.
+
+The merges cover every write made between a word's read and its write-back.
+For an operation B started d cycles after an operation A, A's write lands
+as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 28 60
+
+   * - d
+     - Cycle of A's write
+     - How B takes it
+   * - 1
+     - B's stage 2
+     - Merged into B's stage 2 word. B's decision does not see it (see
+       `Forwarding`_)
+   * - 2
+     - B's stage 1
+     - Merged into B's stage 1 word, before the view and the decision
+   * - 3
+     - B's stage 0
+     - The read returns the old word, and the write registered in the
+       previous cycle is merged in stage 1
+   * - 4 or more
+     - Before B's read
+     - In the RAM word
+
+A denied operation, a cancelled one and a write dropped at a sweep start
+write nothing, not even their unchanged neighbours, and they are not merged
+into the words behind them. Only the write enable of stage 3 decides both.
+
+For example, a peer read of line X in set ``0x2a0`` of domain 1 allocates
+way 5 in turn cycle 0, and a peer write-back of line Z, which the filter
+holds in way 5 of set ``0x2a1``, follows in turn cycle 1. Both sets are in
+word ``0xa8`` of way 5. The write-back reads the word one cycle after the
+read does, before X is written. X's write comes in the write-back's stage 2
+and is merged into its word, so the write-back's own write one cycle later
+keeps X. Without the merge it would write slot 0 back as empty, and the home
+would stop snooping a peer that holds X.
+
+The carried words cost 1,792 flops (two stages of 16 words of 56 bits). An
+assertion compares the three other entries of every word written with a
+shadow of the filter, for every entry written before, and another checks
+that a word is written back only in ways its operation read.
 
 Sweeps
 ------
@@ -665,30 +726,74 @@ Modules and timing
    * - Module
      - Contents
    * - ``lc_sf``
-     - Start checks, stage registers, victim and cancel, actions
+     - Stage registers, victim and cancel, the stage 1 result
+   * - ``lc_sf_start``
+     - Stage 0 checks, refusals, entry reservation and the operation for
+       stage 1
+   * - ``lc_sf_act``
+     - Stage 3 label result, filter write enable, actions and table flags
    * - ``lc_sf_table``
-     - Home transaction tables, holds, line searches, events
+     - Home transaction tables, line searches, events, answer buffers
+   * - ``lc_sf_hold``
+     - Held write-backs and evicts and their line searches
    * - ``lc_sf_filter``
-     - Filter banks, forwarding, hit, free and victim way
+     - Filter banks, packed words and their merges, forwarding, hit, free
+       and victim way
    * - ``lc_sf_decide``
      - Decision per operation, combinational
    * - ``lc_sf_sweep``
      - Initialization and clearing sweeps
    * - ``lc_sf_drain``
      - Drain walks, one per domain, and the drained ways
-   * - ``lc_sf_first``
-     - First set bit of a vector, as a tree
+   * - ``lc_trk_pick``
+     - Lowest or highest set bit of a vector, as a tree. It is shared with
+       ``lc_trk``, ``lc_label`` and ``lc_home``
+
+Every stage carries the same operation struct (``lc_sf_operation_t``): the
+valid, sweep, init, drain and kill bits, domain, operation, source, line,
+HTN, ID and recovery. The stage 1 struct adds the owned, allocating and
+walked ways, and the struct of stages 2 and 3 the decision and the filter
+write.
+
+.. list-table:: Contracts of the units inside ``lc_sf``
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Unit
+     - Contract
+   * - ``lc_sf_start``
+     - Combinational. Gives ``start_o`` for ``req_i`` from the table lookup
+       of the same cycle (entry hit, hold hit, free entries counted up to 3,
+       lowest free HTN) and the operation in stage 1. ``alloc_o`` takes an
+       entry, ``read_o`` reads the filter, and ``operation_o.valid`` is high
+       exactly when ``start_o.started`` is
+   * - ``lc_sf_act``
+     - Combinational on the stage 3 registers and ``label_i``. ``write_o``
+       is low for a denied operation, a killed one and one whose domain's
+       sweep starts in this cycle. ``act_valid_o`` is high for every
+       operation other than sweeps and for a walk with a line. ``finish_o``
+       and ``finish_info_o`` give the table flags of stage 3
+   * - ``lc_sf_hold``
+     - One slot per hold, placed and released from the next cycle. A search
+       is high when a valid slot holds the line for the domain, and a query
+       gives the lowest such slot
+   * - ``lc_sf_filter``
+     - Reads a word per way in stage 0 and writes the word back in stage 3
+       with one entry changed, as in `Packed words`_. The stage 1 view equals
+       the filter after every write up to the current cycle, except the
+       write one cycle later
 
 ``lc_sf_pkg`` holds the port structs and must be compiled before the modules.
 
-The RAM address in stage 0 comes straight from ``req_i``, and only the read
-enable waits for the line search. Stage 1 holds the longest paths: RAM output,
+The RAM address in stage 0 comes from ``req_i`` or from the sweep and walk
+counters, and only the read enable waits for the line search. Stage 1 holds the longest paths: RAM output,
 two forwarding muxes, the 16 tag compares and the decision, and in parallel
 the victim way's tag into the victim search over the domain's 64 entries and
 the 160 holds, ending in the cancel and the entry writes. The decision is
 registered at the end of stage 1, so stage 3 only combines the registered
 decision with ``label_i``. The label result also reaches the stage 1
-forwarding through the write enable of stage 3, so it should come from a flop.
+forwarding and the stage 2 word merge through the write enable of stage 3,
+so it should come from a flop.
 The unit has not been through synthesis timing yet. We ran a depth check
 with Yosys and ABC, mapped to two-input gates with the RAM macros as black
 boxes. Its longest path, 71 gates, passes through a macro, which the check
@@ -697,14 +802,16 @@ stage 0 and 38 gates from the RAM outputs to the table's next state in stage
 1. Paths that pass no macro are at most 71 gates long, and we did not break
 them down further. The first run found a chain of 166 gates in the hold
 search, so every line, entry and way search is now a tree
-(``lc_sf_first``).
+(``lc_trk_pick``). These figures predate the packed words.
 
 Assertions
 ----------
 
 The unit asserts at most one entry per line in each domain's table, at most
 one way per line in a set, forwarded data equal to the shadow filter in every
-way the stage 1 decision may use, writes only to banks of the operation's
+way the stage 1 decision may use, the other entries of every word written
+equal to the shadow filter, words written only in ways read by their
+operation, writes only to banks of the operation's
 domain, no filter write in a denied operation, a cancel only with a busy
 victim (or a domain without ways), a started operation only in its turn
 cycle, sweep writes in set order, events only for valid entries with

@@ -104,6 +104,7 @@ package lc_sf_tb_pkg;
     int           drain_set;
     bit [Ways-1:0] drain_ways;
     bit           drain_last;
+    longint       start;
   } op_t;
 
   function automatic op_t no_op();
@@ -133,6 +134,7 @@ package lc_sf_tb_pkg;
     o.drain_set = 0;
     o.drain_ways = '0;
     o.drain_last = 1'b0;
+    o.start = 0;
     return o;
   endfunction
 
@@ -206,6 +208,16 @@ package lc_sf_tb_pkg;
     // Coverage
     int cov[string];
 
+    // Fates of recent operations on the filter, for the packed-word cases
+    typedef struct {
+      longint start;
+      int     domain;
+      int     set;
+      int     way;
+      string  fate;
+    } fate_t;
+    fate_t fates[$];
+
     function new(lc_tables_t t);
       tables = t;
       reset();
@@ -249,6 +261,28 @@ package lc_sf_tb_pkg;
     function void hit(string key);
       if (cov.exists(key)) cov[key]++;
       else cov[key] = 1;
+    endfunction
+
+    // Two operations of one domain on different sets of one bank word of
+    // one way, started 1 to 3 cycles apart, named in start order
+    function void note_fate(op_t o, string fate);
+      fate_t f;
+      f.start = o.start;
+      f.domain = int'(o.req.domain);
+      f.set = o.drain ? o.drain_set : int'(set_of(o.req.line));
+      f.way = o.way;
+      f.fate = fate;
+      foreach (fates[i]) begin
+        fate_t e = fates[i];
+        longint distance = (f.start > e.start) ? f.start - e.start : e.start - f.start;
+        if (e.domain == f.domain && e.set / 4 == f.set / 4 && e.set != f.set && e.way == f.way &&
+            e.way >= 0 && distance >= 1 && distance <= 3) begin
+          if (e.start < f.start) hit($sformatf("same word d=%0d %s then %s", distance, e.fate, f.fate));
+          else hit($sformatf("same word d=%0d %s then %s", distance, f.fate, e.fate));
+        end
+      end
+      fates.push_back(f);
+      if (fates.size() > 16) void'(fates.pop_front());
     endfunction
 
     function int count(string key);
@@ -493,6 +527,7 @@ package lc_sf_tb_pkg;
           next[d][s3.victim_htn].peer_snoop = 1'b1;
           hit("drain back-invalidation");
         end
+        if (s3.victim) note_fate(s3, s3.drop ? "dropped" : "written");
         if (s3.drain_last) begin
           drained |= s3.drain_ways;
           hit("drain walk done");
@@ -533,6 +568,9 @@ package lc_sf_tb_pkg;
         exp.new_care = a.filter_write;
         exp.victim_care = s3.victim;
 
+        if (reads_filter(s3.req) && s3.write_pre) begin
+          note_fate(s3, a.filter_write ? "written" : (denied ? "denied" : "dropped"));
+        end
         last_write = a.filter_write ? s3 : no_op();
         if (a.filter_write) begin
           int key = int'(set_of(s3.req.line) * Ways + s3.way);
@@ -774,6 +812,7 @@ package lc_sf_tb_pkg;
           exp.cancel.line = s1.req.line;
           exp.cancel.id = s1.req.id;
           next[d][s1.htn] = '0;
+          note_fate(s1, "cancelled");
           s1.valid = 1'b0;
           hit("cancel");
         end else if (victim_entry >= 0) begin
@@ -925,6 +964,7 @@ package lc_sf_tb_pkg;
       entry = next;
       pipe[3] = pipe[2];
       pipe[2] = s1;
+      s0.start = cycle;
       pipe[1] = s0;
       cycle++;
       return exp;

@@ -481,6 +481,124 @@ module tb_sf;
     for (int k = 1; k <= 15; k++) run_op(d, LC_SF_OP_RECALL, LC_SF_SRC_LOCAL, line_of(k, full));
   endtask
 
+  // Offers the queued operations of d from the next turn pair of d
+  task automatic release_turn(int d, bit pair = 1'b1);
+    tick(8);
+    wait_turn_pair(d, pair);
+    u_main.home.offer_on[d] = 1'b1;
+    wait_idle(d);
+  endtask
+
+  // Operations on neighbouring sets that share a bank word, in every
+  // pipeline distance, with denials and a cancel
+  task automatic test_packed_words();
+    int d = 1;
+    int base = 'h2a4;
+    int set;
+    int victim;
+    int cancels;
+    int slot;
+    lc_sf_tb_pkg::way_t held;
+    wait_init();
+
+    // Distance 1: read allocates way 3 of one set, write-back clears way 3 of the next
+    set_filter(d, line_of(1, base + 1), LC_SF_U);
+    u_main.home.offer_on[d] = 1'b0;
+    void'(u_main.home.push(d, LC_SF_OP_READ_UNIQUE, LC_SF_SRC_PEER, line_of(11, base)));
+    void'(u_main.home.push(d, LC_SF_OP_WRITE_BACK, LC_SF_SRC_PEER, line_of(1, base + 1)));
+    release_turn(d, 1'b0);
+    require_key("same word d=1 written then written");
+
+    // Distance 2: read, then evict in turn cycle 2
+    set_filter(d, line_of(2, base + 3), LC_SF_S);
+    u_main.home.offer_on[d] = 1'b0;
+    void'(u_main.home.push(d, LC_SF_OP_READ_SHARED, LC_SF_SRC_PEER, line_of(12, base + 2)));
+    void'(u_main.home.push(d, LC_SF_OP_EVICT, LC_SF_SRC_PEER, line_of(2, base + 3)));
+    release_turn(d, 1'b0);
+    require_key("same word d=2 written then written");
+
+    // Distance 3: write-back in turn cycle 1, read in turn cycle 0 of the next turn
+    u_main.home.offer_on[d] = 1'b0;
+    void'(u_main.home.push(d, LC_SF_OP_WRITE_BACK, LC_SF_SRC_PEER, line_of(11, base)));
+    tick(8);
+    wait_turn_pair(d);
+    u_main.home.offer_on[d] = 1'b1;
+    tick(2);
+    void'(u_main.home.push(d, LC_SF_OP_READ_UNIQUE, LC_SF_SRC_PEER, line_of(13, base + 1)));
+    wait_idle(d);
+    require_key("same word d=3 written then written");
+
+    // Distance 2 across turns: evict in turn cycle 2, read in turn cycle 0 of the next turn
+    u_main.home.offer_on[d] = 1'b0;
+    void'(u_main.home.push(d, LC_SF_OP_EVICT, LC_SF_SRC_PEER, line_of(12, base + 2)));
+    tick(8);
+    wait_turn_pair(d);
+    u_main.home.offer_on[d] = 1'b1;
+    tick(3);
+    void'(u_main.home.push(d, LC_SF_OP_READ_SHARED, LC_SF_SRC_PEER, line_of(14, base + 3)));
+    wait_idle(d);
+
+    // Denied read, then a write-back one cycle behind it
+    set = base + 4;
+    set_filter(d, line_of(3, set + 1), LC_SF_U);
+    u_main.home.offer_on[d] = 1'b0;
+    void'(u_main.home.push(d, LC_SF_OP_READ_UNIQUE, LC_SF_SRC_PEER, line_of(15, set), 1'b0));
+    void'(u_main.home.push(d, LC_SF_OP_WRITE_BACK, LC_SF_SRC_PEER, line_of(3, set + 1)));
+    release_turn(d, 1'b0);
+    require_key("same word d=1 denied then written");
+
+    // Read, then a denied write-back one and two cycles behind it
+    set_filter(d, line_of(4, set + 2), LC_SF_U);
+    u_main.home.offer_on[d] = 1'b0;
+    void'(u_main.home.push(d, LC_SF_OP_READ_SHARED, LC_SF_SRC_PEER, line_of(16, set + 3)));
+    void'(u_main.home.push(d, LC_SF_OP_WRITE_BACK, LC_SF_SRC_PEER, line_of(4, set + 2), 1'b0));
+    release_turn(d, 1'b0);
+    require_key("same word d=1 written then denied");
+    u_main.home.offer_on[d] = 1'b0;
+    void'(u_main.home.push(d, LC_SF_OP_READ_UNIQUE, LC_SF_SRC_PEER, line_of(17, set + 1)));
+    void'(u_main.home.push(d, LC_SF_OP_EVICT, LC_SF_SRC_PEER, line_of(4, set + 2)));
+    release_turn(d, 1'b0);
+    require_key("same word d=2 written then written", 2);
+
+    // Cancel: domain 0 fills a set, holds the victim's line and offers a read
+    // there, with a write-back in the victim's way of the next set behind it
+    d = 0;
+    set = base + 8;
+    for (int k = 1; k <= 3; k++) set_filter(d, line_of(20 + k, set), LC_SF_S);
+    for (int k = 1; k <= 3; k++) set_filter(d, line_of(30 + k, set + 1), LC_SF_U);
+    victim = u_main.model.victim_ptr[d];
+    while (!u_main.model.allocates(d, victim)) victim = (victim + 1) % int'(lc_sf_tb_pkg::Ways);
+    held = u_main.model.way_at(set, victim);
+    slot = u_main.home.free_slot(d, LC_SF_SRC_ORPHAN);
+    u_main.home.push_hold(d, slot, line_of(int'(held.tag), set));
+    tick(4);
+    cancels = u_main.home.n_cancelled;
+    held = u_main.model.way_at(set + 1, victim);
+    u_main.home.offer_on[d] = 1'b0;
+    void'(u_main.home.push(d, LC_SF_OP_READ_SHARED, LC_SF_SRC_PEER, line_of(24, set)));
+    void'(u_main.home.push(d, LC_SF_OP_WRITE_BACK, LC_SF_SRC_PEER, line_of(int'(held.tag), set + 1)));
+    tick(8);
+    wait_turn_pair(d, 1'b0);
+    u_main.home.offer_on[d] = 1'b1;
+    while (u_main.home.n_cancelled == cancels) tick();
+    tick(8);
+    require_key("same word d=1 cancelled then written");
+    u_main.home.push_release(d, slot);
+    wait_idle(d);
+
+    // Every line left is recalled against the model
+    for (int k = 11; k <= 17; k++) begin
+      for (int i = 0; i < 8; i++) run_op(1, LC_SF_OP_RECALL, LC_SF_SRC_LOCAL, line_of(k, base + i));
+    end
+    for (int k = 1; k <= 4; k++) begin
+      for (int i = 0; i < 8; i++) run_op(1, LC_SF_OP_RECALL, LC_SF_SRC_LOCAL, line_of(k, base + i));
+    end
+    for (int k = 21; k <= 33; k++) begin
+      for (int i = 8; i < 10; i++) run_op(0, LC_SF_OP_RECALL, LC_SF_SRC_LOCAL, line_of(k, base + i));
+    end
+    require_key(act_key(LC_SF_SRC_LOCAL, LC_SF_OP_RECALL, LC_SF_U, 1'b0, 1'b0));
+  endtask
+
   task automatic test_sweep();
     int d = 1;
     wait_init();
@@ -781,6 +899,7 @@ module tb_sf;
         test_sweep();
       end
       "sf_isolation": test_isolation();
+      "sf_packed_words": test_packed_words();
       "sf_drain": test_drain();
       "sf_drain_random": begin
         hold_rate = 2;
