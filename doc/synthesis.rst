@@ -136,18 +136,18 @@ on.
      - ``fakeram_256x64``
      - 8 x 1
      - 32
-   * - Page label table
-     - ``u_label.u_page_label_ram``
-     - 256 x 32
+   * - Page label table, per bank
+     - ``u_label.g_label_bank[b].u_page_label_ram``
+     - 2 x (256 x 32)
      - ``fakeram7_256x32``
      - 1 x 1
-     - 1
-   * - Requester label table
-     - ``u_label.u_requester_label_ram``
-     - 256 x 32
+     - 2
+   * - Requester label table, per bank
+     - ``u_label.g_label_bank[b].u_requester_label_ram``
+     - 2 x (256 x 32)
      - ``fakeram7_256x32``
      - 1 x 1
-     - 1
+     - 2
    * - Replay buffer
      - ``u_rply.u_ram``
      - 160 x 128
@@ -160,6 +160,18 @@ on.
      - ``fakeregfile_128x64``
      - 1 x 10
      - 40
+   * - Dirty snoop answer lines, home answers
+     - ``u_port.u_snp.u_dirty_lines``
+     - 64 x 512
+     - ``fakeregfile_64x64``
+     - 1 x 8
+     - 8
+   * - Dirty snoop answer lines, link answers
+     - ``u_port.u_snp.u_link_lines``
+     - 64 x 512
+     - ``fakeregfile_64x64``
+     - 1 x 8
+     - 8
    * - Inbound line buffer
      - ``u_trk.u_inbound_buffer``
      - 128 x 512
@@ -172,6 +184,12 @@ on.
      - ``fakeregfile_128x64``
      - 1 x 9
      - 9
+   * - Kept lines of the trackers
+     - ``u_trk.u_keep.u_lines``
+     - 104 x 512
+     - ``fakeregfile_128x64``
+     - 1 x 8
+     - 8
    * - Home remote write lines
      - ``u_home.u_remote.u_line_ram``
      - 128 x 576
@@ -190,6 +208,54 @@ on.
      - ``fakeregfile_128x64``
      - 2 x 2
      - 16
+   * - Snoop filter, per way
+     - ``u_home.u_coh.u_sf.u_filter.g_bank[w].u_ram``
+     - 16 x (256 x 56)
+     - ``fakeregfile_128x64``
+     - 2 x 1
+     - 32
+   * - Coherent home local answer lines, two copies
+     - ``u_home.u_coh.g_answer_ram[c].u_local_ram``
+     - 2 x (256 x 512)
+     - ``fakeregfile_128x64``
+     - 2 x 8
+     - 32
+   * - Coherent home peer answer lines, two copies
+     - ``u_home.u_coh.g_answer_ram[c].u_peer_ram``
+     - 2 x (256 x 512)
+     - ``fakeregfile_128x64``
+     - 2 x 8
+     - 32
+   * - Coherent home peer write-back copy
+     - ``u_home.u_coh.u_peer_wb_copy``
+     - 128 x 512
+     - ``fakeregfile_128x64``
+     - 1 x 8
+     - 8
+   * - Coherent home local write-back lines
+     - ``u_home.u_coh.u_local_wb_ram``
+     - 16 x 512
+     - ``fakeregfile_32x46``
+     - 1 x 12
+     - 12
+   * - Coherent home local write-back copy
+     - ``u_home.u_coh.u_local_wb_copy``
+     - 16 x 512
+     - ``fakeregfile_32x46``
+     - 1 x 12
+     - 12
+   * - Orphaned write-back lines
+     - ``u_home.u_coh.u_orphan.u_write_ram``
+     - 104 x 512
+     - ``fakeregfile_128x64``
+     - 1 x 8
+     - 8
+   * - Orphaned write-back answer copy
+     - ``u_home.u_coh.u_orphan.u_answer_ram``
+     - 104 x 512
+     - ``fakeregfile_128x64``
+     - 1 x 8
+     - 8
    * - Transmit queue banks
      - ``u_sched.g_bank[b].u_ram``
      - 2 x (32 x 596)
@@ -197,12 +263,15 @@ on.
      - 1 x 13
      - 26
 
-That is 35 fakerams and 121 fakeregfiles, 156 macros in all. These are the
+That is 37 fakerams and 289 fakeregfiles, 326 macros in all. These are the
 macro instances of the design elaborated by yosys with ``SYNTHESIS`` defined
-and the macros read as black boxes, so they come from the wrappers' own choice
-function. No wrapper instance of the design
-stays in flops. The transmit queues used to have a RAM per domain and bank of
-8 x 596 bits, 4,768 bits each, just over the flop limit, so each became 13
+and the macros read as black boxes (``read_verilog -lib`` of ``syn/models``
+before ``read_slang``), so they come from the wrappers' own choice function.
+No wrapper instance of the design stays in flops. The snoop filter packs
+four sets of a way into each 56-bit word (see the ``lc_sf`` unit page), so
+each of its 16 banks takes 2 macros instead of the 8 that 1,024 words of 14
+bits took, 32 instead of 128 in all. The transmit queues used to have a RAM
+per domain and bank of 8 x 596 bits, 4,768 bits each, just over the flop limit, so each became 13
 fakeregfile_32x46 of which only 8 of the 32 words were used, 104 macros in all.
 The pushes of a domain come only in its rotation cycle, and its queue reads
 only at its slot decision and in the build cycles of its slot, which end
@@ -233,8 +302,9 @@ liberty files, but simulation must use ``syn/models``.
 ``make ram-equiv`` compiles each wrapper twice, as written and preprocessed
 with ``SYNTHESIS`` (renamed ``*_mapped``), and drives both with the same
 random traffic next to a reference array in the testbench. It covers the
-design's sizes (the snoop filter's 256 x 56 among them) and some odd shapes (300 x 50, 1000 x 9, 96 x 70, 200 x 70,
-100 x 100, 40 x 46), plus a flop-sized array of each kind. Each configuration
+design's sizes (the snoop filter's 256 x 56 among them) and some odd shapes
+(300 x 50, 1000 x 9, 96 x 70, 200 x 70, 100 x 100, 40 x 46), plus a
+flop-sized array of each kind. Each configuration
 first writes every word, then runs 20,000 random cycles, and about one 1R1W
 read in eight hits the word written in the same cycle. In the cycle after
 every read both outputs must equal the reference. Other cycles are not

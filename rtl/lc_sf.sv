@@ -4,8 +4,9 @@
 // The home offers one operation per home turn cycle. Stage 0 looks its line
 // up and reads the filter set, stage 1 forwards the recent writes into the
 // set and decides, stage 2 waits for the label check, and stage 3 writes the
-// filter and hands the actions back. Each filter way is its own RAM bank, so
-// a domain reads and writes only the banks of the ways SF_WAYS gives it. A
+// filter and hands the actions back. Each filter way is its own RAM bank of
+// words that pack four sets, so a domain reads and writes only the banks of
+// the ways SF_WAYS gives it, and a word holds one domain's entries. A
 // way with its drain bit set takes no new line, and a walk in turn cycle 3
 // back-invalidates the lines left in it. A region recall uses the same walk
 // to find the peer's lines of one region.

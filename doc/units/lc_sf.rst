@@ -779,9 +779,9 @@ write.
        gives the lowest such slot
    * - ``lc_sf_filter``
      - Reads a word per way in stage 0 and writes the word back in stage 3
-       with one entry changed, as in `Packed words`_. The stage 1 view equals
-       the filter after every write up to the current cycle, except the
-       write one cycle later
+       with one entry changed, as in `Packed words`_. The stage 1 view holds
+       every filter write up to and including the current cycle, but not the
+       write of the operation now in stage 2
 
 ``lc_sf_pkg`` holds the port structs and must be compiled before the modules.
 
