@@ -215,43 +215,43 @@ on.
      - 2 x 1
      - 32
    * - Coherent home local answer lines, two copies
-     - ``u_home.u_coh.g_answer_ram[c].u_local_ram``
+     - ``u_home.u_coh.u_answer.g_answer_ram[c].u_local_ram``
      - 2 x (256 x 512)
      - ``fakeregfile_128x64``
      - 2 x 8
      - 32
    * - Coherent home peer answer lines, two copies
-     - ``u_home.u_coh.g_answer_ram[c].u_peer_ram``
+     - ``u_home.u_coh.u_answer.g_answer_ram[c].u_peer_ram``
      - 2 x (256 x 512)
      - ``fakeregfile_128x64``
      - 2 x 8
      - 32
    * - Coherent home peer write-back copy
-     - ``u_home.u_coh.u_peer_wb_copy``
+     - ``u_home.u_coh.u_wb.u_peer_wb_copy``
      - 128 x 512
      - ``fakeregfile_128x64``
      - 1 x 8
      - 8
    * - Coherent home local write-back lines
-     - ``u_home.u_coh.u_local_wb_ram``
+     - ``u_home.u_coh.u_wb.u_local_wb_ram``
      - 16 x 512
      - ``fakeregfile_32x46``
      - 1 x 12
      - 12
    * - Coherent home local write-back copy
-     - ``u_home.u_coh.u_local_wb_copy``
+     - ``u_home.u_coh.u_wb.u_local_wb_copy``
      - 16 x 512
      - ``fakeregfile_32x46``
      - 1 x 12
      - 12
    * - Orphaned write-back lines
-     - ``u_home.u_coh.u_orphan.u_write_ram``
+     - ``u_home.u_coh.u_wb.u_orphan.u_write_ram``
      - 104 x 512
      - ``fakeregfile_128x64``
      - 1 x 8
      - 8
    * - Orphaned write-back answer copy
-     - ``u_home.u_coh.u_orphan.u_answer_ram``
+     - ``u_home.u_coh.u_wb.u_orphan.u_answer_ram``
      - 104 x 512
      - ``fakeregfile_128x64``
      - 1 x 8
