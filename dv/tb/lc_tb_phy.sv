@@ -15,6 +15,13 @@ module lc_tb_phy
     output logic [1:0]        deskew_done_o
 );
 
+  // Slot kinds and the opcode of an empty packet place
+  localparam bit [1:0] SlotNull = 2'd0;
+  localparam bit [1:0] SlotHeader = 2'd1;
+  localparam bit [1:0] SlotData = 2'd2;
+  localparam bit [1:0] SlotTrain = 2'd3;
+  localparam bit [4:0] OpNone = 5'd0;
+
   localparam int PipeDepth = 32;
   localparam int DeskewCycles = 8;
   // Cycles after a schedule change in which a slot may still carry the old owner
@@ -55,6 +62,15 @@ module lc_tb_phy
     end
   end
 
+  // Opcode sets
+  function automatic bit sem_opcode(bit [4:0] opcode);
+    return opcode inside {OpSemOp, OpSemRsp, OpSemNotify};
+  endfunction
+
+  function automatic bit plain_request_opcode(bit [4:0] opcode);
+    return opcode inside {OpRd, OpWr};
+  endfunction
+
   // Decode and check one complete non-training slot
   function automatic void check_slot(int dir, int slot, bit [127:0] beats[5]);
     bit [1:0] kind;
@@ -67,22 +83,22 @@ module lc_tb_phy
     lc_tb_die_cfg cfg;
     cfg = env().model.cfg[dir];
     kind = beats[0][95:94];
-    if (kind == 2'd0) return;
-    packets = kind == 2'd1 ? 5 : 1;
+    if (kind == SlotNull) return;
+    packets = kind == SlotHeader ? 5 : 1;
     seen_none = 1'b0;
     for (int i = 0; i < packets; i++) begin
       packet = beats[i][83:0];
       opcode = packet[83:79];
       tracker = packet[78:72];
-      if (opcode == 5'd0) begin
+      if (opcode == OpNone) begin
         seen_none = 1'b1;
-        if (kind == 2'd2) complain($sformatf("die%0d slot %0d: data slot without a packet", dir, slot));
+        if (kind == SlotData) complain($sformatf("die%0d slot %0d: data slot without a packet", dir, slot));
         continue;
       end
       if (seen_none) complain($sformatf("die%0d slot %0d: header packets not packed from beat 0", dir, slot));
-      if (kind == 2'd1 && !header_opcode(opcode))
+      if (kind == SlotHeader && !header_opcode(opcode))
         complain($sformatf("die%0d slot %0d: opcode %0d in a header slot", dir, slot, opcode));
-      if (kind == 2'd2 && !data_opcode(opcode))
+      if (kind == SlotData && !data_opcode(opcode))
         complain($sformatf("die%0d slot %0d: opcode %0d in a data slot", dir, slot, opcode));
       if (opcode == OpSemNotify) begin
         if (tracker != '0)
@@ -94,10 +110,10 @@ module lc_tb_phy
         complain($sformatf("die%0d slot %0d of domain %0d carries tracker %0d of domain %0d", dir,
                            slot, cfg.slot_owner[slot], tracker, cfg.group_owner[tracker[6:3]]));
       end
-      if (verbose && opcode inside {OpSemOp, OpSemRsp, OpSemNotify})
+      if (verbose && sem_opcode(opcode))
         tb_info($sformatf("sys%0d die%0d slot %0d seq %0d: opcode %0d tracker %0d body %018h", Sys, dir,
                           slot, beats[0][93:90], opcode, tracker, packet[71:0]));
-      if (env().log_wire && (opcode inside {OpRd, OpWr, OpSemOp, OpSemRsp, OpSemNotify})) begin
+      if (env().log_wire && (plain_request_opcode(opcode) || sem_opcode(opcode))) begin
         record.cycle = cycle_now;
         record.dir = dir;
         record.slot = slot;
@@ -154,10 +170,10 @@ module lc_tb_phy
           continue;
         if (cmd.slot >= 0 && cmd.slot != slot) continue;
         if (cmd.slot < 0 && int'(env().model.cfg[dir].slot_owner[slot]) != cmd.domain) continue;
-        if (cmd.nonnull && beat[95:94] == 2'd0) continue;
-        if (cmd.nonnull && beat[95:94] == 2'd3) continue;
+        if (cmd.nonnull && beat[95:94] == SlotNull) continue;
+        if (cmd.nonnull && beat[95:94] == SlotTrain) continue;
         packet = beat[83:0];
-        if (cmd.match_line && !(packet[83:79] inside {OpRd, OpWr} && packet[71:50] == cmd.line))
+        if (cmd.match_line && !(plain_request_opcode(packet[83:79]) && packet[71:50] == cmd.line))
           continue;
         if (cmd.match_opcode >= 0 && packet[83:79] != 5'(cmd.match_opcode)) continue;
         armed_cmd[dir] = cmd;
@@ -206,7 +222,7 @@ module lc_tb_phy
         up[dir] = 1'b0;
       end else begin
         if (locked[dir]) position[dir] = (position[dir] + 1) % FrameCycles;
-        if (beat[95:94] == 2'd3 && beat[83:52] == TrainSync) begin
+        if (beat[95:94] == SlotTrain && beat[83:52] == TrainSync) begin
           if (!locked[dir] || position[dir] != 5 * int'(beat[51:48])) begin
             position[dir] = 5 * int'(beat[51:48]);
             locked[dir] = 1'b1;
@@ -221,12 +237,12 @@ module lc_tb_phy
           all_zero = 1'b1;
           for (int b = 0; b < 5; b++) if (slot_beats[dir][b] != '0) all_zero = 1'b0;
           kind = slot_beats[dir][0][95:94];
-          owner = kind == 2'd3 ? 2'd0 : env().model.cfg[dir].slot_owner[slot];
+          owner = kind == SlotTrain ? 2'd0 : env().model.cfg[dir].slot_owner[slot];
           crc = slot_crc(slot_beats[dir][0], slot_beats[dir][1], slot_beats[dir][2],
                          slot_beats[dir][3], slot_beats[dir][4], 4'(slot), owner);
           if (all_zero) begin
             up[dir] = 1'b0;
-          end else if (kind == 2'd3) begin
+          end else if (kind == SlotTrain) begin
             up[dir] = 1'b0;
             if (crc != slot_beats[dir][0][127:96]) locked[dir] = 1'b0;
           end else if (crc != slot_beats[dir][0][127:96]) begin
@@ -257,7 +273,7 @@ module lc_tb_phy
             up[dir] = 1'b1;
             check_slot(dir, slot, slot_beats[dir]);
           end
-          if (kind == 2'd3 || all_zero) bad_slot[dir] = "";
+          if (kind == SlotTrain || all_zero) bad_slot[dir] = "";
           if (bad_slot[dir] == "") good_after[dir] = 0;
         end
       end
