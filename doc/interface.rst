@@ -145,7 +145,7 @@ answers with the tag, snoops to the cluster and snoop answers. Its structs are
      - Snoops to the cluster: snoop-shared or snoop-invalidate, with an ID
    * - ``coh_snp_rsp_valid_i``, ``coh_snp_rsp_i``
      - in, in
-     - Snoop answers, at most the snoop response bound (32 cycles) after the snoop
+     - Snoop answers, at most the snoop response bound (32 cycles) after the snoop is taken
 
 The AXI4 master (prefix ``m_axi_``) goes to local memory. It has 8-bit IDs,
 48-bit addresses and 128-bit data, and always issues four-beat INCR bursts of
@@ -220,7 +220,7 @@ requires the following of the devices around it.
    * - Rule
      - What is lost if it is broken
    * - The cluster holds ``s_axi_rready_i``, ``s_axi_bready_i``, ``coh_rsp_ready_i`` and ``coh_snp_ready_i`` high
-     - Nothing is lost, duplicated or reordered, but responses of every domain are delayed and isolation is lost (see `Response backpressure`_). Each stall writes a ``PORT`` fault log entry
+     - Nothing is lost, duplicated or reordered, but responses and snoops of every domain are delayed and isolation is lost (see `Response backpressure`_ and `Snoop backpressure`_). Each stall writes a ``PORT`` fault log entry
    * - The cluster presents an AR, AW or coherent request only when the flag of its domain is set, and keeps per-domain request queues
      - A request presented without its flag waits on the channel and blocks every other domain behind it
    * - The cluster never uses one AXI ID for two domains at once
@@ -387,10 +387,11 @@ Every stall is logged, whether or not a response ends up late. A stall cycle
 of a channel is a cycle in which its valid is high and its ready is low
 (``s_axi_rvalid_o`` and ``s_axi_rready_i`` for R, ``s_axi_bvalid_o`` and
 ``s_axi_bready_i`` for B, ``coh_rsp_valid_o`` and ``coh_rsp_ready_i`` for
-coherent answers). Each run of consecutive stall cycles on one channel writes
+coherent answers, ``coh_snp_valid_o`` and ``coh_snp_ready_i`` for snoops,
+see `Snoop backpressure`_). Each run of consecutive stall cycles on one channel writes
 one fault log entry of kind ``PORT``, so a stall cycle that directly follows a
 transfer on the same channel starts a new run. The entry describes the
-response held in the first cycle of the run.
+response or snoop held in the first cycle of the run.
 
 .. list-table:: ``PORT`` fault log entries
    :header-rows: 1
@@ -411,6 +412,10 @@ response held in the first cycle of the run.
      - Domain of the request
      - ``pid`` of the request
      - Bits 27:6 of the request address
+   * - Snoop
+     - ``coh_snp_o.domain``
+     - 0
+     - Bits 27:6 of ``coh_snp_o.addr``
 
 The domain of a request is the one it is counted in for flow control, which is
 ``pid[1:0]`` when its partition entry is invalid. The entry reaches
@@ -636,11 +641,12 @@ The bridge snoops the cluster for the home on either die. A snoop on
 address in ``addr`` (``WINDOW_BASE`` plus the line offset, bits 5:0 zero),
 the ``domain`` and an 8-bit ``id``. ``id`` bits 7:6 are the domain and bits
 5:0 count the domain's snoops, so no two outstanding snoops share an ID. A
-snoop of domain d is valid for exactly one cycle, a cycle in which
-``time.turn_cycle`` equals d and the calendar runs, so each domain gets at
-most one snoop every four cycles. The port does not wait for
-``coh_snp_ready_i``, which the cluster must hold high. Snoops of one domain
-from the local home and from the link leave in an order that is not
+snoop of domain d is first offered in a cycle in which ``time.turn_cycle``
+equals d and the calendar runs, and it is taken in the first cycle in which
+``coh_snp_ready_i`` is high, which is the same cycle while the cluster holds
+ready high. Each domain then gets at most one snoop every four cycles.
+`Snoop backpressure`_ says what happens when ready is low. Snoops of one
+domain from the local home and from the link leave in an order that is not
 specified.
 
 .. list-table:: Snoop answers
@@ -677,15 +683,82 @@ evict outstanding has been given up and answers miss. ``dirty`` is ignored
 when ``hit`` is 0.
 
 The cluster answers on ``coh_snp_rsp_valid_i`` with the snoop's ``id``, in
-one of the 32 cycles that follow the snoop (the snoop bound,
-``Cfg.snoop_bound``). The port takes the answer at exactly the end of the
-bound, 32 cycles after the snoop, whatever cycle it came in. A snoop with no
+one of the 32 cycles that follow the cycle the snoop was taken (the snoop
+bound, ``Cfg.snoop_bound``). The port takes the answer at exactly the end of
+the bound, 32 cycles after the take, whatever cycle it came in. A snoop with no
 answer by then is taken as a miss, and an answer for an ID that is not
 outstanding is ignored. Both break the protocol, can leave two dies with
 conflicting copies of the line, and are flagged by an assertion.
 
 Probes, which a home sends in place of the snoops of a denied request, never
 reach the cluster. The port answers them itself.
+
+Snoop backpressure
+^^^^^^^^^^^^^^^^^^
+
+The cluster should hold ``coh_snp_ready_i`` high. When it does not, the
+snoop channel behaves like the response channels (see `Response
+backpressure`_).
+
+* A snoop that is not taken stays on ``coh_snp_o``, unchanged, with
+  ``coh_snp_valid_o`` high, until the first cycle in which
+  ``coh_snp_ready_i`` is high. The cluster applies it to its copy in that
+  cycle, and the answer table above uses the cluster's state of that cycle.
+* The channel carries one snoop at a time, so every later snoop of every
+  domain, and every probe, waits in the port's queues. Once the held snoop
+  is taken, the next snoop is offered in the next snoop cycle of its domain.
+* Each run of stall cycles writes one ``PORT`` fault log entry, as listed in
+  `Response backpressure`_.
+* Isolation does not hold while a stall lasts or while the snoops it held up
+  drain. The delay is not specified.
+
+The snoop bound counts from the take, not from the first offer. The port
+takes the answer 32 cycles after the take and hands it on at once, so the
+answer that is used is always the one the cluster gave to the snoop it
+actually saw. Nothing in the home or the requester waits for a snoop answer
+at a fixed cycle. Every transaction that needs the answer stays open until
+it arrives, so a stall makes the transaction later and never changes its
+outcome.
+
+.. list-table:: A snoop taken late
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Snoop from
+     - Outcome
+   * - The local home
+     - The home's transaction of the line stays open until the answer
+       arrives, 32 cycles after the take plus the port's fixed 8 cycles.
+       Its response, and any later request of the line from either die,
+       waits for that. A write-back that the cluster presented before the
+       take is held at the home by then, so a miss answer still takes the
+       write-back's data
+   * - The link
+     - The answer goes back to the peer's home on the link 32 cycles after
+       the take, behind every write-back and evict of the line that the
+       cluster presented before the take. The peer's home waits for it as
+       for any answer from the link
+   * - Either, denied request (probe)
+     - The probe waits behind the held snoop and is answered by the port 32
+       cycles after it starts, so the denied and the allowed request no
+       longer answer in the same cycle during a stall
+
+For example, a peer read-unique of line L, homed here, snoops the local
+cluster, which holds L in ``M``. The snoop-invalidate of domain 0 is offered
+in frame cycle 20, and the cluster holds ``coh_snp_ready_i`` low until cycle
+29. The fault log records one ``PORT`` entry with domain 0, partition ID 0
+and line L. The cluster takes the snoop in cycle 29, answers dirty with the
+line (say in cycle 35), and goes to ``I``. The port takes the answer in cycle
+61 and hands it to the home in cycle 69, nine cycles later than without the
+stall. The home grants L to the peer with the dirty data, exactly as it would
+have without the stall. Had the cluster written L back in cycle 25 instead,
+it would answer miss in cycle 35, and the home would take the data of the
+held write-back as the answer. A snoop of domain 1 that was due in frame
+cycle 21 is offered in cycle 33, its first snoop cycle after the take.
+
+While the cluster holds ``coh_snp_ready_i`` high, every snoop is taken in
+the cycle it is offered, and all of the timing above is exactly as without
+this rule.
 
 Snoops and responses of one line
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

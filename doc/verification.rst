@@ -85,6 +85,15 @@ presented at once and ``AWVALID`` follows after a random delay and only under
 the flag, so the beat waits with ``WREADY`` low. A beat taken before its AW is
 accepted is an error.
 
+The coherent side of the cluster model can stall too. With coherent stalls,
+``coh_rsp_ready_i`` and ``coh_snp_ready_i`` drop at random for 1 to 3 cycles
+or, in a set share of the stalls, for 20 to 200 cycles, and a test can hold
+either one low on one die. The model then takes a coherent response, and
+applies a snoop to its MESI state, only on the handshake, answers a snoop
+within the bound counted from that cycle, checks that a held response or
+snoop stays unchanged, checks the rotation phase only of a snoop's first
+offer, and counts stall runs per channel.
+
 The memory model holds ``ARREADY``, ``AWREADY`` and ``WREADY`` high, answers
 the first R beat and the B response 100 cycles after the address, and keeps a
 sparse store of 16-byte words whose unwritten contents are a hash of die and
@@ -338,6 +347,8 @@ each line from both dies.
      - What it checks
    * - ``coh_basic_read_shared``, ``coh_basic_read_unique``, ``coh_basic_clean_unique``, ``coh_basic_write_back``, ``coh_basic_evict``
      - One request kind from each die in each domain, home local and remote, with the other die in ``I``, ``S``, ``E`` and ``M`` where the kind allows, against the grants of the home action table. Local evicts and write-backs are answered in their port turns
+   * - ``coh_basic_read_shared_stall`` to ``coh_basic_evict_stall``
+     - The same requests while both clusters stall ``coh_rsp_ready_i`` and ``coh_snp_ready_i`` at random. Every grant and snoop is checked by the coherence model (one writer or several readers, last write), and memory at the end. ``FAULT_COUNT`` must rise by exactly the stall runs the cluster counted on both channels. Then 8 directed stalls, each after clearing the log: a held response on each die, and a held snoop on each die from the local home and from the link. Each must log one ``PORT`` entry naming the domain, partition ID (0 for a snoop) and line, and a read-unique whose snoop was held must still get the dirty line
    * - ``coh_snoop_meets_peer_wb``, ``coh_local_wb_vs_peer_snoop``
      - Write-back or evict against a snoop of the same line from the other die, both homes, offsets of -60 to 60 cycles
    * - ``coh_local_grant_vs_peer_snoop``, ``coh_snoop_overtakes_response``
@@ -372,6 +383,8 @@ each line from both dies.
      - Link down past a 3,000-cycle timeout while a dirty snoop answer is in flight. The read-unique still gets ``M`` with the data
    * - ``coh_random``, ``coh_random_errors``
      - Random traffic in every domain on both dies, 24 lines per home, with memory jitter, and with 24 random bit errors, of which at least one must fail a slot's CRC (``CRC_ERRORS``)
+   * - ``coh_random_stall``, ``coh_random_stall_s167``
+     - ``coh_random`` while both clusters stall both coherent readies at random, then the fault count check and the 8 directed stalls of ``coh_basic_*_stall``
    * - ``coh_reset_die0``, ``coh_reset_die1``
      - Random traffic, a reset of one die, requests from both dies waiting from the first cycle after the reset, recovery and more traffic
    * - ``coh_isolation_d0`` to ``coh_isolation_d3``
@@ -436,6 +449,9 @@ no error placed in the wanted slot):
   each label rule, a notification withheld and delivered on each die, two
   operations reaching a home in the same cycle, a release on the wire while
   its grant is replayed, and a peer reset with semaphores held,
+* short and long stalls of coherent responses and snoops on each die, a
+  response and a snoop taken after a stall on each die, a held snoop from the
+  local home and from the link,
 * short and long stalls of R and B on each die, at least 40 bursts whose first
   W beat waited for its AW, a remote write still waiting at the home when a
   local write of its line and domain was accepted.

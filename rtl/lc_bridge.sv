@@ -312,8 +312,9 @@ module lc_bridge
   lc_sf_pkg::lc_sf_region_find_t region_find;
 
   // Fault reports: 0 lc_port failed bursts, 1 lc_label, 2 to 4 lc_port stalls
-  // of R, B and coherent answers, 5 and 6 lc_sem (link, local), 7 lc_lctl
-  localparam int unsigned NumFaultSources = 8;
+  // of R, B and coherent answers, 5 and 6 lc_sem (link, local), 7 lc_lctl,
+  // 8 lc_port snoop stalls
+  localparam int unsigned NumFaultSources = 9;
   logic [NumFaultSources-1:0] fault_valid;
   lc_fault_t [NumFaultSources-1:0] fault;
 
@@ -443,7 +444,9 @@ module lc_bridge
       .fault_valid_o        (fault_valid[0]),
       .fault_o              (fault[0]),
       .stall_fault_valid_o  (fault_valid[4:2]),
-      .stall_fault_o        (fault[4:2])
+      .stall_fault_o        (fault[4:2]),
+      .snoop_fault_valid_o  (fault_valid[8]),
+      .snoop_fault_o        (fault[8])
   );
 
   // Outbound trackers

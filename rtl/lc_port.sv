@@ -139,7 +139,11 @@ module lc_port
 
     // Stalled response channels, 0 R, 1 B and 2 coherent answers
     output logic      [2:0] stall_fault_valid_o,
-    output lc_fault_t [2:0] stall_fault_o
+    output lc_fault_t [2:0] stall_fault_o,
+
+    // Stalled snoops
+    output logic      snoop_fault_valid_o,
+    output lc_fault_t snoop_fault_o
 );
 
   localparam int unsigned NumDomains = Cfg.num_domains;
@@ -465,7 +469,9 @@ module lc_port
       .coh_snp_ready_i     (coh_snp_ready_i),
       .coh_snp_o           (coh_snp_o),
       .coh_snp_rsp_valid_i (coh_snp_rsp_valid_i),
-      .coh_snp_rsp_i       (coh_snp_rsp_i)
+      .coh_snp_rsp_i       (coh_snp_rsp_i),
+      .fault_valid_o       (snoop_fault_valid_o),
+      .fault_o             (snoop_fault_o)
   );
 
 `ifndef SYNTHESIS

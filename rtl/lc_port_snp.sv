@@ -1,11 +1,14 @@
 // Snoops of the cluster for the local home and for the peer's home
 //
 // Snoops from lc_home and from the link wait in queues per domain and are
-// issued in the domain's rotation cycle, a link snoop only once the cluster has
-// taken every earlier grant from the peer. The cluster's answer is taken at the
-// snoop bound and goes to lc_home exactly SnoopAnswerDelay cycles after issue,
-// or to lc_trk with the count of write-backs and evicts issued before it.
-// Probes never reach the cluster and are answered as misses.
+// presented in the domain's rotation cycle, a link snoop only once the cluster
+// has taken every earlier grant from the peer. A snoop the cluster does not take
+// at once stays on the channel until it does, and everything after it waits.
+// The answer pipeline starts in the cycle the snoop is taken, so the cluster's
+// answer is used at the snoop bound counted from there and goes to lc_home
+// exactly SnoopAnswerDelay cycles after the take, or to lc_trk with the count of
+// write-backs and evicts issued before it. Probes never reach the cluster and
+// are answered as misses.
 
 module lc_port_snp
   import lc_pkg::*;
@@ -55,13 +58,14 @@ module lc_port_snp
 
     // Snoops to the cluster
     output logic     coh_snp_valid_o,
-    // The cluster must hold ready high, and the snoop is not repeated
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic     coh_snp_ready_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output snp_t     coh_snp_o,
     input  logic     coh_snp_rsp_valid_i,
-    input  snp_rsp_t coh_snp_rsp_i
+    input  snp_rsp_t coh_snp_rsp_i,
+
+    // Stall report
+    output logic      fault_valid_o,
+    output lc_fault_t fault_o
 );
 
   localparam int unsigned NumDomains = Cfg.num_domains;
@@ -125,21 +129,47 @@ module lc_port_snp
   localparam int unsigned AnswerDepth = 4;
   localparam int unsigned AnswerPtrWidth = $clog2(AnswerDepth);
 
-  // Issue in the rotation cycle of the domain
+  // Offer in the rotation cycle of the domain
   domain_t issue_domain;
   logic [MaxDomains-1:0] issue;
   logic [MaxDomains-1:0] issue_link;
   queued_t [MaxDomains-1:0] issue_item;
   serial_t [MaxDomains-1:0] next_serial;
   logic issue_now;
+  logic issue_probe;
   // The home transaction number and grant count go to the entry, not to the cluster
   /* verilator lint_off UNUSEDSIGNAL */
   queued_t issue_head;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Snoop held on the channel
+  logic held_q;
+  domain_t held_domain_q;
+  logic held_link_q;
+  snp_t held_snp_q;
+  snp_t offer_snp;
+
+  // Take: the cluster has the snoop, or a probe starts, and the entry opens
+  logic fire;
+  domain_t fire_domain;
+  logic [MaxDomains-1:0] fire_at;
+  logic [MaxDomains-1:0] fire_link;
+  queued_t [MaxDomains-1:0] fire_item;
+
   assign issue_domain = time_i.turn_cycle;
-  assign issue_now = issue[issue_domain];
+  assign issue_now = !held_q && issue[issue_domain];
   assign issue_head = issue_item[issue_domain];
+  assign issue_probe = issue_head.op == LC_HOME_SNP_PROBE;
+
+  // A probe needs no channel, but it waits behind a held snoop so that no two
+  // entries open in one cycle
+  assign fire = held_q ? coh_snp_ready_i : issue_now && (issue_probe || coh_snp_ready_i);
+  assign fire_domain = held_q ? held_domain_q : issue_domain;
+
+  for (genvar d = 0; d < MaxDomains; d++) begin : g_fire
+    assign fire_at[d]   = fire && fire_domain == domain_t'(d);
+    assign fire_link[d] = held_q ? held_link_q : issue_link[d];
+  end
 
   // Answer pipeline, stage k is k + 1 cycles after issue
   stage_t pipe_q[SnoopAnswerDelay];
@@ -157,9 +187,9 @@ module lc_port_snp
     if (!rst_ni) begin
       for (int k = 0; k < SnoopAnswerDelay; k++) pipe_q[k] <= '0;
     end else begin
-      pipe_q[0].valid  <= issue_now;
-      pipe_q[0].domain <= issue_domain;
-      pipe_q[0].index  <= entry_index_t'(next_serial[issue_domain]);
+      pipe_q[0].valid  <= fire;
+      pipe_q[0].domain <= fire_domain;
+      pipe_q[0].index  <= entry_index_t'(next_serial[fire_domain]);
       for (int k = 1; k < SnoopAnswerDelay; k++) pipe_q[k] <= pipe_q[k-1];
     end
   end
@@ -236,6 +266,7 @@ module lc_port_snp
       assign issue[d] = time_i.run && issue_domain == domain_t'(d) && (home_ready || link_ready);
       assign issue_link[d] = link_ready && (!home_ready || prefer_link_q);
       assign issue_item[d] = issue_link[d] ? link_q[link_read_q] : home_q[home_read_q];
+      assign fire_item[d] = fire_link[d] ? link_q[link_read_q] : home_q[home_read_q];
       assign next_serial[d] = serial_q;
       assign entry_q[d] = table_q;
 
@@ -280,15 +311,15 @@ module lc_port_snp
             };
             link_write_q <= link_write_q + 1'b1;
           end
-          if (issue[d] && !issue_link[d]) home_read_q <= home_read_q + 1'b1;
-          if (issue[d] && issue_link[d]) link_read_q <= link_read_q + 1'b1;
-          if (home_push && !(issue[d] && !issue_link[d])) home_fill_q <= home_fill_q + 1'b1;
-          else if (!home_push && issue[d] && !issue_link[d]) home_fill_q <= home_fill_q - 1'b1;
-          if (link_push && !(issue[d] && issue_link[d])) link_fill_q <= link_fill_q + 1'b1;
-          else if (!link_push && issue[d] && issue_link[d]) link_fill_q <= link_fill_q - 1'b1;
-          if (issue[d]) begin
+          if (fire_at[d] && !fire_link[d]) home_read_q <= home_read_q + 1'b1;
+          if (fire_at[d] && fire_link[d]) link_read_q <= link_read_q + 1'b1;
+          if (home_push && !(fire_at[d] && !fire_link[d])) home_fill_q <= home_fill_q + 1'b1;
+          else if (!home_push && fire_at[d] && !fire_link[d]) home_fill_q <= home_fill_q - 1'b1;
+          if (link_push && !(fire_at[d] && fire_link[d])) link_fill_q <= link_fill_q + 1'b1;
+          else if (!link_push && fire_at[d] && fire_link[d]) link_fill_q <= link_fill_q - 1'b1;
+          if (fire_at[d]) begin
             serial_q <= serial_q + 1'b1;
-            if (home_ready && link_ready) prefer_link_q <= !issue_link[d];
+            if (home_ready && link_ready) prefer_link_q <= !fire_link[d];
           end
 
           if (answer_push) begin
@@ -313,15 +344,15 @@ module lc_port_snp
         if (!rst_ni) begin
           table_q <= '0;
         end else begin
-          if (issue[d]) begin
+          if (fire_at[d]) begin
             table_q[entry_index_t'(serial_q)].busy <= 1'b1;
             table_q[entry_index_t'(serial_q)].open <= 1'b1;
-            table_q[entry_index_t'(serial_q)].link <= issue_link[d];
-            table_q[entry_index_t'(serial_q)].probe <= issue_item[d].op == LC_HOME_SNP_PROBE;
-            table_q[entry_index_t'(serial_q)].shared <= issue_item[d].op == LC_HOME_SNP_SHARED;
-            table_q[entry_index_t'(serial_q)].line <= issue_item[d].line;
+            table_q[entry_index_t'(serial_q)].link <= fire_link[d];
+            table_q[entry_index_t'(serial_q)].probe <= fire_item[d].op == LC_HOME_SNP_PROBE;
+            table_q[entry_index_t'(serial_q)].shared <= fire_item[d].op == LC_HOME_SNP_SHARED;
+            table_q[entry_index_t'(serial_q)].line <= fire_item[d].line;
             table_q[entry_index_t'(serial_q)].serial <= serial_q;
-            table_q[entry_index_t'(serial_q)].htn <= issue_item[d].htn;
+            table_q[entry_index_t'(serial_q)].htn <= fire_item[d].htn;
             table_q[entry_index_t'(serial_q)].answered <= 1'b0;
             table_q[entry_index_t'(serial_q)].hit <= 1'b0;
             table_q[entry_index_t'(serial_q)].dirty <= 1'b0;
@@ -343,12 +374,12 @@ module lc_port_snp
 `ifndef SYNTHESIS
       a_home_queue_room :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          home_push |-> home_fill_q < QueueCountWidth'(QueueDepth) || (issue[d] && !issue_link[d]))
+          home_push |-> home_fill_q < QueueCountWidth'(QueueDepth) || (fire_at[d] && !fire_link[d]))
       else $error("lc_port_snp: more than LocalSnoopLimit home snoops queued in a domain");
 
       a_link_queue_room :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          link_push |-> link_fill_q < LinkCountWidth'(LinkDepth) || (issue[d] && issue_link[d]))
+          link_push |-> link_fill_q < LinkCountWidth'(LinkDepth) || (fire_at[d] && fire_link[d]))
       else $error("lc_port_snp: more than PeerSnoopLimit link snoops queued in a domain");
 
       a_answer_queue_room :
@@ -358,13 +389,14 @@ module lc_port_snp
 
       a_entry_free :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          issue[d] |-> !table_q[entry_index_t'(serial_q)].busy)
+          fire_at[d] |-> !table_q[entry_index_t'(serial_q)].busy)
       else $error("lc_port_snp: snoop entry reused while in use");
 `endif
     end else begin : g_unused
       assign issue[d] = 1'b0;
       assign issue_link[d] = 1'b0;
       assign issue_item[d] = '0;
+      assign fire_item[d] = '0;
       assign next_serial[d] = '0;
       assign entry_q[d] = '0;
       assign link_answer_nonempty[d] = 1'b0;
@@ -373,14 +405,53 @@ module lc_port_snp
   end
 
   // Snoop to the cluster
-  assign coh_snp_valid_o = issue_now && issue_head.op != LC_HOME_SNP_PROBE;
-
   always_comb begin
-    coh_snp_o = '0;
-    coh_snp_o.op = (issue_head.op == LC_HOME_SNP_SHARED) ? LC_SNP_SHARED : LC_SNP_INV;
-    coh_snp_o.id = {issue_domain, next_serial[issue_domain]};
-    coh_snp_o.addr = {tables_i.window_base[AddrWidth-1:WindowOffsetWidth], issue_head.line, 6'd0};
-    coh_snp_o.domain = issue_domain;
+    offer_snp = '0;
+    offer_snp.op = (issue_head.op == LC_HOME_SNP_SHARED) ? LC_SNP_SHARED : LC_SNP_INV;
+    offer_snp.id = {issue_domain, next_serial[issue_domain]};
+    offer_snp.addr = {tables_i.window_base[AddrWidth-1:WindowOffsetWidth], issue_head.line, 6'd0};
+    offer_snp.domain = issue_domain;
+  end
+
+  assign coh_snp_valid_o = held_q || (issue_now && !issue_probe);
+  assign coh_snp_o = held_q ? held_snp_q : offer_snp;
+
+  // A snoop not taken is kept in flops, so a table switch cannot change it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= 1'b0;
+      held_domain_q <= '0;
+      held_link_q <= 1'b0;
+      held_snp_q <= '0;
+    end else if (held_q) begin
+      if (coh_snp_ready_i) held_q <= 1'b0;
+    end else if (issue_now && !issue_probe && !coh_snp_ready_i) begin
+      held_q <= 1'b1;
+      held_domain_q <= issue_domain;
+      held_link_q <= issue_link[issue_domain];
+      held_snp_q <= offer_snp;
+    end
+  end
+
+  // One fault per run of stall cycles, naming the held snoop
+  logic stall;
+  logic stall_q;
+
+  assign stall = coh_snp_valid_o && !coh_snp_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_q       <= 1'b0;
+      fault_valid_o <= 1'b0;
+      fault_o       <= '0;
+    end else begin
+      stall_q        <= stall;
+      fault_valid_o  <= stall && !stall_q;
+      fault_o.kind   <= LC_FAULT_PORT;
+      fault_o.domain <= coh_snp_o.domain;
+      fault_o.pid    <= '0;
+      fault_o.line   <= coh_snp_o.addr[WindowOffsetWidth-1-:LineOffsetWidth];
+    end
   end
 
   // Dirty lines, by domain and entry, one RAM for each source so that a home
@@ -478,14 +549,22 @@ module lc_port_snp
       answer_domain == close_stage.domain && answer_index == close_stage.index)
   else $error("lc_port_snp: no snoop answer within the snoop bound");
 
-  a_snoop_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) coh_snp_valid_o |-> coh_snp_ready_i)
-  else $error("lc_port_snp: snoop issued while the cluster held ready low");
+  a_snoop_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      coh_snp_valid_o && !coh_snp_ready_i |=> coh_snp_valid_o && $stable(
+      coh_snp_o
+  ))
+  else $error("lc_port_snp: snoop changed or dropped before it was taken");
 
   a_snoop_rotation :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      coh_snp_valid_o |-> time_i.run && time_i.turn_cycle == coh_snp_o.domain)
-  else $error("lc_port_snp: snoop outside its domain's rotation cycle");
+      coh_snp_valid_o && !held_q |-> time_i.run && time_i.turn_cycle == coh_snp_o.domain)
+  else $error("lc_port_snp: snoop first offered outside its domain's rotation cycle");
+
+  a_one_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fire |-> (coh_snp_valid_o && coh_snp_ready_i) != (!held_q && issue_probe))
+  else $error("lc_port_snp: an entry opened without a snoop taken or a probe");
 `endif
 
 endmodule

@@ -280,12 +280,25 @@ Snoops
 
 ``lc_port_snp`` keeps two snoop queues per domain: 8 entries for ``lc_home``
 (``LocalSnoopLimit``) and 16 for the link (``PeerSnoopLimit``). In each cycle
-with ``time_i.run`` high, the domain whose rotation cycle it is may issue one
+with ``time_i.run`` high, the domain whose rotation cycle it is may offer one
 item. A home snoop is always ready. A link snoop is ready once the cluster has
 taken every grant of the domain from the peer that reached ``lc_trk`` before
 the snoop. ``lc_trk`` gives each link snoop the count of such grants and
 counts the grants taken, both modulo 256, and the snoop waits while the first
 count is ahead. When both queues have a ready item they alternate.
+
+An item is issued in the cycle the cluster takes it, which is the cycle it is
+offered while ``coh_snp_ready_i`` is high. A snoop that is not taken is copied
+into a hold register (``held_q`` with the snoop, its domain and which queue it
+came from) and driven from there until ready returns, so a table switch in
+between cannot change its address. The queue heads stay put meanwhile. While
+a snoop is held no other item is offered, a probe included, so at most one
+entry opens per cycle and the answer pipeline below is unchanged. Everything
+after the issue counts from the take, which is why a stall moves the answer
+without changing it. A domain can then issue twice within four cycles (a held
+snoop taken just before the domain's next rotation cycle), but never more
+than 11 times in any 40 cycles, so the 16 entries and the answer queue of 4
+still suffice.
 
 An issued item takes the domain's next 6-bit serial number, which is also bits
 5:0 of the snoop ``id`` (bits 7:6 are the domain), and the entry of its
@@ -323,15 +336,18 @@ Stall reports
 
 Every run of stall cycles (valid high and ready low) on R, B or the coherent
 answers raises one of ``stall_fault_valid_o[2:0]`` (0 R, 1 B, 2 coherent) in
-the cycle after the run's first cycle. The report has kind ``PORT`` and the
+the cycle after the run's first cycle, and a run on the snoop channel raises
+``snoop_fault_valid_o`` the same way, with the snoop's domain, partition ID 0
+and the snoop's line. The report has kind ``PORT`` and the
 domain, partition ID and line of the request whose response was held in that
 first cycle. lc_trk carries the partition ID and line of every read line and
 write completion in ``lc_line_rsp_t``, the coherent answer queue keeps them
 for each request (address bits 27:6), and ``lc_trk`` carries them in
 ``lc_coh_line_rsp_t``. We keep a copy of these fields next to each
 output register, loaded with it, so the report needs no lookup. ``lc_bridge``
-wires the three reports to fault sources 2 to 4 of ``lc_cfg``, after the
-failed-burst report of source 0 and ``lc_label``.
+wires the three response reports to fault sources 2 to 4 of ``lc_cfg``, after
+the failed-burst report of source 0 and ``lc_label``, and the snoop report to
+source 8.
 
 Response checks
 ---------------
@@ -352,9 +368,10 @@ hand-over always finds a free slot and that ``lc_trk`` presents a coherent
 response only in the cycle before a response turn of its domain.
 ``lc_port_snp`` checks that the home and link queues never overflow, that an
 entry is never reused while busy, that every snoop is answered once within
-the bound, that a snoop leaves only in its domain's rotation cycle and with
-``coh_snp_ready_i`` high, and that link answers never pile up (which only a
-calendar hold with link answers in flight could cause).
+the bound, that a snoop is first offered only in its domain's rotation cycle
+and stays unchanged until taken, that every entry opens for exactly one taken
+snoop or probe, and that link answers never pile up (which only a calendar
+hold with link answers in flight could cause).
 
 Timing
 ------
@@ -377,7 +394,9 @@ These points are not fixed by the interface specification.
 * The read queue holds 4 bursts per domain, and the two coherent queues hold 4 requests per domain together.
 * A domain holds one coherent write-back at the port at a time.
 * Coherent classification errors write no fault log entry.
-* A snoop answer that matches no open entry is ignored, and a snoop with no answer at the bound counts as a miss. ``coh_snp_ready_i`` is not looked at.
+* A snoop answer that matches no open entry is ignored, and a snoop with no answer at the bound counts as a miss.
+* A probe waits behind a held snoop, although it needs no channel, so that two entries never open in one cycle.
+* A snoop stall is logged with partition ID 0, because a snoop carries none.
 * Home and link snoops of a domain alternate when both are ready.
 * A fault is reported when the failed burst's first line leaves for lc_trk.
 * Region class 3 gives SLVERR.

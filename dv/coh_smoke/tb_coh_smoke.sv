@@ -219,7 +219,9 @@ module tb_coh_smoke;
       .fault_valid_o         (),
       .fault_o               (),
       .stall_fault_valid_o   (),
-      .stall_fault_o         ()
+      .stall_fault_o         (),
+      .snoop_fault_valid_o   (),
+      .snoop_fault_o         ()
   );
 
   // Link stand-in: each dirty answer is stored as a fresh data slot in the

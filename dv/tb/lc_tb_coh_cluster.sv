@@ -38,6 +38,12 @@ module lc_tb_coh_cluster
   int snoop_phase;
   int frame_position;
   longint snoop_seen[bit [7:0]];
+  lc_tb_rng ready_rng;
+  int stall_left[2];
+  bit stall_before[2];
+  lc_coh_rsp_t held_rsp;
+  lc_snp_t held_snp;
+  logic stalls_enabled;
 
   function automatic lc_tb_env env();
     if (envs[Sys] == null) envs[Sys] = new(Sys);
@@ -49,10 +55,12 @@ module lc_tb_coh_cluster
     reported++;
   endfunction
 
-  assign coh_rsp_ready_o = 1'b1;
-  assign coh_snp_ready_o = 1'b1;
-
   initial begin
+    coh_rsp_ready_o = 1'b1;
+    coh_snp_ready_o = 1'b1;
+    stall_left = '{0, 0};
+    stall_before = '{0, 0};
+    stalls_enabled = 1'b0;
     coh_req_valid_o = 1'b0;
     coh_snp_rsp_valid_o = 1'b0;
     coh_snp_rsp_o = '0;
@@ -81,6 +89,23 @@ module lc_tb_coh_cluster
     return null;
   endfunction
 
+  // Ready of channel 0 (responses) or 1 (snoops): high, or low for a short or long stall
+  function automatic logic stall_ready(lc_tb_coh_env ce, int channel);
+    if (ready_rng == null) ready_rng = new(ce.stall_seed ^ 64'(Sys * 4 + Die * 2 + 1));
+    if (stall_left[channel] == 0 && ready_rng.chance(ce.stall_percent)) begin
+      if (ready_rng.chance(ce.long_stall_percent)) begin
+        stall_left[channel] = int'(ready_rng.range(20, 200));
+        ce.stalls_long[Die][channel]++;
+      end else begin
+        stall_left[channel] = int'(ready_rng.range(1, 3));
+      end
+    end
+    if (stall_left[channel] == 0) return 1'b1;
+    stall_left[channel]--;
+    ce.stall_cycles[Die][channel]++;
+    return 1'b0;
+  endfunction
+
   // Present a request and the snoop answer due now
   always @(negedge clk_i) begin
     lc_tb_coh_env ce;
@@ -88,10 +113,25 @@ module lc_tb_coh_cluster
     if (!rst_ni) begin
       coh_req_valid_o = 1'b0;
       coh_snp_rsp_valid_o = 1'b0;
+      coh_rsp_ready_o = 1'b1;
+      coh_snp_ready_o = 1'b1;
+      stall_left = '{0, 0};
       legacy = null;
       current = null;
       answers.delete();
     end else begin
+      stalls_enabled = ce.stalls_on(Die);
+      if (ce.stall_percent > 0) begin
+        coh_rsp_ready_o = stall_ready(ce, 0);
+        coh_snp_ready_o = stall_ready(ce, 1);
+      end else begin
+        stall_left = '{0, 0};
+        coh_rsp_ready_o = 1'b1;
+        coh_snp_ready_o = 1'b1;
+      end
+      if (ce.hold_ready[Die][0]) coh_rsp_ready_o = 1'b0;
+      if (ce.hold_ready[Die][1]) coh_snp_ready_o = 1'b0;
+
       if (legacy == null && current == null) begin
         legacy = legacy_head(coh_req_can_accept_i);
         if (legacy != null) legacy.present_cycle = cycle_now;
@@ -172,7 +212,33 @@ module lc_tb_coh_cluster
       was_reset = 1'b1;
       snoop_phase = -1;
       snoop_seen.delete();
+      stall_before = '{0, 0};
     end else begin
+      bit rsp_stall;
+      bit snp_stall;
+      rsp_stall = coh_rsp_valid_i && !coh_rsp_ready_o;
+      snp_stall = coh_snp_valid_i && !coh_snp_ready_o;
+
+      // A response or snoop not taken stays on its channel unchanged
+      if (stall_before[0] && !(coh_rsp_valid_i && coh_rsp_i == held_rsp))
+        complain($sformatf("held coherent response tag %02h changed or dropped before it was taken",
+                           held_rsp.tag));
+      if (stall_before[1] && !(coh_snp_valid_i && coh_snp_i == held_snp))
+        complain($sformatf("held snoop id %02h changed or dropped before it was taken", held_snp.id));
+
+      // Stall runs, counted here apart from the fault log
+      for (int channel = 0; channel < 2; channel++) begin
+        bit stalled;
+        bit valid;
+        stalled = channel == 0 ? rsp_stall : snp_stall;
+        valid = channel == 0 ? coh_rsp_valid_i : coh_snp_valid_i;
+        if (stalled) ce.held_cycles[Die][channel]++;
+        if (stalled && !stall_before[channel]) ce.stall_runs[Die][channel]++;
+        if (valid && !stalled && stall_before[channel]) ce.taken_late[Die][channel]++;
+      end
+      held_rsp = coh_rsp_i;
+      held_snp = coh_snp_i;
+
       was_reset = 1'b0;
       if (coh_req_valid_o && (legacy != null || current != null)) begin
         int d;
@@ -194,7 +260,7 @@ module lc_tb_coh_cluster
         end
       end
 
-      if (coh_rsp_valid_i) begin
+      if (coh_rsp_valid_i && coh_rsp_ready_o) begin
         int d;
         d = int'(coh_rsp_i.tag[7:6]);
         if (ce.on && ce.agents[Die][d].outstanding.exists(coh_rsp_i.tag)) begin
@@ -206,22 +272,24 @@ module lc_tb_coh_cluster
         end
       end
 
-      if (coh_snp_valid_i) begin
+      // A domain's snoops are first offered in its own cycle of the four-cycle
+      // rotation, and a held snoop is taken whenever ready returns. The link
+      // monitor's transmit position follows the die's frame, also when die 1
+      // realigns to die 0 after a reset.
+      if (coh_snp_valid_i && !stall_before[1] && env().tx_locked[Die]) begin
+        if (snoop_phase < 0) snoop_phase = (frame_position - int'(coh_snp_i.domain) + 80) % 4;
+        else if ((frame_position - int'(coh_snp_i.domain) + 80) % 4 != snoop_phase)
+          complain($sformatf("snoop of domain %0d at frame position %0d, off the rotation phase of earlier snoops",
+                             coh_snp_i.domain, frame_position));
+      end
+
+      if (coh_snp_valid_i && coh_snp_ready_o) begin
         lc_tb_coh_entry e;
         lc_tb_coh_answer_t a;
         int d;
         d = int'(coh_snp_i.domain);
         e = ce.snoop_entry(Die, coh_snp_i.addr);
 
-        // A domain's snoops come in its own cycle of the four-cycle rotation.
-        // The link monitor's transmit position follows the die's frame, also
-        // when die 1 realigns to die 0 after a reset.
-        if (env().tx_locked[Die]) begin
-          if (snoop_phase < 0) snoop_phase = (frame_position - d + 80) % 4;
-          else if ((frame_position - d + 80) % 4 != snoop_phase)
-            complain($sformatf("snoop of domain %0d at frame position %0d, off the rotation phase of earlier snoops",
-                               d, frame_position));
-        end
         if (coh_snp_i.id[7:6] != coh_snp_i.domain)
           complain($sformatf("snoop id %02h does not name domain %0d", coh_snp_i.id, d));
         if (snoop_seen.exists(coh_snp_i.id) && c - snoop_seen[coh_snp_i.id] <= SnoopBound)
@@ -245,6 +313,7 @@ module lc_tb_coh_cluster
           answers.push_back(a);
         end
       end
+      stall_before = '{rsp_stall, snp_stall};
     end
   end
 
@@ -254,8 +323,9 @@ module lc_tb_coh_cluster
                    coh_req_valid_o |-> coh_req_can_accept_i[coh_domain_o])
   else tb_error($sformatf("sys%0d cluster%0d: coherent request presented without its flag", Sys, Die));
 
+  // Ready falls only in tests that stall on purpose
   coh_ready_held :
-  assert property (@(posedge clk_i) coh_rsp_ready_o && coh_snp_ready_o)
+  assert property (@(posedge clk_i) coh_rsp_ready_o && coh_snp_ready_o || stalls_enabled)
   else tb_error($sformatf("sys%0d cluster%0d: a coherent ready dropped", Sys, Die));
 `endif
 

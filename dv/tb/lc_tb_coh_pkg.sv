@@ -659,6 +659,17 @@ package lc_tb_coh_pkg;
     bit windowed;
     int resets;
 
+    // Ready stalls of the cluster, channel 0 responses and 1 snoops
+    bit [63:0] stall_seed;
+    int stall_percent;
+    int long_stall_percent;
+    bit hold_ready[2][2];
+    int stall_runs[2][2];
+    int stall_cycles[2][2];
+    int stalls_long[2][2];
+    int held_cycles[2][2];
+    int taken_late[2][2];
+
     function new(lc_tb_env e);
       env = e;
       model = new(e);
@@ -678,6 +689,10 @@ package lc_tb_coh_pkg;
         for (int d = 0; d < 4; d++)
           if (!agents[die][d].idle()) return 1'b0;
       return 1'b1;
+    endfunction
+
+    function bit stalls_on(int die);
+      return stall_percent > 0 || hold_ready[die][0] || hold_ready[die][1];
     endfunction
 
     // Line of a coherent region from a snoop address

@@ -327,12 +327,109 @@ package lc_tb_coh_tests_pkg;
       need(m.snoops_seen[0] > 0 && m.snoops_seen[1] > 0, $sformatf("sys%0d: snoops on both dies", sys));
     endfunction
 
+    // Random ready stalls of both coherent channels on both dies of system 0
+    task stall_start(int salt, output bit [31:0] count_before[2][2]);
+      lc_tb_coh_env ce;
+      ce = coh_env(0);
+      cfg_write(2'b01, 2'b11, RegFaultStatus, 32'h1);
+      read_regs(2'b01, 2'b11, RegFaultCount, count_before);
+      ce.stall_seed = stream_seed(0, 0, salt);
+      ce.long_stall_percent = 8;
+      ce.stall_percent = 3;
+    endtask
+
+    // Stalls end. FAULT_COUNT must have risen by one for every run of stall
+    // cycles that the cluster counted on either channel, and by nothing else.
+    task stall_finish(bit [31:0] count_before[2][2]);
+      lc_tb_coh_env ce;
+      bit [31:0] count_after[2][2];
+      ce = coh_env(0);
+      ce.stall_percent = 0;
+      wait_cycles(8);
+      read_regs(2'b01, 2'b11, RegFaultCount, count_after);
+      for (int die = 0; die < 2; die++) begin
+        int expected;
+        expected = ce.stall_runs[die][0] + ce.stall_runs[die][1];
+        figures.push_back($sformatf(
+                          "die%0d: FAULT_COUNT rose by %0d for %0d response and %0d snoop stall runs",
+                          die, count_after[0][die] - count_before[0][die], ce.stall_runs[die][0],
+                          ce.stall_runs[die][1]));
+        figures.push_back($sformatf(
+                          "die%0d: responses held %0d cycles (%0d taken late), snoops held %0d cycles (%0d taken late), %0d and %0d long stalls",
+                          die, ce.held_cycles[die][0], ce.taken_late[die][0], ce.held_cycles[die][1],
+                          ce.taken_late[die][1], ce.stalls_long[die][0], ce.stalls_long[die][1]));
+        if (count_after[0][die] - count_before[0][die] != 32'(expected))
+          tb_error($sformatf("die%0d: FAULT_COUNT rose by %0d, expected %0d", die,
+                             count_after[0][die] - count_before[0][die], expected));
+        need(ce.taken_late[die][0] > 0, $sformatf("die%0d: a coherent response taken after a stall", die));
+        need(ce.taken_late[die][1] > 0, $sformatf("die%0d: a snoop taken after a stall", die));
+      end
+    endtask
+
+    // Directed stalls: the entry logged after a clear names the held response
+    // or snoop. A held snoop comes from the local home when the line is homed
+    // on the stalling die and from the link otherwise.
+    task stall_log_check(int trial);
+      lc_tb_coh_env ce;
+      lc_tb_coh_entry e;
+      lc_tb_coh_step s;
+      int die;
+      int channel;
+      int d;
+      int home;
+      int held_before;
+      longint first;
+      longint deadline;
+      bit [31:0] status;
+      bit [31:0] line;
+      bit [31:0] expected;
+      ce = coh_env(0);
+      die = trial % 2;
+      channel = (trial / 2) % 2;
+      home = (trial / 4) % 2;
+      d = (trial * 3 + 1) % 4;
+      e = fresh(0, d, home);
+      if (channel == 1) make_state(0, die, e, LC_MESI_M);
+      cfg_write(2'b01, 2'(1 << die), RegFaultStatus, 32'h1);
+      held_before = ce.held_cycles[die][channel];
+      ce.hold_ready[die][channel] = 1'b1;
+      s = issue(0, channel == 1 ? 1 - die : die, channel == 1 ? OpReadUnique : OpReadShared, e,
+                cycle_now);
+      deadline = cycle_now + StepTimeout;
+      while (ce.held_cycles[die][channel] == held_before && cycle_now < deadline) @(tick);
+      first = cycle_now;
+      wait_until(first + 4);
+      read_reg(0, die, RegFaultStatus, status);
+      read_reg(0, die, RegFaultLine, line);
+      wait_cycles(3 * trial);
+      ce.hold_ready[die][channel] = 1'b0;
+      wait_steps('{s}, $sformatf("trial %0d: %s under a held %s", trial, s.describe(),
+                                 channel == 0 ? "response" : "snoop"));
+      if (ce.held_cycles[die][channel] == held_before) begin
+        tb_error($sformatf("trial %0d: die%0d %s never offered while held", trial, die,
+                           channel == 0 ? "response" : "snoop"));
+        return;
+      end
+      expected = fault_word(channel == 0 ? s.pid : 4'd0, d, 6, 1'b0);
+      if ((status & 32'h0000_F373) != expected || line[21:0] != e.line)
+        tb_error($sformatf(
+                 "trial %0d: die%0d held %s logged FAULT_STATUS %08h FAULT_LINE %06h, expected %08h and %06h",
+                 trial, die, channel == 0 ? "response" : "snoop", status, line, expected, e.line));
+      // The late snoop answer is the one used: the requester gets the dirty line
+      if (channel == 1)
+        expect_grant(s, RespOkay, home == 1 - die ? LC_MESI_M : LC_MESI_E, 1,
+                     $sformatf("trial %0d", trial));
+      else expect_grant(s, RespOkay, home == die ? LC_MESI_E : LC_MESI_S, 1, $sformatf("trial %0d", trial));
+    endtask
+
     // Basic requests, local and remote home, with and without a copy on the other die
-    task test_basic(int op);
+    task test_basic(int op, bit stall = 1'b0);
       lc_tb_coh_step s;
       lc_tb_coh_entry e;
+      bit [31:0] count_before[2][2];
       coh_start(2'b01);
       envs[0].cal_record = 1'b1;
+      if (stall) stall_start(60 + op, count_before);
       for (int d = 0; d < 4; d++) begin
         for (int die = 0; die < 2; die++) begin
           for (int home = 0; home < 2; home++) begin
@@ -391,9 +488,14 @@ package lc_tb_coh_tests_pkg;
           end
         end
       end
+      if (stall) begin
+        stall_finish(count_before);
+        for (int trial = 0; trial < 8; trial++) stall_log_check(trial);
+      end
       coh_quiet(2'b01, "basic requests");
       coh_figures(0);
-      if (error_count == 0) check_response_turns();
+      // Stalls move the port's own answers out of their turns
+      if (error_count == 0 && !stall) check_response_turns();
     endtask
 
     // Sweep of two operations on fresh lines over a range of offsets
@@ -808,13 +910,20 @@ package lc_tb_coh_tests_pkg;
       end
     endtask
 
-    task test_random(bit errors);
+    task test_random(bit errors, bit stall = 1'b0);
+      bit [31:0] count_before[2][2];
       coh_start(2'b01);
       envs[0].mem_jitter = 1'b1;
+      if (stall) stall_start(70, count_before);
       random_traffic(0, 500, 24, 30);
       if (errors) plan_link_errors(0, 24, cycle_now + 200, 20000);
       coh_quiet(2'b01, "random coherent traffic", 400000);
       need_traffic(0, 1000);
+      if (stall) begin
+        stall_finish(count_before);
+        for (int trial = 0; trial < 8; trial++) stall_log_check(trial);
+        coh_quiet(2'b01, "directed stalls");
+      end
       if (errors) begin
         int hits = 0;
         int failed = 0;
@@ -1214,6 +1323,11 @@ package lc_tb_coh_tests_pkg;
         "coh_basic_clean_unique": test_basic(OpCleanUnique);
         "coh_basic_write_back": test_basic(OpWriteBack);
         "coh_basic_evict": test_basic(OpEvict);
+        "coh_basic_read_shared_stall": test_basic(OpReadShared, 1'b1);
+        "coh_basic_read_unique_stall": test_basic(OpReadUnique, 1'b1);
+        "coh_basic_clean_unique_stall": test_basic(OpCleanUnique, 1'b1);
+        "coh_basic_write_back_stall": test_basic(OpWriteBack, 1'b1);
+        "coh_basic_evict_stall": test_basic(OpEvict, 1'b1);
         "coh_snoop_answer_replay_full": test_snoop_answer_replay_full();
         "coh_recovery_done_crosses_snoop": test_recovery_done_crosses_snoop();
         "coh_home_reset_after_shared_snoop": test_home_reset_after_shared_snoop();
@@ -1241,6 +1355,7 @@ package lc_tb_coh_tests_pkg;
         "coh_tag_change_in_flight": test_tag_change_in_flight(1'b0);
         "coh_random": test_random(1'b0);
         "coh_random_errors": test_random(1'b1);
+        "coh_random_stall": test_random(1'b0, 1'b1);
         "coh_reset_die0": test_random_reset(0);
         "coh_reset_die1": test_random_reset(1);
         "coh_isolation_d0": test_isolation(0);
