@@ -706,16 +706,17 @@ backpressure`_).
   cycle, and the answer table above uses the cluster's state of that cycle.
 * The channel carries one snoop at a time, so every later snoop of every
   domain, and every probe, waits in the port's queues. Once the held snoop
-  is taken, the next snoop is offered in the next snoop cycle of its domain.
+  is taken, each waiting snoop is offered in the next cycle in which
+  ``time.turn_cycle`` equals its domain.
 * Each run of stall cycles writes one ``PORT`` fault log entry, as listed in
   `Response backpressure`_.
 * Isolation does not hold while a stall lasts or while the snoops it held up
   drain. The delay is not specified.
 
 The snoop bound counts from the take, not from the first offer. The port
-takes the answer 32 cycles after the take and hands it on at once, so the
-answer that is used is always the one the cluster gave to the snoop it
-actually saw. Nothing in the home or the requester waits for a snoop answer
+takes the answer 32 cycles after the take and passes it on after its usual
+fixed delay, so the answer that is used is always the one the cluster gave
+to the snoop it actually saw. Nothing in the home or the requester waits for a snoop answer
 at a fixed cycle. Every transaction that needs the answer stays open until
 it arrives, so a stall makes the transaction later and never changes its
 outcome.
@@ -734,8 +735,8 @@ outcome.
        take is held at the home by then, so a miss answer still takes the
        write-back's data
    * - The link
-     - The answer goes back to the peer's home on the link 32 cycles after
-       the take, behind every write-back and evict of the line that the
+     - The answer is built 35 cycles after the take and goes to the peer's
+       home on the link, behind every write-back and evict that the
        cluster presented before the take. The peer's home waits for it as
        for any answer from the link
    * - Either, denied request (probe)
@@ -754,7 +755,7 @@ stall. The home grants L to the peer with the dirty data, exactly as it would
 have without the stall. Had the cluster written L back in cycle 25 instead,
 it would answer miss in cycle 35, and the home would take the data of the
 held write-back as the answer. A snoop of domain 1 that was due in frame
-cycle 21 is offered in cycle 33, its first snoop cycle after the take.
+cycle 21 is offered in cycle 33, the first cycle of domain 1 after the take.
 
 While the cluster holds ``coh_snp_ready_i`` high, every snoop is taken in
 the cycle it is offered, and all of the timing above is exactly as without
