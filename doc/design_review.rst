@@ -75,6 +75,10 @@ Limits, errors and mode changes
      - High
      - A region recall takes the peer's copies of the region from the snoop filter and holds new coherent requests to it until the switch epoch. The arm is refused (reason 6) when a coherent region of this home changes without a completed recall
      - ``switch_revoke_dirty``, and ``make test-recall`` for the sequencer with ``lc_cfg`` (each refusal, release, the end of the hold)
+   * - A label or partition switch takes a read or write permission on a coherent region away from a partition, and a dirty copy held under the old label is denied at its write-back, because the hardware left the region recall to software
+     - High
+     - The arm is also refused (reason 6) when a partition that reaches a coherent region of this home changes its partition entry or label, or loses a read or write permission through any label entry, unless a completed region recall holds the region. ``lc_cfg_revoke`` keeps per-partition counts of revoking label entries, updated from each label write, so the arm needs no search of the label table
+     - Not yet covered at the top level. ``make test-recall`` keeps covering the region part of reason 6
    * - Two dies with different schedules keep passing the CRC and deliver slots to the wrong domain
      - Medium
      - The CRC seed includes the slot's owner, and training carries the schedule

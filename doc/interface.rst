@@ -1714,7 +1714,7 @@ reason) and sets ``IRQ_STATUS.switch_refused``.
      - Arm written while a tracker group or filter way changes owner between the active and shadow tables without being drained
      - APB write, answered with PSLVERR
    * - 6
-     - Arm written while a page tag or region recall runs, or while a coherent region of this home changes in the shadow table without a completed region recall (see `Recall before a table switch`_)
+     - Arm written while a page tag or region recall runs, or while the shadow tables revoke a permission on a coherent region of this home that no completed region recall holds (see `Recall before a table switch`_)
      - APB write, answered with PSLVERR
 
 A switch armed on one die only is refused there with reason 1, and the other
@@ -1875,20 +1875,77 @@ finish on their own. With no region recall it changes nothing. A write with
 both ``start`` and ``release`` set is refused.
 
 The arm (``SWITCH_CTRL.arm``, or ``local``) is refused with PSLVERR and reason
-6 when a tag recall runs, when a region recall runs without
-``region_done``, or when a region that is valid, coherent and homed on this
-die in the active table is not so in the shadow table, or differs there in
-its domain set, home die, base or limit, unless a completed region recall of
-that region holds it. Label and partition changes are not checked by the
-hardware. Before a switch that takes a read or write permission on a
-coherent page from a partition, software recalls every coherent region that
-holds such a page.
+6 when a tag recall runs, when a region recall runs without ``region_done``,
+or when a switch would revoke a permission on a coherent region of this home
+that no completed region recall holds. A region counts here when it is valid,
+coherent and homed on this die in the active table. The switch revokes on it
+in these cases:
+
+* the region is not valid, coherent and homed on this die in the shadow
+  table, or differs there in its domain set, home die, base or limit,
+* a partition that reaches the region has a revoking partition change, or a
+  revoking label change (see `Revoking label and partition changes`_).
+
+Because one region recall holds one region, a switch that revokes on two
+coherent regions of this home cannot be armed. Software can take such a
+change in steps, for example by recalling one region and switching it to
+non-coherent first, then making the label change with the other region held.
 
 For example, to give coherent region 5 of domain 1, homed on die 0, to
 domain 2: on die 0 write 0x105 to ``REGION_RECALL``, clean domain 1's cluster
 of the region, wait for ``RECALL_STATUS.region_done``, write the new
 ``REGION_ATTR[5]`` into its shadow on both dies and arm both dies. Domain 2's
 first requests to the region start in frame E.
+
+Revoking label and partition changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The home checks coherent requests against its own partition and label tables,
+so the check below uses the tables of the die where it runs. A partition p
+reaches a region when p is valid in the active partition table and its domain
+is in the region's domain set. Its label ``Qa`` is the active label entry that
+the active ``PARTITION[p]`` names, and ``Qs`` is the shadow label entry that
+the shadow ``PARTITION[p]`` names. The hardware does not search the tag
+store, so it takes every label entry that a page tag has named since reset as
+a possible page label of every region. Every tag is 0 after reset, so entry 0
+is always one of them. A tag counts from the APB write that names it, also
+when that write starts a recall.
+
+A partition change of p is revoking when the shadow ``PARTITION[p]`` differs
+from the active one in ``valid``, ``domain`` or ``label_index``, or when
+``Qs`` differs from ``Qa``. Any change of a requester's own label takes a read
+or a write from some page label, so every such change counts, whatever the
+table holds. For example, moving partition 4 from label 9 to label 12 is
+revoking even when entries 9 and 12 hold the same value.
+
+A label change of p is revoking when some such label entry i, with active value
+``A`` and shadow value ``S``, lets p read a page of label ``A`` but not one of
+label ``S``, or write a page of label ``A`` but not one of label ``S``, both
+under the rules of `Label check`_ with ``Qa`` as the requester's label. An
+entry whose change only adds permissions for every partition that reaches a
+coherent region is not revoking.
+
+As an example, partition 4 of domain 1 names label 9, which holds 0x00030001,
+domain 1 owns coherent region 5 of this home, and no other partition reaches
+a coherent region here. Label 20 holds 0x00010001 and some page carries tag
+20, so partition 4 may read pages of label 20 and not write them. A shadow
+value of 0x00030001 for label 20 keeps the read and adds the write, so it is
+not revoking and the switch is taken without a recall. A shadow value of
+0x00040001 takes the read away, so the arm is refused with reason 6 until a
+completed region recall holds region 5.
+
+The hardware keeps the label comparison up to date as the label entries are
+written, using the ``Qa`` of each partition at the time of the write. A
+direct write of ``PARTITION[p]``, or of the label entry that the active
+``PARTITION[p]`` names, changes ``Qa``. When some label entry differs between
+the active and shadow tables at that moment, p counts as having a revoking
+label change until the next switch, or until no label entry differs any more.
+A page tag write that names an entry for the first time since reset, while
+that entry differs between the two tables, does the same to every partition.
+
+The check covers regions homed on this die only. A partition change on the die
+that requests a region homed on the peer is not checked, and software must
+recall the region at its home before such a switch.
 
 Registers
 ---------

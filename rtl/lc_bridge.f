@@ -37,6 +37,7 @@ rtl/lc_home_orphan.sv
 rtl/lc_home_coh.sv
 rtl/lc_home_recall.sv
 rtl/lc_home.sv
+rtl/lc_label_table.sv
 rtl/lc_label.sv
 rtl/lc_sched_queue.sv
 rtl/lc_sched.sv
@@ -45,5 +46,9 @@ rtl/lc_link.sv
 rtl/lc_lctl_switch.sv
 rtl/lc_lctl.sv
 rtl/lc_cfg_stage.sv
+rtl/lc_cfg_arm.sv
+rtl/lc_cfg_revoke.sv
+rtl/lc_cfg_log.sv
+rtl/lc_cfg_read.sv
 rtl/lc_cfg.sv
 rtl/lc_bridge.sv

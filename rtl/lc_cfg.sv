@@ -119,25 +119,12 @@ module lc_cfg
 
   localparam lc_tables_t TablesReset = lc_default_tables();
 
-  localparam int unsigned NumIrqs = 8;
-  localparam int unsigned IrqFault = 0;
-  localparam int unsigned IrqLinkUp = 1;
-  localparam int unsigned IrqLinkDown = 2;
-  localparam int unsigned IrqMismatch = 3;
-  localparam int unsigned IrqPeerReset = 4;
-  localparam int unsigned IrqTimeout = 5;
-  localparam int unsigned IrqSwitchDone = 6;
-  localparam int unsigned IrqSwitchRefused = 7;
-
-  // Arm lead in frames, and the groups and ways of this configuration
-  localparam int unsigned MinLead = 12;
-  localparam int unsigned MaxLead = 32768;
   localparam int unsigned NumGroups = Cfg.num_trackers / Cfg.tracker_group;
-  localparam int unsigned NumWays = Cfg.sf_ways;
+  localparam logic [FrameCycleWidth-1:0] LastCycle =
+      FrameCycleWidth'(Cfg.slots_per_frame * Cfg.beats_per_slot - 1);
 
   // Our own CFG_WRITE faults come after every input source
   localparam int unsigned NumSources = NumFaultSources + 1;
-  localparam int unsigned CountWidth = $clog2(NumSources + 1);
 
   typedef enum logic [2:0] {
     StIdle,
@@ -172,18 +159,12 @@ module lc_cfg
   logic [MaxDomains-1:0][31:0] crc_errors_q;
   logic [MaxDomains-1:0][31:0] replays_q;
 
-  lc_link_state_e link_state_q;
-  logic mismatch_q;
-  logic [SessionWidth-1:0] session_q;
-  logic timeout_armed_q;
-  logic [23:0] down_cycles_q;
-
   logic [ApbAddrWidth-1:0] paddr;
   /* verilator lint_off UNUSEDSIGNAL */
   // The table functions decode the address again for themselves
-  decode_t read_decode;
   decode_t write_decode;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [LabelIndexWidth-1:0] read_label_index;
   logic [ApbDataWidth-1:0] read_word;
   logic read_label;
   logic read_label_shadow;
@@ -207,10 +188,10 @@ module lc_cfg
   // Switch state
   lc_tables_t shadow_q;
   lc_tables_t staged;
+  logic [MaxPartitions-1:0][31:0] part_label_q;
   logic [MaxPartitions-1:0][31:0] shadow_part_label_q;
   logic [MaxSlots-1:0][DomainWidth-1:0] rx_slot_owner_q;
   logic [EpochWidth-1:0] switch_epoch_q;
-  logic [EpochWidth-1:0] lead_q;
   logic armed_q;
   logic switch_done_q;
   logic switch_refused_q;
@@ -228,9 +209,11 @@ module lc_cfg
   logic arm_refused;
   logic write_refused;
   logic [SwitchReasonWidth-1:0] arm_reason;
+  logic region_refused;
+  logic revoked;
+  logic revoke_busy;
 
   assign paddr = {apb_paddr_i[ApbAddrWidth-1:2], 2'b00};
-  assign read_decode = decode(Cfg, paddr);
   assign write_base = {4'h0, addr_q[ApbAddrWidth-5:0]};
   assign write_decode = decode(Cfg, write_shadow ? write_base : addr_q);
 
@@ -240,84 +223,49 @@ module lc_cfg
 
 
   // Register read view
-  logic [ApbAddrWidth-1:0] read_base;
-  logic read_shadow;
-
-  assign read_base = {4'h0, paddr[ApbAddrWidth-5:0]};
-  assign read_shadow = paddr[ApbAddrWidth-1-:4] == ShadowPage && shadowed(Cfg, read_base);
-
-  // A label shadow read takes the label port like an active one
-  assign read_label_shadow = read_shadow && decode(Cfg, read_base).is_label;
-  assign read_label = read_decode.is_label || read_label_shadow;
-
-  always_comb begin
-    read_word = '0;
-    if (read_shadow) begin
-      read_word = table_read(Cfg, shadow_q, read_base);
-    end else if (read_decode.is_partition || read_decode.is_region || shadowed(Cfg, paddr)) begin
-      read_word = table_read(Cfg, tables_q, paddr);
-    end else if (read_decode.is_sem) begin
-      read_word = sem_reg_rdata_i;
-    end else if (paddr[ApbAddrWidth-1:4] == OffsetCrcErrors[ApbAddrWidth-1:4]) begin
-      read_word = crc_errors_q[paddr[3:2]];
-    end else if (paddr[ApbAddrWidth-1:4] == OffsetReplays[ApbAddrWidth-1:4]) begin
-      read_word = replays_q[paddr[3:2]];
-    end else begin
-      unique case (paddr)
-        OffsetId: read_word = BlockId;
-        OffsetDie: read_word[0] = die_id_i;
-        OffsetStatus: begin
-          read_word[0] = init_done_i;
-          read_word[3:1] = link_status_i.state;
-          read_word[4] = link_status_i.rx_locked;
-          read_word[5] = link_status_i.schedule_mismatch;
-          read_word[6] = link_status_i.peer_fresh;
-          read_word[15:8] = link_status_i.session;
-        end
-        OffsetCfgLabel: read_word[7:0] = tables_q.cfg_label;
-        OffsetEpoch: read_word = time_i.epoch;
-        OffsetReplayTimeout: read_word[15:0] = tables_q.replay_timeout;
-        OffsetLinkdownTimeout: read_word[23:0] = tables_q.linkdown_timeout;
-        OffsetIrqStatus: read_word[NumIrqs-1:0] = irq_status_q;
-        OffsetIrqEnable: read_word[NumIrqs-1:0] = irq_enable_q;
-        OffsetFaultStatus: begin
-          read_word[0] = fault_valid_q;
-          read_word[1] = fault_overflow_q;
-          read_word[6:4] = fault_q.kind;
-          read_word[9:8] = fault_q.domain;
-          read_word[15:12] = fault_q.pid;
-        end
-        OffsetFaultLine: read_word[LineOffsetWidth-1:0] = fault_q.line;
-        OffsetFaultCount: read_word = fault_count_q;
-        OffsetLinkDownCount: read_word = link_down_count_i;
-        OffsetTagIndex: read_word[TagWordIndexWidth-1:0] = tag_index_q;
-        OffsetTagDataLo: read_word = tag_data_q[31:0];
-        OffsetTagDataHi: read_word = tag_data_q[63:32];
-        OffsetRecallStatus: begin
-          read_word[0] = recall_busy_i;
-          read_word[1] = region_busy_i;
-          read_word[2] = region_done_i;
-          read_word[15:8] = recall_pages_i;
-          read_word[19:16] = region_last_i;
-        end
-        OffsetSwitchEpoch: read_word = switch_epoch_q;
-        OffsetSwitchStatus: begin
-          read_word[0] = armed_q;
-          read_word[1] = staging || label_busy_i;
-          read_word[2] = switch_done_q;
-          read_word[3] = switch_refused_q;
-          read_word[6:4] = switch_reason_q;
-          read_word[15:8] = switch_count_q;
-        end
-        OffsetPeerWordLo: read_word = peer_word_i[31:0];
-        OffsetPeerWordHi: read_word = peer_word_i[63:32];
-        OffsetTrkDrained: read_word[MaxGroups-1:0] = group_drained_i;
-        OffsetSfDrained: read_word[MaxWays-1:0] = sf_drained_i;
-        OffsetHomeCtrl: read_word[0] = home_enable_o;
-        default: read_word = '0;
-      endcase
-    end
-  end
+  lc_cfg_read #(
+      .Cfg(Cfg)
+  ) u_read (
+      .paddr_i            (paddr),
+      .die_id_i           (die_id_i),
+      .init_done_i        (init_done_i),
+      .link_status_i      (link_status_i),
+      .epoch_i            (time_i.epoch),
+      .active_i           (tables_q),
+      .shadow_i           (shadow_q),
+      .sem_rdata_i        (sem_reg_rdata_i),
+      .crc_errors_i       (crc_errors_q),
+      .replays_i          (replays_q),
+      .irq_status_i       (irq_status_q),
+      .irq_enable_i       (irq_enable_q),
+      .fault_valid_i      (fault_valid_q),
+      .fault_overflow_i   (fault_overflow_q),
+      .fault_i            (fault_q),
+      .fault_count_i      (fault_count_q),
+      .link_down_count_i  (link_down_count_i),
+      .tag_index_i        (tag_index_q),
+      .tag_data_i         (tag_data_q),
+      .recall_busy_i      (recall_busy_i),
+      .region_busy_i      (region_busy_i),
+      .region_done_i      (region_done_i),
+      .recall_pages_i     (recall_pages_i),
+      .region_last_i      (region_last_i),
+      .switch_epoch_i     (switch_epoch_q),
+      .armed_i            (armed_q),
+      .switch_busy_i      (staging || label_busy_i),
+      .switch_done_i      (switch_done_q),
+      .switch_refused_i   (switch_refused_q),
+      .switch_reason_i    (switch_reason_q),
+      .switch_count_i     (switch_count_q),
+      .peer_word_i        (peer_word_i),
+      .group_drained_i    (group_drained_i),
+      .sf_drained_i       (sf_drained_i),
+      .home_enable_i      (home_enable_o),
+      .read_word_o        (read_word),
+      .read_label_o       (read_label),
+      .read_label_shadow_o(read_label_shadow),
+      .read_label_index_o (read_label_index)
+  );
 
   // Transfer control
   assign start = state_q == StIdle && apb_psel_i && init_done_i;
@@ -422,7 +370,7 @@ module lc_cfg
               state_q   <= StCheckReq;
             end else if (read_label) begin
               lbl_req_q.op <= LC_LBL_LABEL_READ;
-              lbl_req_q.index <= TagWordIndexWidth'(read_decode.label_index);
+              lbl_req_q.index <= TagWordIndexWidth'(read_label_index);
               lbl_req_q.wdata <= '0;
               state_q <= StLabelReq;
             end else begin
@@ -586,130 +534,83 @@ module lc_cfg
 
   assign retrain_o = retrain_q;
 
-  // Switch control. An arm needs the link up, a lead of MinLead frames or
-  // more, no switch in progress, and every group or way that changes owner
-  // drained. The lead is registered, and it is one frame short in the cycle
-  // after the epoch stepped.
-  logic lead_ok;
-  logic idle_ok;
-  logic drained_ok;
-  logic arm_write;
-  logic local_write;
-  logic link_is_up;
-  logic recall_ok;
-  logic region_revoked_q;
-  logic region_write;
-  logic region_ok;
-  logic region_refused;
-
-  assign link_is_up = link_status_i.state == LC_LINK_UP;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) lead_q <= '0;
-    else lead_q <= switch_epoch_q - time_i.epoch;
-  end
-
-  always_comb begin
-    if (time_i.frame_cycle == '0) begin
-      lead_ok = lead_q >= EpochWidth'(MinLead + 1) && lead_q <= EpochWidth'(MaxLead);
-    end else begin
-      lead_ok = lead_q >= EpochWidth'(MinLead) && lead_q < EpochWidth'(MaxLead);
-    end
-    drained_ok = 1'b1;
-    for (int g = 0; g < NumGroups; g++) begin
-      if (shadow_q.group_owner[g] != tables_q.group_owner[g] && !group_drained_i[g]) begin
-        drained_ok = 1'b0;
-      end
-    end
-    for (int w = 0; w < NumWays; w++) begin
-      if (shadow_q.sf_way_owner[w] != tables_q.sf_way_owner[w] && !sf_drained_i[w]) begin
-        drained_ok = 1'b0;
-      end
-    end
-  end
-
-  // A switch may not change a coherent region of this home unless a
-  // completed region recall holds it
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      region_revoked_q <= 1'b0;
-    end else begin
-      region_revoked_q <= 1'b0;
-      for (int r = 0; r < Cfg.region_entries; r++) begin
-        if (tables_q.region[r].valid && tables_q.region[r].cls == LC_CLASS_COHERENT &&
-            tables_q.region[r].home_die == die_id_i && shadow_q.region[r] != tables_q.region[r] &&
-            !(region_done_i && region_last_i == RegionIndexWidth'(r))) begin
-          region_revoked_q <= 1'b1;
-        end
-      end
-    end
-  end
-
-  assign recall_ok = !recall_busy_i && !(region_busy_i && !region_done_i) && !region_revoked_q;
-  assign idle_ok = !armed_q && !staging && !label_busy_i;
-  assign arm_write = write_allowed && addr_q == OffsetSwitchCtrl && wdata_q[0];
-  assign local_write = write_allowed && addr_q == OffsetSwitchCtrl && wdata_q[2];
+  // Switch arm and status, region recall control
   assign write_blocked = write_table && (armed_q || staging || label_busy_i);
-  assign arm_refused = (arm_write && !(lead_ok && link_is_up && idle_ok && drained_ok && recall_ok)) ||
-      (local_write && !(!link_is_up && idle_ok && drained_ok && recall_ok));
   assign write_refused = write_blocked || arm_refused || tag_refused || region_refused;
-  assign arm_reason = (idle_ok && (arm_write ? lead_ok && link_is_up : !link_is_up)) ?
-      (drained_ok ? SwitchRecall : SwitchNotDrained) : SwitchArm;
-  assign local_go = reg_write && addr_q == OffsetSwitchCtrl && wdata_q[2];
 
-  // Region recall. A start needs a valid coherent region of this home, no
-  // recall, no switch and no way drain, so that the walk has the filter walker
-  // and one region table to itself. A release is refused while a switch is
-  // armed or busy, because the arm relied on the hold.
-  assign region_write = write_allowed && addr_q == OffsetRegionRecall;
-  assign region_ok = ({1'b0, wdata_q[3:0]} < 5'(Cfg.region_entries)) &&
-      tables_q.region[wdata_q[3:0]].valid &&
-      tables_q.region[wdata_q[3:0]].cls == LC_CLASS_COHERENT &&
-      tables_q.region[wdata_q[3:0]].home_die == die_id_i;
-  assign region_refused = region_write && ((wdata_q[8] && wdata_q[9]) ||
-      (wdata_q[8] && (!region_ok || recall_busy_i || region_busy_i || !idle_ok ||
-                      (|tables_q.sf_way_drain))) || (wdata_q[9] && !idle_ok));
+  lc_cfg_arm #(
+      .Cfg(Cfg)
+  ) u_arm (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .die_id_i        (die_id_i),
+      .time_i          (time_i),
+      .write_allowed_i (write_allowed),
+      .reg_write_i     (reg_write),
+      .addr_i          (addr_q),
+      .wdata_i         (wdata_q),
+      .active_i        (tables_q),
+      .shadow_i        (shadow_q),
+      .group_drained_i (group_drained_i),
+      .sf_drained_i    (sf_drained_i),
+      .link_up_i       (link_status_i.state == LC_LINK_UP),
+      .label_busy_i    (label_busy_i),
+      .staging_i       (staging),
+      .frame_new_i     (frame_new),
+      .commit_i        (commit),
+      .local_go_o      (local_go),
+      .switch_go_i     (switch_go_i),
+      .switch_refuse_i (switch_refuse_i),
+      .switch_reason_i (switch_reason_i),
+      .recall_busy_i   (recall_busy_i),
+      .region_busy_i   (region_busy_i),
+      .region_done_i   (region_done_i),
+      .revoked_i       (revoked),
+      .revoke_busy_i   (revoke_busy),
+      .region_refused_o(region_refused),
+      .region_start_o  (region_start_o),
+      .region_o        (region_o),
+      .region_end_o    (region_end_o),
+      .arm_refused_o   (arm_refused),
+      .arm_reason_o    (arm_reason),
+      .armed_o         (armed_q),
+      .switch_epoch_o  (switch_epoch_q),
+      .switch_done_o   (switch_done_q),
+      .switch_refused_o(switch_refused_q),
+      .switch_reason_o (switch_reason_q),
+      .switch_count_o  (switch_count_q)
+  );
 
-  assign region_start_o = reg_write && addr_q == OffsetRegionRecall && wdata_q[8];
-  assign region_o = wdata_q[RegionIndexWidth-1:0];
-
-  // The hold ends as the new tables take over in frame cycle 0 of the
-  // switch epoch, or after the frame end of a local switch
-  assign region_end_o = (reg_write && addr_q == OffsetRegionRecall && wdata_q[9]) ||
-      (staging && !frame_new && time_i.run &&
-       (time_i.frame_cycle == FrameCycleWidth'(Cfg.slots_per_frame * Cfg.beats_per_slot - 1)));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      switch_epoch_q <= '0;
-      armed_q <= 1'b0;
-      switch_done_q <= 1'b0;
-      switch_refused_q <= 1'b0;
-      switch_reason_q <= '0;
-      switch_count_q <= '0;
-    end else begin
-      if (reg_write && addr_q == OffsetSwitchEpoch) switch_epoch_q <= wdata_q;
-      if (reg_write && addr_q == OffsetSwitchCtrl && wdata_q[1]) armed_q <= 1'b0;
-      if (reg_write && addr_q == OffsetSwitchCtrl && (wdata_q[0] || wdata_q[2])) begin
-        armed_q <= wdata_q[0];
-        switch_done_q <= 1'b0;
-        switch_refused_q <= 1'b0;
-      end
-      if (arm_refused) begin
-        switch_refused_q <= 1'b1;
-        switch_reason_q  <= arm_reason;
-      end
-      if (switch_go_i || switch_refuse_i) armed_q <= 1'b0;
-      if (switch_refuse_i) begin
-        switch_refused_q <= 1'b1;
-        switch_reason_q  <= switch_reason_i;
-      end
-      if (commit) begin
-        switch_done_q  <= 1'b1;
-        switch_count_q <= switch_count_q + 1'b1;
-      end
-    end
-  end
+  // Revoke check of the shadow tables. A label write's answer holds the old
+  // shadow entry in bits 63:32 and the active entry in bits 31:0.
+  lc_cfg_revoke #(
+      .Cfg(Cfg)
+  ) u_revoke (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .die_id_i(die_id_i),
+      .active_i(tables_q),
+      .shadow_i(shadow_q),
+      .active_label_i(part_label_q),
+      .shadow_label_i(shadow_part_label_q),
+      .label_write_i    (label_done && (lbl_req_q.op == LC_LBL_LABEL_WRITE ||
+                                        lbl_req_q.op == LC_LBL_SHADOW_WRITE)),
+      .label_shadow_i(lbl_req_q.op == LC_LBL_SHADOW_WRITE),
+      .label_index_i(write_decode.label_index),
+      .label_active_i(lbl_rsp_rdata_i[31:0]),
+      .label_old_i(lbl_rsp_rdata_i[63:32]),
+      .label_new_i(wdata_q),
+      .partition_write_i(label_done && write_decode.is_partition && !write_shadow),
+      .partition_index_i(write_decode.entry),
+      .tag_write_i(label_done && tag_cmd_write),
+      .tag_word_i(tag_data_q),
+      .table_write_i(reg_write || label_done),
+      .swap_i(label_swap_o),
+      .region_done_i(region_done_i),
+      .region_last_i(region_last_i),
+      .revoked_o(revoked),
+      .busy_o(revoke_busy)
+  );
 
   // Recovery done, a pulse per domain
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -731,7 +632,6 @@ module lc_cfg
   // Partition labels, for the semaphore checks. The shadow copy follows the
   // shadow partitions and the shadow label table, whose entry a label read
   // returns in bits 63:32.
-  logic [MaxPartitions-1:0][31:0] part_label_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -763,8 +663,7 @@ module lc_cfg
   assign part_label_o = frame_new ? shadow_part_label_q : part_label_q;
 
   // The label banks change over at the frame end before the new tables
-  assign label_swap_o = staging && !frame_new && time_i.run &&
-      (time_i.frame_cycle == FrameCycleWidth'(Cfg.slots_per_frame * Cfg.beats_per_slot - 1));
+  assign label_swap_o = staging && !frame_new && time_i.run && time_i.frame_cycle == LastCycle;
 
   // Semaphore registers live in lc_sem
   assign sem_reg_raddr_o = paddr;
@@ -776,12 +675,6 @@ module lc_cfg
   lc_fault_t cfg_fault;
   logic [NumSources-1:0] source_valid;
   lc_fault_t [NumSources-1:0] source_fault;
-  lc_fault_t first_fault;
-  logic [CountWidth-1:0] fault_events;
-  lc_fault_t first_fault_q;
-  logic [CountWidth-1:0] fault_events_q;
-  logic [32:0] fault_count_sum;
-  logic log_empty;
 
   always_comb begin
     cfg_fault.kind = LC_FAULT_CFG_WRITE;
@@ -796,124 +689,38 @@ module lc_cfg
     end
     source_valid = {write_denied || arm_refused || tag_refused || region_refused, fault_valid_i};
     source_fault = {cfg_fault, fault_i};
-
-    first_fault  = '0;
-    fault_events = '0;
-    for (int s = NumSources - 1; s >= 0; s--) begin
-      if (source_valid[s]) first_fault = source_fault[s];
-      fault_events = fault_events + CountWidth'(source_valid[s]);
-    end
   end
 
-  // Faults are staged for one cycle so that the saturating count add starts
-  // from a flop rather than from the label response.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      first_fault_q  <= '0;
-      fault_events_q <= '0;
-    end else begin
-      first_fault_q  <= first_fault;
-      fault_events_q <= fault_events;
-    end
-  end
-
-  assign fault_count_sum = {1'b0, fault_count_q} + 33'(fault_events_q);
-
-  // A clear and a new fault in one cycle leave the new fault logged
-  assign log_empty = !fault_valid_q || fault_clear;
-
-  // Fault log
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fault_valid_q <= 1'b0;
-      fault_overflow_q <= 1'b0;
-      fault_q <= '0;
-      fault_count_q <= '0;
-    end else begin
-      if (fault_events_q != '0) begin
-        fault_count_q <= fault_count_sum[32] ? '1 : fault_count_sum[31:0];
-      end
-
-      if (fault_events_q != '0 && log_empty) begin
-        fault_valid_q <= 1'b1;
-        fault_overflow_q <= fault_events_q > CountWidth'(1);
-        fault_q <= first_fault_q;
-      end else if (fault_events_q != '0) begin
-        fault_overflow_q <= 1'b1;
-      end else if (fault_clear) begin
-        fault_valid_q <= 1'b0;
-        fault_overflow_q <= 1'b0;
-        fault_q <= '0;
-      end
-    end
-  end
-
-  // Link counters, domains past Cfg.num_domains stay at zero
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      crc_errors_q <= '0;
-      replays_q <= '0;
-    end else begin
-      for (int d = 0; d < int'(Cfg.num_domains); d++) begin
-        if (crc_error_i[d] && crc_errors_q[d] != '1) crc_errors_q[d] <= crc_errors_q[d] + 32'd1;
-        if (replay_event_i[d] && replays_q[d] != '1) replays_q[d] <= replays_q[d] + 32'd1;
-      end
-    end
-  end
-
-  // Interrupt events
-  logic link_up;
-  logic [NumIrqs-1:0] irq_set;
   logic [NumIrqs-1:0] irq_clear;
-  logic timeout_expired;
-
-  assign link_up = link_status_i.state == LC_LINK_UP;
-  assign timeout_expired = timeout_armed_q && !link_up &&
-      down_cycles_q >= tables_q.linkdown_timeout;
-
-  always_comb begin
-    irq_set = '0;
-    irq_set[IrqFault] = fault_events_q != '0;
-    irq_set[IrqLinkUp] = link_up && link_state_q != LC_LINK_UP;
-    irq_set[IrqLinkDown] = !link_up && link_state_q == LC_LINK_UP;
-    irq_set[IrqMismatch] = link_status_i.schedule_mismatch && !mismatch_q;
-    irq_set[IrqPeerReset] = link_status_i.session != session_q && link_status_i.peer_fresh;
-    irq_set[IrqTimeout] = timeout_expired;
-    irq_set[IrqSwitchDone] = commit;
-    irq_set[IrqSwitchRefused] = switch_refuse_i;
-  end
 
   assign irq_clear = reg_write && addr_q == OffsetIrqStatus ? wdata_q[NumIrqs-1:0] : '0;
 
-  // The timeout is counted from the cycle the link leaves UP, once per
-  // outage, because the controller's own expiry pulse does not reach us.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      link_state_q <= LC_LINK_RESET;
-      mismatch_q <= 1'b0;
-      session_q <= '0;
-      timeout_armed_q <= 1'b0;
-      down_cycles_q <= '0;
-      irq_status_q <= '0;
-    end else begin
-      link_state_q <= link_status_i.state;
-      mismatch_q <= link_status_i.schedule_mismatch;
-      session_q <= link_status_i.session;
-
-      if (link_up) begin
-        timeout_armed_q <= 1'b1;
-        down_cycles_q   <= '0;
-      end else if (timeout_expired) begin
-        timeout_armed_q <= 1'b0;
-      end else if (timeout_armed_q) begin
-        down_cycles_q <= down_cycles_q + 24'd1;
-      end
-
-      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
-    end
-  end
-
-  assign irq_o = |(irq_status_q & irq_enable_q);
+  lc_cfg_log #(
+      .Cfg       (Cfg),
+      .NumSources(NumSources)
+  ) u_log (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .source_valid_i    (source_valid),
+      .source_fault_i    (source_fault),
+      .fault_clear_i     (fault_clear),
+      .link_status_i     (link_status_i),
+      .linkdown_timeout_i(tables_q.linkdown_timeout),
+      .crc_error_i       (crc_error_i),
+      .replay_event_i    (replay_event_i),
+      .commit_i          (commit),
+      .switch_refuse_i   (switch_refuse_i),
+      .irq_clear_i       (irq_clear),
+      .irq_enable_i      (irq_enable_q),
+      .fault_valid_o     (fault_valid_q),
+      .fault_overflow_o  (fault_overflow_q),
+      .fault_o           (fault_q),
+      .fault_count_o     (fault_count_q),
+      .crc_errors_o      (crc_errors_q),
+      .replays_o         (replays_q),
+      .irq_status_o      (irq_status_q),
+      .irq_o             (irq_o)
+  );
 
 `ifndef SYNTHESIS
   // Previous-cycle copies for the stability checks
@@ -1036,11 +843,6 @@ module lc_cfg
     else $error("lc_cfg: tracker group %0d changed owner without draining", g);
   end
 
-  // A commit is armed only with every changing group and way drained
-  a_arm_drained :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (arm_write || local_write) && !arm_refused && !write_blocked |-> drained_ok)
-  else $error("lc_cfg: switch armed with a group or way not drained");
 `endif
 
 endmodule

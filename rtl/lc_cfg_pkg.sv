@@ -48,6 +48,17 @@ package lc_cfg_pkg;
   localparam logic [ApbAddrWidth-1:0] OffsetSfDrained = 16'h0E4;
   localparam logic [ApbAddrWidth-1:0] OffsetHomeCtrl = 16'h0E8;
 
+  // IRQ_STATUS bits
+  localparam int unsigned NumIrqs = 8;
+  localparam int unsigned IrqFault = 0;
+  localparam int unsigned IrqLinkUp = 1;
+  localparam int unsigned IrqLinkDown = 2;
+  localparam int unsigned IrqMismatch = 3;
+  localparam int unsigned IrqPeerReset = 4;
+  localparam int unsigned IrqTimeout = 5;
+  localparam int unsigned IrqSwitchDone = 6;
+  localparam int unsigned IrqSwitchRefused = 7;
+
   // Shadows sit at the active offset plus 0x1000
   localparam logic [3:0] ShadowPage = 4'h1;
 

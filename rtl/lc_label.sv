@@ -250,7 +250,7 @@ module lc_label
   logic [LabelIndexWidth-1:0] cfg_requester_q;
   logic [63:0] cfg_rdata_q;
   logic cfg_allow_q;
-  logic shadow_from_active_q;
+  logic cfg_label_read;
   label_t shadow_label;
   // verilator lint_off UNUSEDSIGNAL
   lc_partition_t cfg_partition;
@@ -268,6 +268,12 @@ module lc_label
       (cfg_op_q != LC_LBL_SHADOW_WRITE) && (cfg_op_q != LC_LBL_TAG_READ);
   assign cfg_req_ready_o = init_done_q && (!cfg_busy_q || cfg_handover) && reserved_cycle;
   assign cfg_accept = cfg_req_valid_i && cfg_req_ready_o;
+
+  // A label write reads both banks first and answers with the old shadow
+  // entry in bits 63:32 and the active entry in bits 31:0, which lc_cfg needs
+  // for its revoke check
+  assign cfg_label_read = (cfg_op_q == LC_LBL_LABEL_READ) ||
+      (cfg_op_q == LC_LBL_LABEL_WRITE) || (cfg_op_q == LC_LBL_SHADOW_WRITE);
 
   // The tag access and the response wait for the next reserved cycle
   assign cfg_commit = cfg_busy_q && !cfg_stage1_q && !cfg_stage2_q && reserved_cycle;
@@ -317,8 +323,8 @@ module lc_label
       cfg_rdata_q <= '0;
       cfg_allow_q <= 1'b0;
     end else if (cfg_stage2_q) begin
-      if (cfg_op_q == LC_LBL_LABEL_READ) begin
-        cfg_rdata_q <= {shadow_from_active_q ? page_label : shadow_label, page_label};
+      if (cfg_label_read) begin
+        cfg_rdata_q <= {shadow_label, page_label};
       end
       if (cfg_op_q == LC_LBL_CFG_CHECK) cfg_allow_q <= write_rule(page_label, requester_label);
     end
@@ -445,237 +451,35 @@ module lc_label
 
   assign tag_rdata = bank_rdata[read_bank_q];
 
-  // Label table ports, page side and requester side
-  //
-  // Bank active_bank_q serves the checks and the configuration reads, and the
-  // other bank is the shadow. A switch only flips active_bank_q. The entries
-  // written as shadow only since the last switch are marked stale, and after
-  // the flip they are copied from the new active bank into the new shadow, in
-  // cycles where the checks and the configuration port leave the label ports
-  // free.
-  localparam int unsigned HalfEntries = LabelEntries / 2;
-  localparam int unsigned HalfWidth = (HalfEntries > 1) ? $clog2(HalfEntries) : 1;
+  // Label table, active and shadow banks
+  logic   copy_busy;
 
-  if (LabelEntries < 2 || (LabelEntries & (LabelEntries - 1)) != 0) begin : g_label_check
-    $fatal(1, "lc_label: the label table must hold a power of two of at least two entries");
-  end
-
-  logic label_req;
-  logic label_we;
-  logic [LabelAddrWidth-1:0] page_label_addr;
-  logic [LabelAddrWidth-1:0] requester_label_addr;
-  label_t label_wdata;
-
-  logic active_bank_q;
-  logic label_read_bank_q;
-  logic copy_busy_q;
-  logic [LabelEntries-1:0] stale_q;
-  logic copy_read;
-  logic copy_read_q;
-  logic copy_first_q;
-  logic copy_second_q;
-  logic low_found;
-  logic high_found;
-  logic [HalfWidth-1:0] low_index;
-  logic [HalfWidth-1:0] high_index;
-  logic [1:0] read_valid_q;
-  logic [HalfWidth-1:0] read_low_index_q;
-  logic [HalfWidth-1:0] read_high_index_q;
-  logic [1:0] copy_valid_q;
-  logic [HalfWidth-1:0] copy_low_index_q;
-  logic [HalfWidth-1:0] copy_high_index_q;
-  label_t copy_low_q;
-  label_t copy_high_q;
-
-  // Each copy read takes one stale entry of the lower half on the page side
-  // and one of the upper half on the requester side
-  lc_sf_first #(
-      .Width(HalfEntries)
-  ) u_low_pick (
-      .bits_i (stale_q[HalfEntries-1:0]),
-      .found_o(low_found),
-      .index_o(low_index)
+  lc_label_table #(
+      .LabelEntries(LabelEntries)
+  ) u_table (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .sweep_i          (sweep_label),
+      .sweep_index_i    (sweep_index_q[LabelAddrWidth-1:0]),
+      .check_i          (stage1_valid_q),
+      .check_page_i     (stage1_tag[LabelAddrWidth-1:0]),
+      .check_requester_i(stage1_requester_q[LabelAddrWidth-1:0]),
+      .cfg_stage1_i     (cfg_stage1_q),
+      .cfg_op_i         (cfg_op_q),
+      .cfg_index_i      (cfg_index_q[LabelAddrWidth-1:0]),
+      .cfg_wdata_i      (cfg_wdata_q[LabelWidth-1:0]),
+      .cfg_requester_i  (cfg_requester_q[LabelAddrWidth-1:0]),
+      .cfg_label_i      (tables_i.cfg_label[LabelAddrWidth-1:0]),
+      .label_commit_i   (label_commit_q),
+      .shadow_commit_i  (shadow_commit_q),
+      .swap_i           (label_swap_i),
+      .page_label_o     (page_label),
+      .requester_label_o(requester_label),
+      .shadow_label_o   (shadow_label),
+      .copy_busy_o      (copy_busy)
   );
 
-  lc_sf_first #(
-      .Width(HalfEntries)
-  ) u_high_pick (
-      .bits_i (stale_q[LabelEntries-1:HalfEntries]),
-      .found_o(high_found),
-      .index_o(high_index)
-  );
-
-  // The pair read is registered before it is written, which keeps the macro
-  // outputs away from the macro inputs. Its two writes overlap the next read.
-  assign copy_read = copy_busy_q && (low_found || high_found) && !copy_read_q && !sweep_label &&
-      !label_commit_q && !shadow_commit_q && !cfg_stage1_q && !stage1_valid_q;
-
-  always_comb begin
-    label_req            = 1'b0;
-    label_we             = 1'b0;
-    page_label_addr      = stage1_tag[LabelAddrWidth-1:0];
-    requester_label_addr = stage1_requester_q[LabelAddrWidth-1:0];
-    label_wdata          = '0;
-    if (sweep_label) begin
-      label_req            = 1'b1;
-      label_we             = 1'b1;
-      page_label_addr      = sweep_index_q[LabelAddrWidth-1:0];
-      requester_label_addr = sweep_index_q[LabelAddrWidth-1:0];
-    end else if (label_commit_q) begin
-      label_req            = 1'b1;
-      label_we             = 1'b1;
-      page_label_addr      = cfg_index_q[LabelAddrWidth-1:0];
-      requester_label_addr = cfg_index_q[LabelAddrWidth-1:0];
-      label_wdata          = cfg_wdata_q[LabelWidth-1:0];
-    end else if (cfg_stage1_q && (cfg_op_q == LC_LBL_LABEL_READ)) begin
-      label_req       = 1'b1;
-      page_label_addr = cfg_index_q[LabelAddrWidth-1:0];
-    end else if (cfg_stage1_q && (cfg_op_q == LC_LBL_CFG_CHECK)) begin
-      label_req            = 1'b1;
-      page_label_addr      = tables_i.cfg_label[LabelAddrWidth-1:0];
-      requester_label_addr = cfg_requester_q[LabelAddrWidth-1:0];
-    end else if (stage1_valid_q) begin
-      label_req = 1'b1;
-    end else if (copy_read) begin
-      label_req            = 1'b1;
-      page_label_addr      = {1'b0, low_index};
-      requester_label_addr = {1'b1, high_index};
-    end
-  end
-
-  // Shadow bank ports
-  logic shadow_req;
-  logic shadow_we;
-  logic [LabelAddrWidth-1:0] shadow_addr;
-  label_t shadow_wdata;
-  logic shadow_read;
-
-  // A shadow read during the copy answers with the active entry, which the
-  // shadow entry is about to become
-  assign shadow_read = cfg_stage1_q && (cfg_op_q == LC_LBL_LABEL_READ) && !copy_busy_q;
-
-  always_comb begin
-    shadow_req   = 1'b0;
-    shadow_we    = 1'b0;
-    shadow_addr  = cfg_index_q[LabelAddrWidth-1:0];
-    shadow_wdata = cfg_wdata_q[LabelWidth-1:0];
-    if (sweep_label) begin
-      shadow_req   = 1'b1;
-      shadow_we    = 1'b1;
-      shadow_addr  = sweep_index_q[LabelAddrWidth-1:0];
-      shadow_wdata = '0;
-    end else if (label_commit_q || shadow_commit_q) begin
-      shadow_req = 1'b1;
-      shadow_we  = 1'b1;
-    end else if (copy_first_q && copy_valid_q[0]) begin
-      shadow_req   = 1'b1;
-      shadow_we    = 1'b1;
-      shadow_addr  = {1'b0, copy_low_index_q};
-      shadow_wdata = copy_low_q;
-    end else if (copy_second_q && copy_valid_q[1]) begin
-      shadow_req   = 1'b1;
-      shadow_we    = 1'b1;
-      shadow_addr  = {1'b1, copy_high_index_q};
-      shadow_wdata = copy_high_q;
-    end else if (shadow_read) begin
-      shadow_req = 1'b1;
-    end
-  end
-
-  // Bank switch and copy
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_bank_q        <= 1'b0;
-      label_read_bank_q    <= 1'b0;
-      copy_busy_q          <= 1'b0;
-      stale_q              <= '0;
-      copy_read_q          <= 1'b0;
-      copy_first_q         <= 1'b0;
-      copy_second_q        <= 1'b0;
-      read_valid_q         <= '0;
-      read_low_index_q     <= '0;
-      read_high_index_q    <= '0;
-      copy_valid_q         <= '0;
-      copy_low_index_q     <= '0;
-      copy_high_index_q    <= '0;
-      shadow_from_active_q <= 1'b0;
-    end else begin
-      label_read_bank_q    <= active_bank_q;
-      shadow_from_active_q <= cfg_stage1_q && !shadow_read;
-      copy_read_q          <= copy_read;
-      copy_first_q         <= copy_read_q;
-      copy_second_q        <= copy_first_q;
-      if (label_swap_i) begin
-        active_bank_q <= !active_bank_q;
-        copy_busy_q   <= 1'b1;
-      end else if (copy_busy_q && !low_found && !high_found && !copy_read_q && !copy_first_q &&
-                   !copy_second_q) begin
-        copy_busy_q <= 1'b0;
-      end
-      if (copy_read) begin
-        read_valid_q      <= {high_found, low_found};
-        read_low_index_q  <= low_index;
-        read_high_index_q <= high_index;
-        if (low_found) stale_q[{1'b0, low_index}] <= 1'b0;
-        if (high_found) stale_q[{1'b1, high_index}] <= 1'b0;
-      end
-      if (copy_read_q) begin
-        copy_valid_q      <= read_valid_q;
-        copy_low_index_q  <= read_low_index_q;
-        copy_high_index_q <= read_high_index_q;
-      end
-      if (shadow_commit_q) stale_q[cfg_index_q[LabelAddrWidth-1:0]] <= 1'b1;
-      if (label_commit_q) stale_q[cfg_index_q[LabelAddrWidth-1:0]] <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (copy_read_q) begin
-      copy_low_q  <= page_label;
-      copy_high_q <= requester_label;
-    end
-  end
-
-  assign label_copy_busy_o = copy_busy_q;
-
-  // Label banks
-  label_t [1:0] page_rdata;
-  label_t [1:0] requester_rdata;
-
-  for (genvar b = 0; b < 2; b++) begin : g_label_bank
-    logic active;
-
-    assign active = active_bank_q == 1'(b);
-
-    lc_ram_1rw #(
-        .Depth(LabelEntries),
-        .Width(LabelWidth)
-    ) u_page_label_ram (
-        .clk_i  (clk_i),
-        .req_i  (active ? label_req : shadow_req),
-        .we_i   (active ? label_we : shadow_we),
-        .addr_i (active ? page_label_addr : shadow_addr),
-        .wdata_i(active ? label_wdata : shadow_wdata),
-        .rdata_o(page_rdata[b])
-    );
-
-    lc_ram_1rw #(
-        .Depth(LabelEntries),
-        .Width(LabelWidth)
-    ) u_requester_label_ram (
-        .clk_i  (clk_i),
-        .req_i  (active ? label_req : shadow_req),
-        .we_i   (active ? label_we : shadow_we),
-        .addr_i (active ? requester_label_addr : shadow_addr),
-        .wdata_i(active ? label_wdata : shadow_wdata),
-        .rdata_o(requester_rdata[b])
-    );
-  end
-
-  // Read data belongs to the bank that was active in the read cycle
-  assign page_label      = page_rdata[label_read_bank_q];
-  assign requester_label = requester_rdata[label_read_bank_q];
-  assign shadow_label    = page_rdata[!label_read_bank_q];
+  assign label_copy_busy_o = copy_busy;
 
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET
@@ -742,10 +546,6 @@ module lc_label
       check_valid_i |-> !(cfg_commit || cfg_accept))
   else $error("lc_label: check meets a configuration tag access");
 
-  a_label_port_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      stage1_valid_q |-> !(label_commit_q || cfg_stage1_q || sweep_label || copy_read))
-  else $error("lc_label: check meets a label table access");
 
   // In a calendar hold the commit can follow its reads by one cycle
   a_commit_after_reads :
@@ -761,28 +561,10 @@ module lc_label
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_done_q |=> init_done_q)
   else $error("lc_label: init_done fell");
 
-  // Bank switch and copy. The copy needs half the turns from the switch at
-  // most, because the configuration port takes at most every other one.
-  localparam int unsigned CopyBound = 4 * LabelEntries + 1;
-
-  a_stale_only_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) shadow_commit_q |-> !copy_busy_q)
-  else $error("lc_label: shadow write during the copy");
-
   a_swap_between_checks :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      label_swap_i |-> !check_valid_i && init_done_q && !copy_busy_q)
+      label_swap_i |-> !check_valid_i && init_done_q && !copy_busy)
   else $error("lc_label: label tables switched during a check, a copy or an access");
-
-  a_copy_port_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      copy_first_q || copy_second_q |-> !(label_commit_q || shadow_commit_q || sweep_label))
-  else $error("lc_label: shadow copy meets a label table write");
-
-  a_copy_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      label_swap_i |-> ##[1:CopyBound] !copy_busy_q)
-  else $error("lc_label: shadow copy longer than its bound");
 
   a_apply_is_tag_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

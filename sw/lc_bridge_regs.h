@@ -338,6 +338,8 @@
 #define LC_BRIDGE_SWITCH_REASON_NO_WORD 3u
 #define LC_BRIDGE_SWITCH_REASON_ARM 4u
 #define LC_BRIDGE_SWITCH_REASON_NOT_DRAINED 5u
+/* A recall runs, or the shadow tables revoke on a coherent region of this home that no
+   completed region recall holds (region, partition or label change) */
 #define LC_BRIDGE_SWITCH_REASON_RECALL 6u
 
 /* Control word from the peer */

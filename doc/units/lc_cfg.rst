@@ -10,6 +10,31 @@ last cycle of each turn (turn cycle 3) and in every cycle of a calendar hold. Th
 interface specification and is not repeated here. The software view of it is
 ``sw/lc_bridge_regs.h``.
 
+The unit is split into modules that each own one job.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``lc_cfg``
+     - APB transfer control, the label port, the active and shadow tables, the
+       partition label copies, the tag recall start and the receive schedule
+   * - ``lc_cfg_read``
+     - The read view, decoded from the setup address, combinational
+   * - ``lc_cfg_arm``
+     - The arm checks and their reason, ``SWITCH_EPOCH``, the switch status,
+       and the start, release and end of a region recall
+   * - ``lc_cfg_revoke``
+     - The revoke check of the shadow tables against the coherent regions of
+       this home
+   * - ``lc_cfg_log``
+     - Fault log, ``FAULT_COUNT``, the link counters and ``IRQ_STATUS``
+   * - ``lc_cfg_stage``
+     - The staged hand-over of the tables at a switch
+   * - ``lc_cfg_pkg``
+     - Register offsets, interrupt bits and the table read and write functions
+
 Register access
 ---------------
 
@@ -127,17 +152,31 @@ new shadow (``label_busy_i``), a write of ``SWITCH_EPOCH`` or of any shadowed
 register is answered with ``PSLVERR`` and changes nothing, and
 ``SWITCH_STATUS.busy`` reads 1.
 
-An arm checks, in the cycle of the allowing answer, the lead of
-``SWITCH_EPOCH`` over the epoch (registered a cycle earlier, and corrected by
-one in the first cycle of a frame), the link state, that no switch is in
-progress, and that every tracker group and filter way whose owner differs
-between the two copies reads drained, and that no page tag recall runs and
-no coherent region of this home differs between the two copies (reason 6,
-``region_revoked_q``, registered). The region recall that would allow such a
-switch is not built, so it is always refused. A refused arm answers
-``PSLVERR`` and
-reports a ``SCHEDULE`` fault through our own fault source, in place of a
-``CFG_WRITE``.
+An arm (``arm`` or ``local`` of ``SWITCH_CTRL``) is checked in
+``lc_cfg_arm``, in the cycle of the allowing answer, against the conditions
+below in this order. The first one that fails refuses the arm with its
+reason. A refused arm answers ``PSLVERR`` and reports a ``SCHEDULE`` fault
+through our own fault source, in place of a ``CFG_WRITE``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reason
+     - The arm needs
+   * - 4
+     - No switch armed, staging or copying labels, and for ``arm`` the link
+       ``UP`` and a lead of ``SWITCH_EPOCH`` over the epoch in range (registered
+       a cycle earlier, and corrected by one in the first cycle of a frame), for
+       ``local`` the link not ``UP``
+   * - 5
+     - Every tracker group and filter way whose owner differs between the two
+       copies reads drained
+   * - 6
+     - No page tag recall, no region recall without ``region_done``, and
+       ``revoked`` of ``lc_cfg_revoke`` low
+
+A new condition goes into the ``if`` chain of ``lc_cfg_arm`` at the place of
+its reason, and needs nothing else from ``lc_cfg``.
 
 ``lc_lctl`` decides the switch and pulses ``switch_go_i`` in frame cycle 71 of
 the frame before the epoch. ``lc_cfg_stage`` then hands the tables over entry
@@ -177,6 +216,71 @@ the active entry in bits 31:0 and the shadow entry in bits 63:32. We pulse
 the frame end of a local switch), when the staging starts to hand over the
 tables of frame cycle 0.
 
+Revoke check
+------------
+
+``lc_cfg_revoke`` tells the arm whether the shadow tables take a permission
+away on a coherent region of this home that no completed region recall holds,
+by the rule of the interface specification (reconfiguration at epochs, recall
+before a table switch). Its output ``revoked_o`` is a flop.
+
+Regions and partitions are compared from flops. In one registered stage we
+find, for every region that is valid, coherent and homed here in the active
+table and not held by a completed recall (``region_done_i`` with
+``region_last_i``), whether its shadow entry differs, and which partitions
+reach it (``reach_q``). In the same stage each partition is marked changed
+when its shadow entry or the label copy of its shadow entry
+(``shadow_part_label_q``) differs from the active one. A second stage ORs
+these into ``revoked_o``.
+
+The label table is not in flops, so its part is kept as counts. ``used_q``
+marks the label entries that a page tag has named since reset (entry 0 from
+reset), set from the tag word of every allowed ``TAG_CMD`` 1 in the cycle its
+label port trip answers. For every partition p we keep ``count_q[p]``, the
+number of marked entries i whose change takes a read or a write from p,
+judged with p's active label copy ``Qa`` on both sides. We also keep
+``differs_q``, one bit per entry whose shadow differs from the active entry,
+and ``differ_q``, their number. Every label write comes back from
+``lc_label`` with the active entry and the shadow entry as they were before
+the write, so the counts change by what the entry took before and takes
+after.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - c
+     - Label write answered (``label_done``), or a direct ``PARTITION`` write performed
+   * - c+1
+     - Entry values registered
+   * - c+2
+     - Per partition, the loss before and after the write, registered
+   * - c+3
+     - ``count_q``, ``differ_q`` and ``unknown_q`` updated
+   * - c+4
+     - ``revoked_o`` up to date
+
+A direct write of a partition entry, or of the label entry that an active
+partition names, changes that partition's ``Qa``, and its count then means
+nothing. If some entry still differs, the partition is marked ``unknown_q``
+and counts as revoking. A tag word that marks an entry for the first time
+while its ``differs_q`` bit is set marks every partition in the same way,
+because that entry was never counted. When ``differ_q`` reaches zero every count and mark is
+cleared, and so is everything at ``label_swap_o``, after which the shadow
+becomes equal to the active table. ``busy_o`` covers the four cycles of a
+label, partition or tag write and the two of any other table write. The next arm
+can be judged at the earliest five cycles after a transfer completes, because
+its check waits for a reserved cycle, and an assertion in ``lc_cfg_arm``
+checks that ``busy_o`` is low then.
+
+For example, partition 4 names label 9 (0x00030001) and label 20 holds
+0x00010001. A shadow write of 0x00040001 to label 20 answers with 0x00010001
+in both halves. Partition 4 could read label 20 before and cannot after, so
+``count_q[4]`` goes from 0 to 1 and ``differ_q`` from 0 to 1. A second shadow
+write of 0x00010001 answers with the active 0x00010001 and the shadow
+0x00040001, and both counts return to 0.
+
 Partition labels and semaphore registers
 ----------------------------------------
 
@@ -199,7 +303,7 @@ allowed write pulses ``sem_reg_write_o`` with ``sem_reg_waddr_o`` and
 Fault log and counters
 ----------------------
 
-The fault sources are the ``NumFaultSources`` inputs (0 ``lc_port`` failed
+The log lives in ``lc_cfg_log``. The fault sources are the ``NumFaultSources`` inputs (0 ``lc_port`` failed
 bursts, 1 ``lc_label``, 2 to 4 ``lc_port`` stalls of R, B and coherent
 answers, 5 and 6 ``lc_sem`` for operations from the link and local ones, 7
 ``lc_lctl`` for ``SCHEDULE`` faults) followed by our own source, which carries
@@ -310,9 +414,16 @@ would let bit 5 use the controller's own timer instead of a copy.
 Assertions
 ----------
 
-The module ends with concurrent assertions on the APB protocol (setup followed
+``lc_cfg`` ends with concurrent assertions on the APB protocol (setup followed
 by access, stable address, direction and data until completion, ``PENABLE``
 held until ``PREADY`` and dropped after it), on ``PREADY`` (only in an access
 phase and only with ``init_done_i``), on the label port (a request is held
 until taken, and an answer comes only while one is awaited) and on
 ``retrain_o`` being a one-cycle pulse.
+
+``lc_cfg_arm`` checks that an accepted arm has every changing group and way
+drained and ``revoked_i`` low, and that the revoke check has settled when an
+arm is judged. ``lc_cfg_revoke`` checks that its writes come one at a time and
+never meet a bank swap, and that its counts stay within the table size.
+``lc_cfg_log`` checks that ``FAULT_COUNT`` never falls, that an interrupt bit
+falls only when cleared, and that a logged fault holds until cleared.

@@ -10,6 +10,13 @@ is in flight. ``lc_cfg`` reaches the tag store and the label table through a
 configuration port that opens only in the last cycle of a turn, when the home
 starts no check.
 
+The unit is two modules. ``lc_label`` holds the check pipeline, the tag store
+and its port, the initialization sweep and the configuration port.
+``lc_label_table`` holds the four label RAMs, picks the user of their ports in
+every cycle, and runs the bank switch and the shadow copy. It returns the
+active page and requester entries and the shadow entry one cycle after their
+read, and ``lc_label`` registers them from there.
+
 Storage
 -------
 
@@ -124,14 +131,19 @@ reserved cycle, so none of them hands over.
      - ``rdata`` bits 31:0 hold the active entry, bits 63:32 the shadow entry
    * - ``LABEL_WRITE``
      - Label entry (7:0)
-     - ``rdata`` zero. Writes both banks
+     - ``rdata`` as for ``LABEL_READ``, read before the write. Writes both banks
    * - ``SHADOW_WRITE``
      - Label entry (7:0)
-     - ``rdata`` zero. Writes the shadow bank only
+     - ``rdata`` as for ``LABEL_READ``, read before the write. Writes the shadow bank only
    * - ``CFG_CHECK``
      - Partition ID (3:0)
      - ``allow`` set when the requester's label may write the label named by
        ``tables_i.cfg_label``
+
+A label write reads the entry from both banks in its read cycle, like a
+``LABEL_READ``, so its answer carries the active entry and the shadow entry
+as they were before the write. ``lc_cfg`` uses them to keep its revoke check
+up to date without a search of the table.
 
 For ``CFG_CHECK`` the requester's label is the label entry of the partition,
 or entry 0 when the partition entry is not valid. The write rule is applied
@@ -176,6 +188,9 @@ operations act on the banks as follows.
      - Unchanged
      - Written
    * - ``LABEL_READ``
+     - Entry in ``rdata`` bits 31:0
+     - Entry in ``rdata`` bits 63:32
+   * - ``LABEL_WRITE`` and ``SHADOW_WRITE``, before their write
      - Entry in ``rdata`` bits 31:0
      - Entry in ``rdata`` bits 63:32
 
@@ -244,7 +259,7 @@ decided here.
 Checks
 ------
 
-The assertions at the end of the module cover checks only after the sweep and
+The assertions at the end of the two modules cover checks only after the sweep and
 never in the reserved cycle, a result exactly ``LabelLatency`` cycles after
 every check and never without one, the tag port registers holding the access
 of every check, sweep step and configuration tag access, one tag bank per

@@ -709,10 +709,11 @@ package lc_tb_reconf2_tests_pkg;
         end
         coh_quiet(2'b01, {kind_name(kind), " switch, denied requests"});
 
-        // Back to the first tables, the region with a recall of its own
+        // Back to the first tables, again with a recall, because a changed
+        // requester label also takes permissions away
         wait_not_busy(2'b01);
         revoke_tables(kind, 1'b0);
-        if (kind == 2) for (int home = 0; home < 2; home++) region_recall(home, "region restored");
+        for (int home = 0; home < 2; home++) region_recall(home, {kind_name(kind), " restored"});
         switch_now(2'b01, switches + 2, {kind_name(kind), " restored"});
         foreach (revoke_lines[i]) read_back(0, revoke_lines[i]);
       end
