@@ -78,7 +78,7 @@ Limits, errors and mode changes
    * - A label or partition switch takes a read or write permission on a coherent region away from a partition, and a dirty copy held under the old label is denied at its write-back, because the hardware left the region recall to software
      - High
      - The arm is also refused (reason 6) when a partition that reaches a coherent region of this home changes its partition entry or label, or loses a read or write permission through any label entry, unless a completed region recall holds the region. ``lc_cfg_revoke`` keeps per-partition counts of revoking label entries, updated from each label write, so the arm needs no search of the label table
-     - Not yet covered at the top level. ``make test-recall`` keeps covering the region part of reason 6
+     - ``switch_revoke_refused`` (label and partition switches with dirty lines on both homes, refused without the recalls, on one die when only the other has recalled, and taken with both) and ``switch_grant_only`` (a label switch that only grants, and a partition made valid, taken without a recall). ``switch_revoke_dirty`` recalls before each revoking switch and its restore
    * - Two dies with different schedules keep passing the CRC and deliver slots to the wrong domain
      - Medium
      - The CRC seed includes the slot's owner, and training carries the schedule
