@@ -1588,9 +1588,11 @@ Switch procedure
    written.
 #. Write 1 to ``SWITCH_CTRL.arm`` on both dies, with the link up. The arm sets
    ``SWITCH_STATUS.armed``. It is refused with PSLVERR, and logs a
-   ``SCHEDULE`` fault with reason 4 or 5, when E is out of range, the link is
-   not up, a switch is already armed or busy, or a tracker group or filter way
-   changes owner without having drained.
+   ``SCHEDULE`` fault with reason 4, 5 or 6, when E is out of range, the link
+   is not up, a switch is already armed or busy, a tracker group or filter way
+   changes owner without having drained, or the new tables revoke a permission
+   on a coherent region that no region recall holds (see `Recall before a
+   table switch`_).
 #. Wait for ``SWITCH_STATUS.done`` or ``refused``, or for the interrupt.
    ``armed`` clears when the switch is decided, in frame cycle 71 of frame
    E - 1. A refusal shows at once. A switch taken sets ``busy`` from then to
