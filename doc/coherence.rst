@@ -467,6 +467,11 @@ the link or are held up.
      - replayed by go-back-N in the domain's own slots. A dirty
        snoop-shared answer also stays in its answer buffer
      - waits. There is no home-side timeout for a peer snoop
+   * - link down, for any time, with coherent messages in flight either way
+     - nothing times out. The session resumes at the next link-up and
+       replay delivers every message once, in order
+     - the same. A transaction waiting for a snoop answer, a grant or
+       answer written simply waits longer
    * - back-invalidation or recall of a line left ``S`` with no peer copy
      - the cluster answers miss
      - accepts the miss, because the filter showed ``S``
@@ -566,12 +571,14 @@ The protocol rests on the rules below, each given with its reason.
    bit shows it in progress, and a further tag write is refused with PSLVERR
    until it ends. APB latency therefore never depends on a domain's traffic
    or on the link being up.
-#. Coherent traffic survives a new session. The training exchange carries
-   each domain's expected sequence number, so each side knows which of its
-   packets the other received and resends the rest first, in order.
-   Coherent requests are therefore not completed with SLVERR on a link-down
-   timeout. They wait for the link, or end at a peer reset. Non-coherent
-   requests still time out.
+#. Only a die reset starts a new session. A link-down timeout completes
+   non-coherent requests with SLVERR, but it drops nothing, and the next
+   link-up resumes the session, so every coherent message of both dies is
+   delivered exactly once and in order by replay. Coherent requests have no
+   timeout and end early only at a die reset. A new session at the timeout
+   would drop grants, snoops, answers, done packets and answer written with
+   the replay buffers, and sending each of them again would need duplicate
+   rules at both ends (test ``coh_session_timeout_dirty_answer``).
 #. When the peer die resets, the home drops the peer's reads, answers the
    peer's outstanding snoops and probes as misses, writes the peer's held
    write-backs and clears the domain's filter entries. A read already in
@@ -643,17 +650,14 @@ takes a held orphaned write-back even when the peer's copy answers clean
 (tests ``coh_home_reset_after_shared_snoop`` and
 ``coh_orphan_meets_clean_answer``).
 
-Dirty snoop data must not be lost to a new session. A dirty answer that
-has entered the transmit queue can still be lost with the link, so the
-peer port holds its line until the link acknowledges the slot that carried
-it. A new session after a link-down timeout empties the queues and replay
-buffers, and the port then sends every unacknowledged dirty answer again.
-The home's transaction stays open until its answer arrives, and the home
-drops an answer for a transaction that no longer waits for one, which is
-what a second copy meets. After a home die reset the home's transaction is
+Dirty snoop data must not be lost to a home die reset. A dirty answer that
+has entered the transmit queue is lost if the home die resets before it
+arrives, so the peer port holds its line until the link acknowledges the
+slot that carried it. After a home die reset the home's transaction is
 gone, so the survivor sends each unacknowledged dirty answer as an orphaned
-write-back instead (tests ``coh_session_timeout_dirty_answer`` and
-``coh_home_reset_dirty_answer``).
+write-back (test ``coh_home_reset_dirty_answer``). A link failure alone
+loses nothing, because the session resumes and replay delivers the answer
+(test ``coh_session_timeout_dirty_answer``).
 
 Models
 ------

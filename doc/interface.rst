@@ -346,7 +346,8 @@ slow remote read holds back a later local read of the same domain. Between
 domains there is no order.
 
 The response of a read line is OKAY, or SLVERR when its home denied it, or its
-memory answered with an error, or the link session it depended on was lost.
+memory answered with an error, or a link-down timeout or a reset of the peer
+die ended it (see `Sessions`_).
 The B response of a burst is the worst response of its lines (DECERR over
 SLVERR over OKAY). A write is answered only after the memory's B response at
 its home.
@@ -730,10 +731,12 @@ response that follows already accounts for the answer.
 Sessions and resets
 ^^^^^^^^^^^^^^^^^^^
 
-Coherent traffic survives a link failure and a new session. Coherent
-requests sent to the peer are never completed with SLVERR on a link-down
-timeout. They wait for the link, and packets the peer did not receive are
-sent again in the new session. Only a reset of the peer die ends them early.
+Coherent traffic survives every link failure, because only a die reset
+starts a new session (see `Sessions`_). Coherent requests, snoops, snoop
+answers, grants, done packets and ``ANSWER_WRITTEN`` have no timeout. A
+link-down timeout completes none of them, and when the link comes back the
+session resumes and replay delivers each of them exactly once and in order.
+Only a reset of either die ends them early.
 
 When the peer die resets, the surviving die completes each of its domains'
 read-shared, read-unique and clean-unique requests to the peer that has no
@@ -742,34 +745,32 @@ turns. It sends again every write-back and evict whose tracker number the
 peer had not returned, and every snoop-shared answer with dirty data that
 the old home had not confirmed written, as orphaned write-backs, together
 with every other dirty snoop answer whose link slot the old home had not
-acknowledged before the reset. The
-cluster's copies of lines homed on the reset die may then be stale.
-Software cleans and invalidates them (write-backs and evicts), makes no
-coherent read of those lines, and then writes 1 to the domain's bit of
-``COH_RECOVERY`` (see `Registers`_). The port sends the recovery-done
-message once none of the domain's coherent requests to the peer is
-outstanding, and the peer home leaves its recovery mode. Requests for lines homed on the surviving die
-continue as usual through a peer reset, and the home treats the peer's
-copies as gone.
+acknowledged before the reset. The cluster's copies of lines homed on the
+reset die may then be stale. Software cleans and invalidates them
+(write-backs and evicts), makes no coherent read of those lines, and then
+writes 1 to the domain's bit of ``COH_RECOVERY`` (see `Registers`_). The port
+sends the recovery-done message once none of the domain's coherent requests
+to the peer is outstanding, and the peer home leaves its recovery mode.
+
+Requests for lines homed on the surviving die continue as usual through a
+peer reset, and the home treats the peer's copies as gone. In the cycle the
+new session starts, the home drops the reset peer's reads and upgrades,
+writes the peer's write-backs it holds, and completes every transaction that
+waits for a snoop or probe answer from the reset peer as if the peer had
+answered miss. Its filter entries for the peer are then cleared.
 
 The port holds the line of every dirty snoop answer until the link has
 acknowledged the slot that carried it, and a snoop-shared answer also until
-the home confirms it written. In a new session after a link-down timeout the
-port sends every dirty answer that was not acknowledged again, with the same
-home transaction number, ahead of its other answers. The home may have
-received such an answer before the link failed, so it takes a snoop answer
-only for a transaction whose snoop of the peer is outstanding. Any other
-answer is dropped and changes nothing, whether it arrives twice or after its
-transaction has completed. A snoop from the home travels in a slot that
-acknowledges every answer the home had received before it, so the port no
-longer holds an old answer by the time it sees a later snoop with the same
-transaction number.
+the home confirms it written. Only a home die reset uses these copies, as the
+orphaned write-backs above. A link failure needs none of them, because
+replay delivers the answer itself.
 
 For example, the home snoops the peer for a read-unique, and the link fails
 after the peer's dirty answer was sent but before its acknowledgement
-returned. If the home had received the answer, the read-unique has
-completed and the copy sent in the new session is dropped. Otherwise the
-copy completes the read-unique.
+returned. If the home had received the answer, the read-unique has completed
+and the home die's receiver discards the copy that replay sends again as a
+duplicate. Otherwise the replayed answer completes the read-unique. Either way
+the home sees the answer once.
 
 The reset die's home holds the resent write-backs and evicts, the orphaned
 write-backs and any new requests of the survivor until software on the reset
@@ -1226,15 +1227,12 @@ cycle or later sees the semaphores already released. The surviving die's ownersh
 is lost with them. Software learns of it from the peer-reset interrupt, and a
 release it sends afterwards gets SLVERR with reason 2.
 
-A new session after a link-down timeout (neither die reset) keeps every
-semaphore, owner and subscription. Requests outstanding at the peer complete
-with SLVERR as listed in `Sessions`_, and the operation may or may not have
-been performed at the home, so the requester should treat an SLVERR from a
-lost session as unknown. A try-acquire that was granted there leaves the
-semaphore held by the requester, who can release it. The home drops every
-``SEM_RSP`` and ``SEM_NOTIFY`` not yet sent or still in the transmit queue, so
-notifications of that moment are lost. A link that goes down and comes back
-before the timeout loses nothing.
+A link failure, with or without a link-down timeout, ends no session and
+loses nothing. Semaphore operations to the peer have no timeout. They wait in
+their trackers, and the answers and notifications of both homes wait in their
+transmit queues, until the link comes back and replay delivers them. A
+try-acquire and a release outstanding across an outage therefore each
+complete once, with the result the home decided.
 
 Link format
 -----------
@@ -1487,20 +1485,25 @@ receiver discards it like any failed slot.
 Sessions
 ~~~~~~~~
 
-Reset sets a die's fresh bit. When the link has been out of ``UP`` for
-``LINKDOWN_TIMEOUT`` cycles, the die's timeout-expired bit is set. At each
-bring-up die 0 decides, from both dies' bits, whether the link resumes the
+Reset sets a die's fresh bit, and the die's first link-up clears it. At each
+bring-up die 0 decides from both dies' fresh bits whether the link resumes the
 session or starts a new one, and die 1 follows.
 
 * A resumed session keeps sequence numbers, replay buffers and queued packets.
   Each transmitter resends its unacknowledged slots from the oldest, and the
-  receiver discards the duplicates, so every packet is still delivered exactly
-  once and in order.
-* A new session starts when either die is fresh or either timeout expired
-  (a die that is fresh or timed out never accepts a resumed session). It
-  restarts sequence numbers, empties the replay buffers and transmit queues and
-  drops the old session's traffic on both sides. The session number
-  increments. Both fresh bits and timeout bits clear.
+  receiver discards the duplicates, so every packet of both dies is delivered
+  exactly once and in order, however long the link was down.
+* A new session starts only when either die is fresh, that is after a die
+  reset (a fresh die never accepts a resumed session). It restarts sequence
+  numbers, empties the replay buffers and transmit queues and drops the old
+  session's traffic on both sides. The session number increments.
+
+When the link has been out of ``UP`` for ``LINKDOWN_TIMEOUT`` cycles, the
+die's link-down timeout expires, once per outage. It sets
+``IRQ_STATUS.session_timeout`` and the timeout-expired bit of the training
+payload, which the next link-up clears. The bit is informative and has no part
+in the session decision, so a link that comes back after the timeout resumes
+the session like any other.
 
 .. list-table:: Outstanding work across a link failure
    :header-rows: 1
@@ -1510,16 +1513,28 @@ session or starts a new one, and die 1 follows.
    * - Link down, back up before the timeout
      - Nothing is lost. Requests to the peer complete normally, later
    * - Link-down timeout expires
-     - Every request already handed to the transmit queue for the peer, whether or not it reached the wire, completes with SLVERR at once, because the new session will drop the queue. Its tracker number stays out of use until a new session is established. Requests not yet handed over wait in their trackers
-   * - New session (peer reset, or after a timeout)
-     - Requests to the peer still outstanding complete with SLVERR. The home finishes memory operations already issued for the peer and discards their responses. A peer-reset interrupt is raised when the peer was fresh. Semaphores are treated as described in `Resets and sessions`_
+     - Every non-coherent read or write already handed to the transmit queue for the peer, whether or not it reached the wire, completes with SLVERR at once. Its tracker number stays out of use until the late response arrives, which is dropped, or until the peer die resets. Non-coherent requests not yet handed over, coherent requests and semaphore operations wait
+   * - Link up after the timeout
+     - The session resumes. The requests completed at the timeout are performed at the home in their usual order, and their responses are dropped at the requester. Everything else completes normally
+   * - New session (reset of either die)
+     - Requests to the peer still outstanding complete with SLVERR. The home finishes memory operations already issued for the peer and discards their responses. A peer-reset interrupt is raised when the peer was fresh. Semaphores and coherent requests are treated as described in `Resets and sessions`_ and `Sessions and resets`_
 
-Coherent requests do not follow the timeout and new-session rows of this
-table. They wait for the link, and only a peer die reset ends them early (see
-`Sessions and resets`_).
+Semaphore operations wait because an SLVERR would tell the requester the
+operation failed while replay still delivers it. A try-acquire answered
+SLVERR and granted after the link came back would leave the semaphore held
+by nobody.
 
-Note that a write that completes with SLVERR for a lost session may or may not
-have been performed at its home.
+Note that a write that completes with SLVERR at a link-down timeout is
+performed at its home when the link comes back, unless a die resets first,
+and a read completed that way may have been performed too. Software should
+treat such an SLVERR as unknown.
+
+For example, with ``LINKDOWN_TIMEOUT`` at 3,000, the link falls while tracker
+5 holds a remote write on the wire and tracker 6 a remote read-unique. Both
+wait. At the timeout the write gets B SLVERR, and tracker 5 stays out of use.
+The link comes back after 5,000 cycles, replay delivers both requests to the
+home, the write is performed and its WR_RSP is dropped on arrival, which frees
+tracker 5. The read-unique is granted as usual.
 
 Reconfiguration at epochs
 -------------------------
@@ -1734,7 +1749,8 @@ so that the gaining domain gets it at a time set by configuration alone.
    requests already in the group complete as usual.
 #. Read ``TRK_DRAINED``. Bit g is 1 when group g's drain bit is active and
    none of its eight trackers is in use (a tracker held back after a link-down
-   timeout counts as in use until the next session).
+   timeout counts as in use until its late response has arrived or the peer
+   die resets).
 #. Write the new owner into the ``TRK_GROUPS`` shadow, clear the drain bit in
    the ``TRK_DRAIN`` shadow, and arm a switch for epoch E2. The arm is refused
    with PSLVERR (reason 5) unless every group whose owner differs between the
@@ -1988,7 +2004,7 @@ at epochs`_.
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - bit 0 fault logged, bit 1 link up, bit 2 link down, bit 3 schedule mismatch, bit 4 peer reset, bit 5 session timeout, bit 6 switch done, bit 7 switch refused
+     - bit 0 fault logged, bit 1 link up, bit 2 link down, bit 3 schedule mismatch, bit 4 peer reset, bit 5 session timeout (the link-down timeout expired), bit 6 switch done, bit 7 switch refused
    * - 0x04C
      - ``IRQ_ENABLE``
      - RW

@@ -282,7 +282,6 @@ module lc_lctl
   logic                    peer_valid_q;
   logic                    peer_locked_q;
   logic                    peer_fresh_q;
-  logic                    peer_timeout_q;
   logic [SessionWidth-1:0] peer_session_q;
   logic                    mismatch_q;
 
@@ -312,8 +311,9 @@ module lc_lctl
 
   assign schedule_match = ((rx_train_i.schedule ^ tables_i.slot_owner) & ScheduleMask) == '0;
 
-  // Die 0 session decision, from its own bits and the peer's latest payload
-  assign decide_new = fresh_q || timeout_expired_q || peer_fresh_q || peer_timeout_q;
+  // Die 0 session decision. Only a die reset ends a session, and a link-down
+  // timeout resumes it like any other outage.
+  assign decide_new = fresh_q || peer_fresh_q;
   always_comb begin
     decide_session = session_q;
     if (decide_new) begin
@@ -328,21 +328,19 @@ module lc_lctl
       (rx_train_i.start_epoch == hs_start_q) && (rx_train_i.new_session == hs_new_q) &&
       (rx_train_i.session == hs_session_q);
 
-  // A resumed session is refused while this die is fresh or timed out, so a
-  // die never resumes a session it has already given up
+  // A fresh die refuses a resumed session, because it has no session to resume
   assign follow = !is_leader && rx_train_valid_i && own_locked && schedule_match &&
-      rx_train_i.ready && (rx_train_i.new_session || (!fresh_q && !timeout_expired_q));
+      rx_train_i.ready && (rx_train_i.new_session || !fresh_q);
 
   assign launch_time = in_train && hs_ready_q && frame_end && (epoch_q == hs_launch_q);
   assign launch_ok = launch_time && own_locked && (hs_echo_q || !is_leader) &&
-      (hs_new_q || (!fresh_q && !timeout_expired_q));
+      (hs_new_q || !fresh_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       peer_valid_q <= 1'b0;
       peer_locked_q <= 1'b0;
       peer_fresh_q <= 1'b0;
-      peer_timeout_q <= 1'b0;
       peer_session_q <= '0;
       mismatch_q <= 1'b0;
     end else if (!in_train) begin
@@ -353,7 +351,6 @@ module lc_lctl
       peer_valid_q <= 1'b1;
       peer_locked_q <= rx_train_i.locked;
       peer_fresh_q <= rx_train_i.fresh;
-      peer_timeout_q <= rx_train_i.timeout_expired;
       peer_session_q <= rx_train_i.session;
       mismatch_q <= !schedule_match;
     end
@@ -485,10 +482,10 @@ module lc_lctl
       if (enter_up) begin
         session_q <= hs_session_q;
         peer_fresh_status_q <= peer_fresh_q;
+        timeout_expired_q <= 1'b0;
         if (hs_new_q) begin
           session_reset_q <= 1'b1;
           fresh_q <= 1'b0;
-          timeout_expired_q <= 1'b0;
         end
       end
     end
@@ -650,6 +647,12 @@ module lc_lctl
       state_q
   ) == LC_LINK_TRAIN))
   else $error("lc_lctl: session reset outside UP entry");
+
+  a_session_fresh :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) session_reset_o |-> $past(
+      fresh_q || peer_fresh_q
+  ))
+  else $error("lc_lctl: new session without a fresh die");
 
   a_up_at_frame :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == LC_LINK_UP) && ($past(

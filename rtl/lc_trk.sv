@@ -174,7 +174,6 @@ module lc_trk
   logic pick_active;
   logic select_cycle;
   logic present_cycle;
-  logic session_event;
 
   assign cycle_prev = (time_i.turn_cycle == '0) ? LastCycle : time_i.turn_cycle - 1'b1;
   assign turn_next = (time_i.turn == LastTurn) ? '0 : time_i.turn + 1'b1;
@@ -185,7 +184,6 @@ module lc_trk
   assign pick_active = domain_live(pick_domain);
   assign select_cycle = time_i.run && (time_i.turn_cycle == SelectCycle);
   assign present_cycle = time_i.run && (time_i.turn_cycle == LastCycle);
-  assign session_event = session_reset_i || session_timeout_i;
 
   // Tracker ownership
   domain_t [NumTrackers-1:0] tracker_domain;
@@ -429,8 +427,12 @@ module lc_trk
   line_offset_t [NumTrackers-1:0] tracker_line;
   part_id_t [NumTrackers-1:0] tracker_pid;
 
+  // A partial write whose WMASK went out before a link-down timeout still
+  // sends its WR, because the home pairs them by tracker number
   always_comb begin
-    for (int t = 0; t < NumTrackers; t++) peer_wait[t] = (state_q[t] == TRK_PEER);
+    for (int t = 0; t < NumTrackers; t++) begin
+      peer_wait[t] = (state_q[t] == TRK_PEER) || quarantine_q[t];
+    end
   end
 
   // Dirty answers, orphaned write-backs and recovery done
@@ -444,8 +446,6 @@ module lc_trk
   keep_slot_t [MaxDomains-1:0] orphan_slot;
   line_offset_t [MaxDomains-1:0] orphan_line;
   logic [MaxDomains-1:0] recovered_valid;
-  logic [MaxDomains-1:0] answer_again;
-  htn_field_t [MaxDomains-1:0] answer_again_htn;
   logic keep_read;
   domain_t keep_read_domain;
   keep_slot_t keep_read_slot;
@@ -458,7 +458,7 @@ module lc_trk
   logic [MaxDomains-1:0] peer_busy;
   logic [MaxDomains-1:0] peer_busy_q;
 
-  assign written_valid = rx_valid_i && !session_event &&
+  assign written_valid = rx_valid_i && !session_reset_i &&
       rx_pkt_i.pkt.opcode == LC_OP_ANSWER_WRITTEN;
 
   // Domains with coherent requests to the peer that have no response yet
@@ -479,49 +479,47 @@ module lc_trk
   lc_trk_keep #(
       .Cfg(Cfg)
   ) u_keep (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .session_reset_i   (session_reset_i),
-      .peer_fresh_i      (peer_fresh_i),
-      .link_snp_valid_i  (link_snp_valid_o),
-      .link_snp_domain_i (link_snp_o.domain),
-      .answer_valid_i    (coh_answer),
-      .answer_domain_i   (coh_req_i.domain),
-      .answer_htn_i      (coh_req_i.htn),
-      .answer_kind_i     (coh_req_i.answer_kind),
-      .answer_probe_i    (coh_req_i.probe),
-      .answer_shared_i   (coh_req_i.shared),
-      .answer_line_i     (coh_req_i.line),
-      .answer_data_i     (coh_req_i.data),
-      .answer_stale_o    (answer_stale),
-      .answer_slot_o     (answer_slot),
-      .written_valid_i   (written_valid),
-      .written_domain_i  (rx_pkt_i.domain),
-      .written_htn_i     (rx_pkt_i.pkt.tracker),
-      .recovery_i        (coh_recovery_i),
-      .peer_busy_i       (peer_busy_q),
-      .orphan_valid_o    (orphan_valid),
-      .orphan_slot_o     (orphan_slot),
-      .orphan_line_o     (orphan_line),
-      .recovered_valid_o (recovered_valid),
-      .answer_again_o    (answer_again),
-      .answer_again_htn_o(answer_again_htn),
-      .read_i            (keep_read),
-      .read_domain_i     (keep_read_domain),
-      .read_slot_i       (keep_read_slot),
-      .read_data_o       (keep_data),
-      .answer_sent_i     (answer_sent),
-      .orphan_sent_i     (orphan_sent),
-      .recovered_sent_i  (recovered_sent),
-      .sent_domain_i     (tx_domain),
-      .sent_slot_i       (sent_slot),
-      .store_valid_i     (rply_store_valid_i),
-      .store_domain_i    (rply_store_domain_i),
-      .store_seq_i       (rply_store_seq_i),
-      .store_beat_i      (rply_store_beat_i),
-      .store_data_i      (rply_store_data_i),
-      .oldest_seq_i      (rply_oldest_seq_i),
-      .next_seq_i        (rply_next_seq_i)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .session_reset_i  (session_reset_i),
+      .peer_fresh_i     (peer_fresh_i),
+      .link_snp_valid_i (link_snp_valid_o),
+      .link_snp_domain_i(link_snp_o.domain),
+      .answer_valid_i   (coh_answer),
+      .answer_domain_i  (coh_req_i.domain),
+      .answer_htn_i     (coh_req_i.htn),
+      .answer_kind_i    (coh_req_i.answer_kind),
+      .answer_probe_i   (coh_req_i.probe),
+      .answer_shared_i  (coh_req_i.shared),
+      .answer_line_i    (coh_req_i.line),
+      .answer_data_i    (coh_req_i.data),
+      .answer_stale_o   (answer_stale),
+      .answer_slot_o    (answer_slot),
+      .written_valid_i  (written_valid),
+      .written_domain_i (rx_pkt_i.domain),
+      .written_htn_i    (rx_pkt_i.pkt.tracker),
+      .recovery_i       (coh_recovery_i),
+      .peer_busy_i      (peer_busy_q),
+      .orphan_valid_o   (orphan_valid),
+      .orphan_slot_o    (orphan_slot),
+      .orphan_line_o    (orphan_line),
+      .recovered_valid_o(recovered_valid),
+      .read_i           (keep_read),
+      .read_domain_i    (keep_read_domain),
+      .read_slot_i      (keep_read_slot),
+      .read_data_o      (keep_data),
+      .answer_sent_i    (answer_sent),
+      .orphan_sent_i    (orphan_sent),
+      .recovered_sent_i (recovered_sent),
+      .sent_domain_i    (tx_domain),
+      .sent_slot_i      (sent_slot),
+      .store_valid_i    (rply_store_valid_i),
+      .store_domain_i   (rply_store_domain_i),
+      .store_seq_i      (rply_store_seq_i),
+      .store_beat_i     (rply_store_beat_i),
+      .store_data_i     (rply_store_data_i),
+      .oldest_seq_i     (rply_oldest_seq_i),
+      .next_seq_i       (rply_next_seq_i)
   );
 
   // After a reset of the peer die, write-backs and evicts that the peer had
@@ -573,7 +571,7 @@ module lc_trk
       .rst_ni(rst_ni),
       .time_i(time_i),
       .link_up_i(link_up_i),
-      .session_event_i(session_event),
+      .session_event_i(session_reset_i),
       .peer_reset_i(session_reset_i && peer_fresh_i),
       .answer_valid_i(coh_answer && !answer_stale),
       .answer_domain_i(coh_req_i.domain),
@@ -586,8 +584,6 @@ module lc_trk
       .orphan_slot_i(orphan_slot),
       .orphan_line_i(orphan_line),
       .recovered_valid_i(recovered_valid),
-      .answer_again_i(answer_again),
-      .answer_again_htn_i(answer_again_htn),
       .keep_read_o(keep_read),
       .keep_read_domain_o(keep_read_domain),
       .keep_read_slot_o(keep_read_slot),
@@ -698,11 +694,20 @@ module lc_trk
   assign rx_index = index_t'(rx_pkt_i.pkt.tracker);
   assign rx_body = lc_rsp_body_t'(rx_pkt_i.pkt.body);
   assign rx_sem_body = lc_sem_rsp_body_t'(rx_pkt_i.pkt.body);
-  assign rx_hit = rx_response && !session_event &&
+  assign rx_hit = rx_response && !session_reset_i &&
       (int'(rx_pkt_i.pkt.tracker) < int'(NumTrackers)) && (state_q[rx_index] == TRK_PEER) &&
       (tracker_domain[rx_index] == rx_pkt_i.domain) && !coh_q[rx_index] &&
       (rx_is_sem ? sem_q[rx_index] : (!sem_q[rx_index] && (write_q[rx_index] == rx_is_write)));
   assign rx_data = rx_hit && !rx_is_write && !rx_is_sem;
+
+  // The late response to a request completed at a link-down timeout is
+  // dropped, and only then may its tracker number be used again
+  logic rx_late;
+
+  assign rx_late = rx_response && !session_reset_i &&
+      (int'(rx_pkt_i.pkt.tracker) < int'(NumTrackers)) && quarantine_q[rx_index] &&
+      (tracker_domain[rx_index] == rx_pkt_i.domain) && !coh_q[rx_index] && !sem_q[rx_index] &&
+      !rx_is_sem && (write_q[rx_index] == rx_is_write);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -731,7 +736,7 @@ module lc_trk
   assign rx_grant = rx_valid_i &&
       ((rx_pkt_i.pkt.opcode == LC_OP_COH_RSP) || (rx_pkt_i.pkt.opcode == LC_OP_COH_RSP_DAT));
   assign rx_carries_returns = rx_grant || (rx_valid_i && rx_pkt_i.pkt.opcode == LC_OP_COH_DONE);
-  assign rx_grant_hit = rx_grant && !session_event &&
+  assign rx_grant_hit = rx_grant && !session_reset_i &&
       (int'(rx_pkt_i.pkt.tracker) < int'(NumTrackers)) && (state_q[rx_index] == TRK_PEER) &&
       coh_q[rx_index] && (tracker_domain[rx_index] == rx_pkt_i.domain) &&
       !(coh_op_q[rx_index] inside {LC_COH_WRITE_BACK, LC_COH_EVICT});
@@ -741,7 +746,7 @@ module lc_trk
 
   for (genvar r = 0; r < ReturnedTrackers; r++) begin : g_returned
     assign returned_index[r] = index_t'(grant_body.returned[r].tracker);
-    assign returned_hit[r] = rx_carries_returns && !session_event &&
+    assign returned_hit[r] = rx_carries_returns && !session_reset_i &&
         grant_body.returned[r].valid &&
         (int'(grant_body.returned[r].tracker) < int'(NumTrackers)) &&
         (state_q[returned_index[r]] == TRK_PEER) && coh_q[returned_index[r]] &&
@@ -759,7 +764,7 @@ module lc_trk
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign snp_body = lc_snp_body_t'(rx_pkt_i.pkt.body);
-  assign link_snp_valid_o = rx_valid_i && !session_event &&
+  assign link_snp_valid_o = rx_valid_i && !session_reset_i &&
       (rx_pkt_i.pkt.opcode inside {LC_OP_SNP_SHARED, LC_OP_SNP_INV, LC_OP_PROBE});
 
   always_comb begin
@@ -1135,11 +1140,13 @@ module lc_trk
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
       trk_state_e freed;
+      logic late_t;
 
-      freed = (quarantine_q[t] && !session_reset_i) ? TRK_QUARANTINE : TRK_FREE;
+      late_t = rx_late && (rx_index == index_t'(t));
+      quarantine_d[t] = quarantine_q[t] && !session_reset_i && !late_t;
+      freed = quarantine_d[t] ? TRK_QUARANTINE : TRK_FREE;
       state_d[t] = state_q[t];
       resp_d[t] = resp_q[t];
-      quarantine_d[t] = quarantine_q[t] && !session_reset_i;
       coh_state_d[t] = coh_state_q[t];
       coh_has_data_d[t] = coh_has_data_q[t];
 
@@ -1176,10 +1183,13 @@ module lc_trk
           if (session_reset_i && peer_fresh_i && coh_q[t] &&
               (coh_op_q[t] inside {LC_COH_WRITE_BACK, LC_COH_EVICT})) begin
             state_d[t] = TRK_RESEND;
-          end else if (session_event) begin
+          end else if (session_reset_i) begin
+            state_d[t] = TRK_DONE;
+            resp_d[t]  = LC_RESP_SLVERR;
+          end else if (session_timeout_i && !coh_q[t] && !sem_q[t]) begin
             state_d[t] = TRK_DONE;
             resp_d[t] = LC_RESP_SLVERR;
-            quarantine_d[t] = !session_reset_i;
+            quarantine_d[t] = 1'b1;
           end else if (rx_hit && (rx_index == index_t'(t))) begin
             state_d[t] = TRK_LANDING;
             resp_d[t]  = rx_body.resp;
@@ -1214,7 +1224,7 @@ module lc_trk
           if (coh_delivered_i && port_valid_q && (port_index_q == index_t'(t))) state_d[t] = freed;
         end
         TRK_QUARANTINE: begin
-          if (session_reset_i) state_d[t] = TRK_FREE;
+          if (!quarantine_d[t]) state_d[t] = TRK_FREE;
         end
         TRK_RESEND: begin
           if (tx_first && (tx_tracker == index_t'(t))) state_d[t] = TRK_PEER;
@@ -1363,17 +1373,18 @@ module lc_trk
   else $error("lc_trk: semaphore operation from a tracker that is not a queued semaphore line");
 
   a_rx_rsp_waiting :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_response && !session_event |-> rx_hit)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rx_response && !session_reset_i |-> rx_hit || rx_late)
   else $error("lc_trk: peer response for a tracker that is not waiting on the peer");
 
   a_grant_waiting :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_grant && !session_event |-> rx_grant_hit)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_grant && !session_reset_i |-> rx_grant_hit)
   else $error("lc_trk: grant for a tracker that is not waiting on the peer");
 
   for (genvar r = 0; r < ReturnedTrackers; r++) begin : g_returned_check
     a_returned_waiting :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        rx_carries_returns && !session_event && grant_body.returned[r].valid |-> returned_hit[r])
+        rx_carries_returns && !session_reset_i && grant_body.returned[r].valid |-> returned_hit[r])
     else $error("lc_trk: returned tracker number that no write-back or evict holds");
   end
 

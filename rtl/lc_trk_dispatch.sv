@@ -10,8 +10,7 @@
 // per domain without a tracker and go ahead of the remote list once the
 // write-backs and evicts they wait for have been sent.
 // Orphaned write-backs and RECOVERED from lc_trk_keep come next, before the
-// write-backs and evicts sent again after a peer reset. Dirty answers that
-// lc_trk_keep sends again in a new session go ahead of the pool.
+// write-backs and evicts sent again after a peer reset.
 
 module lc_trk_dispatch
   import lc_pkg::*;
@@ -64,8 +63,6 @@ module lc_trk_dispatch
     input  logic         [   MaxDomains-1:0][KeepSlotWidth-1:0] orphan_slot_i,
     input  line_offset_t [   MaxDomains-1:0]                    orphan_line_i,
     input  logic         [   MaxDomains-1:0]                    recovered_valid_i,
-    input  logic         [   MaxDomains-1:0]                    answer_again_i,
-    input  htn_field_t   [   MaxDomains-1:0]                    answer_again_htn_i,
     output logic                                                keep_read_o,
     output domain_t                                             keep_read_domain_o,
     output logic         [KeepSlotWidth-1:0]                    keep_read_slot_o,
@@ -238,7 +235,6 @@ module lc_trk_dispatch
   logic tx_gets_ram;
   logic tx_offer;
   logic ram_contention;
-  logic again_go;
   logic answer_go;
   logic keep_go;
   logic resend_go;
@@ -249,8 +245,7 @@ module lc_trk_dispatch
     remote_head = list_head_i[pair_list(domain, 1'b1)];
     pair_have = pair_valid_q[domain_list_t'(domain)] &&
         peer_wait_i[pair_tracker_q[domain_list_t'(domain)]];
-    again_go = orphan_valid_i[domain] && answer_again_i[domain] && link_up_i && !pair_have;
-    answer_go = answer_ready[domain_list_t'(domain)] && link_up_i && !pair_have && !again_go;
+    answer_go = answer_ready[domain_list_t'(domain)] && link_up_i && !pair_have;
     keep_go = (orphan_valid_i[domain] || recovered_valid_i[domain]) && link_up_i && !pair_have &&
         !answer_go;
     resend_go = resend_valid_i && link_up_i && !pair_have && !answer_go && !keep_go;
@@ -355,8 +350,6 @@ module lc_trk_dispatch
   logic tx_resend_q;
   keep_slot_t tx_orphan_slot_q;
   line_offset_t tx_orphan_line_q;
-  logic tx_again_q;
-  htn_field_t tx_again_htn_q;
   // The release count only matters to the decision
   /* verilator lint_off UNUSEDSIGNAL */
   answer_t tx_answer_q;
@@ -432,8 +425,6 @@ module lc_trk_dispatch
     if (decide) begin
       tx_orphan_slot_q  <= orphan_slot_i[domain];
       tx_orphan_line_q  <= orphan_line_i[domain];
-      tx_again_q        <= answer_again_i[domain];
-      tx_again_htn_q    <= answer_again_htn_i[domain];
       tx_answer_index_q <= answer_index[domain_list_t'(domain)];
     end
   end
@@ -589,7 +580,6 @@ module lc_trk_dispatch
   lc_sem_body_t tx_sem_body;
   lc_answer_body_t tx_answer_body;
   lc_req_body_t tx_orphan_body;
-  lc_answer_body_t tx_again_body;
 
   assign tx_valid_o = tx_offer_q && time_i.run && (time_i.turn_cycle == tx_domain_q) &&
       !session_event_i;
@@ -623,8 +613,6 @@ module lc_trk_dispatch
     tx_answer_body.answer = tx_answer_q.kind;
     tx_orphan_body = '0;
     tx_orphan_body.line = tx_orphan_line_q;
-    tx_again_body = '0;
-    tx_again_body.answer = LC_ANSWER_DIRTY;
 
     tx_pkt_o = '0;
     tx_pkt_o.domain = tx_domain_q;
@@ -649,15 +637,9 @@ module lc_trk_dispatch
         end
       end
       TX_ORPHAN: begin
-        if (tx_again_q) begin
-          tx_pkt_o.pkt.opcode  = LC_OP_SNP_RSP_DAT;
-          tx_pkt_o.pkt.tracker = tx_again_htn_q;
-          tx_pkt_o.pkt.body    = tx_again_body;
-        end else begin
-          tx_pkt_o.pkt.opcode  = LC_OP_ORPHAN_WB;
-          tx_pkt_o.pkt.tracker = tracker_t'(tx_orphan_slot_q);
-          tx_pkt_o.pkt.body    = tx_orphan_body;
-        end
+        tx_pkt_o.pkt.opcode  = LC_OP_ORPHAN_WB;
+        tx_pkt_o.pkt.tracker = tracker_t'(tx_orphan_slot_q);
+        tx_pkt_o.pkt.body    = tx_orphan_body;
         tx_pkt_o.has_data = 1'b1;
         tx_pkt_o.data = answer_rdata;
       end

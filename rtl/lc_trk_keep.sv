@@ -3,10 +3,9 @@
 // Every dirty answer to a snoop from the link takes a line slot of its domain
 // when lc_trk takes it from the port, and holds it until the link has
 // acknowledged the slot that carried it. An answer to a snoop-shared also
-// waits for ANSWER_WRITTEN, in one of the first AnswerBuffers slots. A new
-// session after a link-down timeout sends every unacknowledged answer again,
-// and a reset of the peer die turns every held slot, and a later dirty answer
-// to a snoop of the old session, into an orphaned write-back. A write of
+// waits for ANSWER_WRITTEN, in one of the first AnswerBuffers slots. A reset
+// of the peer die turns every held slot, and a later dirty answer to a snoop
+// of the old session, into an orphaned write-back. A write of
 // COH_RECOVERY after a peer reset arms RECOVERED, which leaves once the domain
 // has nothing of the reset left to send.
 
@@ -60,10 +59,6 @@ module lc_trk_keep
     input  domain_t                        read_domain_i,
     input  logic       [KeepSlotWidth-1:0] read_slot_i,
     output line_data_t                     read_data_o,
-
-    // Answers offered again in a new session, with the orphans
-    output logic       [MaxDomains-1:0] answer_again_o,
-    output htn_field_t [MaxDomains-1:0] answer_again_htn_o,
 
     // Packets that entered the transmit queue
     input logic                        answer_sent_i,
@@ -137,7 +132,6 @@ module lc_trk_keep
       logic [KeepSlots-1:0] valid_q;
       logic [KeepSlots-1:0] kept_q;
       logic [KeepSlots-1:0] orphan_q;
-      logic [KeepSlots-1:0] resend_q;
       logic [KeepSlots-1:0] queued_q;
       logic [KeepSlots-1:0] built_q;
       htn_field_t htn_q[KeepSlots];
@@ -153,8 +147,6 @@ module lc_trk_keep
       logic offer_q;
       slot_t offer_slot_q;
       line_offset_t offer_line_q;
-      logic offer_resend_q;
-      htn_field_t offer_htn_q;
       logic recovered_q;
 
       logic snoop_in;
@@ -183,9 +175,8 @@ module lc_trk_keep
       slot_t built_slot;
       logic [KeepSlots-1:0] acked;
       logic [KeepSlots-1:0] released;
-      logic [KeepSlots-1:0] unacked;
 
-      assign queue_push = answer_out || (orphan_out && resend_q[sent_slot_i]);
+      assign queue_push = answer_out;
       assign queue_pop = answer_built && store_domain_i == domain_t'(d);
       assign queue_empty = queue_head_q == queue_tail_q;
       assign queue_full = queue_tail_q == {~queue_head_q[QueueIndexWidth],
@@ -208,9 +199,8 @@ module lc_trk_keep
           acked[s] = built_q[s] &&
               seq_t'(seq_q[s] - oldest_seq_i[d]) >= seq_t'(next_seq_i[d] - oldest_seq_i[d]);
           released[s] = (acked[s] && !kept_q[s]) ||
-              (written_in && written_match[s] && !(resend_q[s] || queued_q[s] || built_q[s])) ||
+              (written_in && written_match[s] && !(queued_q[s] || built_q[s])) ||
               (orphan_out && sent_slot_i == slot_t'(s) && orphan_q[s]);
-          unacked[s] = valid_q[s] && !released[s] && (queued_q[s] || (built_q[s] && !acked[s]));
         end
       end
 
@@ -225,22 +215,21 @@ module lc_trk_keep
       lc_trk_pick #(
           .Width(KeepSlots)
       ) u_orphan (
-          .request_i(orphan_q | resend_q),
+          .request_i(orphan_q),
           .valid_o  (orphan_found),
           .index_o  (orphan_first)
       );
 
       // Slot state
       //
-      // ANSWER_WRITTEN for an answer that is still to be sent again, or on
-      // its way, only clears kept, and the ack then frees the slot. Freeing
-      // it at once could put the slot number in the transmit order twice.
+      // ANSWER_WRITTEN for an answer still on its way only clears kept, and
+      // the ack then frees the slot, so the slot number is never in the
+      // transmit order twice.
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           valid_q  <= '0;
           kept_q   <= '0;
           orphan_q <= '0;
-          resend_q <= '0;
           queued_q <= '0;
           built_q  <= '0;
         end else begin
@@ -252,10 +241,7 @@ module lc_trk_keep
             if (acked[s]) built_q[s] <= 1'b0;
             if (written_in && written_match[s]) kept_q[s] <= 1'b0;
 
-            if (queue_push && sent_slot_i == slot_t'(s)) begin
-              queued_q[s] <= 1'b1;
-              resend_q[s] <= 1'b0;
-            end
+            if (queue_push && sent_slot_i == slot_t'(s)) queued_q[s] <= 1'b1;
             if (queue_pop && built_slot == slot_t'(s)) begin
               queued_q[s] <= 1'b0;
               built_q[s]  <= 1'b1;
@@ -264,19 +250,13 @@ module lc_trk_keep
             if (session_reset_i) begin
               queued_q[s] <= 1'b0;
               built_q[s]  <= 1'b0;
-              if (peer_reset) begin
-                resend_q[s] <= 1'b0;
-                if (valid_q[s] && !released[s]) orphan_q[s] <= 1'b1;
-              end else if (unacked[s]) begin
-                resend_q[s] <= 1'b1;
-              end
+              if (peer_reset && valid_q[s] && !released[s]) orphan_q[s] <= 1'b1;
             end
 
             if (dirty_in && free_slot[d] == slot_t'(s)) begin
               valid_q[s]  <= 1'b1;
               kept_q[s]   <= answer_shared_i && !answer_stale_o;
               orphan_q[s] <= answer_stale_o;
-              resend_q[s] <= 1'b0;
               queued_q[s] <= 1'b0;
               built_q[s]  <= 1'b0;
             end
@@ -324,14 +304,12 @@ module lc_trk_keep
       // session, because the slot states change under it.
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
-          recovering_q   <= 1'b0;
-          recover_q      <= 1'b0;
-          offer_q        <= 1'b0;
-          offer_slot_q   <= '0;
-          offer_line_q   <= '0;
-          offer_resend_q <= 1'b0;
-          offer_htn_q    <= '0;
-          recovered_q    <= 1'b0;
+          recovering_q <= 1'b0;
+          recover_q    <= 1'b0;
+          offer_q      <= 1'b0;
+          offer_slot_q <= '0;
+          offer_line_q <= '0;
+          recovered_q  <= 1'b0;
         end else begin
           if (peer_reset && session_seen_q) recovering_q <= 1'b1;
           else if (recovered_sent_i && sent_domain_i == domain_t'(d)) recovering_q <= 1'b0;
@@ -340,8 +318,6 @@ module lc_trk_keep
           offer_q <= orphan_found && !orphan_out && !session_reset_i;
           offer_slot_q <= orphan_first;
           offer_line_q <= line_q[orphan_first];
-          offer_resend_q <= resend_q[orphan_first];
-          offer_htn_q <= htn_q[orphan_first];
           recovered_q  <= recover_q && !recovered_sent_i && !orphan_found && stale_q == '0 &&
               !peer_busy_i[d];
         end
@@ -350,8 +326,6 @@ module lc_trk_keep
       assign orphan_valid_o[d] = offer_q;
       assign orphan_slot_o[d] = offer_slot_q;
       assign orphan_line_o[d] = offer_line_q;
-      assign answer_again_o[d] = offer_resend_q;
-      assign answer_again_htn_o[d] = offer_htn_q;
       assign recovered_valid_o[d] = recovered_q;
 
 `ifndef SYNTHESIS
@@ -382,9 +356,8 @@ module lc_trk_keep
       else $error("lc_trk_keep: line sent from a free slot of domain %0d", d);
 
       a_sent_offered :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          orphan_out |-> orphan_q[sent_slot_i] || resend_q[sent_slot_i])
-      else $error("lc_trk_keep: orphan or resend of domain %0d sent from a slot without one", d);
+      assert property (@(posedge clk_i) disable iff (!rst_ni) orphan_out |-> orphan_q[sent_slot_i])
+      else $error("lc_trk_keep: orphan of domain %0d sent from a slot without one", d);
 
       a_answers_owed :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -412,8 +385,6 @@ module lc_trk_keep
       assign orphan_valid_o[d] = 1'b0;
       assign orphan_slot_o[d] = '0;
       assign orphan_line_o[d] = '0;
-      assign answer_again_o[d] = 1'b0;
-      assign answer_again_htn_o[d] = '0;
       assign recovered_valid_o[d] = 1'b0;
     end
   end

@@ -134,21 +134,22 @@ Sessions
 Reset sets the ``fresh`` bit. The link-down timer starts when the link leaves
 ``UP``. It counts the cycles out of ``UP``, and when that count reaches
 ``tables_i.linkdown_timeout``, ``session_timeout_o`` pulses once and the
-``timeout_expired`` bit is set. Entering ``UP`` stops the timer.
+``timeout_expired`` bit is set. Entering ``UP`` stops the timer and clears
+``timeout_expired``. The timeout only tells ``lc_trk`` to complete its
+non-coherent requests to the peer, and plays no part in the session decision.
 
 Die 0 decides when it proposes:
 
-* new session when either die is fresh or either die's timeout has expired,
+* new session when either die is fresh, a resumed session otherwise,
 * session number max(own, peer) + 1 for a new session, its own otherwise.
 
-Die 1 takes both from the proposal. A die that is fresh or timed out refuses a
-resumed session (die 1 does not echo it, and neither die launches it), which
-can happen only when a timeout expires during the handshake. The next proposal
-then carries the new bit. On entering ``UP`` each die takes the handshake's
-session number, and for a new session pulses ``session_reset_o`` in the first
-cycle of ``UP`` and clears ``fresh`` and ``timeout_expired``.
-``status_o.peer_fresh`` is the peer's ``fresh`` bit at the last entry into
-``UP``.
+Die 1 takes both from the proposal. A fresh die refuses a resumed session
+(die 1 does not echo it, and neither die launches it). That happens only when
+die 1 resets during the handshake, and die 0's next proposal sees the fresh
+bit. On entering ``UP`` each die takes the handshake's session number, and for
+a new session pulses ``session_reset_o`` in the first cycle of ``UP`` and
+clears ``fresh``. ``status_o.peer_fresh`` is the peer's ``fresh`` bit at the
+last entry into ``UP``.
 
 .. list-table:: ``train_tx_o`` fields driven here
    :header-rows: 1
@@ -211,7 +212,8 @@ Decisions the specification leaves open
 * ``retrain_i`` acts only in ``UP``. ``TRAIN`` has no timeout of its own.
 * ``session_timeout_o`` pulses T cycles after the first cycle out of ``UP``
   for a timeout T of 1 or more, and one cycle after it for T = 0.
-* The peer's die ID and expected sequence numbers in the payload are not used.
+* The peer's die ID, ``timeout_expired`` and expected sequence numbers in the
+  payload are not used.
 * ``schedule_mismatch`` is cleared outside ``TRAIN``.
 
 Timing
@@ -230,5 +232,5 @@ one when ``run`` is high and stand still when it is low, that slot, beat,
 turn and turn cycle agree with the frame cycle, that an aligned die 1 stays on
 the receive frame, that only the legal state transitions occur and ``DOWN``
 lasts one cycle, that ``UP`` is entered at frame cycle 0, that
-``session_reset_o`` pulses only in the first cycle of ``UP``, and that
-``session_timeout_o`` is a single pulse.
+``session_reset_o`` pulses only in the first cycle of ``UP`` and only with a
+fresh die on either side, and that ``session_timeout_o`` is a single pulse.

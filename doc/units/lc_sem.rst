@@ -101,9 +101,11 @@ operation is delivered and applied exactly once.
 Sessions and resets
 -------------------
 
-``session_reset_i`` drops the link lane in every stage, empties the waiting
-bits and the pending offer of ``lc_sem_tx``, and suppresses ``tx_valid_o`` in
-that cycle. When ``peer_fresh_i`` is also high the peer has been reset, and in
+A new session starts only after a die reset. ``session_reset_i`` drops the
+link lane in every stage, empties the waiting bits and the pending offer of
+``lc_sem_tx``, and suppresses ``tx_valid_o`` in that cycle. When our own die
+was the one reset, all of this is already empty. When ``peer_fresh_i`` is
+also high the peer has been reset, and in
 the same cycle we free every semaphore that the peer holds and remove every
 subscription of the peer's die. The local lane in stage ``a + 2`` sees that
 state. The freed set is kept and walked one semaphore per cycle over the next
@@ -111,8 +113,10 @@ state. The freed set is kept and walked one semaphore per cycle over the next
 subscribers only, so the last of these notifications is in ``SEM_PENDING``
 34 cycles after the session starts.
 
-A session that starts after a link-down timeout (peer not fresh) changes no
-semaphore.
+A link failure, with or without a link-down timeout, changes nothing here.
+The answers and notifications wait in ``lc_sem_tx`` and the transmit queue
+until the link resumes the session, and the requester's tracker waits for
+them, because ``lc_trk`` never times out a semaphore operation.
 
 Registers
 ---------

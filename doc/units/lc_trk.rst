@@ -50,7 +50,7 @@ have two requests outstanding.
      - Local response or semaphore answer (``LANDING``)
    * - ``PEER``
      - Waiting for the peer
-     - ``RD_RSP``, ``WR_RSP``, ``SEM_RSP``, a grant or a returned tracker number (``LANDING``), session event (``DONE`` with SLVERR, or ``RESEND`` for a coherent release after a peer die reset)
+     - ``RD_RSP``, ``WR_RSP``, ``SEM_RSP``, a grant or a returned tracker number (``LANDING``), a link-down timeout for a non-coherent read or write (``DONE`` with SLVERR, quarantined), a new session (``DONE`` with SLVERR, or ``RESEND`` for a coherent release after a peer die reset)
    * - ``LANDING``
      - Response taken, read data being written
      - Always the next cycle (``DONE``)
@@ -64,8 +64,8 @@ have two requests outstanding.
      - Coherent write-back or evict to send again after a peer die reset
      - Its packet to ``lc_sched`` (``PEER``)
    * - ``QUARANTINE``
-     - Answered after a link-down timeout, number kept out of use
-     - ``session_reset_i`` (``FREE``)
+     - Answered at a link-down timeout, number kept out of use until the late response
+     - The late ``RD_RSP`` or ``WR_RSP``, or ``session_reset_i`` (``FREE``)
 
 Every shared resource of the unit is used on a fixed cycle of the four-cycle
 domain rotation, so nothing one domain does changes when another domain's
@@ -195,7 +195,8 @@ without a local line, in which the hold register drains. The cost is 4 of the
 Whatever the write port does, a response taken in cycle c puts its tracker in
 ``LANDING`` in cycle c + 1 and ``DONE`` in cycle c + 2, and its data is in the
 buffer by then. An error from the port is ``DONE`` in the cycle after
-allocation, and a completion by a session event in the cycle after the event.
+allocation, and a completion by a timeout or a new session in the cycle after
+the event.
 
 Order and presentation
 ----------------------
@@ -310,17 +311,19 @@ sent to the peer has reached the count it carries, and dispatch offers the
 lowest ready entry ahead of the remote list, never between a ``WMASK`` and its ``WR``, and only while
 the link is up. The packet is ``SNP_RSP`` with the answer, ``SNP_RSP_DAT``
 with the line, or ``PROBE_RSP``, with the home transaction number in the
-tracker field. A new session after a link-down timeout keeps the answers
-not yet sent, because the peer home still waits for them, and a peer die
-reset empties the pools.
+tracker field. A link failure keeps the answers not yet sent, because the
+peer home still waits for them, and a peer die reset empties the pools.
 
-Dirty lines live in ``lc_trk_keep``, which gives each domain 18 line slots
-(``AnswerBuffers`` + ``PeerSnoopLimit``). A dirty answer to a snoop-shared
-takes one of slots 0 and 1, the answer buffers, and keeps it until
-``ANSWER_WRITTEN`` with its home transaction number arrives. Any other dirty
-answer takes a slot from 2 up and frees it when its packet is sent. The home
-counts the answer buffers, so one is always free for a snoop-shared, and
-slots 2 to 17 cover every snoop the home can have outstanding.
+Dirty lines live in ``lc_trk_keep``, which gives each domain 26 line slots
+(``AnswerBuffers`` + ``PeerSnoopLimit`` + the replay depth). A dirty answer to
+a snoop-shared takes one of slots 0 and 1, the answer buffers, and keeps it
+until ``ANSWER_WRITTEN`` with its home transaction number arrives. Any other
+dirty answer takes a slot from 2 up and frees it when the link acknowledges
+the slot that carried it. The home counts the answer buffers, so one is
+always free for a snoop-shared, and slots 2 to 25 cover every snoop the home
+can have outstanding and the eight slots of the replay window. The held lines
+are needed only for a home die reset. A link failure resumes the session and
+replay delivers the answers themselves.
 
 When the peer die resets (``session_reset_i`` with ``peer_fresh_i``), every
 slot still held becomes an orphaned write-back. The port may still answer
@@ -346,14 +349,29 @@ coherent request to the peer in ``QUEUED``, ``PEER``, ``RESEND`` or
 Sessions
 --------
 
-``session_timeout_i`` completes every tracker in ``PEER`` with SLVERR in the
-same cycle and marks it quarantined. It is answered in order as usual, but on
-release it goes to ``QUARANTINE`` instead of ``FREE``. ``session_reset_i``
-completes every tracker in ``PEER`` with SLVERR, frees every quarantined
-number and clears the marks of those not yet released. A tracker counts as
-sent to the peer from its first packet, so a ``WMASK`` without its ``WR`` is
-completed too, and the ``WR`` is abandoned. Trackers in ``QUEUED`` are not
-touched and are dispatched once the link is up.
+A link-down timeout does not end the session, so every request in flight
+still reaches the peer home once the link is back and its response comes
+back. ``session_timeout_i`` completes every non-coherent read and write in
+``PEER`` with SLVERR in the same cycle and marks it quarantined. It is
+answered in order as usual, but on release it goes to ``QUARANTINE`` instead
+of ``FREE``. The late ``RD_RSP`` or ``WR_RSP`` of a quarantined tracker is
+dropped (its read data is not written) and clears the mark, which frees the
+number if it was already released. A tracker counts as sent to the peer from
+its first packet, so a ``WMASK`` without its ``WR`` is completed too, and
+dispatch still sends the ``WR``, because the home pairs them by tracker
+number. Coherent requests and semaphore operations in ``PEER`` are not
+touched by the timeout and wait for their responses, and trackers in
+``QUEUED`` are dispatched once the link is up.
+
+For example, tracker 9 sends a remote read, the link falls, and 20,000 cycles
+later the timeout completes it with SLVERR. Its R beats leave in the next
+response turns and the tracker waits in ``QUARANTINE``. After link-up the
+replayed read is served and its ``RD_RSP`` frees tracker 9, which is
+allocated again only from then on.
+
+``session_reset_i`` starts a new session, which happens only after a die
+reset. It completes every tracker in ``PEER`` with SLVERR and frees every
+quarantined number, because the old session's responses will never arrive.
 
 A new session with ``peer_fresh_i`` set, which means the peer die was reset,
 sends coherent write-backs and evicts in ``PEER`` again instead of completing
@@ -365,14 +383,12 @@ the tracker to ``PEER``, where the returned number completes it as usual. It
 does not count again toward the release count that snoop answers wait for,
 which keeps that count equal to the port's numbering across any number of
 resets.
-Other coherent trackers follow the rules above, so a link-down timeout
-completes a coherent request sent to the peer with SLVERR. This is a departure from the
-interface specification, see `Not built`_.
+Coherent reads and upgrades in ``PEER`` complete with SLVERR, state ``I``
+and no data.
 
-``tx_valid_o`` is held low in a cycle with either session input high, so no
-packet enters a transmit queue in the cycle it is emptied. A peer response
-that arrives in the same cycle as a session event is dropped, and the
-tracker completes with SLVERR.
+``tx_valid_o`` is held low in the cycle of ``session_reset_i``, so no packet
+enters a transmit queue in the cycle it is emptied. A peer response that
+arrives in that cycle is dropped, and the tracker completes with SLVERR.
 
 Storage
 -------
@@ -426,7 +442,7 @@ decided here.
   so a link that is down holds back only remote requests.
 * A local write and a remote write of one domain share one outbound buffer
   read per rotation, round-robin.
-* Session events win over a peer response in the same cycle, and suppress
+* A new session wins over a peer response in the same cycle, and suppresses
   ``tx_valid_o``.
 * Write completions carry zero ``beats``, ``lane`` and ``data``.
 * A response without room waits in its tracker rather than in a buffer of its
@@ -463,18 +479,3 @@ trackers waiting on the peer, no line and coherent request in one cycle, a
 delivery report only for a response the port holds, coherent responses only
 before their domain's response turn, and a snoop answer queue that never
 overflows.
-
-Not built
----------
-
-* Coherent requests are completed with SLVERR by a link-down timeout and by
-  a new session, like any request to the peer. The interface requires them
-  to survive a timeout. That needs the link layer to keep each domain's
-  transmit queue and replay buffer across a new session and to resume from
-  the expected sequence numbers in the training exchange, which ``lc_sched``,
-  ``lc_rply`` and ``lc_lctl`` do not do.
-* A dirty snoop answer that was sent but not yet acknowledged by the link is
-  not kept. A home die reset while it sits in the replay buffer loses it, and
-  so does a new session after a link-down timeout. Keeping it needs the link
-  acknowledgement of the packet, which ``lc_rply`` does not report to
-  ``lc_trk``.

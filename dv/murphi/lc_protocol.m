@@ -13,6 +13,8 @@ const
   MAX_TAG_WRITES: 0;
   MAX_ACQUIRES: 3;
   MAX_RESETS: 0;
+  MAX_OUTAGES: 0;
+  TO_PEER_LOSS: false;
   READ_ONLY_TAG: true;
   RECALL_IN_RECOVERY_ONLY: false;
 
@@ -141,6 +143,8 @@ var
   -- link, one domain each way
   to_home: Stream;
   to_peer: Stream;
+  link_down: boolean;
+  outages: 0..MAX_OUTAGES;
 
   -- page label and recall
   permission: array[Die] of Permission;
@@ -461,7 +465,7 @@ end;
 
 function Quiet(): boolean;
 begin
-  return to_home.count = 0 & to_peer.count = 0 & snoop_count = 0 & !recall
+  return to_home.count = 0 & to_peer.count = 0 & snoop_count = 0 & !recall & !link_down
     & !home_recovery & !peer_cleaning
     & (forall l: LineId do
          home[l].kind = TX_NONE & local_request[l] = REQ_NONE & !local_write_back[l].valid
@@ -539,6 +543,8 @@ begin
   undefine to_peer;
   to_peer.count := 0;
   to_peer.sent := 0;
+  link_down := false;
+  outages := 0;
   permission[DIE_HOME] := PERM_WRITE;
   permission[DIE_PEER] := PERM_WRITE;
   undefine next_permission;
@@ -762,14 +768,14 @@ end;
 -- link
 
 rule "to-home slot sent"
-  to_home.sent < to_home.count
+  !link_down & to_home.sent < to_home.count
 ==>
 begin
   to_home.sent := to_home.sent + 1;
 end;
 
 rule "to-home slot lost to a CRC error"
-  to_home.sent > 0
+  !link_down & to_home.sent > 0
 ==>
 begin
   -- go-back-N rewind on nak or timeout
@@ -777,7 +783,7 @@ begin
 end;
 
 rule "to-home slot delivered and acknowledged"
-  to_home.sent > 0
+  !link_down & to_home.sent > 0
 ==>
 var p: Packet;
 begin
@@ -792,14 +798,53 @@ begin
   HomeReceive(p);
 end;
 
+-- Without to-peer loss a slot is delivered straight from the queue, which
+-- saves the sent count
+rule "to-peer slot sent"
+  TO_PEER_LOSS & !link_down & to_peer.sent < to_peer.count
+==>
+begin
+  to_peer.sent := to_peer.sent + 1;
+end;
+
+rule "to-peer slot lost to a CRC error"
+  TO_PEER_LOSS & !link_down & to_peer.sent > 0
+==>
+begin
+  to_peer.sent := 0;
+end;
+
 rule "to-peer slot delivered"
-  to_peer.count > 0
+  !link_down & ((TO_PEER_LOSS & to_peer.sent > 0) | (!TO_PEER_LOSS & to_peer.count > 0))
 ==>
 var p: Packet;
 begin
   p := to_peer.slot[0];
   PopFront(to_peer);
+  if TO_PEER_LOSS then
+    to_peer.sent := to_peer.sent - 1;
+  end;
   PeerReceive(p);
+end;
+
+-- An outage of any length, the link-down timeout included, resumes the
+-- session. Slots on the wire are lost, both sides replay from their oldest
+-- unacknowledged slot, and coherent messages never time out.
+rule "link goes down"
+  !link_down & outages < MAX_OUTAGES
+==>
+begin
+  link_down := true;
+  outages := outages + 1;
+  to_home.sent := 0;
+  to_peer.sent := 0;
+end;
+
+rule "link comes back and resumes the session"
+  link_down
+==>
+begin
+  link_down := false;
 end;
 
 -- home die cluster
