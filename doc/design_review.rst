@@ -61,7 +61,7 @@ Limits, errors and mode changes
      - ``coh_peer_reset_answer_written``, ``coh_recovery_done_crosses_snoop``, ``coh_recall_in_recovery``, ``coh_reset_die0``, ``coh_reset_die1``, ``coh_home_reset_after_shared_snoop``, ``coh_home_reset_dirty_answer`` and ``coh_orphan_meets_clean_answer``
    * - A link-down timeout frees a tracker number while its old transaction is still alive, and the old response later completes a new request
      - High
-     - A timeout forces a new session on both sides, timed-out numbers stay out of use until it is established, and the home drops old-session responses
+     - The timeout ends no session. A timed-out number stays out of use until its late response has arrived and been dropped, or the peer die resets
      - ``link_timeout`` in both testbenches
    * - Handing trackers or filter ways to another domain "once empty" leaks the loser's traffic and may never finish
      - High
@@ -141,5 +141,38 @@ Second review of the plan
      - ``apb_timing`` measures every APB transfer against the bound in paired runs with and without traffic and in each link state. ``apb_timing_bringup`` measures them while die 1 comes up alone. ``apb_timing_recall`` measures tag writes that start a recall and tag writes refused while it runs, in paired runs and each link state
    * - A new session drops dirty data that is still in a replay buffer as a snoop response
      - High
-     - Write-backs and answers not yet sent are kept and resent in a new session. A dirty answer already sent and not yet acknowledged is not kept, because ``lc_trk`` does not see the link acknowledgements
-     - ``coh_session_timeout_dirty_answer``. It fails on that answer (known issue)
+     - Only a die reset starts a new session, so a link failure drops nothing and replay delivers the answer. For a home die reset the port holds every dirty answer until its slot is acknowledged and sends it as an orphaned write-back
+     - ``coh_session_timeout_dirty_answer``, ``coh_home_reset_dirty_answer``
+
+Sessions that resume after a timeout
+------------------------------------
+
+A link-down timeout used to start a new session, which dropped the replay
+buffers and every coherent message in them. The plan was changed so that only
+a die reset starts a new session, and the changed plan was reviewed again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A link-down timeout starts a new session, and a home snoop, a grant, a done packet or an answer written still in the replay buffer is lost, so a coherent request never completes
+     - High
+     - A timeout completes only the non-coherent requests to the peer with SLVERR. The next link-up resumes the session, and replay delivers every packet of both dies once and in order
+     - ``coh_session_timeout_dirty_answer``, ``link_timeout`` in both testbenches, and the ``protocol_outage`` run of ``make model`` (an outage with resume and slot loss in both directions)
+   * - A try-acquire answered SLVERR at the timeout is delivered by replay after link-up and granted, and the late grant is dropped, so the semaphore stays held by nobody until a die reset
+     - High
+     - Semaphore operations, like coherent requests, have no timeout and wait for the link
+     - ``sem_peer_reset`` (a remote try-acquire and a local release decided as the link falls, held past the timeout, each completing once with its true result, and the release's notification delivered after link-up)
+   * - A read-unique delivered to the peer before it resets, or a home transaction waiting for the reset peer's snoop answer, waits for ever
+     - High
+     - Already in the specification. At the new session the requester completes coherent reads and upgrades with SLVERR, state ``I`` and no data, and the home completes transactions waiting on the reset peer as if it had answered miss
+     - ``coh_peer_reset_snoop_d0`` (each request kind with its peer snoop outstanding at the reset), ``coh_reset_die0``, ``coh_reset_die1``, ``sem_peer_reset``
+   * - A page tag recall with a fixed end time cannot hold while the link is down, and a write-back queued behind the dead link arrives after the new tag and is denied
+     - Medium
+     - Already in the specification. The recall ends only when every snoop of the recall has been answered, and the write-back precedes the answer in the domain's stream, so it is taken under the old tag
+     - ``coh_tag_change_in_flight`` and ``coh_recall_read_unique_wb`` for the recall itself. The link going down during a recall is not yet covered
+

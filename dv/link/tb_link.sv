@@ -676,17 +676,34 @@ module tb_link;
           limit
           ));
     end
+    // The link comes back in the same session, and replay delivers every
+    // packet accepted before and during the outage
     wait_up(0, 8000, "after the timeout");
     step(2000);
     drain(0);
     for (int die = 0; die < 2; die++) begin
-      check(u_main.session_starts[die] == 2, $sformatf(
-            "die %0d started %0d sessions, expected 2", die, u_main.session_starts[die]));
-      check(u_main.status[die].session == 8'(session + 1), $sformatf(
-            "die %0d session %0d, expected %0d", die, u_main.status[die].session, session + 1));
+      check(u_main.session_starts[die] == 1, $sformatf(
+            "die %0d started %0d sessions, expected the first to resume",
+            die,
+            u_main.session_starts[die]
+            ));
+      check(u_main.status[die].session == session, $sformatf(
+            "die %0d session %0d after the timeout, expected %0d",
+            die,
+            u_main.status[die].session,
+            session
+            ));
+      for (int d = 0; d < MaxDomains; d++)
+        check(u_main.board[die][d].dropped == 0, $sformatf(
+              "die %0d domain %0d dropped %0d packets across the timeout",
+              die,
+              d,
+              u_main.board[die][d].dropped
+              ));
     end
-    $display("figure: timeout reported %0d and %0d cycles after leaving UP, new session %0d",
-             timed_out[0] - left_up[0], timed_out[1] - left_up[1], u_main.status[0].session);
+    $display("figure: timeout reported %0d and %0d cycles after leaving UP, session %0d resumed, %0d delivered",
+             timed_out[0] - left_up[0], timed_out[1] - left_up[1], u_main.status[0].session,
+             delivered_total(0));
   endtask
 
   task automatic test_schedule_mismatch();

@@ -1383,8 +1383,9 @@ package lc_tb_sem_tests_pkg;
       wait_cycles(400);
       sem_expect_pending(0, "at the end");
 
-      // A new session after a link-down timeout keeps every semaphore, owner
-      // and subscription
+      // A link-down timeout ends no session. Semaphore operations wait for
+      // the link, and the answer and notification decided as it fell arrive
+      // after it comes back.
       begin
         bit [31:0] status_before;
         bit [31:0] status_after;
@@ -1411,30 +1412,27 @@ package lc_tb_sem_tests_pkg;
         envs[0].push(acq);
         envs[0].push(rel);
         wait_until(acq_decide + 1);
-        envs[0].mark_session_risk(0);
         envs[0].phy_up = 1'b0;
         wait_cycles(4500);
+        if (acq.done_cycle >= 0)
+          tb_error($sformatf("try-acquire answered %s while the link was down past its timeout",
+                             resp_name(acq.resp)));
         envs[0].phy_up = 1'b1;
         wait_link_up(2'b01, "link-down timeout");
         wait_txns('{acq, rel}, 6000, "operations decided as the link fell");
-        if (acq.resp != RespSlverr || rel.resp != RespOkay)
-          tb_error($sformatf("try-acquire lost with its session answered %s, local release %s, expected SLVERR and OKAY",
+        if (acq.resp != RespOkay || acq.sem.seen != SeenGranted || rel.resp != RespOkay)
+          tb_error($sformatf("try-acquire across the outage answered %s, local release %s, expected a grant and OKAY",
                              resp_name(acq.resp), resp_name(rel.resp)));
         tm = sem_timing(0);
         void'(tm.predict(0, 1, 0, 1'b0, acq.accept_cycle, -1, decide));
         if (decide != acq_decide) tb_error("the try-acquire missed its cycle before the link fell");
 
-        // The grant stands at the home, and the notification of that moment is lost
-        envs[0].sem_model.state[37].held = 1'b1;
-        envs[0].sem_model.state[37].owner_die = 0;
-        envs[0].sem_model.state[37].owner_pid = 4'd4;
-        envs[0].sem_model.clear_pending(0, 0, 64'(1) << 38);
         sem_expect_state(0, 37, "grant decided before the link-down timeout");
-        sem_step(0, 0, SemRelease, 37, 4'd4, SeenOkay, "release of the grant answered SLVERR");
+        sem_step(0, 0, SemRelease, 37, 4'd4, SeenOkay, "release of the grant that crossed the outage");
         read_reg(0, 0, RegStatus, status_after);
-        if (status_after[15:8] != status_before[15:8] + 8'd1)
-          tb_error($sformatf("session %0d after the timeout, %0d before", status_after[15:8],
-                             status_before[15:8]));
+        if (status_after[15:8] != status_before[15:8])
+          tb_error($sformatf("session %0d after the timeout, %0d before, expected it resumed",
+                             status_after[15:8], status_before[15:8]));
         sem_expect_state(0, 4, "after a link-down timeout");
         sem_expect_state(0, 36, "after a link-down timeout");
         sem_step(0, 1, SemRelease, 4, 4'd5, SeenOkay, "release of sem 4 kept across the timeout");
@@ -1442,8 +1440,8 @@ package lc_tb_sem_tests_pkg;
         wait_cycles(400);
         sem_expect_pending(0, "notifications after the timeout");
         if (envs[0].sem_model.pending[1][1] != 64'h10 || !envs[0].sem_model.pending[0][0][36] ||
-            envs[0].sem_model.pending[0][0][38])
-          tb_error("test intends notifications of sem 4 to die1 d1 and of sem 36 to die0 d0, none of sem 38");
+            !envs[0].sem_model.pending[0][0][38])
+          tb_error("test intends notifications of sem 4 to die1 d1, and of sem 36 and sem 38 to die0 d0");
       end
       sem_wait_quiet(2'b01, 20000, "peer reset cases");
     endtask

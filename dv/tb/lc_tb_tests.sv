@@ -1656,7 +1656,7 @@ package lc_tb_tests_pkg;
         if (lost == 0) tb_error("no request on the wire was answered SLVERR at the timeout");
       end
       // A request already handed to the transmit queue completes with SLVERR at the timeout,
-      // because the new session drops the queue, and the testbench cannot see that hand-over
+      // and the testbench cannot see that hand-over
       foreach (waiting[i])
         if (waiting[i].done_cycle >= 0 && !(waiting[i].resp == RespSlverr &&
                                              waiting[i].accept_cycle < down_cycle &&
@@ -1680,9 +1680,9 @@ package lc_tb_tests_pkg;
       wait_link_up(2'b01, "link timeout");
       read_regs(2'b01, 2'b11, RegStatus, status);
       for (int die = 0; die < 2; die++) begin
-        if (status[0][die][15:8] != status_before[0][die][15:8] + 8'd1)
+        if (status[0][die][15:8] != status_before[0][die][15:8])
           tb_error($sformatf(
-                   "die%0d: session %0d after the timeout, %0d before",
+                   "die%0d: session %0d after the timeout, %0d before, expected it resumed",
                    die,
                    status[0][die][15:8],
                    status_before[0][die][15:8]
@@ -1701,7 +1701,7 @@ package lc_tb_tests_pkg;
           g.run();
         end
       end
-      wait_idle(2'b01, 100000, "traffic in the new session");
+      wait_idle(2'b01, 100000, "traffic after the resumed session");
     endtask
 
     // Random link errors, the same in both systems
