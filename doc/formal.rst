@@ -92,8 +92,9 @@ frame is the transmit frame shifted by a fixed offset. The link state moves
 through ``RESET``, ``DESKEW``, ``TRAIN``, ``UP`` and ``DOWN`` at the choice of
 free bits, enters ``UP`` only at a frame start and can drop at any time.
 ``session_reset`` pulses in the first ``UP`` cycle of a new session (always
-after reset or a timeout, otherwise at a free choice), and
-``session_timeout`` pulses at most once per period out of ``UP``.
+after reset, otherwise at a free choice that stands for a reset of the peer
+die), and ``session_timeout`` pulses at most once per period out of ``UP``.
+A timeout never starts a new session.
 
 Environment
 ~~~~~~~~~~~
@@ -121,8 +122,9 @@ Environment
    * - Peer
      - Answers only a tracker with a sent ``RD`` or ``WR``. ``RD_RSP`` only
        as packet 0 of a received slot, ``WR_RSP`` in any packet position, and
-       nothing more in a slot that carried a line. Nothing survives a session
-       event
+       nothing more in a slot that carried a line. Requests survive a
+       link-down timeout and are answered late, and nothing survives a session
+       reset
    * - ``tx_ready``
      - Free per domain
 
@@ -231,7 +233,8 @@ These are checked on copy A against the tags and small reference models.
      - Checks
    * - ``a_trk_home_one``, ``a_trk_tx_one``
      - A request goes to the home or the peer only on a tracker of its own
-       domain that has nothing outstanding and is not quarantined. A read to
+       domain that has nothing outstanding and is not quarantined (the ``WR``
+       of a pair whose ``WMASK`` left before a timeout excepted). A read to
        the home has zero mask and data, and only ``WR`` packets carry data
    * - ``a_trk_tx_pair``
      - The next packet of a domain after a ``WMASK`` is the ``WR`` of the same
@@ -244,13 +247,14 @@ These are checked on copy A against the tags and small reference models.
    * - ``a_trk_wr``
      - A write completion is presented likewise for the oldest closed burst,
        after every line of it was answered, with the worst response of its
-       lines (a lost session counts as SLVERR)
+       lines (a request completed at a timeout or lost with its session counts
+       as SLVERR, and its late response answers nothing)
    * - ``a_trk_ready_cycle``, ``a_trk_out_cycle``
      - ``req_ready_o[d]``, local requests and packets only in turn cycle d
    * - ``a_trk_home_rsp_beat``
      - No local response is taken in beat 4 of a slot
    * - ``a_trk_session_quiet``
-     - No packet is offered in a session event cycle
+     - No packet is offered in a session reset cycle
    * - ``a_trk_rd_progress``
      - Once the oldest read of a domain is answered, it is presented within the
        longest gap between two response selections of that domain plus one

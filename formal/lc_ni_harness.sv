@@ -120,7 +120,8 @@ module lc_ni_harness
   assign session_reset = link_up && !was_up_q && new_session_q;
   assign session_timeout = !link_up && timeout_i && !timed_out_q;
 
-  // A fresh or timed-out die never resumes a session
+  // Only a fresh die starts a new session. The free choice stands for a
+  // reset of the peer die, and a link-down timeout resumes the session.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       link_state_q <= LC_LINK_RESET;
@@ -133,7 +134,7 @@ module lc_ni_harness
       was_up_q <= link_up;
       if (session_timeout) timed_out_q <= 1'b1;
       if (link_state_d == LC_LINK_UP && !link_up) begin
-        new_session_q <= fresh_q || timed_out_q || session_timeout || new_session_i;
+        new_session_q <= fresh_q || new_session_i;
         fresh_q <= 1'b0;
         timed_out_q <= 1'b0;
       end

@@ -97,7 +97,7 @@ module lc_ni_trk
 
   assign rot = domain_t'(time_i.turn_cycle);
   assign rot_ok = time_i.run && time_i.turn_cycle < TurnCycleWidth'(D);
-  assign session_event = session_reset_i || session_timeout_i;
+  assign session_event = session_reset_i;
 
   // Receive position: packet i of slot s is delivered at (s + 1, i + 1)
   always_comb begin
@@ -306,7 +306,9 @@ module lc_ni_trk
           peer_sent_q[c][rx_pkt[c].pkt.tracker] <= 1'b0;
           peer_live_q[c][rx_pkt[c].pkt.tracker] <= 1'b0;
         end
-        if (session_event) begin
+        // A link-down timeout keeps the session, so the peer still answers
+        // every request, late
+        if (session_reset_i) begin
           peer_sent_q[c] <= '0;
           peer_live_q[c] <= '0;
         end
@@ -423,7 +425,8 @@ module lc_ni_trk
       (home_req[0].write || (home_req[0].mask == '0 && home_req[0].data == '0));
   assign chk_tx_one = tx_tracker < tracker_t'(T) && lc_fv_tracker_owner(
       tx_tracker
-  ) == tx_domain && !local_out_q[0][tx_tracker] && !quarantine_q[tx_tracker] &&
+  ) == tx_domain && !local_out_q[0][tx_tracker] &&
+      (wmask_open_q[tx_domain] || !quarantine_q[tx_tracker]) &&
       (tx_op == LC_OP_RD || tx_op == LC_OP_WR || tx_op == LC_OP_WMASK) && tx_pkt[0].has_data ==
       (tx_op == LC_OP_WR) && (wmask_open_q[tx_domain] ? 1'b1 : !peer_sent_q[0][tx_tracker]);
   assign chk_tx_pair = !wmask_open_q[tx_domain] ||
@@ -439,8 +442,9 @@ module lc_ni_trk
         wmask_open_q[tx_domain] <= tx_op == LC_OP_WMASK;
         wmask_tracker_q[tx_domain] <= tx_tracker;
       end
-      if (session_event) wmask_open_q <= '0;
+      if (session_reset_i) wmask_open_q <= '0;
       if (session_timeout_i) quarantine_q <= quarantine_q | peer_sent_q[0];
+      if (rx_valid[0]) quarantine_q[rx_pkt[0].pkt.tracker] <= 1'b0;
       if (session_reset_i) quarantine_q <= '0;
     end
   end
@@ -459,7 +463,8 @@ module lc_ni_trk
   logic rx_answer;
   lc_resp_e rx_resp;
 
-  assign rx_answer = rx_valid[0] && !session_event;
+  // The late response to a request completed at a link-down timeout answers nothing
+  assign rx_answer = rx_valid[0] && !session_event && !quarantine_q[rx_pkt[0].pkt.tracker];
   assign rx_resp   = lc_resp_e'(rx_pkt[0].pkt.body[71:70]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -525,10 +530,11 @@ module lc_ni_trk
         end
       end
 
-      // Session events complete everything sent to the peer with SLVERR
-      if (session_event) begin
+      // A link-down timeout or a new session completes everything sent to
+      // the peer and not yet completed with SLVERR
+      if (session_reset_i || session_timeout_i) begin
         for (int t = 0; t < T; t++) begin
-          if (peer_sent_q[0][t]) begin
+          if (peer_sent_q[0][t] && !quarantine_q[t]) begin
             automatic domain_t sd = lc_fv_tracker_owner(tracker_t'(t));
             automatic window_t sk = window_t'(peer_serial_q[0][t]);
             if (!peer_write_q[0][t]) begin
