@@ -683,9 +683,14 @@ filter way (so a second line forces a back-invalidation), two tracker
 numbers, one answer buffer, the local cluster and port on the home die,
 the peer cluster and port with its kept answers, and the domain's ordered
 stream each way. The to-home stream loses slots and replays them by
-go-back-N. Each cluster issues a bounded number of read and upgrade
-requests. Every run therefore ends, and a state where nothing can fire
-must be quiet. The model runs in four configurations.
+go-back-N, and in the outage run the to-peer stream does too. An outage
+stops both streams, loses the slots on the wire in both directions and ends
+with the session resumed, so both sides replay from their oldest
+unacknowledged slot. Coherent messages have no timeout, so one outage
+stands for an outage of any length, the link-down timeout included. Each
+cluster issues a bounded number of read and upgrade requests. Every run
+therefore ends, and a state where nothing can fire must be quiet. The model
+runs in five configurations.
 
 .. list-table:: Protocol model configurations
    :header-rows: 1
@@ -705,6 +710,9 @@ must be quiet. The model runs in four configurations.
      - two requests per cluster, one write per line, one reset of either die,
        and one page tag write to no access, allowed only during recovery
        after a home die reset
+   * - outage
+     - two requests per cluster, slot loss in both directions, and one link
+       outage that resumes the session
 
 The pipeline model runs the home pipeline cycle by cycle with a two-turn
 calendar, both turns owned by the domain, and the same clusters and streams
@@ -757,11 +765,13 @@ script took 10 minutes (rumur 2025.02.02, gcc 12).
 Both models cover one domain, because no other domain can touch its lines or
 ways. The protocol model gives each cluster a bounded number of reads and at
 most two writes per line, models one tag write and one reset, and merges the
-link ack with delivery, which is exact because training tells the sender
-what was received. The to-peer stream does not lose slots, because a loss
-there only delays, which the model's free delivery order covers. A link-down
-timeout without a reset is not modelled, because coherent traffic survives a
-new session and the timeout only delays. The local snoop is one step at some
+link ack with delivery, so a sender frees a slot when it is delivered.
+Slot loss in the to-peer direction and the outage are only in the outage
+run, which has no die reset and no tag write, and the other runs deliver
+to-peer slots in order without loss. An outage together with a die reset
+does not finish within five minutes (the reset run with an outage and
+to-peer loss had passed 2.8 million states at 285 s), so a reset during an
+outage is left out. The local snoop is one step at some
 time after issue, and memory acts at once. A home die reset after a peer
 read's grant has left and before the B of the dirty local data it carries is
 therefore not modelled. The reset run only recalls during recovery, so a
@@ -787,8 +797,9 @@ Each sequence below is a counterexample that the models report when the
 rule in the last column is left out. All of them become directed tests of
 the top-level testbench, together with two that no model reports. The
 first is ``coh_session_timeout_dirty_answer`` (a dirty snoop answer in the
-replay buffer when the link times out), because a timeout without a reset
-only delays. The second is ``coh_peer_reset_stale_filter_write`` (a local
+replay buffer when the link times out). It checks that the session resumes,
+which the model takes as given, because in the model an outage only delays.
+The second is ``coh_peer_reset_stale_filter_write`` (a local
 read-shared reads the filter as ``S``, the peer die resets, and the read
 writes ``S`` back when it ends). It tests rule 1 at the filter sweep. The
 protocol model accepts the stale ``S`` it leaves, because an ``S`` entry

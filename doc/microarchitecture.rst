@@ -468,14 +468,18 @@ presentation, so semaphore answers never use the inbound buffer.
 Sessions and resets
 -------------------
 
-``session_reset_o`` pulses when the link enters ``UP`` with a new session.
+``session_reset_o`` pulses when the link enters ``UP`` with a new session,
+which happens only after a die reset.
 ``lc_sched`` and ``lc_rply`` then empty their queues and windows and restart
 sequence numbers, ``lc_link`` restarts its expected numbers, ``lc_trk``
 completes every request outstanding at the peer with SLVERR and frees its
 number, and ``lc_home`` discards the responses of every remote request it still
 holds. ``session_timeout_o`` pulses when the link-down timeout expires.
-``lc_trk`` then completes every request sent to the peer with SLVERR at once and
-keeps its tracker number out of use until the next ``session_reset_o``.
+``lc_trk`` then completes every non-coherent read and write sent to the peer
+with SLVERR at once and keeps its tracker number out of use until its late
+response arrives, which is dropped, or until the next ``session_reset_o``.
+Coherent requests and semaphore operations wait, and the session resumes at
+the next link-up.
 ``link_up_o`` gates the dispatch of new requests to the transmit queues.
 ``lc_sem`` drops the peer's operations in its pipeline and its unsent answers
 and notifications on ``session_reset_o``, and when ``status_o.peer_fresh`` is
@@ -496,15 +500,12 @@ slot (``rply_store_*``), recording that slot's sequence number. An answer
 is acknowledged once its sequence number has left the window between
 ``oldest_seq_o`` and ``next_seq_o`` of ``lc_rply``.
 
-On ``session_reset_o`` the order queue empties. After a peer reset every
-held slot becomes an orphaned write-back. After a timeout every slot whose
-answer was queued, or built and not acknowledged, is offered again as an
-answer on the orphan path, and ``lc_trk_dispatch`` sends it as
-``SNP_RSP_DAT`` ahead of the answer pool. A snoop-shared answer that was
-acknowledged is not sent again and still waits for ``ANSWER_WRITTEN``. When
-``ANSWER_WRITTEN`` meets an answer that is queued or about to be sent again,
-the slot waits for that copy's acknowledgement instead, because freeing it
-at once could place its number in the order queue twice.
+On ``session_reset_o`` the order queue empties, and after a peer reset every
+held slot becomes an orphaned write-back. A link failure leaves the slots as
+they are, because the session resumes and replay delivers the answers. When
+``ANSWER_WRITTEN`` meets an answer that is still queued or not yet
+acknowledged, the slot waits for the acknowledgement, because freeing it at
+once could place its number in the order queue twice.
 
 RAMs
 ----

@@ -263,7 +263,7 @@ a test that hangs.
    * - ``realign_local``
      - Die 0 reset twelve times, with reset lengths of 40 to 117 cycles, while die 1 runs dense local reads and writes. Each time die 1 locks to die 0's new frame it holds its calendar (``run`` low) to realign, with line buffer reads of ``lc_trk`` waiting between their read and their use. Every read returns the model's data and memory ends as the model predicts
    * - ``link_timeout``
-     - Link held down past a 3,000-cycle timeout. Requests already on the wire answer SLVERR at the timeout and never before it, requests not seen on the wire answer SLVERR no earlier than the timeout or wait for the link, a new session starts, and later traffic is correct
+     - Link held down past a 3,000-cycle timeout. Requests already on the wire answer SLVERR at the timeout and never before it, requests not seen on the wire answer SLVERR no earlier than the timeout or wait for the link, the session resumes with its number unchanged, and later traffic is correct
    * - ``isolation_dN``
      - Paired systems in which domain N's traffic is identical and the other domains' traffic differs, domain N's trace compared on both dies every cycle
    * - ``isolation_err_dN``
@@ -319,7 +319,7 @@ a test that hangs.
    * - ``sem_replay_release``
      - A CRC error in the slot carrying a grant, with a release of the same requester sent while the grant is replayed, swept over 20 delays from each die. The release must reach the wire between the failed and the replayed grant in at least one trial, and every trial ends with the grant, the release, a free semaphore, one notification and one CRC error and one replay counted
    * - ``sem_peer_reset``
-     - Die 1 reset while it holds semaphores homed at die 0. The survivor frees them within 40 cycles of the new session and notifies its own subscribers that the label allows, drops die 1's subscriptions, and answers a later release of a semaphore it held at die 1 with SLVERR and a not-owner fault there. Then a link-down timeout with semaphores held and subscribed on both dies, the link falling in the cycle after the home decided a remote try-acquire and a local release. The try-acquire answers SLVERR and its grant stands, the notification of that release is lost, and every other owner and subscription is kept
+     - Die 1 reset while it holds semaphores homed at die 0. The survivor frees them within 40 cycles of the new session and notifies its own subscribers that the label allows, drops die 1's subscriptions, and answers a later release of a semaphore it held at die 1 with SLVERR and a not-owner fault there. Then a link-down timeout with semaphores held and subscribed on both dies, the link falling in the cycle after the home decided a remote try-acquire and a local release. Neither is answered while the link is down, after link-up the try-acquire is granted and the release answers OKAY, the release's notification arrives, the session number is unchanged, and every other owner and subscription is kept
 
 Coherence tests
 ~~~~~~~~~~~~~~~

@@ -233,7 +233,7 @@ Tests
      - One new session on the survivor each time, both session numbers equal the survivor's old number plus one, sequence numbers restart from 0, every domain sends in the new session, old traffic dropped and never delivered, later traffic exactly once and in order
    * - ``link_timeout``
      - ``LINKDOWN_TIMEOUT`` set to 3,000, full load with offers while down, ``phy_ready`` low for 4,000 cycles
-     - One timeout report per die between 2,999 and 3,002 cycles after it left UP, a new session with the number plus one, restart and delivery as above
+     - One timeout report per die between 2,999 and 3,002 cycles after it left UP, the session resumed with its number unchanged, and every packet delivered exactly once with none dropped
    * - ``link_schedule_mismatch``
      - Slots 0 and 1 swapped in die 1's schedule, half load offered for 6,000 cycles
      - Neither die ever UP, both in TRAIN, locked and reporting ``schedule_mismatch``, nothing delivered
