@@ -162,17 +162,17 @@ a die reset starts a new session, and the changed plan was reviewed again.
    * - A link-down timeout starts a new session, and a home snoop, a grant, a done packet or an answer written still in the replay buffer is lost, so a coherent request never completes
      - High
      - A timeout completes only the non-coherent requests to the peer with SLVERR. The next link-up resumes the session, and replay delivers every packet of both dies once and in order
-     - ``coh_session_timeout_dirty_answer``, ``link_timeout`` in both testbenches, and the ``protocol_outage`` run of ``make model`` (an outage with resume and slot loss in both directions)
+     - ``resume_coh_outage_d0`` and ``resume_coh_outage_d1`` (random coherent traffic on both dies, the link lost past the timeout from each side), ``resume_short_outage``, ``resume_noncoh_timeout`` (SLVERR at the timeout, late responses dropped, tracker numbers reused only after them), ``coh_session_timeout_dirty_answer``, ``link_timeout`` in both testbenches, and the ``protocol_outage`` run of ``make model`` (an outage with resume and slot loss in both directions)
    * - A try-acquire answered SLVERR at the timeout is delivered by replay after link-up and granted, and the late grant is dropped, so the semaphore stays held by nobody until a die reset
      - High
      - Semaphore operations, like coherent requests, have no timeout and wait for the link
-     - ``sem_peer_reset`` (a remote try-acquire and a local release decided as the link falls, held past the timeout, each completing once with its true result, and the release's notification delivered after link-up)
+     - ``resume_sem_outage``, and ``sem_peer_reset`` (a remote try-acquire and a local release decided as the link falls, held past the timeout, each completing once with its true result, and the release's notification delivered after link-up)
    * - A read-unique delivered to the peer before it resets, or a home transaction waiting for the reset peer's snoop answer, waits for ever
      - High
      - Already in the specification. At the new session the requester completes coherent reads and upgrades with SLVERR, state ``I`` and no data, and the home completes transactions waiting on the reset peer as if it had answered miss
-     - ``coh_peer_reset_snoop_d0`` (each request kind with its peer snoop outstanding at the reset), ``coh_reset_die0``, ``coh_reset_die1``, ``sem_peer_reset``
+     - ``resume_peer_reset_inflight`` (a read-unique delivered to the peer and a home snoop in flight at the reset), ``coh_peer_reset_snoop_d0`` (each request kind with its peer snoop outstanding at the reset), ``coh_reset_die0``, ``coh_reset_die1``
    * - A page tag recall with a fixed end time cannot hold while the link is down, and a write-back queued behind the dead link arrives after the new tag and is denied
      - Medium
      - Already in the specification. The recall ends only when every snoop of the recall has been answered, and the write-back precedes the answer in the domain's stream, so it is taken under the old tag
-     - ``coh_tag_change_in_flight`` and ``coh_recall_read_unique_wb`` for the recall itself. The link going down during a recall is not yet covered
+     - ``resume_recall_wb`` (a remote dirty line written back as the link drops past the timeout during the recall of its page), and ``coh_tag_change_in_flight`` for the recall itself
 
