@@ -192,14 +192,6 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
 
 ## Known issues
 
-- Coherent traffic does not survive a new session after a link-down
-  timeout, although the specification says it does. Dirty snoop answers are
-  sent again, but a snoop that the home sent just before the link failed is
-  dropped with the replay buffer and never sent again, so its transaction
-  never completes (`coh_session_timeout_dirty_answer`). Clean answers,
-  `ANSWER_WRITTEN`, home snoops and done packets lost in the old session are
-  not sent again either, and coherent write-backs and reads sent to the peer
-  complete with SLVERR.
 - While a page tag or region recall holds, a held coherent read at the head
   of its domain's read queue also holds up the reads behind it. A region
   recall holds for at least 1,024 of the domain's home turns, and until the
