@@ -156,8 +156,8 @@ module lc_home_coh_snoop
   assign local_answer_miss_o = local_answer_o && (home_snp_rsp_i.answer == LC_ANSWER_MISS);
 
   // A snoop lost with a reset peer is answered as a miss in a cycle without
-  // a peer answer from the link. An answer for an entry without a peer snoop
-  // is one sent again after a new session and is dropped.
+  // a peer answer from the link. A link failure resumes the session, so every
+  // answer from the link arrives once, for a transaction that waits for it.
   // verilator lint_off UNUSEDSIGNAL
   // Reserved body bits are zero and ignored.
   lc_answer_body_t peer_answer_body;
@@ -165,8 +165,7 @@ module lc_home_coh_snoop
 
   assign peer_answer_body = lc_answer_body_t'(rx_pkt_i.pkt.body);
   assign rx_answer_o = rx_valid_i && rx_domain_ok_i &&
-      (rx_pkt_i.pkt.opcode inside {LC_OP_SNP_RSP, LC_OP_SNP_RSP_DAT, LC_OP_PROBE_RSP}) &&
-      peer_snoop_i[rx_pkt_i.domain][htn_t'(rx_pkt_i.pkt.tracker)];
+      (rx_pkt_i.pkt.opcode inside {LC_OP_SNP_RSP, LC_OP_SNP_RSP_DAT, LC_OP_PROBE_RSP});
   assign peer_answer_o = rx_answer_o || lost_miss_i;
   assign peer_answer_domain_o = rx_answer_o ? rx_pkt_i.domain : lost_miss_domain_i;
   assign peer_answer_htn_o = rx_answer_o ? htn_t'(rx_pkt_i.pkt.tracker) : lost_miss_htn_i;
@@ -235,7 +234,7 @@ module lc_home_coh_snoop
   // verilator lint_off UNUSEDSIGNAL
   // Only the fields of a snoop and the headers of answers are used here
   logic unused_inputs;
-  assign unused_inputs = ^{act_i, home_snp_rsp_i.data, rx_pkt_i.data, fields_i};
+  assign unused_inputs = ^{act_i, home_snp_rsp_i.data, rx_pkt_i.data, fields_i, peer_snoop_i};
   // verilator lint_on UNUSEDSIGNAL
 
 `ifndef SYNTHESIS
@@ -252,6 +251,11 @@ module lc_home_coh_snoop
         peer_count_q[d] <= PeerCountWidth'(PeerSnoopLimit))
     else $error("lc_home_coh_snoop: more than PeerSnoopLimit peer snoops outstanding");
   end
+
+  a_answer_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rx_answer_o |-> peer_snoop_i[rx_pkt_i.domain][htn_t'(rx_pkt_i.pkt.tracker)])
+  else $error("lc_home_coh_snoop: peer answer for a transaction that waits for none");
   // verilator lint_on SYNCASYNCNET
 `endif
 

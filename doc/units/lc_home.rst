@@ -401,6 +401,12 @@ recovery mode is built.
 Sessions
 --------
 
+A new session starts only after a die reset. A link failure, however long,
+resumes the session and changes nothing here, so every peer answer arrives
+once, for a transaction that waits for it, which ``lc_home_coh_snoop``
+asserts. When our own die was reset there is no old work, and the rest of
+this section is about a reset of the peer.
+
 On ``session_reset_i`` the home forgets the old session's remote work. Remote
 lists, pending write masks and remote response queues are emptied, and remote
 requests that had not started are dropped without reaching memory. Remote
@@ -518,10 +524,6 @@ handled silently.
   ``lc_sf`` decides.
 * Returned tracker numbers riding in grants and errors. They leave only in
   ``COH_DONE`` packets.
-* Sessions after a link-down timeout (rule 11 of the Coherence document):
-  coherent peer reads that have not started, and the responses of started
-  ones, are flushed by ``session_reset_i`` like plain ones. Only write-backs
-  are kept.
 * The region recall before a table switch (``REGION_RECALL``, arm refusal
   for a changed coherent region). Only the refusal of the arm while a page
   tag recall runs is built.
