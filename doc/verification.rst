@@ -98,11 +98,13 @@ with its die, ID, address and cycle.
 
 The PHY model delays each direction by 16 cycles, drives ``phy_ready`` and
 answers the deskew request after 8 cycles. Link drop lowers ``phy_ready`` on
-both dies. Its monitor finds the sender's frame from training slots, checks
+both dies, or on one die only, whose lanes then carry nothing in either
+direction while the other die's ``phy_ready`` stays high. Its monitor finds the sender's frame from training slots, checks
 the CRC of every normal slot against an independent CRC model seeded with
 slot and owner, checks that every packet's tracker belongs to the slot's
 owner and that header and data slots carry the right opcodes, checks that die
-1 runs 16 cycles behind die 0, and logs request packets. Bit errors can be
+1 runs 16 cycles behind die 0, and logs request packets, or every packet when
+a test asks for it. Bit errors can be
 injected at a cycle and bit, at a slot position, beat and bit (optionally only
 in a slot carrying a given line), at the first busy slot of a domain, or as a
 count at random, per direction.
@@ -380,6 +382,54 @@ each line from both dies.
      - Paired systems that differ only in the label of the requester's partition (partition 4 of domain 0). Read-shared, read-unique and clean-unique from each die, both homes, with and without a copy on the other die. The denied request answers SLVERR in the allowed request's cycle and leaves the other copy unsnooped
    * - ``coh_perf_throughput``, ``coh_perf_latency``
      - Read-shared of lines homed on the peer, per domain at its slots, first on lines of distinct filter sets (figure only), then through full filter sets against the target. Domain 0's read latency over 80 arrival phases (remote home, local home, local home with a dirty peer copy)
+
+Link outages and revoking switches
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A link-down timeout does not end the session. These tests take one PHY
+down in mid-traffic, with ``LINKDOWN_TIMEOUT`` at 3,000 cycles and outages
+of 4,500 cycles (1,200 for the short case), and check afterwards that
+``STATUS.session`` is unchanged on both dies and that
+``IRQ_STATUS.session_timeout`` is set exactly when the outage passed the
+timeout. A coherent request is never answered with an error in them, since
+nothing is denied, so any SLVERR on the coherent port fails the test.
+
+The non-coherent test watches tracker numbers on the wire, because the port
+only shows AXI IDs. The link monitor logs every packet, a request packet of
+die 0 opens its tracker number and the peer's response packet closes it. A
+request for another line on a tracker number that is still open is a reuse
+before the late response arrived, and fails the test. Replayed slots log the
+same packet again, which is not a reuse.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``resume_coh_outage_d0``, ``resume_coh_outage_d1``
+     - Random coherent traffic of every domain on both dies, 24 lines per home and memory jitter. The PHY of die 0 (or die 1) drops for 4,500 cycles in mid-traffic. Every coherent request completes exactly once and OKAY, the reference model checks one writer or several readers and the last write on every grant, and memory holds the last write at the end
+   * - ``resume_short_outage``
+     - Coherent and non-coherent random traffic, the PHY of each die dropped in turn for 1,200 cycles. Nothing is lost, no request is answered SLVERR and no timeout is raised
+   * - ``resume_noncoh_timeout``
+     - Eight full-line writes and sixteen reads of domain 1 from die 0 to die 1, the PHY of die 1 dropping while they are on their way. Each request is answered before the drop, with SLVERR between 16 cycles before and 200 cycles after the timeout, or after the link returns. While the link is down die 1 writes the lines of the timed-out reads. From the cycle normal slots flow again, die 0 sends every timed-out request again with the same AXI ID and line. These get OKAY with the data the model predicts, a die 1 read issued as each of their B responses arrives sees the new data, and no tracker number is reused before its late response crosses the link. At the end every line reads the same from both dies
+   * - ``resume_sem_outage``
+     - Four rounds, the PHY of each die in turn. Die 0 holds semaphore 41 and die 1 holds 42. A try-acquire of the free semaphore 40, a try-acquire of 42 and a release of 41 are outstanding when the link drops for 4,500 cycles. None is answered during the outage, and afterwards they answer granted, busy and OKAY. ``SEM_STATE`` matches the model, and 40 can be released by die 0
+   * - ``resume_recall_wb``
+     - Die 1 writes back a dirty line homed on die 0 while the link drops past the timeout, and die 0 writes the line's page tag (a read-only label) during the outage. The write-back completes OKAY after the link returns, the recall ends, and both dies read the last write under the new tag and again under tag 0
+   * - ``resume_peer_reset_inflight``
+     - Eight trials in which die 0 sends a read-unique of a die 1 line and a local read-unique of a line that die 1 holds in ``M``, and die 1 resets 40 to 82 cycles later. Both requests complete, the remote one OKAY or SLVERR with ``I`` and no data, the local one OKAY. Both lines then read the last write from both dies
+   * - ``switch_revoke_refused``
+     - A label switch and a partition switch that take domain 1's write permission, with dirty lines of domain 1's regions on both dies for both homes. The arm is refused with PSLVERR and reason 6 on both dies without a region recall, and on die 1 with only die 0's region recalled. The refusals change no line. After both recalls the switch is taken, writes are denied, the recalled data reads back, and the tables go back with recalls and a switch
+   * - ``switch_grant_only``
+     - With dirty lines on both dies, a label switch that only clears a confidentiality bit of a label used by no partition, and a partition switch that makes an invalid partition valid, are both taken without a region recall, and the lines keep their data
+
+Cover points of these tests: at least one coherent request to the peer in
+flight at the drop and one answered after the link returns, at least one
+non-coherent request answered SLVERR at the timeout, at least one late
+response of a timed-out tracker crossing the link after the link returns, a
+tag recall started during the outage, and a peer reset that falls after die
+1 received the read-unique and after die 0's home snooped die 1, in each
+case before the answer.
 
 Calendar conformance
 ~~~~~~~~~~~~~~~~~~~~

@@ -97,7 +97,8 @@ module lc_tb_phy
       if (verbose && opcode inside {OpSemOp, OpSemRsp, OpSemNotify})
         tb_info($sformatf("sys%0d die%0d slot %0d seq %0d: opcode %0d tracker %0d body %018h", Sys, dir,
                           slot, beats[0][93:90], opcode, tracker, packet[71:0]));
-      if (env().log_wire && (opcode inside {OpRd, OpWr, OpSemOp, OpSemRsp, OpSemNotify})) begin
+      if (env().log_wire_all ||
+          (env().log_wire && (opcode inside {OpRd, OpWr, OpSemOp, OpSemRsp, OpSemNotify}))) begin
         record.cycle = cycle_now;
         record.dir = dir;
         record.slot = slot;
@@ -267,7 +268,8 @@ module lc_tb_phy
       env().tx_base[dir] = cycle_now - longint'(position[dir]);
       env().tx_up[dir] = up[dir];
 
-      if (!env().phy_up) beat = '0;
+      // A die whose own PHY is down drives nothing onto its lanes
+      if (!env().phy_up || env().phy_side_down[dir]) beat = '0;
       else beat = inject(dir, beat);
       pipe[dir][cycle_now%PipeDepth] = beat;
     end
@@ -279,7 +281,7 @@ module lc_tb_phy
                          position[0], position[1], PhyDelay));
 
     for (int die = 0; die < 2; die++) begin
-      if (!env().phy_up || !rst_ni[die]) begin
+      if (!env().phy_up || env().phy_side_down[die] || !rst_ni[die]) begin
         deskew_count[die] = 0;
         deskew_done_o[die] <= 1'b0;
       end else if (deskew_req_i[die] && deskew_count[die] < DeskewCycles) begin
@@ -291,8 +293,8 @@ module lc_tb_phy
 
   // Receive side, 16 cycles after transmit
   always @(negedge clk_i) begin
-    ready_o[0] = env().phy_up;
-    ready_o[1] = env().phy_up;
+    ready_o[0] = env().phy_up && !env().phy_side_down[0];
+    ready_o[1] = env().phy_up && !env().phy_side_down[1];
     if (cycle_now >= PhyDelay && env().phy_up) begin
       rx_o[1] = pipe[0][(cycle_now-PhyDelay)%PipeDepth];
       rx_o[0] = pipe[1][(cycle_now-PhyDelay)%PipeDepth];
@@ -300,6 +302,8 @@ module lc_tb_phy
       rx_o[0] = '0;
       rx_o[1] = '0;
     end
+    if (env().phy_side_down[0]) rx_o[0] = '0;
+    if (env().phy_side_down[1]) rx_o[1] = '0;
   end
 
 endmodule

@@ -1154,6 +1154,7 @@ package lc_tb_pkg;
     // Reset, PHY and memory controls
     bit rst_n[2];
     bit phy_up;
+    bit phy_side_down[2];
     bit mem_jitter;
     bit mem_range_check[2];
     int mem_collisions;
@@ -1170,6 +1171,7 @@ package lc_tb_pkg;
     lc_tb_err_cmd err_done[$];
     lc_tb_wire_t wire_log[$];
     bit log_wire;
+    bit log_wire_all;
 
     // Port values the tests look at
     bit [3:0] ar_flags[2];

@@ -9,6 +9,7 @@ module tb_top;
   import lc_tb_reconf_tests_pkg::*;
   import lc_tb_reconf2_tests_pkg::*;
   import lc_tb_coh3_tests_pkg::*;
+  import lc_tb_resume_tests_pkg::*;
 
   bit clk;
   lc_tb_trace_t [1:0][3:0] trace_a;
@@ -25,6 +26,8 @@ module tb_top;
   lc_tb_reconf_tests reconf_tests;
   lc_tb_reconf2_tests reconf2_tests;
   lc_tb_coh3_tests coh3_tests;
+  lc_tb_resume_tests resume_tests;
+  lc_tb_resume_sem_tests resume_sem_tests;
 
   lc_tb_system #(
       .Sys(0)
@@ -127,7 +130,11 @@ module tb_top;
     reconf_tests = new(seed);
     reconf2_tests = new(seed);
     coh3_tests = new(seed);
+    resume_tests = new(seed);
+    resume_sem_tests = new(seed);
     if (sem_tests.owns(test_name)) tests = sem_tests;
+    else if (resume_tests.owns_resume(test_name)) tests = resume_tests;
+    else if (resume_sem_tests.owns_resume_sem(test_name)) tests = resume_sem_tests;
     else if (coh3_tests.owns_coh3(test_name)) tests = coh3_tests;
     else if (reconf2_tests.owns_reconf2(test_name)) tests = reconf2_tests;
     else if (reconf_tests.owns_reconf(test_name)) tests = reconf_tests;
@@ -136,7 +143,9 @@ module tb_top;
     tests.perturb = $test$plusargs("perturb");
 
     fork
-      if (reconf2_tests.owns_reconf2(test_name)) reconf2_tests.run_reconf2(test_name);
+      if (resume_tests.owns_resume(test_name)) resume_tests.run_resume(test_name);
+      else if (resume_sem_tests.owns_resume_sem(test_name)) resume_sem_tests.run_resume_sem(test_name);
+      else if (reconf2_tests.owns_reconf2(test_name)) reconf2_tests.run_reconf2(test_name);
       else if (reconf_tests.owns_reconf(test_name)) reconf_tests.run_reconf(test_name);
       else if (coh3_tests.owns_coh3(test_name)) coh3_tests.run_coh3(test_name);
       else if (coh_tests.owns_coh(test_name)) coh_tests.run_coh(test_name);
