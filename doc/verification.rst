@@ -419,9 +419,9 @@ same packet again, which is not a reuse.
    * - ``resume_peer_reset_inflight``
      - Eight trials in which die 0 sends a read-unique of a die 1 line and a local read-unique of a line that die 1 holds in ``M``, and die 1 resets 40 to 82 cycles later. Both requests complete, the remote one OKAY or SLVERR with ``I`` and no data, the local one OKAY. Both lines then read the last write from both dies
    * - ``switch_revoke_refused``
-     - A label switch and a partition switch that take domain 1's write permission, with dirty lines of domain 1's regions on both dies for both homes. The arm is refused with PSLVERR and reason 6 on both dies without a region recall, and on die 1 with only die 0's region recalled. The refusals change no line. After both recalls the switch is taken, writes are denied, the recalled data reads back, and the tables go back with recalls and a switch
+     - Partition 1 of domain 1 has label 2, with every confidentiality bit and no integrity bit, and the test pages of domain 1's regions carry a tag of the same label. Every other partition has label 0, which neither reads nor writes these pages, so a change of label 2 revokes only on domain 1's regions. A label switch that clears confidentiality bit 0 of label 2, and a partition switch that moves partition 1 to such a label, take both permissions while dirty lines of domain 1's regions sit on both dies for both homes. The arm is refused with PSLVERR and reason 6 on both dies without a region recall, and on die 1 with only die 0's region recalled. The refusals change no line. After both recalls the switch is taken and partition 1's reads and read-uniques are denied. The tables go back with recalls and a switch, and every line reads its last write from both dies
    * - ``switch_grant_only``
-     - With dirty lines on both dies, a label switch that only clears a confidentiality bit of a label used by no partition, and a partition switch that makes an invalid partition valid, are both taken without a region recall, and the lines keep their data
+     - With dirty lines on both dies, a label switch that only clears a confidentiality bit of a label that no partition uses and one page on each home carries, and a partition switch that makes an invalid partition valid, are both taken without a region recall, and the lines keep their data
 
 Cover points of these tests: at least one coherent request to the peer in
 flight at the drop and one answered after the link returns, at least one

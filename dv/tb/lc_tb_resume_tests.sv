@@ -543,19 +543,34 @@ package lc_tb_resume_tests_pkg;
       for (int die = 0; die < 2; die++) sw.expect_status(0, die, 6, count, {what, ", later"});
     endtask
 
-    // Test: label and partition switches that take domain 1's write
-    // permission, refused until both homes have recalled its regions
+    // Label 2 of partition 1 holds every confidentiality bit and no
+    // integrity bit, like the page label of the test pages (tag 60), so
+    // partition 1 reads and writes them. Taking confidentiality bit 0 from
+    // it, in label 2 itself or by moving partition 1 to label 21, takes both.
+    // Every other partition has label 0, which reads and writes neither label
+    // before or after, so only domain 1's regions are revoked.
+    task revoke_kind(int kind, bit revoke);
+      if (kind == 0) sw.shadow_write(2'b01, 2'b11, RegLabel + 16'd4 * 16'd2, revoke ? 32'hFFFE_0000 : 32'hFFFF_0000);
+      else sw.shadow_write(2'b01, 2'b11, RegPartition + 16'd4, {1'b1, 21'd0, 2'(Loser), revoke ? 8'd21 : 8'd2});
+    endtask
+
+    // Test: label and partition switches that take domain 1's permissions
+    // on its coherent pages, refused until both homes have recalled its regions
     task test_switch_revoke_refused();
       lc_tb_coh_step s;
       int switches;
       coh_start(2'b01);
       sw.clear_log(2'b01, 2'b11);
-      cfg_write(2'b01, 2'b11, RegLabel + 16'd4 * 16'd20, 32'h0001_0000);
+      cfg_write(2'b01, 2'b11, RegLabel + 16'd4 * 16'd2, 32'hFFFF_0000);
+      cfg_write(2'b01, 2'b11, RegLabel + 16'd4 * 16'd21, 32'hFFFE_0000);
+      cfg_write(2'b01, 2'b11, RegLabel + 16'd4 * 16'd60, 32'hFFFF_0000);
+      for (int home = 0; home < 2; home++) set_page_tag(0, home, coh_page(Loser, home, 7000), 8'd60);
+      for (int home = 0; home < 2; home++) wait_recall_idle(0, home);
       switches = 0;
       for (int kind = 0; kind < 2; kind++) begin
-        dirty_lines(7000 + 64 * kind);
+        dirty_lines(7000 + 16 * kind);
         wait_not_busy(2'b01);
-        revoke_tables(kind, 1'b1);
+        revoke_kind(kind, 1'b1);
         arm_expect(1'b1, switches, $sformatf("%s switch that revokes, without a region recall", kind_name(kind)));
 
         // The refusal changed nothing, so the dirty lines are still there and
@@ -582,19 +597,19 @@ package lc_tb_resume_tests_pkg;
         switches++;
         arm_expect(1'b0, switches, $sformatf("%s switch after the region recalls", kind_name(kind)));
 
-        // Writes are denied now, and the recalled data stays readable
-        foreach (revoke_lines[i]) begin
-          run_op(0, i % 2, OpReadUnique, revoke_lines[i], s);
-          if (s.resp == RespOkay || s.state != LC_MESI_I || s.has_data)
-            tb_error($sformatf("%s switch: %s after the revocation answered %s %s data %0d", kind_name(kind),
-                               s.describe(), resp_name(s.resp), state_name(s.state), s.has_data));
-          read_back(0, revoke_lines[i]);
-        end
+        // Partition 1 can neither read nor write the recalled lines now
+        foreach (revoke_lines[i])
+          for (int op = 0; op < 2; op++) begin
+            run_op(0, i % 2, op ? OpReadShared : OpReadUnique, revoke_lines[i], s);
+            if (s.resp == RespOkay || s.state != LC_MESI_I || s.has_data)
+              tb_error($sformatf("%s switch: %s after the revocation answered %s %s data %0d", kind_name(kind),
+                                 s.describe(), resp_name(s.resp), state_name(s.state), s.has_data));
+          end
 
-        // Back to the first tables, with recalls so the hardware's view of
-        // what counts as a grant does not matter here
+        // Back to the first tables, again after recalls, and every line
+        // still holds its last write
         wait_not_busy(2'b01);
-        revoke_tables(kind, 1'b0);
+        revoke_kind(kind, 1'b0);
         for (int home = 0; home < 2; home++) region_recall(home, {kind_name(kind), " restored"});
         switches++;
         switch_now(2'b01, switches, {kind_name(kind), " restored"});
@@ -611,9 +626,11 @@ package lc_tb_resume_tests_pkg;
       coh_start(2'b01);
       sw.clear_log(2'b01, 2'b11);
 
-      // Label 50 names no partition, and no page uses it, so it only ever
-      // acts as a page label. Made readable by nobody before traffic starts.
+      // Label 50 names no partition and is the page label of one page of
+      // domain 1's region on each home. Readable by nobody before traffic starts.
       cfg_write(2'b01, 2'b11, RegLabel + 16'd4 * 16'd50, 32'h0001_0000);
+      for (int home = 0; home < 2; home++) set_page_tag(0, home, coh_page(Loser, home, 7600), 8'd50);
+      for (int home = 0; home < 2; home++) wait_recall_idle(0, home);
       switches = 0;
       dirty_lines(7400);
 
