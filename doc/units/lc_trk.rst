@@ -464,9 +464,10 @@ Checks
 ------
 
 The assertions at the end of each module cover allocation of free, owned
-trackers only, one outstanding request per tracker, a ``WMASK`` always followed
-by its own ``WR``, responses only for waiting trackers, the hold register
-being empty when a received line arrives, list pushes of entries not already
+trackers only, one outstanding request per tracker, a ``WMASK`` always
+followed by its own ``WR``, responses only for waiting or quarantined
+trackers, the hold register being empty when a received line arrives, list
+pushes of entries not already
 listed and pops of non-empty lists only, rotation channels used only in the
 domain's cycle, and responses presented only in the cycle before the
 domain's response turn. Every read line and write completion is numbered per
