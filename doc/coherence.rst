@@ -757,10 +757,20 @@ state).
      - 944,290
      - 3,335,557
      - 54
+   * - protocol outage
+     - pass
+     - 1,178,821
+     - 5,136,438
+     - 86
 
 Times are the verifiers' own, without generation and compilation, on an
 8-core machine that other jobs were loading at the same time. The whole
-script took 10 minutes (rumur 2025.02.02, gcc 12).
+script took 10 minutes (rumur 2025.02.02, gcc 12). The outage run was added
+later and its row comes from a run of its own. The outage rules leave the
+other runs unchanged, because with the outage constants at zero they never
+fire and their variables stay constant, but those runs have not completed
+since: at a load of about 20 on the shared machine the base and recall runs
+reached the 300 s limit of the script.
 
 Both models cover one domain, because no other domain can touch its lines or
 ways. The protocol model gives each cluster a bounded number of reads and at
