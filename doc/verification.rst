@@ -411,7 +411,7 @@ same packet again, which is not a reuse.
    * - ``resume_short_outage``
      - Coherent and non-coherent random traffic, the PHY of each die dropped in turn for 1,200 cycles. Nothing is lost, no request is answered SLVERR and no timeout is raised
    * - ``resume_noncoh_timeout``
-     - Eight full-line writes and sixteen reads of domain 1 from die 0 to die 1, the PHY of die 1 dropping while they are on their way. Each request is answered before the drop, with SLVERR between 16 cycles before and 200 cycles after the timeout, or after the link returns. While the link is down die 1 writes the lines of the timed-out reads. From the cycle normal slots flow again, die 0 sends every timed-out request again with the same AXI ID and line. These get OKAY with the data the model predicts, a die 1 read issued as each of their B responses arrives sees the new data, and no tracker number is reused before its late response crosses the link. At the end every line reads the same from both dies
+     - Eight full-line writes and sixteen reads of domain 1 from die 0 to die 1, the PHY of die 1 dropping while they are on their way. Each request is answered before the drop, with SLVERR between 16 cycles before and 400 cycles after the timeout, or after the link returns. While the link is down die 1 writes the lines of the timed-out reads. From the cycle normal slots flow again, die 0 sends every timed-out request again with the same AXI ID and line. These get OKAY with the data the model predicts, a die 1 read issued as each of their B responses arrives sees the new data, and no tracker number is reused before its late response crosses the link. At the end every line reads the same from both dies
    * - ``resume_sem_outage``
      - Four rounds, the PHY of each die in turn. Die 0 holds semaphore 41 and die 1 holds 42. A try-acquire of the free semaphore 40, a try-acquire of 42 and a release of 41 are outstanding when the link drops for 4,500 cycles. None is answered during the outage, and afterwards they answer granted, busy and OKAY. ``SEM_STATE`` matches the model, and 40 can be released by die 0
    * - ``resume_recall_wb``

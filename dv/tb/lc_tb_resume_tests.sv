@@ -15,8 +15,9 @@ package lc_tb_resume_tests_pkg;
   localparam int OutageTimeout = 3000;
   localparam int LongOutage = 4500;
   localparam int ShortOutage = 1200;
-  // An answer at the timeout may take a response turn to reach the port
-  localparam int TimeoutSlack = 200;
+  // A die sees a loss of the peer's PHY only after 16 failed slots, and the
+  // answers at the timeout then leave one per response turn of the domain
+  localparam int TimeoutSlack = 400;
   localparam bit [15:0] TimeoutPage = 16'h7000;
   localparam int TimedWrites = 8;
   localparam int TimedReads = 16;
@@ -89,7 +90,7 @@ package lc_tb_resume_tests_pkg;
       cfg_write(2'b01, 2'b11, RegIrqStatus, 32'hFF);
     endtask
 
-    // Every coherent step of both dies, with its die
+    // Every answered coherent step of both dies, with its die
     function void collect_steps();
       all_steps.delete();
       all_dies.delete();
@@ -124,21 +125,17 @@ package lc_tb_resume_tests_pkg;
       return bad;
     endfunction
 
-    // Coherent requests accepted and not answered when the link fell
-    function int coh_in_flight(int remote_only);
+    // Coherent requests outstanding now, those to the peer alone if asked
+    function int coh_in_flight(bit remote_only);
       int count;
       count = 0;
-      collect_steps();
-      foreach (all_steps[i]) begin
-        lc_tb_coh_step s;
-        int die;
-        s = all_steps[i];
-        die = all_dies[i];
-        if (s.op == OpStore || s.accept_cycle < 0 || s.accept_cycle >= down_cycle) continue;
-        if (s.done && s.done_cycle < down_cycle) continue;
-        if (remote_only && s.entry.home == die) continue;
-        count++;
-      end
+      for (int die = 0; die < 2; die++)
+        for (int d = 0; d < 4; d++) begin
+          lc_tb_coh_agent agent;
+          agent = coh_env(0).agents[die][d];
+          foreach (agent.outstanding[t])
+            if (!remote_only || agent.outstanding[t].entry.home != die) count++;
+        end
       return count;
     endfunction
 
