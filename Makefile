@@ -24,7 +24,7 @@ export CCACHE_BASEDIR := $(CURDIR)
 endif
 
 # Top-level tests that start first, longest first
-LONG_TESTS := sem_latency coh_peer_reset_snoop_d0 apb_timing_recall coh_recovery_ends coh_local_wb_vs_peer_snoop \
+LONG_TESTS := coh_peer_reset_snoop_d0 apb_timing_recall coh_recovery_ends coh_local_wb_vs_peer_snoop \
 	coh_snoop_overtakes_response coh_snoop_meets_peer_wb coh_clean_unique_after_copy_lost \
 	coh_local_grant_vs_peer_snoop coh_peer_reset_answer_written handover_ways \
 	handover_ways_isolation coh_stale_shared_entry_miss realign_local
@@ -35,18 +35,16 @@ TEST_FLAGS := $(VERILATOR_SIM_FLAGS) --coverage-line
 COV := $(BUILD)/cov
 
 # The command CI runs
-# Elaboration and the proofs need few cores, so they run beside the tests,
-# and a failed test still waits for them
+# Lint, elaboration and the proofs need one or two cores each, so they run
+# beside the tests, and a failed test still waits for them
 ci:
-	$(MAKE) lint
 	mkdir -p $(BUILD)
-	$(MAKE) elab formal > $(BUILD)/ci_elab_formal.log 2>&1 & side=$$!; \
+	$(MAKE) lint elab formal > $(BUILD)/ci_side.log 2>&1 & side=$$!; \
 	status=0; \
-	{ $(MAKE) test && $(MAKE) coverage; } || status=1; \
+	{ $(MAKE) test && $(MAKE) coverage && $(MAKE) mutants; } || status=1; \
 	wait $$side || status=1; \
-	cat $(BUILD)/ci_elab_formal.log; \
+	cat $(BUILD)/ci_side.log; \
 	test $$status -eq 0
-	$(MAKE) mutants
 
 .PHONY: ci all formal lint test test-top test-link test-sf test-coh-smoke test-home-coh test-recall elab mutants model coverage clean
 
@@ -96,7 +94,7 @@ $(BUILD)/coh_smoke/obj/Vtb_coh_smoke: $(shell cat $(RTL_F) $(COH_SMOKE_F) 2>/dev
 
 # Directed check of the requester side of coherence against behavioral homes
 test-coh-smoke: $(BUILD)/coh_smoke/obj/Vtb_coh_smoke
-	$< +verilator+rand+reset+2 > $(BUILD)/coh_smoke/run.log 2>&1; tail -n 4 $(BUILD)/coh_smoke/run.log
+	scripts/sim.sh coh_smoke $(BUILD)/coh_smoke/run.log $<; tail -n 4 $(BUILD)/coh_smoke/run.log
 	grep -q '^TEST PASSED coh_smoke' $(BUILD)/coh_smoke/run.log
 
 # Every bench builds at once and the three lists run side by side, so the
@@ -112,7 +110,7 @@ $(BUILD)/home_coh/obj/Vtb_home_coh: $(shell cat $(RTL_F) 2>/dev/null | grep -v '
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -f $(RTL_F) dv/tb/tb_home_coh.sv --top-module tb_home_coh -Mdir $(BUILD)/home_coh/obj
 
 test-home-coh: $(BUILD)/home_coh/obj/Vtb_home_coh
-	$< +verilator+rand+reset+2 | tee $(BUILD)/home_coh/test.log
+	scripts/sim.sh home_coh $(BUILD)/home_coh/test.log $<; cat $(BUILD)/home_coh/test.log
 	grep -q '^TEST PASSED home_coh' $(BUILD)/home_coh/test.log
 
 # Directed test of the page tag recall sequencer alone
@@ -121,7 +119,7 @@ $(BUILD)/recall/obj/Vtb_recall: $(shell cat $(RTL_F) 2>/dev/null | grep -v '^[-+
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -f $(RTL_F) dv/recall/tb_recall.sv --top-module tb_recall -Mdir $(BUILD)/recall/obj
 
 test-recall: $(BUILD)/recall/obj/Vtb_recall
-	$< +verilator+rand+reset+2 > $(BUILD)/recall/test.log 2>&1; tail -n 9 $(BUILD)/recall/test.log
+	scripts/sim.sh recall $(BUILD)/recall/test.log $<; tail -n 9 $(BUILD)/recall/test.log
 	grep -q '^TEST PASSED recall' $(BUILD)/recall/test.log
 
 # Elaboration checks: no latch, combinational loop, undriven or multiply driven net
@@ -146,8 +144,10 @@ formal:
 	$(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
 		-Mdir $(BUILD)/formal/sim --top-module tb_ni -f formal/lc_ni.f
 	for seed in 1 2 3; do \
-		$(BUILD)/formal/sim/Vtb_ni +seed=$$seed +cycles=4000 +verilator+rand+reset+2 \
-			+verilator+seed+$$seed || exit 1; \
+		scripts/sim.sh tb_ni $(BUILD)/formal/sim/seed$$seed.log $(BUILD)/formal/sim/Vtb_ni \
+			+seed=$$seed +cycles=4000; \
+		status=$$?; cat $(BUILD)/formal/sim/seed$$seed.log; \
+		test $$status -eq 0 && grep -q '^TEST PASSED tb_ni' $(BUILD)/formal/sim/seed$$seed.log || exit 1; \
 	done
 
 # Protocol models, outside CI

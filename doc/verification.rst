@@ -479,13 +479,23 @@ The testbench is built and run with::
    verilator --binary --timing --assert -j 8 -Wno-fatal --x-assign unique \
      --x-initial unique -f rtl/lc_bridge.f -f dv/tb/tb.f --top-module tb_top \
      -Mdir build/tb/obj
-   build/tb/obj/Vtb_top +test=noncoh_random +seed=7 +verilator+rand+reset+2
+   build/tb/obj/Vtb_top +test=noncoh_random +seed=7 +verilator+rand+reset+2 \
+     +verilator+seed+22048059
+
+Every run starts from a random initial state. ``scripts/sim.sh`` draws
+Verilator's seed from the list entry's name, its ``+seed`` and its initial
+state number (``+initial_state``, 1 unless the entry says otherwise), and
+the first two lines of each log give the seed and the command that repeats
+the run. ``make test`` runs every entry from state 1, and the random-traffic
+and reset tests once more from state 2 (the entries ending in ``_state2``).
 
 ``dv/tb/tests.txt`` lists every test with its plusargs. ``+name`` sets the
 name printed in the result line, ``+max_cycles`` the watchdog and
 ``+verbose`` prints every completed request and memory write. ``+keep_going``
 runs a test to its end after the first error, to see every figure and
-failure. ``+perturb`` changes the compared domain's traffic in the second
+failure. ``+part=K +parts=N`` runs block K of N of a sweep (the arrival
+phases of ``sem_latency``), with every check of the sweep for its phases.
+``+perturb`` changes the compared domain's traffic in the second
 system of an isolation test, which must then fail. It shows that the
 comparison can catch a difference.
 
@@ -497,8 +507,11 @@ Planted faults
 replacement and the test that must fail on it. ``scripts/mutants.py draw``
 picks lines with ``shuf`` from a fixed seed, half of them in control logic,
 and takes each fault from a fixed list of operators. ``scripts/mutants.py
-run`` copies ``rtl/`` for each row, applies the fault to the copy and runs
-the named test against it. The product is never changed.
+run`` makes one copy of ``rtl/`` per bench in the build folder, with every
+row of that bench behind a test of ``+mutant=N``, and runs each row's test on
+that one build with its row selected. The product is never changed, and with
+no row selected the copy behaves as the product, which the run checks by
+passing the first row's test with no row selected.
 
 The table keeps the line number and which occurrence of the old text it is
 (``2/3`` is the second of three identical lines in that file). When edits
@@ -509,13 +522,15 @@ only added by later draws. A row leaves the run only when it does not build
 or its line is gone, and a survivor is either caught by a new test or shown
 equivalent, with at most two waived and the reason written in the row.
 
-Every row is a full Verilator build of its bench, which is most of the run
-time. The run first builds each bench once from the unchanged RTL, and every
-mutant build then goes through ccache with its store under the build folder.
-Verilator writes one C++ file per module part (``--output-groups 0``), so a
-mutant recompiles only the files that its changed line reaches. Each mutant
-then builds on one core, ``JOBS`` of them at once, and rows of the top-level
-bench start first because they take longest.
+A row is placed by widening its changed operator or literal to the
+expression around it, up to a bracket, a separator, an assignment or the
+ternary, and selecting between the old and the new expression. A row that
+cannot be placed this way (an expression that runs on past its line) or that
+breaks the shared build (a constant expression, a generate condition or a
+loop that must unroll) gets a build of its own, and the run names it and the
+reason. Each row's test runs from the same initial state as in ``make
+test``. Only a failing test, the testbench's cycle watchdog included, kills
+a row, never a build failure or a wall-clock time-out.
 
 Coverage
 --------

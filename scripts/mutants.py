@@ -142,6 +142,202 @@ BUILD_FLAGS = [
     "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O1",
 ]
 
+BENCHES = [
+    ("tb_top", "dv/tb/tb.f", "dv/tb/tests.txt"),
+    ("tb_link", "dv/link/tb.f", "dv/link/tests.txt"),
+    ("tb_sf", "dv/sf/tb.f", "dv/sf/tests.txt"),
+]
+
+# Every row of a bench is compiled into one copy of the RTL, each behind a
+# test of the row number that +mutant=N sets. With no +mutant the copy is the
+# product.
+SELECT_PACKAGE = """package lc_mutant_pkg;
+  function automatic int unsigned plusarg();
+    int unsigned value;
+    if (!$value$plusargs("mutant=%d", value)) value = 0;
+    return value;
+  endfunction
+  int unsigned selected = plusarg();
+endpackage
+"""
+
+TOKEN = re.compile(r"""
+    (?P<space>\s+)
+  | (?P<number>\d*'[sS]?[bBoOdDhH][0-9a-fA-F_xXzZ?]+|'[01xXzZ]\b|\d[\d_]*)
+  | (?P<name>[A-Za-z_$][\w$]*)
+  | (?P<op><<<|>>>|===|!==|<<=|>>=|::|<=|>=|==|!=|&&|\|\||<<|>>|\+:|-:|\+\+|--|
+          \+=|-=|\|=|&=|\^=|~&|~\||~\^|\^~|->|\*\*|.)
+""", re.X)
+
+OPEN = "([{"
+CLOSE = ")]}"
+STOPS = {",", ";", "?", ":", "=", "+=", "-=", "|=", "&=", "^=", "<<=", ">>="}
+KEYWORDS = {"if", "else", "return", "assign", "begin", "end", "case", "unique", "priority", "for"}
+
+
+def tokens_of(code):
+    result = []
+    for match in TOKEN.finditer(code):
+        if match.lastgroup != "space":
+            result.append((match.group(), match.start(), match.end()))
+    return result
+
+
+def is_assignment(tokens, index):
+    """Whether the <= at index assigns, which holds when only an lvalue
+    stands between it and the start of the statement."""
+    i = index - 1
+    while i >= 0:
+        text = tokens[i][0]
+        if text == "]":
+            depth = 0
+            while i >= 0:
+                if tokens[i][0] == "]":
+                    depth += 1
+                elif tokens[i][0] == "[":
+                    depth -= 1
+                    if depth == 0:
+                        break
+                i -= 1
+            i -= 1
+        elif re.match(r"[A-Za-z_]", text) and text not in KEYWORDS or text in (".", "::"):
+            i -= 1
+        else:
+            break
+    return i < 0 or tokens[i][0] in (")", "else", "begin", ";", ":")
+
+
+def walk(tokens, first, last):
+    """Widens tokens first..last to the expression that holds them, bounded
+    by brackets, separators, assignments and the ternary. Returns None where
+    the expression runs on past the line."""
+    left = first
+    depth = 0
+    while True:
+        i = left - 1
+        if i < 0:
+            return None
+        text = tokens[i][0]
+        if text in CLOSE:
+            depth += 1
+        elif text in OPEN:
+            if depth == 0:
+                break
+            depth -= 1
+        elif depth == 0 and (text in STOPS or text in KEYWORDS
+                             or text == "<=" and is_assignment(tokens, i)):
+            break
+        left = i
+    right = last
+    depth = 0
+    while True:
+        i = right + 1
+        if i >= len(tokens):
+            return None
+        text = tokens[i][0]
+        if text in OPEN:
+            depth += 1
+        elif text in CLOSE:
+            if depth == 0:
+                break
+            depth -= 1
+        elif depth == 0 and (text in STOPS or text in KEYWORDS
+                             or text == "<=" and is_assignment(tokens, i)):
+            break
+        right = i
+    return left, right
+
+
+def operand_end(tokens, index):
+    """The last token of the primary that starts at index."""
+    if index >= len(tokens):
+        return None
+    if tokens[index][0] == "(":
+        depth = 0
+        for i in range(index, len(tokens)):
+            depth += tokens[i][0] == "("
+            depth -= tokens[i][0] == ")"
+            if depth == 0:
+                return i
+        return None
+    if not re.match(r"[A-Za-z_]", tokens[index][0]):
+        return None
+    i = index
+    while i + 1 < len(tokens):
+        text = tokens[i + 1][0]
+        if text in (".", "::") and i + 2 < len(tokens):
+            i += 2
+        elif text == "[":
+            depth = 0
+            for j in range(i + 1, len(tokens)):
+                depth += tokens[j][0] == "["
+                depth -= tokens[j][0] == "]"
+                if depth == 0:
+                    break
+            i = j
+        else:
+            break
+    return i
+
+
+def selectable(line, new, ident):
+    """The line with the row's change behind +mutant=ident, or None with the
+    reason it cannot be selected at run time."""
+    code, comment = line, ""
+    if "//" in line:
+        code, comment = line[: line.index("//")], line[line.index("//"):]
+    indent = len(code) - len(code.lstrip())
+    old = code.strip()
+    new = new.split("//")[0].strip()
+    prefix = 0
+    while prefix < min(len(old), len(new)) and old[prefix] == new[prefix]:
+        prefix += 1
+    suffix = 0
+    while (suffix < min(len(old), len(new)) - prefix
+           and old[len(old) - 1 - suffix] == new[len(new) - 1 - suffix]):
+        suffix += 1
+    tokens = tokens_of(old)
+    span_start, span_end = prefix, len(old) - suffix
+    if span_end == span_start:
+        span_start -= 1
+    hit = [i for i, (_, start, end) in enumerate(tokens) if start < span_end and end > span_start]
+    if not hit:
+        return None, "no token changed"
+    bounds = walk(tokens, hit[0], hit[-1])
+    if bounds is None:
+        # A change to a literal or a unary operator can be selected alone
+        if len(hit) == 1 and re.match(r"\d*'", tokens[hit[0]][0]):
+            bounds = hit[0], hit[0]
+        elif len(hit) == 1 and tokens[hit[0]][0] in ("!", "~"):
+            end = operand_end(tokens, hit[0] + 1)
+            if end is None:
+                return None, "the expression runs on past the line"
+            bounds = hit[0], end
+        else:
+            return None, "the expression runs on past the line"
+    start = tokens[bounds[0]][1]
+    end = tokens[bounds[1]][2]
+    old_part = old[start:end]
+    new_part = new[start: len(new) - (len(old) - end)]
+    if old_part == new_part:
+        return None, "no change inside the expression"
+    wrapped = (f"(lc_mutant_pkg::selected == {ident} ? ({new_part}) : ({old_part}))")
+    return " " * indent + old[:start] + wrapped + old[end:] + (" " + comment if comment else ""), ""
+
+
+def locate(row, lines):
+    """Index of the row's line, following its text where edits moved it."""
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    position, _, count = row.get("occurrence", "").partition("/")
+    if len(matches) == 1:
+        return matches[0]
+    if count and len(matches) == int(count):
+        return matches[int(position) - 1]
+    return None
+
 
 def copy_rtl(workdir):
     if os.path.exists(workdir):
@@ -150,34 +346,57 @@ def copy_rtl(workdir):
 
 
 def apply_mutant(row, workdir):
+    """A copy of the RTL with the row's change made outright."""
     copy_rtl(workdir)
     path = os.path.join(workdir, row["file"])
     lines = open(path).read().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        # Edits above the line move it, so we follow its text: the only line
-        # holding it, or the same occurrence while the file holds as many
-        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        position, _, count = row.get("occurrence", "").partition("/")
-        if len(matches) == 1:
-            index = matches[0]
-        elif count and len(matches) == int(count):
-            index = matches[int(position) - 1]
-        else:
-            return False
+    index = locate(row, lines)
+    if index is None:
+        return False
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     open(path, "w").write("\n".join(lines))
     return True
 
 
-def build_copy(workdir, build, bench, jobs):
+def apply_selectable(rows, workdir):
+    """A copy of the RTL with every row behind its own selection. Returns the
+    rows placed, keyed by id with file and line, and the rows left out with
+    the reason."""
+    copy_rtl(workdir)
+    with open(os.path.join(workdir, "rtl", "lc_mutant_pkg.sv"), "w") as handle:
+        handle.write(SELECT_PACKAGE)
+    placed = {}
+    left_out = {}
+    changed = {}
+    for row in rows:
+        path = os.path.join(workdir, row["file"])
+        lines = changed.get(path) or open(path).read().split("\n")
+        index = locate(row, lines)
+        if index is None:
+            left_out[row["id"]] = "its line is gone"
+            continue
+        text, reason = selectable(lines[index], row["new"], row["id"])
+        if text is None:
+            left_out[row["id"]] = reason
+            continue
+        lines[index] = text
+        changed[path] = lines
+        placed[row["id"]] = (row["file"], index + 1)
+    for path, lines in changed.items():
+        open(path, "w").write("\n".join(lines))
+    return placed, left_out
+
+
+def build_copy(workdir, build, bench, jobs, select=False):
     """Verilates and compiles the RTL copy in workdir with the bench around it."""
     top, filelist, _ = bench
-    # The build runs inside the copy with relative paths, so every mutant
+    # The build runs inside the copy with relative paths, so every copy
     # generates the same code for the files it leaves alone
     root = os.path.relpath(os.getcwd(), workdir)
     with open(os.path.join(workdir, "rtl.f"), "w") as handle:
+        if select:
+            handle.write("rtl/lc_mutant_pkg.sv\n")
         for line in open("rtl/lc_bridge.f"):
             handle.write(line.strip() + "\n")
     with open(os.path.join(workdir, "tb.f"), "w") as handle:
@@ -194,7 +413,7 @@ def build_copy(workdir, build, bench, jobs):
         "-j", str(jobs), "-f", "rtl.f", "-f", "tb.f", "--top-module", top, "-Mdir", "obj",
     ]
     # Each generated file is compiled on its own (no output groups), so the
-    # compiler cache serves every file that a mutant leaves alone
+    # compiler cache serves every file that a copy leaves alone
     env = dict(os.environ)
     if shutil.which("ccache"):
         env["OBJCACHE"] = "ccache"
@@ -203,40 +422,89 @@ def build_copy(workdir, build, bench, jobs):
     return subprocess.run(command, capture_output=True, text=True, env=env, cwd=workdir)
 
 
-def warm_cache(build, bench, jobs):
-    """Builds the unchanged RTL once so that mutant builds find its objects cached."""
-    workdir = os.path.abspath(os.path.join(build, f"base_{bench[0]}"))
-    copy_rtl(workdir)
-    result = build_copy(workdir, build, bench, jobs)
-    if result.returncode != 0:
-        raise SystemExit(f"unchanged {bench[0]} does not build:\n{result.stderr[-400:]}")
+def build_selectable(rows, build, bench, jobs):
+    """Builds the bench's shared copy. A row that breaks the build leaves it
+    for a build of its own: one that an error names by its line, else every
+    row of a file that an error names, else all of them."""
+    workdir = os.path.abspath(os.path.join(build, bench[0]))
+    remaining = list(rows)
+    own = {}
+    while True:
+        placed, left_out = apply_selectable(remaining, workdir)
+        own.update(left_out)
+        remaining = [row for row in remaining if row["id"] in placed]
+        if not remaining:
+            return None, own
+        result = build_copy(workdir, build, bench, jobs, select=True)
+        if result.returncode == 0:
+            return os.path.join(workdir, "obj", f"V{bench[0]}"), own
+        errors = re.findall(r"%Error[^:]*: (rtl/[\w./]+):(\d+):", result.stderr)
+        lines = {(path, int(number)) for path, number in errors}
+        files = {path for path, _ in errors}
+        broke = [row for row in remaining if placed[row["id"]] in lines]
+        reason = "does not build behind a run-time selection"
+        if not broke:
+            broke = [row for row in remaining if row["file"] in files]
+            reason = "a build error in its file with every row selectable"
+        if not broke:
+            broke = remaining
+            reason = "the shared build failed outside the table's files"
+            print(f"shared {bench[0]} build failed:\n{result.stderr[-800:]}", flush=True)
+        for row in broke:
+            own[row["id"]] = reason
+        remaining = [row for row in remaining if row not in broke]
 
 
-def run_one(row, build, bench):
+def list_entry(test, tests):
+    """The plusargs of a test list entry and the name that it reports under."""
+    for line in open(tests):
+        parts = line.split()
+        if parts and parts[0] == test:
+            args = parts[1:]
+            report = [a.split("=", 1)[1] for a in args if a.startswith("+name=")]
+            report += [a.split("=", 1)[1] for a in args if a.startswith("+test=")]
+            return args, (report[0] if report else test)
+    raise SystemExit(f"test {test} is not in {tests}")
+
+
+def simulate(binary, test, bench, extra, log):
+    """Runs a list entry through the script that picks its initial state.
+    Returns the outcome and the log's tail."""
+    args, report = list_entry(test, bench[2])
+    env = dict(os.environ, SIM_TIMEOUT="1800")
+    result = subprocess.run(["scripts/sim.sh", test, log, binary] + args + extra, env=env)
+    text = open(log, errors="replace").read()
+    # A wall-clock time-out is no kill, only the testbench watchdog is
+    if result.returncode == 124:
+        return "timeout", text[-300:]
+    passed = result.returncode == 0 and re.search(rf"^TEST PASSED {re.escape(report)}\b", text, re.M)
+    return ("survived" if passed else "killed"), text[-300:]
+
+
+def run_own(row, build, bench, logs):
     workdir = os.path.abspath(os.path.join(build, f"m{row['id']}"))
     if not apply_mutant(row, workdir):
         return row["id"], "line-gone", ""
-    top, _, tests = bench
-    test = row["test"]
-    plusargs = ""
-    for line in open(tests):
-        parts = line.split(None, 1)
-        if parts and parts[0] == test:
-            plusargs = parts[1].strip() if len(parts) > 1 else ""
     # A mutant compiles few files, so each build takes one core
     result = build_copy(workdir, build, bench, 1)
     if result.returncode != 0:
         return row["id"], "no-build", result.stderr[-400:]
-    try:
-        sim = subprocess.run(
-            [os.path.join(workdir, "obj", f"V{top}")] + plusargs.split() + ["+verilator+rand+reset+2"],
-            capture_output=True, text=True, timeout=900,
-        )
-    except subprocess.TimeoutExpired:
-        # A wall-clock time-out is no kill, only the testbench watchdog is
-        return row["id"], "timeout", ""
-    passed = sim.returncode == 0 and f"TEST PASSED {test}" in sim.stdout
-    return row["id"], "survived" if passed else "killed", sim.stdout[-300:]
+    binary = os.path.join(workdir, "obj", f"V{bench[0]}")
+    outcome, detail = simulate(binary, row["test"], bench, [], os.path.join(logs, f"m{row['id']}.log"))
+    return row["id"], outcome, detail
+
+
+def run_selected(row, binary, bench, logs):
+    log = os.path.join(logs, f"m{row['id']}.log")
+    outcome, detail = simulate(binary, row["test"], bench, [f"+mutant={row['id']}"], log)
+    return row["id"], outcome, detail
+
+
+def check_unselected(binary, test, bench, logs):
+    """The shared build with no row selected must pass as the product does."""
+    log = os.path.join(logs, f"{bench[0]}_unselected.log")
+    outcome, detail = simulate(binary, test, bench, [], log)
+    return bench[0], outcome, detail
 
 
 def bench_of(test, benches):
@@ -251,39 +519,64 @@ def bench_of(test, benches):
 
 def run(args):
     rows = read_table(args.table)
-    benches = [
-        ("tb_top", "dv/tb/tb.f", "dv/tb/tests.txt"),
-        ("tb_link", "dv/link/tb.f", "dv/link/tests.txt"),
-        ("tb_sf", "dv/sf/tb.f", "dv/sf/tests.txt"),
-    ]
     joined = [row for row in rows if row["status"] in ("joined", "waived")]
-    bench = {row["id"]: bench_of(row["test"], benches) for row in joined}
+    if args.only:
+        joined = [row for row in joined if row["id"] in args.only.split(",")]
+    bench = {row["id"]: bench_of(row["test"], BENCHES) for row in joined}
     os.makedirs(args.build, exist_ok=True)
+    logs = os.path.abspath(os.path.join(args.build, "logs"))
+    os.makedirs(logs, exist_ok=True)
     results = {}
-    for used in [b for b in benches if b in bench.values()]:
-        warm_cache(args.build, used, args.jobs)
+    own = {}
+    unselected = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        # Top-level builds and tests take longest, so they start first
         futures = {}
-        for row in sorted(joined, key=lambda row: benches.index(bench[row["id"]])):
-            futures[pool.submit(run_one, row, args.build, bench[row["id"]])] = row
+        checks = []
+        # Top-level tests take longest, so their bench is built first, and
+        # each bench's runs start as soon as its build is done
+        for used in [b for b in BENCHES if b in bench.values()]:
+            members = [row for row in joined if bench[row["id"]] == used]
+            binary, left_out = build_selectable(members, args.build, used, args.jobs)
+            for ident, reason in left_out.items():
+                own[ident] = reason
+            if binary:
+                shared = [row for row in members if row["id"] not in left_out]
+                checks.append(pool.submit(check_unselected, binary, shared[0]["test"], used, logs))
+                for row in shared:
+                    futures[pool.submit(run_selected, row, binary, used, logs)] = row
+        for row in joined:
+            if row["id"] in own:
+                futures[pool.submit(run_own, row, args.build, bench[row["id"]], logs)] = row
         for future in concurrent.futures.as_completed(futures):
             ident, outcome, detail = future.result()
             results[ident] = (outcome, detail)
+        for future in checks:
+            name, outcome, detail = future.result()
+            unselected[name] = outcome
+    for ident, reason in sorted(own.items(), key=lambda item: int(item[0])):
+        print(f"mutant {ident:>3} built on its own: {reason}")
     survivors = 0
     for row in joined:
         outcome, _ = results[row["id"]]
         waived = row["status"] == "waived"
-        print(f"mutant {row['id']:>3} {row['unit']:<9} {outcome:<9} {'(waived) ' if waived else ''}{row['file']}:{row['line']}")
+        print(f"mutant {row['id']:>3} {row['unit']:<9} {outcome:<9} {'(waived) ' if waived else ''}"
+              f"{row['file']}:{row['line']}  log {os.path.join(args.build, 'logs', 'm' + row['id'] + '.log')}")
         if outcome == "survived" and not waived:
             survivors += 1
         if outcome in ("no-build", "line-gone", "timeout"):
             survivors += 1
+    broken = 0
+    for name, outcome in unselected.items():
+        status = "passes" if outcome == "survived" else f"fails ({outcome})"
+        print(f"shared {name} build with no mutant selected {status}")
+        if outcome != "survived":
+            broken += 1
     killed = sum(1 for row in joined if results[row["id"]][0] == "killed")
     waived = sum(1 for row in joined if row["status"] == "waived")
     print(f"mutants run {len(joined)}, killed {killed}, waived {waived}, "
-          f"not killed and not waived {survivors}")
-    return 1 if survivors else 0
+          f"not killed and not waived {survivors}, shared builds {len(unselected)}, "
+          f"own builds {len(own)}")
+    return 1 if survivors or broken else 0
 
 
 def main():
@@ -298,6 +591,7 @@ def main():
     run_parser.add_argument("--table", required=True)
     run_parser.add_argument("--build", required=True)
     run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--only", help="comma-separated row ids to run")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)

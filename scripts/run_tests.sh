@@ -34,6 +34,7 @@ grep -v -e '^#' -e '^[[:space:]]*$' "$list" | awk -v long="${LONG_TESTS:-}" '
 # testbench ends a hung test with its cycle watchdog, so the wall-clock limit
 # is only a backstop, and it is generous because make test runs three lists
 # side by side on the same cores
+here=$(dirname "$0")
 while read -r name args; do
   echo "$name $args"
 done <"$logdir/order.txt" | xargs -P "$jobs" -L 1 bash -c '
@@ -42,7 +43,7 @@ done <"$logdir/order.txt" | xargs -P "$jobs" -L 1 bash -c '
   if [ -n "'"$coverage_dir"'" ]; then
     coverage=(+verilator+coverage+file+'"$coverage_dir"'/$name.dat)
   fi
-  timeout 3600 '"$binary"' "$@" "${coverage[@]}" +verilator+rand+reset+2 >'"$logdir"'/$name.log 2>&1
+  SIM_TIMEOUT=3600 '"$here"'/sim.sh "$name" '"$logdir"'/$name.log '"$binary"' "$@" "${coverage[@]}"
   echo $? >'"$logdir"'/$name.status
 '
 
@@ -55,7 +56,10 @@ while read -r name _; do
   esac
   log="$logdir/$name.log"
   status=$(cat "$logdir/$name.status" 2>/dev/null || echo missing)
-  if [ "$status" = 0 ] && grep -q "^TEST PASSED $name\b" "$log"; then
+  # A test reports under its +name, or else its +test
+  report=$(grep -m 1 "^$name " "$list" | grep -o -e '+name=[^ ]*' -e '+test=[^ ]*' | sort | head -n 1)
+  report=${report#*=}
+  if [ "$status" = 0 ] && [ -n "$report" ] && grep -q "^TEST PASSED $report\b" "$log"; then
     result=PASS
   else
     result=FAIL
@@ -75,6 +79,7 @@ while read -r name _; do
     passed=$((passed + 1))
   else
     echo "FAIL  $name (exit $status, log $log)"
+    sed -n 2p "$log" | sed 's/^/      /'
     grep -m 3 -E "TEST FAILED|Error|Assertion|%Fatal" "$log" | sed 's/^/      /'
     failed=$((failed + 1))
   fi

@@ -544,6 +544,7 @@ package lc_tb_sem_tests_pkg;
                 lc_tb_txn list[$];
                 longint when;
                 longint expect_done;
+                if (!in_part(phase, 80)) continue;
                 when = cycle_at_phase(0, die, cycle_now + 8, phase);
                 t = sem_op(0, die, SemAcquire, n, 4'(d), "measured");
                 t.not_before = when;
@@ -641,9 +642,9 @@ package lc_tb_sem_tests_pkg;
                                      latency[1][d][die][remote][phase]));
               end
             end
-            if (phases != 80)
-              tb_error($sformatf("domain %0d die%0d %s: only %0d of 80 phases measured in both runs", d,
-                                 die, where, phases));
+            if (phases != part_size(80))
+              tb_error($sformatf("domain %0d die%0d %s: only %0d of %0d phases measured in both runs",
+                                 d, die, where, phases, part_size(80)));
             figures.push_back($sformatf("semaphore try-acquire, domain %0d, die%0d, %s: %0d to %0d cycles over %0d phases, %0d phases differ under contention",
                                         d, die, where, low, high, phases,
                                         differ));

@@ -31,12 +31,29 @@ package lc_tb_tests_pkg;
     int seed;
     bit keep_going;
     bit perturb;
+    int part;
+    int parts;
     bit [1:0] used;
     bit check_cal;
     string figures[$];
 
     function new(int test_seed);
       seed = test_seed;
+      part = 0;
+      parts = 1;
+    endfunction
+
+    // Sweeps run as parts (+part=K +parts=N), each taking its own block of
+    // the sweep's steps
+    function bit in_part(int index, int count);
+      return (index * parts) / count == part;
+    endfunction
+
+    function int part_size(int count);
+      int size;
+      size = 0;
+      for (int i = 0; i < count; i++) if (in_part(i, count)) size++;
+      return size;
     endfunction
 
     // Basic helpers

@@ -134,6 +134,11 @@ module tb_top;
     else tests = coh_tests;
     tests.keep_going = $test$plusargs("keep_going");
     tests.perturb = $test$plusargs("perturb");
+    if ($value$plusargs("parts=%d", tests.parts)) begin
+      if (!$value$plusargs("part=%d", tests.part)) tests.part = 0;
+      if (tests.parts < 1 || tests.part < 0 || tests.part >= tests.parts)
+        tb_error($sformatf("part %0d of %0d does not exist", tests.part, tests.parts));
+    end
 
     fork
       if (reconf2_tests.owns_reconf2(test_name)) reconf2_tests.run_reconf2(test_name);
