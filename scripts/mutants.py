@@ -529,27 +529,34 @@ def run(args):
     results = {}
     own = {}
     unselected = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+    used = [b for b in BENCHES if b in bench.values()]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=len(used) or 1) as builders:
+        # The benches build side by side, because a build spends its first
+        # minutes in Verilator on one core, and the runs of each bench start
+        # as soon as its build is done
+        building = {}
+        for each in used:
+            members = [row for row in joined if bench[row["id"]] == each]
+            building[builders.submit(build_selectable, members, args.build, each, args.jobs)] = (each, members)
         futures = {}
         checks = []
-        # Top-level tests take longest, so their bench is built first, and
-        # each bench's runs start as soon as its build is done
-        for used in [b for b in BENCHES if b in bench.values()]:
-            members = [row for row in joined if bench[row["id"]] == used]
-            binary, left_out = build_selectable(members, args.build, used, args.jobs)
-            for ident, reason in left_out.items():
-                own[ident] = reason
+        for done in concurrent.futures.as_completed(building):
+            each, members = building[done]
+            binary, left_out = done.result()
+            own.update(left_out)
             if binary:
                 shared = [row for row in members if row["id"] not in left_out]
-                checks.append(pool.submit(check_unselected, binary, shared[0]["test"], used, logs))
+                checks.append(pool.submit(check_unselected, binary, shared[0]["test"], each, logs))
                 for row in shared:
-                    futures[pool.submit(run_selected, row, binary, used, logs)] = row
-        for row in joined:
-            if row["id"] in own:
-                futures[pool.submit(run_own, row, args.build, bench[row["id"]], logs)] = row
+                    futures[pool.submit(run_selected, row, binary, each, logs)] = row
+            for row in members:
+                if row["id"] in left_out:
+                    futures[pool.submit(run_own, row, args.build, each, logs)] = row
         for future in concurrent.futures.as_completed(futures):
             ident, outcome, detail = future.result()
             results[ident] = (outcome, detail)
+            print(f"mutant {ident:>3} {outcome}", flush=True)
         for future in checks:
             name, outcome, detail = future.result()
             unselected[name] = outcome
