@@ -31,7 +31,7 @@ LONG_TESTS := coh_peer_reset_snoop_d0 apb_timing_recall coh_recovery_ends coh_lo
 
 # The three test lists run on builds with line coverage, and make coverage
 # merges what they wrote
-TEST_FLAGS := $(VERILATOR_SIM_FLAGS) --coverage-line
+TEST_FLAGS := $(VERILATOR_SIM_FLAGS) --coverage-line dv/coverage.vlt
 COV := $(BUILD)/cov
 
 # The command CI runs
@@ -58,12 +58,12 @@ lint:
 	slang -q --top lc_sf -f $(RTL_F)
 
 # Self-checking tests
-$(BUILD)/top/obj/Vtb_top: $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+]')
+$(BUILD)/top/obj/Vtb_top: $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+]') dv/coverage.vlt
 	@# Verilator's parallel writer does not create the output folder itself
 	mkdir -p $(BUILD)/top/obj
 	$(VERILATOR) $(TEST_FLAGS) -f $(RTL_F) -f $(TB_F) --top-module tb_top -Mdir $(BUILD)/top/obj
 
-$(BUILD)/link/obj/Vtb_link: $(shell cat $(RTL_F) $(LINK_F) 2>/dev/null | grep -v '^[-+]')
+$(BUILD)/link/obj/Vtb_link: $(shell cat $(RTL_F) $(LINK_F) 2>/dev/null | grep -v '^[-+]') dv/coverage.vlt
 	mkdir -p $(BUILD)/link/obj
 	$(VERILATOR) $(TEST_FLAGS) -f $(RTL_F) -f $(LINK_F) --top-module tb_link -Mdir $(BUILD)/link/obj
 
@@ -72,7 +72,7 @@ test-link: $(BUILD)/link/obj/Vtb_link
 	JOBS=$(JOBS) COVERAGE_DIR=$(abspath $(COV)/link) scripts/run_tests.sh $< dv/link/tests.txt \
 		dv/known_issues.txt $(BUILD)/link/logs
 
-$(BUILD)/sf/obj/Vtb_sf: $(shell cat $(RTL_F) $(SF_F) 2>/dev/null | grep -v '^[-+]')
+$(BUILD)/sf/obj/Vtb_sf: $(shell cat $(RTL_F) $(SF_F) 2>/dev/null | grep -v '^[-+]') dv/coverage.vlt
 	mkdir -p $(BUILD)/sf/obj
 	$(VERILATOR) $(TEST_FLAGS) -f $(RTL_F) -f $(SF_F) --top-module tb_sf -Mdir $(BUILD)/sf/obj
 
