@@ -35,15 +35,20 @@ TEST_FLAGS := $(VERILATOR_SIM_FLAGS) --coverage-line dv/coverage.vlt
 COV := $(BUILD)/cov
 
 # The command CI runs
-# Lint, elaboration and the proofs need one or two cores each, so they run
-# beside the tests, and a failed test still waits for them
+# Lint, elaboration, the proofs and the mutants run beside the tests, each
+# into its own log, so that their single-threaded steps (Verilator's front
+# end, yosys, the solvers) fill the cores that the test builds leave idle. A
+# failed step still waits for the others.
 ci:
 	mkdir -p $(BUILD)
-	$(MAKE) lint elab formal > $(BUILD)/ci_side.log 2>&1 & side=$$!; \
+	$(MAKE) -k lint elab formal > $(BUILD)/ci_side.log 2>&1 & side=$$!; \
+	$(MAKE) mutants > $(BUILD)/ci_mutants.log 2>&1 & mutants=$$!; \
 	status=0; \
-	{ $(MAKE) test && $(MAKE) coverage && $(MAKE) mutants; } || status=1; \
+	{ $(MAKE) test && $(MAKE) coverage; } || status=1; \
 	wait $$side || status=1; \
 	cat $(BUILD)/ci_side.log; \
+	wait $$mutants || status=1; \
+	cat $(BUILD)/ci_mutants.log; \
 	test $$status -eq 0
 
 .PHONY: ci all formal lint test test-top test-link test-sf test-coh-smoke test-home-coh test-recall elab mutants model coverage clean

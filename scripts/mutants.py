@@ -471,7 +471,7 @@ def simulate(binary, test, bench, extra, log):
     """Runs a list entry through the script that picks its initial state.
     Returns the outcome and the log's tail."""
     args, report = list_entry(test, bench[2])
-    env = dict(os.environ, SIM_TIMEOUT="1800")
+    env = dict(os.environ, SIM_TIMEOUT="3600")
     result = subprocess.run(["scripts/sim.sh", test, log, binary] + args + extra, env=env)
     text = open(log, errors="replace").read()
     # A wall-clock time-out is no kill, only the testbench watchdog is
