@@ -38,8 +38,8 @@ package lc_tb_tests_pkg;
     string figures[$];
 
     function new(int test_seed);
-      seed = test_seed;
-      part = 0;
+      seed  = test_seed;
+      part  = 0;
       parts = 1;
     endfunction
 
