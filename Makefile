@@ -24,29 +24,32 @@ export CCACHE_BASEDIR := $(CURDIR)
 endif
 
 # Top-level tests that start first, longest first
-LONG_TESTS := sem_latency coh_peer_reset_snoop_d0 apb_timing_recall coh_recovery_ends coh_local_wb_vs_peer_snoop \
+LONG_TESTS := coh_peer_reset_snoop_d0 apb_timing_recall coh_recovery_ends coh_local_wb_vs_peer_snoop \
 	coh_snoop_overtakes_response coh_snoop_meets_peer_wb coh_clean_unique_after_copy_lost \
 	coh_local_grant_vs_peer_snoop coh_peer_reset_answer_written handover_ways \
 	handover_ways_isolation coh_stale_shared_entry_miss realign_local
 
 # The three test lists run on builds with line coverage, and make coverage
 # merges what they wrote
-TEST_FLAGS := $(VERILATOR_SIM_FLAGS) --coverage-line
+TEST_FLAGS := $(VERILATOR_SIM_FLAGS) --coverage-line dv/coverage.vlt
 COV := $(BUILD)/cov
 
 # The command CI runs
-# Elaboration and the proofs need few cores, so they run beside the tests,
-# and a failed test still waits for them
+# Lint, elaboration, the proofs and the mutants run beside the tests, each
+# into its own log, so that their single-threaded steps (Verilator's front
+# end, yosys, the solvers) fill the cores that the test builds leave idle. A
+# failed step still waits for the others.
 ci:
-	$(MAKE) lint
 	mkdir -p $(BUILD)
-	$(MAKE) elab formal > $(BUILD)/ci_elab_formal.log 2>&1 & side=$$!; \
+	$(MAKE) -k lint elab formal > $(BUILD)/ci_side.log 2>&1 & side=$$!; \
+	$(MAKE) mutants > $(BUILD)/ci_mutants.log 2>&1 & mutants=$$!; \
 	status=0; \
 	{ $(MAKE) test && $(MAKE) coverage; } || status=1; \
 	wait $$side || status=1; \
-	cat $(BUILD)/ci_elab_formal.log; \
+	cat $(BUILD)/ci_side.log; \
+	wait $$mutants || status=1; \
+	cat $(BUILD)/ci_mutants.log; \
 	test $$status -eq 0
-	$(MAKE) mutants
 
 .PHONY: ci all formal lint test test-top test-link test-sf test-coh-smoke test-home-coh test-recall elab mutants model coverage clean
 
@@ -60,12 +63,12 @@ lint:
 	slang -q --top lc_sf -f $(RTL_F)
 
 # Self-checking tests
-$(BUILD)/top/obj/Vtb_top: $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+]')
+$(BUILD)/top/obj/Vtb_top: $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | grep -v '^[-+]') dv/coverage.vlt
 	@# Verilator's parallel writer does not create the output folder itself
 	mkdir -p $(BUILD)/top/obj
 	$(VERILATOR) $(TEST_FLAGS) -f $(RTL_F) -f $(TB_F) --top-module tb_top -Mdir $(BUILD)/top/obj
 
-$(BUILD)/link/obj/Vtb_link: $(shell cat $(RTL_F) $(LINK_F) 2>/dev/null | grep -v '^[-+]')
+$(BUILD)/link/obj/Vtb_link: $(shell cat $(RTL_F) $(LINK_F) 2>/dev/null | grep -v '^[-+]') dv/coverage.vlt
 	mkdir -p $(BUILD)/link/obj
 	$(VERILATOR) $(TEST_FLAGS) -f $(RTL_F) -f $(LINK_F) --top-module tb_link -Mdir $(BUILD)/link/obj
 
@@ -74,7 +77,7 @@ test-link: $(BUILD)/link/obj/Vtb_link
 	JOBS=$(JOBS) COVERAGE_DIR=$(abspath $(COV)/link) scripts/run_tests.sh $< dv/link/tests.txt \
 		dv/known_issues.txt $(BUILD)/link/logs
 
-$(BUILD)/sf/obj/Vtb_sf: $(shell cat $(RTL_F) $(SF_F) 2>/dev/null | grep -v '^[-+]')
+$(BUILD)/sf/obj/Vtb_sf: $(shell cat $(RTL_F) $(SF_F) 2>/dev/null | grep -v '^[-+]') dv/coverage.vlt
 	mkdir -p $(BUILD)/sf/obj
 	$(VERILATOR) $(TEST_FLAGS) -f $(RTL_F) -f $(SF_F) --top-module tb_sf -Mdir $(BUILD)/sf/obj
 
@@ -96,7 +99,7 @@ $(BUILD)/coh_smoke/obj/Vtb_coh_smoke: $(shell cat $(RTL_F) $(COH_SMOKE_F) 2>/dev
 
 # Directed check of the requester side of coherence against behavioral homes
 test-coh-smoke: $(BUILD)/coh_smoke/obj/Vtb_coh_smoke
-	$< +verilator+rand+reset+2 > $(BUILD)/coh_smoke/run.log 2>&1; tail -n 4 $(BUILD)/coh_smoke/run.log
+	scripts/sim.sh coh_smoke $(BUILD)/coh_smoke/run.log $<; tail -n 4 $(BUILD)/coh_smoke/run.log
 	grep -q '^TEST PASSED coh_smoke' $(BUILD)/coh_smoke/run.log
 
 # Every bench builds at once and the three lists run side by side, so the
@@ -112,7 +115,7 @@ $(BUILD)/home_coh/obj/Vtb_home_coh: $(shell cat $(RTL_F) 2>/dev/null | grep -v '
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -f $(RTL_F) dv/tb/tb_home_coh.sv --top-module tb_home_coh -Mdir $(BUILD)/home_coh/obj
 
 test-home-coh: $(BUILD)/home_coh/obj/Vtb_home_coh
-	$< +verilator+rand+reset+2 | tee $(BUILD)/home_coh/test.log
+	scripts/sim.sh home_coh $(BUILD)/home_coh/test.log $<; cat $(BUILD)/home_coh/test.log
 	grep -q '^TEST PASSED home_coh' $(BUILD)/home_coh/test.log
 
 # Directed test of the page tag recall sequencer alone
@@ -121,7 +124,7 @@ $(BUILD)/recall/obj/Vtb_recall: $(shell cat $(RTL_F) 2>/dev/null | grep -v '^[-+
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -f $(RTL_F) dv/recall/tb_recall.sv --top-module tb_recall -Mdir $(BUILD)/recall/obj
 
 test-recall: $(BUILD)/recall/obj/Vtb_recall
-	$< +verilator+rand+reset+2 > $(BUILD)/recall/test.log 2>&1; tail -n 9 $(BUILD)/recall/test.log
+	scripts/sim.sh recall $(BUILD)/recall/test.log $<; tail -n 9 $(BUILD)/recall/test.log
 	grep -q '^TEST PASSED recall' $(BUILD)/recall/test.log
 
 # Elaboration checks: no latch, combinational loop, undriven or multiply driven net
@@ -146,8 +149,10 @@ formal:
 	$(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
 		-Mdir $(BUILD)/formal/sim --top-module tb_ni -f formal/lc_ni.f
 	for seed in 1 2 3; do \
-		$(BUILD)/formal/sim/Vtb_ni +seed=$$seed +cycles=4000 +verilator+rand+reset+2 \
-			+verilator+seed+$$seed || exit 1; \
+		scripts/sim.sh tb_ni $(BUILD)/formal/sim/seed$$seed.log $(BUILD)/formal/sim/Vtb_ni \
+			+seed=$$seed +cycles=4000; \
+		status=$$?; cat $(BUILD)/formal/sim/seed$$seed.log; \
+		test $$status -eq 0 && grep -q '^TEST PASSED tb_ni' $(BUILD)/formal/sim/seed$$seed.log || exit 1; \
 	done
 
 # Protocol models, outside CI
