@@ -90,8 +90,9 @@ victim's back-invalidation when the read has nothing left outstanding, and
 only then is the snoop-invalidate queued. It therefore follows the grant in
 the domain's stream, and the line still has one transaction at a time.
 
-The home acts on a local snoop answer at the fixed snoop bound and waits for
-a peer snoop answer for as long as the link takes. It sends a local request's
+The home acts on a local snoop answer at the fixed snoop bound, counted from
+the cycle the cluster takes the snoop, and waits for a peer snoop answer for
+as long as the link takes. It sends a local request's
 response to the port and keeps the line's table entry open until the port
 has delivered that response to the cluster. It sends a peer request's grant
 into the link and closes the entry once any dirty data it took is written,

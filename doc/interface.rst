@@ -991,7 +991,7 @@ the old tag is checked against the old tag.
      - The cycle after the new word is written
 
 A transaction of the recall closes when its local snoop has been answered (at
-the snoop bound, 32 cycles, at most), its peer snoop has been answered and any
+the snoop bound, 32 cycles after the cluster takes the snoop), its peer snoop has been answered and any
 dirty data has been written (memory's B). The peer snoop answer waits for the
 link, so a recall whose peer holds a line lasts as long as the link takes.
 For an idle page in a domain with k home turns per frame, the line starts

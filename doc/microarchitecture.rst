@@ -345,8 +345,8 @@ that needs it, with the domain, the kind (snoop-shared, snoop-invalidate or
 probe), the line and the home transaction number. The port issues it on
 ``coh_snp_*`` in a snoop cycle of its domain and answers it to ``lc_home``
 exactly ``SnoopAnswerDelay`` = ``snoop_bound`` + ``SnoopAnswerSlack`` (8)
-cycles after that issue,
-with miss, clean or dirty and the line. A probe never reaches the cluster.
+cycles after the cluster takes it, which is the issue cycle while the cluster
+holds ``coh_snp_ready_i`` high, with miss, clean or dirty and the line. A probe never reaches the cluster.
 The port answers it as a miss at the same cycle. The eight extra cycles cover
 the hand-over of a write-back that the cluster issued before its miss answer,
 so that write-back is always held at the home when the answer is taken. The
