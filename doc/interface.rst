@@ -1283,7 +1283,25 @@ and the line in beats 1 to 4 (bytes 0 to 15 in beat 1, byte k of a beat in bits
 8k+7:8k).
 
 Packets are 84 bits: opcode in bits 83:79, tracker number in bits 78:72 and a
-72-bit body.
+72-bit body. Most packets use only the upper 30 bits of their body, and their
+short form is the upper half of the packet, 42 bits: opcode in bits 41:37,
+tracker number in bits 36:30 and body bits 71:42 in bits 29:0. The full packet
+is the short form followed by 42 zero bits. A packet has a short form when the
+table below says so and its body bits 41:0 are zero, which every sender keeps.
+``WMASK`` and ``SEM_NOTIFY`` have none.
+
+Beat 0 of a data slot holds its data packet in short form in bits 83:42 and a
+riding packet in bits 41:0. The riding packet is the short form of the header
+packet that follows the data packet in the domain's stream, or zero (opcode
+``NONE``) when the next packet is a data packet, has no short form, or was not
+queued in time. For example, a home that sends a grant with data and then the
+snoop-invalidate of a victim puts both into one data slot: ``COH_RSP_DAT`` in
+bits 83:42 and ``SNP_INV`` in bits 41:0, so a stream of such pairs needs one
+slot per line. The riding packet belongs to the slot like any other packet: it
+has the slot's sequence number, is covered by its CRC, is resent with it and
+is delivered right after the data packet, exactly once. A data slot without a
+riding packet looks the same as before riding packets existed, because the
+data packet's lower 42 bits are zero.
 
 .. list-table:: Packets
    :header-rows: 1
@@ -1292,103 +1310,130 @@ Packets are 84 bits: opcode in bits 83:79, tracker number in bits 78:72 and a
      - Name
      - Kind
      - Body (from bit 71 down)
+     - Short form
    * - 0
      - ``NONE``
      - --
      - Unused packet position
+     - yes
    * - 1
      - ``RD``
      - header
      - line offset (22), partition ID (4), prot (3), zero
+     - yes
    * - 2
      - ``WR``
      - data
      - line offset (22), partition ID (4), prot (3), zero
+     - yes
    * - 3
      - ``WMASK``
      - header
      - byte mask (64), zero. Sent just before the ``WR`` of a partial write, same tracker
+     - no
    * - 4
      - ``RD_RSP``
      - data
      - response (2), zero. Zero data when the response is not OKAY
+     - yes
    * - 5
      - ``WR_RSP``
      - header
      - response (2), zero
+     - yes
    * - 8, 9, 10
      - ``RD_SHARED``, ``RD_UNIQUE``, ``CLEAN_UNIQ``
      - header
      - As ``RD``. Coherent requests to the home
+     - yes
    * - 11
      - ``WRITE_BACK``
      - data
      - As ``WR``. The line is written whole
+     - yes
    * - 12
      - ``EVICT``
      - header
      - As ``RD``
+     - yes
    * - 13, 14
      - ``SNP_SHARED``, ``SNP_INV``
      - header
      - line offset (22), zero. The tracker field holds the home transaction number
+     - yes
    * - 15
      - ``SNP_RSP``
      - header
      - answer (2: 0 miss, 1 clean), zero. Tracker field as the snoop's
+     - yes
    * - 16
      - ``SNP_RSP_DAT``
      - data
      - answer (2: 2 dirty), zero, and the dirty line. Tracker field as the snoop's
+     - yes
    * - 17
      - ``COH_RSP``
      - header
      - response (2), grant (2: 0 none, 1 ``S``, 2 ``E``, 3 unique without data), two returned tracker numbers (a valid bit and 7 bits each), zero
+     - yes
    * - 18
      - ``COH_RSP_DAT``
      - data
      - As ``COH_RSP``, with the line. Zero data when the response is not OKAY
+     - yes
    * - 19
      - ``PROBE``
      - header
      - zero. Tracker field holds the home transaction number
+     - yes
    * - 20
      - ``PROBE_RSP``
      - header
      - zero. Tracker field as the probe's
+     - yes
    * - 21
      - ``COH_DONE``
      - header
      - As ``COH_RSP`` with response OKAY and grant none. Carries returned tracker numbers only
+     - yes
    * - 22
      - ``ORPHAN_WB``
      - data
      - line offset (22), zero, and the line. Tracker field holds the answer buffer number (0 to ``AnswerBuffers`` - 1) of a kept snoop-shared answer, or a number from ``AnswerBuffers`` up (at most ``AnswerBuffers`` + ``PeerSnoopLimit`` + 7) for another dirty answer that the link had not acknowledged before the reset
+     - yes
    * - 23
      - ``ANSWER_WRITTEN``
      - header
      - zero. Tracker field holds the home transaction number of a snoop-shared whose dirty answer memory has taken
+     - yes
    * - 24
      - ``SEM_OP``
      - header
      - semaphore (6), partition ID (4), operation (2), zero. Operation 0 try-acquire, 1 release, 2 subscribe, 3 unsubscribe. Tracker number of the requester
+     - yes
    * - 25
      - ``SEM_RSP``
      - header
      - response (2), granted (1), zero. Tracker number of the ``SEM_OP``. Granted is 0 unless a try-acquire succeeded
+     - yes
    * - 26
      - ``SEM_NOTIFY``
      - header
      - released (32), zero. Bit i stands for semaphore 32h + i, where h is the sender's die. Tracker number zero
+     - no
    * - 30
      - ``RECOVERED``
      - header
      - zero. Recovery done after a home die reset
+     - yes
 
 Each domain's packets in each direction form one ordered stream. The sender
 never reorders a domain's packets, so a header packet queued behind a data
-packet waits for the next slot. The receiver delivers each domain's packets in
-order and exactly once, and never pushes back.
+packet waits for the next slot unless it rides in the data slot. The receiver
+delivers each domain's packets in order and exactly once, and never pushes
+back. A riding packet reaches its consumer one cycle after the data packet of
+its slot, where a header slot would deliver its second packet, so it asks no
+more of a consumer than a header slot does.
 
 Sequence numbers, acknowledgements and replay
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1418,6 +1463,15 @@ a domain has waited ``REPLAY_TIMEOUT`` cycles without an acknowledgement, the
 transmitter rewinds to it in the same way. A resent slot has the same kind,
 sequence number and packets, with the current acknowledgement fields and a CRC
 for the position it is sent in.
+
+A replay entry is held from the build of its slot until the acknowledgement
+comes back, about 60 cycles at the stated PHY delay. Eight entries therefore
+carry about 10.7 slots per frame, and a domain keeps 95% of k/80 lines per
+cycle only up to k = 10 slots per frame. No schedule may give a domain more
+than 10 slots. A switch to one that does is refused (reason 7 of
+`Refusal`_). The direct write of the active schedule at the first
+configuration is not checked, and a domain given more slots there is limited
+by its replay entries.
 
 Link bring-up
 -------------
@@ -1716,10 +1770,13 @@ reason) and sets ``IRQ_STATUS.switch_refused``.
    * - 6
      - Arm written while a page tag or region recall runs, or while a coherent region of this home changes in the shadow table without a completed region recall (see `Recall before a table switch`_)
      - APB write, answered with PSLVERR
+   * - 7
+     - Arm or local switch written while the shadow ``SCHEDULE`` gives one domain more than 10 slots (see `Sequence numbers, acknowledgements and replay`_)
+     - APB write, answered with PSLVERR
 
 A switch armed on one die only is refused there with reason 1, and the other
 die sees nothing. The same holds when the two dies were armed for different
-epochs: each refuses its own. Reasons 4 to 6 carry the requester's domain and
+epochs: each refuses its own. Reasons 4 to 7 carry the requester's domain and
 partition ID like a ``CFG_WRITE`` entry. The other reasons carry domain 0 and
 partition ID 0.
 

@@ -109,8 +109,10 @@ check runs as follows.
      - Beat 4 added, CRC compared and the slot decided. Sequence and nak state update at the end of this cycle
    * - 5s + 6
      - ``rx_slot_done_o``, ``rx_slot_ok_o``, ``rx_train_valid_o``, ``peer_ack_valid_o`` and ``crc_error_o`` pulse. A data slot's packet and header packet 0 are delivered
+   * - 5s + 7
+     - Header packet 1, or the riding packet of a data slot, is delivered
    * - 5s + 6 + i
-     - Header packet i is delivered (i = 1 to 4)
+     - Header packet i is delivered (i = 2 to 4)
 
 Every slot gets one ``rx_slot_done_o`` pulse while a position is held,
 including in ``TRAIN``. ``rx_train_valid_o`` pulses for every good training
@@ -171,6 +173,16 @@ beat 0 of slot s + 2. A delivery window never overlaps the next one, because
 the next slot is decided in the cycle its predecessor's packet 4 leaves.
 ``rx_pkt_o.data`` is meaningful only for a data slot's packet.
 
+A data slot's beat 0 holds two short packets. The data packet leaves in cycle
+5s + 6 as its short form followed by zeros. The lower 42 bits of the same beat
+are kept one cycle longer (``rider_q``) and leave in cycle 5s + 7, in the
+place of a header slot's packet 1, when their opcode is not ``NONE``. The
+riding packet goes through the same ``rx_valid_o`` and ``rx_pkt_o`` as any
+header packet, so its consumer sees the same timing as the second packet of a
+header slot and needs no extra room. Nothing else about the slot changes: the
+sequence number, CRC and nak apply to the slot as a whole, and a slot that
+fails loses both packets.
+
 Decisions the specification leaves open
 ----------------------------------------
 
@@ -226,8 +238,8 @@ Assertions
 ----------
 
 The module ends with assertions that a delivered packet i leaves exactly
-i + 1 cycles after its slot was decided and at head beat i + 1, that data
-packets leave only at index 0, that delivery windows never overlap, that each
+i + 1 cycles after its slot was decided and at head beat i + 1, that a data
+slot delivers only at index 0 and 1, that delivery windows never overlap, that each
 expected number steps by one per delivered slot and moves at no other time,
 that delivery and CRC errors happen only in ``UP``, that nothing is sent in
 ``RESET`` and ``DESKEW``, and that ``build_beat_index_i`` matches

@@ -4,7 +4,9 @@ lc_sched
 ``lc_sched`` packs the transmit link. Every slot of the frame belongs to the
 domain that ``SCHEDULE`` names for it, and we decide what the slot carries from
 that domain's own state: the next slot to resend, the head of the domain's
-transmit queue, or a null slot. While the link is not up every slot is a
+transmit queue, or a null slot. A data slot also takes the header packet
+behind its data packet when that packet has a short form, so a grant and the
+snoop that follows it share one slot. While the link is not up every slot is a
 training slot. The five beats of a slot go to ``lc_link`` one slot ahead of
 the wire, and every fresh header or data slot is copied into ``lc_rply`` while
 it is built.
@@ -46,6 +48,13 @@ taken only when producer 1 does not push into the same domain in that cycle,
 so its ready looks at producer 1's valid of that domain. Producers 0 and 1
 see exactly the queue they would see without it.
 
+Each entry also has a ``short`` flag in flops, set at the push when the
+packet has a short form (``lc_pkt_short``). The queue reports ``head_rider_o``
+when the head entry is a data packet with a short form and the entry behind it
+is a header packet with one. The two entries always sit in different banks,
+so the decision reads both in the same cycle (a pair read), each bank with its
+own address. With a single push lane there is one bank and no rider.
+
 Three pointers walk the queue. The tail advances on pushes. The head advances
 when a slot takes packets. The release pointer follows the head once the
 slot's last queue read is done, and only released entries count as free. This
@@ -78,7 +87,8 @@ and ``time.beat == 2`` (modulo the frame). The first matching row wins.
    * - ``rply_window_full_i[d]``, or d's queue is empty
      - Null
    * - The head packet has data
-     - Data slot with the head packet, ``seq = rply_next_seq_i[d]``
+     - Data slot with the head packet, and the packet behind it as the riding
+       packet when ``head_rider_o`` is set, ``seq = rply_next_seq_i[d]``
    * - Otherwise
      - Header slot with the run of header packets at the head, at most five,
        ``seq = rply_next_seq_i[d]``
@@ -99,7 +109,8 @@ whatever its owner.
    * - Cycle (slot, beat)
      - Step
    * - (s-2, 2)
-     - Decision. Read of the head entry. ``rply_resent_valid_o`` for a resend.
+     - Decision. Read of the head entry, and of the entry behind it from the
+       other bank when it can ride. ``rply_resent_valid_o`` for a resend.
        Training payload captured
    * - (s-2, 3), (s-2, 4), (s-1, 0), (s-1, 1), (s-1, 2)
      - Beat k = 0 to 4 composed in the k-th of these cycles, and stored to or
@@ -141,8 +152,12 @@ Slot contents
 
 Beat 0 bits 127:84 are the slot control field with ``crc`` zero. A header
 slot carries packet i in bits 83:0 of beat i and zeros after the last packet.
-A data slot carries the data packet in beat 0 and the line in beats 1 to 4
-(``data[127:0]`` in beat 1). A null slot is all zero except ``kind`` and the
+A data slot carries the short form of its data packet in beat 0 bits 83:42,
+the short form of the riding packet or zero in bits 41:0, and the line in
+beats 1 to 4 (``data[127:0]`` in beat 1). The data packet must have a short
+form, which ``lc_sched_queue`` asserts at the push. The riding packet is taken
+off the queue with the data packet (the head moves by two), is stored in
+``lc_rply`` as part of beat 0 and is therefore resent with its slot. A null slot is all zero except ``kind`` and the
 acknowledgement fields.
 
 Fresh slots are stored in ``lc_rply`` as built, with the acknowledgement
@@ -209,6 +224,9 @@ microarchitecture and are stated here so that they can be carried into them.
 * A schedule entry that names a domain the configuration does not have gives
   a null slot.
 * A training slot reports owner 0 on ``build_owner_o``.
+* A packet rides only when it is already queued at the decision, like every
+  other packet of the slot. A header packet pushed later goes in the next slot
+  of the domain even when the data slot had room for it.
 
 Ports
 -----
@@ -266,7 +284,10 @@ Assertions
      - No fresh slot with a full window, no resend without a pending replay
    * - ``a_bank_one_writer``, ``a_bank_one_reader``
      - At most one domain writes and one domain reads each queue RAM in a cycle
+   * - ``a_rider_in_data``
+     - A riding packet only in a data slot, counted with its data packet
    * - ``lc_sched_queue`` checks
      - No push without room or outside the rotation cycle, a bank write for
        every push, no take past the tail, no release of an entry not taken, no
-       read of a free entry, at most one read per cycle
+       read of a free entry, at most one read per cycle, a pair read only at
+       the head and from two banks, and a short form for every data packet
