@@ -188,7 +188,11 @@ These are checked on copy A against the tags and small reference models.
      - Beat 0 of a fresh slot is a header or data slot with a zero CRC and zero
        acknowledgement fields, its sequence number is the model's next one and
        the window has room. Its packet is a header packet in a header slot and
-       a data packet in a data slot
+       a data packet in a data slot. In a data slot, beat 0 holds the short
+       forms of the data packet and of the riding packet, and the riding packet
+       is either zero or a header packet other than ``WMASK`` that comes next
+       from its producer (the one after the data packet when both come from
+       the same producer)
    * - ``a_sched_follow``
      - Beats 1 to 4 follow in order into the open slot. A data slot carries the
        beats of its packet's line. A header slot carries further header

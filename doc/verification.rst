@@ -271,7 +271,7 @@ a test that hangs.
    * - ``perf_latency``
      - Domain 0's remote 64-byte read from each die, one read at each of the 80 frame phases
    * - ``perf_throughput``
-     - Remote reads of all domains at once, then remote full-line writes of each domain alone, from die 0
+     - Remote reads of all domains at once, then remote full-line writes of each domain alone, from die 0. Then an arm for a schedule that gives domain 1 eleven slots, which must be refused with reason 7, and domain 1's reads and full-line writes again at 10 slots, the schedule written before the link comes up
    * - ``perf_crc_dN``
      - Paired systems with identical traffic, one error in domain N's first busy slot in each direction in one system only
    * - ``resp_stall_random``
@@ -379,7 +379,7 @@ each line from both dies.
    * - ``coh_deny_timing``
      - Paired systems that differ only in the label of the requester's partition (partition 4 of domain 0). Read-shared, read-unique and clean-unique from each die, both homes, with and without a copy on the other die. The denied request answers SLVERR in the allowed request's cycle and leaves the other copy unsnooped
    * - ``coh_perf_throughput``, ``coh_perf_latency``
-     - Read-shared of lines homed on the peer, per domain at its slots, first on lines of distinct filter sets (figure only), then through full filter sets against the target. Domain 0's read latency over 80 arrival phases (remote home, local home, local home with a dirty peer copy)
+     - Read-shared of lines homed on the peer, per domain at its slots, first on lines of distinct filter sets (figure only), then through full filter sets against the target, with a filter eviction behind every grant once the domain's ways are full. Domain 0's read latency over 80 arrival phases (remote home, local home, local home with a dirty peer copy)
 
 Calendar conformance
 ~~~~~~~~~~~~~~~~~~~~

@@ -243,6 +243,12 @@ Tests
    * - ``link_isolation``
      - For each domain d, paired runs with d at half load and the same seed in both, the other domains at half load in ``u_main`` and full load with other seeds in ``u_pair``. Once without errors, once with identical random errors (1.5% of slots)
      - In every cycle, d's deliveries on both dies, its producer ready bits, its transmit beats in UP and its CRC error reports are identical, and the link state and time base agree
+   * - ``link_rider_errors``
+     - Full load with half of each producer's packets data packets, so that most data slots carry a riding packet. Random errors in both directions (2% of slots, 200 per direction) over 50,000 cycles
+     - Exactly once and in order, riding packets included, CRC counts, no link down, more than 1,000 data slots with a riding packet and more than 20 of them corrupted
+   * - ``link_rider_nak``
+     - Paired runs as in ``link_crc_penalty`` with half of the packets data packets. In ``u_pair`` one bit of the riding packet is flipped in one data slot per domain and direction, 1,200 cycles apart
+     - Each corrupted riding packet is delivered once, later than in the error-free run by at most 160 cycles. Every other packet as in ``link_crc_penalty``
 
 Figures
 -------
@@ -274,6 +280,9 @@ the design's own counters except where noted.
    * - CRC penalty, worst per domain
      - ``link_crc_penalty``
      - Largest delivery delay of any packet of the domain, with against without the errors, after one error on a header slot from die 0 and one on a data slot from die 1
+   * - Riding packets
+     - ``link_rider_errors``
+     - Data slots on the wire whose beat 0 carries a riding packet, and how many of the corrupted slots were such slots
    * - Rewinds
      - ``link_random_errors``
      - Pulses of the design's replay event per domain, both dies

@@ -353,6 +353,12 @@ module lc_ni_tx
   logic store_pkt_src;
   serial_t store_pkt_serial;
   logic store_pkt_tag_ok;
+  logic store_data_slot;
+  lc_pkt_t store_rider;
+  logic store_rider_valid;
+  logic store_rider_src;
+  serial_t store_rider_expected;
+  logic store_rider_ok;
 
   serial_t [D-1:0][NumProducers-1:0] expected_q;
   logic [D-1:0] open_q;
@@ -369,7 +375,23 @@ module lc_ni_tx
 
   assign sd = store_domain[0];
   assign store_ctrl = lc_slot_ctrl_t'(store_data[0][DataWidth-1:PktWidth]);
-  assign store_pkt = lc_pkt_t'(store_data[0][PktWidth-1:0]);
+  // Beat 0 of a data slot holds the short forms of the data packet and the
+  // riding packet
+  assign store_data_slot = store_beat[0] == '0 && store_ctrl.kind == LC_SLOT_DATA;
+  assign store_pkt = store_data_slot ?
+      lc_pkt_from_short(store_data[0][PktWidth-1-:ShortPktWidth]) :
+      lc_pkt_t'(store_data[0][PktWidth-1:0]);
+  assign store_rider = lc_pkt_from_short(store_data[0][ShortPktWidth-1:0]);
+  assign store_rider_valid = store_data_slot && store_rider.opcode != LC_OP_NONE;
+  assign store_rider_src = store_rider.body[71];
+  assign store_rider_expected = expected_q[sd][store_rider_src] +
+      serial_t'(store_rider_src == store_pkt_src);
+  assign store_rider_ok = !store_data_slot ||
+      (!store_rider_valid ? store_data[0][ShortPktWidth-1:0] == '0 :
+       lc_fv_pkt_ok(store_rider) && lc_fv_is_header(store_rider.opcode) &&
+       store_rider.opcode != LC_OP_WMASK &&
+       store_rider.body[70-:SerialWidth] == store_rider_expected &&
+       store_rider_expected != pushed_q[0][sd][store_rider_src]);
   assign store_pkt_src = store_pkt.body[71];
   assign store_pkt_serial = store_pkt.body[70-:SerialWidth];
   assign store_pkt_tag_ok = lc_fv_pkt_ok(
@@ -392,7 +414,8 @@ module lc_ni_tx
       store_ctrl.seq == store_seq[0] && store_ctrl.crc == '0 && store_ctrl.ack_seq == '0 &&
       !store_ctrl.ack_valid && !store_ctrl.nak && store_seq[0] == next_m_q[sd] &&
       window_size[sd] < seq_t'(FvDepth);
-  assign chk_open_pkt = store_pkt_tag_ok && ((store_ctrl.kind == LC_SLOT_HEADER) ? lc_fv_is_header(
+  assign chk_open_pkt = store_pkt_tag_ok && store_rider_ok &&
+      ((store_ctrl.kind == LC_SLOT_HEADER) ? lc_fv_is_header(
       store_pkt.opcode
   ) : lc_fv_has_data(
       store_pkt.opcode
@@ -459,6 +482,9 @@ module lc_ni_tx
         if (store_beat[0] == BeatIndexWidth'(FvBeats - 1)) open_q[sd] <= 1'b0;
         if (store_pkt_counts) begin
           expected_q[sd][store_pkt_src] <= expected_q[sd][store_pkt_src] + 1'b1;
+        end
+        if (store_rider_valid) begin
+          expected_q[sd][store_rider_src] <= store_rider_expected + 1'b1;
         end
       end
       if (peer_ack_valid[0] && seq_t'(peer_ack_seq[0] - oldest_m_q[peer_ack_domain]) <
@@ -685,6 +711,8 @@ module lc_ni_tx
   c_two_headers :
   cover property (@(posedge clk_i) rst_ni && store0[0] && store_beat[0] == 3'd1 &&
       open_kind_q[0] == LC_SLOT_HEADER && store_pkt.opcode != LC_OP_NONE);
+  c_rider :
+  cover property (@(posedge clk_i) rst_ni && store0[0] && store_rider_valid);
   c_window_full :
   cover property (@(posedge clk_i) rst_ni && window_full[0][0]);
   c_nak_resend :

@@ -598,6 +598,7 @@ module lc_cfg
   logic link_is_up;
   logic recall_ok;
   logic region_revoked_q;
+  logic slots_over_q;
   logic region_write;
   logic region_ok;
   logic region_refused;
@@ -645,16 +646,34 @@ module lc_cfg
     end
   end
 
+  // A schedule may give no domain more slots than its replay entries carry
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slots_over_q <= 1'b0;
+    end else begin
+      slots_over_q <= 1'b0;
+      for (int d = 0; d < MaxDomains; d++) begin
+        logic [SlotIndexWidth:0] count;
+        count = '0;
+        for (int s = 0; s < Cfg.slots_per_frame; s++) begin
+          if (shadow_q.slot_owner[s] == domain_t'(d)) count = count + 1'b1;
+        end
+        if (count > (SlotIndexWidth + 1)'(DomainSlotLimit)) slots_over_q <= 1'b1;
+      end
+    end
+  end
+
   assign recall_ok = !recall_busy_i && !(region_busy_i && !region_done_i) && !region_revoked_q;
   assign idle_ok = !armed_q && !staging && !label_busy_i;
   assign arm_write = write_allowed && addr_q == OffsetSwitchCtrl && wdata_q[0];
   assign local_write = write_allowed && addr_q == OffsetSwitchCtrl && wdata_q[2];
   assign write_blocked = write_table && (armed_q || staging || label_busy_i);
-  assign arm_refused = (arm_write && !(lead_ok && link_is_up && idle_ok && drained_ok && recall_ok)) ||
-      (local_write && !(!link_is_up && idle_ok && drained_ok && recall_ok));
+  assign arm_refused =
+      (arm_write && !(lead_ok && link_is_up && idle_ok && drained_ok && recall_ok && !slots_over_q)) ||
+      (local_write && !(!link_is_up && idle_ok && drained_ok && recall_ok && !slots_over_q));
   assign write_refused = write_blocked || arm_refused || tag_refused || region_refused;
   assign arm_reason = (idle_ok && (arm_write ? lead_ok && link_is_up : !link_is_up)) ?
-      (drained_ok ? SwitchRecall : SwitchNotDrained) : SwitchArm;
+      (!drained_ok ? SwitchNotDrained : slots_over_q ? SwitchSlots : SwitchRecall) : SwitchArm;
   assign local_go = reg_write && addr_q == OffsetSwitchCtrl && wdata_q[2];
 
   // Region recall. A start needs a valid coherent region of this home, no

@@ -855,17 +855,34 @@ module lc_home
   );
 
   // Peer snoops take the domain's rotation cycle when no response is offered,
-  // or ahead of the response during a run of snoops. A response held back
-  // that way is offered again in a later rotation cycle.
+  // or ahead of the response during a run of snoops or right after a data
+  // response, so that the snoop rides in that response's data slot. A
+  // response held back that way is offered again in a later rotation cycle.
   domain_t rotation_domain;
   logic coh_tx_valid;
   logic coh_tx_first_now;
   logic rsp_tx_send;
+  logic [NumDomains-1:0] after_data_q;
 
   assign rotation_domain = domain_t'(time_i.turn_cycle);
   assign coh_tx_first_now = time_i.run &&
       ({1'b0, rotation_domain} < (DomainWidth + 1)'(NumDomains)) &&
-      coh_tx_first[rotation_domain] && coh_tx_ready[rotation_domain];
+      (coh_tx_first[rotation_domain] || after_data_q[rotation_domain]) &&
+      coh_tx_ready[rotation_domain];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      after_data_q <= '0;
+    end else begin
+      for (int d = 0; d < NumDomains; d++) begin
+        if (rsp_tx_send && rotation_domain == domain_t'(d) && tx_ready_i[d]) begin
+          after_data_q[d] <= rsp_tx_pkt.has_data;
+        end else if (coh_tx_pop[d]) begin
+          after_data_q[d] <= 1'b0;
+        end
+      end
+    end
+  end
   assign rsp_tx_send = rsp_tx_valid && !coh_tx_first_now;
 
   always_comb begin

@@ -5,7 +5,9 @@
 // the PHY flop, beat 0 carrying the CRC. The receive side first hunts for a
 // training beat 0, then free-runs a receive frame counter, checks every slot
 // at its end and delivers the packets of good in-sequence slots of the slot's
-// owner from a five-stage delay line, one slot behind the wire.
+// owner from a five-stage delay line, one slot behind the wire. A data slot
+// delivers its data packet and then its riding packet, if any, in the places
+// of a header slot's packets 0 and 1.
 
 module lc_link
   import lc_pkg::*;
@@ -553,22 +555,26 @@ module lc_link
 
   // Delay line behind rx_data_q. In the cycle after a slot end, stage 5 holds
   // its beat 0 and stages 4 to 1 its beats 1 to 4, and stage 5 then walks
-  // through the header packets one per cycle.
-  logic    [      NumBeats-2:0][DataWidth-1:0] line_pipe_q;
-  logic    [      PktWidth-1:0]                pkt_pipe_q;
-  logic                                        deliver_active_q;
-  logic                                        deliver_header_q;
-  logic    [BeatIndexWidth-1:0]                deliver_index_q;
-  domain_t                                     deliver_domain_q;
-  lc_pkt_t                                     deliver_pkt;
+  // through the header packets one per cycle. The riding packet of a data
+  // slot is kept one cycle longer and goes out in the place of packet 1.
+  logic       [      NumBeats-2:0][DataWidth-1:0] line_pipe_q;
+  logic       [      PktWidth-1:0]                pkt_pipe_q;
+  short_pkt_t                                     rider_q;
+  logic                                           deliver_active_q;
+  logic                                           deliver_header_q;
+  logic       [BeatIndexWidth-1:0]                deliver_index_q;
+  domain_t                                        deliver_domain_q;
+  lc_pkt_t                                        deliver_pkt;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       line_pipe_q <= '0;
       pkt_pipe_q  <= '0;
+      rider_q     <= '0;
     end else begin
       line_pipe_q <= {line_pipe_q[NumBeats-3:0], rx_data_q};
       pkt_pipe_q  <= line_pipe_q[NumBeats-2][PktWidth-1:0];
+      rider_q     <= pkt_pipe_q[ShortPktWidth-1:0];
     end
   end
 
@@ -584,13 +590,21 @@ module lc_link
       deliver_index_q  <= '0;
       deliver_domain_q <= cap_owner_q;
     end else if (deliver_active_q) begin
-      if (!deliver_header_q || (deliver_index_q == LastBeat)) deliver_active_q <= 1'b0;
+      if (deliver_index_q == (deliver_header_q ? LastBeat : BeatIndexWidth'(1))) begin
+        deliver_active_q <= 1'b0;
+      end
       deliver_index_q <= deliver_index_q + 1'b1;
     end
   end
 
-  assign deliver_pkt = lc_pkt_t'(pkt_pipe_q);
-  assign rx_valid_o  = deliver_active_q && (deliver_pkt.opcode != LC_OP_NONE);
+  always_comb begin
+    if (deliver_header_q) deliver_pkt = lc_pkt_t'(pkt_pipe_q);
+    else if (deliver_index_q == '0)
+      deliver_pkt = lc_pkt_from_short(pkt_pipe_q[PktWidth-1-:ShortPktWidth]);
+    else deliver_pkt = lc_pkt_from_short(rider_q);
+  end
+
+  assign rx_valid_o = deliver_active_q && (deliver_pkt.opcode != LC_OP_NONE);
 
   // Line bytes 0 to 15 travel in beat 1, the oldest stage still in the line pipe
   always_comb begin
@@ -627,13 +641,14 @@ module lc_link
 
   a_data_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rx_valid_o && !deliver_header_q |-> deliver_index_q == '0)
-  else $error("lc_link: data packet delivered off beat 1");
+      rx_valid_o && !deliver_header_q |-> deliver_index_q <= BeatIndexWidth'(1))
+  else $error("lc_link: data slot packet delivered after its rider");
 
   // A new slot starts delivering only after the previous one has finished
   a_one_delivery :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      deliver |-> !deliver_active_q || !deliver_header_q || (deliver_index_q == LastBeat))
+      deliver |-> !deliver_active_q ||
+      (deliver_index_q == (deliver_header_q ? LastBeat : BeatIndexWidth'(1))))
   else $error("lc_link: delivery windows overlap");
 
   for (genvar d = 0; d < NumDomains; d++) begin : g_seq_check

@@ -79,6 +79,7 @@ package lc_pkg;
   localparam int unsigned LabelHalfWidth = 16;
   localparam int unsigned OpcodeWidth = 5;
   localparam int unsigned PktWidth = 84;
+  localparam int unsigned ShortPktWidth = 42;
   localparam int unsigned SeqWidth = 4;
   localparam int unsigned SlotIndexWidth = 4;
   localparam int unsigned BeatIndexWidth = 3;
@@ -185,6 +186,27 @@ package lc_pkg;
     tracker_t       tracker;
     logic [71:0]    body;
   } lc_pkt_t;
+
+  // Short form, the upper half of a packet. Every packet but WMASK and
+  // SEM_NOTIFY keeps its body below bit 42 at zero, so it can ride beside a
+  // data packet in beat 0 of a data slot.
+  typedef logic [ShortPktWidth-1:0] short_pkt_t;
+
+  // Each function looks at part of the packet only
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic lc_pkt_short(lc_pkt_t pkt);
+    return pkt.opcode != LC_OP_WMASK && pkt.opcode != LC_OP_SEM_NOTIFY &&
+        pkt[PktWidth-ShortPktWidth-1:0] == '0;
+  endfunction
+
+  function automatic short_pkt_t lc_pkt_to_short(lc_pkt_t pkt);
+    return pkt[PktWidth-1-:ShortPktWidth];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic lc_pkt_t lc_pkt_from_short(short_pkt_t short_pkt);
+    return lc_pkt_t'({short_pkt, (PktWidth - ShortPktWidth)'(0)});
+  endfunction
 
   typedef struct packed {
     line_offset_t   line;
@@ -584,6 +606,12 @@ package lc_pkg;
   localparam logic [SwitchReasonWidth-1:0] SwitchArm = 3'd4;
   localparam logic [SwitchReasonWidth-1:0] SwitchNotDrained = 3'd5;
   localparam logic [SwitchReasonWidth-1:0] SwitchRecall = 3'd6;
+  localparam logic [SwitchReasonWidth-1:0] SwitchSlots = 3'd7;
+
+  // Most slots per frame that one domain may hold. Eight replay entries, each
+  // held about 60 cycles from slot build to its ack, carry no more than about
+  // ten slots per frame, so a schedule that gives a domain more is refused.
+  localparam int unsigned DomainSlotLimit = 10;
 
   // Fault log entries
   typedef enum logic [2:0] {

@@ -1,7 +1,8 @@
 // Time-division packer of the transmit link. Each slot belongs to the domain
 // that the schedule names, and we decide what it carries from that domain's
 // own state only: the next resent slot, the head of its queue (one data
-// packet or up to five header packets), a null slot, or a training slot
+// packet with the header packet behind it riding in beat 0 when that has a
+// short form, or up to five header packets), a null slot, or a training slot
 // whenever the link is not up. The build runs two slots ahead of the wire:
 // the decision for slot s is taken in beat 2 of slot s-2, its beats are
 // composed and stored to (or loaded from) the replay buffer from beat 3 of
@@ -142,16 +143,19 @@ module lc_sched
   logic [NumDomains-1:0][QueuePtrWidth-1:0] queued;
   logic [NumDomains-1:0] head_data;
   count_t [NumDomains-1:0] header_run;
+  logic [NumDomains-1:0] head_rider;
   lc_pkt_t [NumDomains-1:0] queue_pkt;
+  lc_pkt_t [NumDomains-1:0] queue_rider;
   line_data_t [NumDomains-1:0] queue_data;
   logic [NumDomains-1:0] read_head;
+  logic [NumDomains-1:0] read_pair;
   logic [NumDomains-1:0] read_next;
   logic [NumDomains-1:0] read_again;
   logic [NumDomains-1:0][QueueLanes-1:0] bank_we;
   logic [NumDomains-1:0][QueueLanes-1:0][BankAddrWidth-1:0] bank_waddr;
   logic [NumDomains-1:0][QueueLanes-1:0][EntryWidth-1:0] bank_wdata;
   logic [NumDomains-1:0][QueueLanes-1:0] bank_re;
-  logic [NumDomains-1:0][BankAddrWidth-1:0] bank_raddr;
+  logic [NumDomains-1:0][QueueLanes-1:0][BankAddrWidth-1:0] bank_raddr;
   logic [QueueLanes-1:0][EntryWidth-1:0] bank_rdata;
   logic [NumDomains-1:0] take;
   logic [NumDomains-1:0] release_entries;
@@ -209,11 +213,14 @@ module lc_sched
         .queued_o       (queued[d]),
         .head_data_o    (head_data[d]),
         .header_run_o   (header_run[d]),
+        .head_rider_o   (head_rider[d]),
         .read_head_i    (read_head[d]),
+        .read_pair_i    (read_pair[d]),
         .read_next_i    (read_next[d]),
         .read_again_i   (read_again[d]),
         .read_pkt_o     (queue_pkt[d]),
         .read_data_o    (queue_data[d]),
+        .read_rider_o   (queue_rider[d]),
         .bank_we_o      (bank_we[d]),
         .bank_waddr_o   (bank_waddr[d]),
         .bank_wdata_o   (bank_wdata[d]),
@@ -261,7 +268,7 @@ module lc_sched
         end
         if (bank_re[d][b]) begin
           re = 1'b1;
-          raddr = raddr | BankRamAddrWidth'(d * BankDepth + int'(bank_raddr[d]));
+          raddr = raddr | BankRamAddrWidth'(d * BankDepth + int'(bank_raddr[d][b]));
         end
       end
     end
@@ -287,6 +294,7 @@ module lc_sched
   build_kind_e decide_kind;
   seq_t decide_seq;
   count_t decide_count;
+  logic decide_rider;
   lc_train_t decide_train;
 
   assign owner = tables_i.slot_owner[slot_after];
@@ -297,6 +305,7 @@ module lc_sched
     decide_kind  = BuildNull;
     decide_seq   = '0;
     decide_count = '0;
+    decide_rider = 1'b0;
     if (!link_up) begin
       decide_kind = BuildTrain;
     end else if (!owner_ok || session_reset_i) begin
@@ -307,9 +316,11 @@ module lc_sched
     end else if (rply_window_full_i[owner] || queued[owner_index] == '0) begin
       decide_kind = BuildNull;
     end else begin
-      decide_kind  = head_data[owner_index] ? BuildData : BuildHeader;
-      decide_seq   = rply_next_seq_i[owner];
-      decide_count = head_data[owner_index] ? count_t'(1) : header_run[owner_index];
+      decide_kind = head_data[owner_index] ? BuildData : BuildHeader;
+      decide_seq = rply_next_seq_i[owner];
+      decide_rider = head_data[owner_index] && head_rider[owner_index];
+      decide_count = !head_data[owner_index] ? header_run[owner_index] :
+          head_rider[owner_index] ? count_t'(2) : count_t'(1);
     end
   end
 
@@ -336,6 +347,7 @@ module lc_sched
   logic s1_owner_ok_q;
   slot_t s1_slot_q;
   seq_t s1_seq_q;
+  logic s1_rider_q;
   lc_train_t s1_train_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -347,6 +359,7 @@ module lc_sched
       s1_slot_q <= '0;
       s1_seq_q <= '0;
       s1_count_q <= '0;
+      s1_rider_q <= 1'b0;
       s1_train_q <= '0;
     end else if (decide) begin
       s1_valid_q <= 1'b1;
@@ -356,6 +369,7 @@ module lc_sched
       s1_slot_q <= slot_after;
       s1_seq_q <= decide_seq;
       s1_count_q <= decide_count;
+      s1_rider_q <= decide_rider;
       s1_train_q <= decide_train;
     end else if (session_reset_i && s1_kind_q != BuildTrain) begin
       // A slot of the old session still in flight is finished with zeros
@@ -374,11 +388,15 @@ module lc_sched
   // Queue reads, take and release
   always_comb begin
     read_head = '0;
+    read_pair = '0;
     read_next = '0;
     read_again = '0;
     take = '0;
     release_entries = '0;
-    if (decide && owner_ok && link_up) read_head[owner_index] = 1'b1;
+    if (decide && owner_ok && link_up) begin
+      read_head[owner_index] = 1'b1;
+      read_pair[owner_index] = head_rider[owner_index];
+    end
     if (s1_active && s1_kind_q == BuildHeader &&
         {1'b0, compose_beat} + 1'b1 < (BeatIndexWidth + 1)'(s1_count_q)) begin
       read_next[s1_index] = 1'b1;
@@ -400,6 +418,7 @@ module lc_sched
   beat_data_t [Beats-1:0] train_beats;
   beat_data_t [LineBeats-1:0] line_beats;
   lc_pkt_t s1_pkt;
+  short_pkt_t s1_rider;
   beat_data_t s1_beat;
 
   always_comb begin
@@ -418,6 +437,7 @@ module lc_sched
     end
 
     s1_pkt = queue_pkt[s1_index];
+    s1_rider = s1_rider_q ? lc_pkt_to_short(queue_rider[s1_index]) : '0;
     line_beats = queue_data[s1_index];
 
     s1_beat = '0;
@@ -431,7 +451,7 @@ module lc_sched
         end
       end
       BuildData: begin
-        if (compose_beat == '0) s1_beat = {s1_ctrl, s1_pkt};
+        if (compose_beat == '0) s1_beat = {s1_ctrl, lc_pkt_to_short(s1_pkt), s1_rider};
         else s1_beat = line_beats[compose_beat-1'b1];
       end
       BuildNull: begin
@@ -576,6 +596,11 @@ module lc_sched
       decide && (decide_kind == BuildHeader || decide_kind == BuildData) |->
       !rply_window_full_i[owner] && decide_count != '0)
   else $error("lc_sched: fresh slot with a full window or no packet");
+
+  a_rider_in_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      decide && decide_rider |-> decide_kind == BuildData && decide_count == count_t'(2))
+  else $error("lc_sched: riding packet outside a data slot");
 
   a_resent_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

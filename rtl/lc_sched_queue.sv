@@ -5,6 +5,8 @@
 // this module drives its own region of them. The scheduler takes packets off
 // the head when it decides a slot and releases their entries after its last
 // read, so a push can never overwrite an entry that is still to be read.
+// A data packet at the head and the header packet behind it are read
+// together, one from each bank, when the header can ride in the data slot.
 
 module lc_sched_queue
   import lc_pkg::*;
@@ -38,22 +40,26 @@ module lc_sched_queue
     output logic [  PtrWidth-1:0] queued_o,
     output logic                  head_data_o,
     output logic [CountWidth-1:0] header_run_o,
+    output logic                  head_rider_o,
 
     // Reads of the head, the entry after the last one read, or the last one
-    // again. The data is valid only in the next cycle.
+    // again. The data is valid only in the next cycle. A pair read takes the
+    // head and the entry after it from the two banks at once.
     input  logic       read_head_i,
+    input  logic       read_pair_i,
     input  logic       read_next_i,
     input  logic       read_again_i,
     output lc_pkt_t    read_pkt_o,
     output line_data_t read_data_o,
+    output lc_pkt_t    read_rider_o,
 
     // Bank ports, addresses within this domain's region
-    output logic [     NumBanks-1:0]                    bank_we_o,
-    output logic [     NumBanks-1:0][BankAddrWidth-1:0] bank_waddr_o,
-    output logic [     NumBanks-1:0][   EntryWidth-1:0] bank_wdata_o,
-    output logic [     NumBanks-1:0]                    bank_re_o,
-    output logic [BankAddrWidth-1:0]                    bank_raddr_o,
-    input  logic [     NumBanks-1:0][   EntryWidth-1:0] bank_rdata_i,
+    output logic [NumBanks-1:0]                    bank_we_o,
+    output logic [NumBanks-1:0][BankAddrWidth-1:0] bank_waddr_o,
+    output logic [NumBanks-1:0][   EntryWidth-1:0] bank_wdata_o,
+    output logic [NumBanks-1:0]                    bank_re_o,
+    output logic [NumBanks-1:0][BankAddrWidth-1:0] bank_raddr_o,
+    input  logic [NumBanks-1:0][   EntryWidth-1:0] bank_rdata_i,
 
     // Head and release pointers
     input logic                  take_i,
@@ -92,7 +98,9 @@ module lc_sched_queue
   ptr_t read_entry_q;
   bank_t first_q;
   bank_t read_bank_q;
+  bank_t rider_bank_q;
   logic [Depth-1:0] has_data_q;
+  logic [Depth-1:0] short_q;
 
   // Occupancy
   ptr_t used;
@@ -166,7 +174,9 @@ module lc_sched_queue
   // entry again for each line beat, because the bank output is defined only
   // in the cycle after a read.
   ptr_t read_entry;
+  ptr_t rider_entry;
   logic read_en;
+  logic rider_en;
 
   always_comb begin
     read_entry = read_entry_q + 1'b1;
@@ -175,15 +185,22 @@ module lc_sched_queue
   end
 
   assign read_en = (read_head_i && queued_o != '0) || read_next_i || read_again_i;
-  assign bank_raddr_o = bank_addr_of(read_entry);
+  assign rider_entry = head_q + 1'b1;
+  assign rider_en = read_pair_i && queued_o > ptr_t'(1);
 
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
       bank_re_o[b] = read_en && bank_of(read_entry) == bank_t'(b);
+      bank_raddr_o[b] = bank_addr_of(read_entry);
+      if (NumBanks > 1 && rider_en && bank_of(rider_entry) == bank_t'(b)) begin
+        bank_re_o[b] = 1'b1;
+        bank_raddr_o[b] = bank_addr_of(rider_entry);
+      end
     end
   end
 
   assign {read_pkt_o, read_data_o} = bank_rdata_i[read_bank_q];
+  assign read_rider_o = lc_pkt_t'(bank_rdata_i[rider_bank_q][EntryWidth-1-:PktWidth]);
 
   // Header run at the head
   logic [MaxRun-1:0] header_at;
@@ -201,6 +218,12 @@ module lc_sched_queue
 
   assign head_data_o = has_data_q[index_t'(head_q)];
 
+  // A rider needs the second bank, because it is read in the same cycle as
+  // the data packet
+  assign head_rider_o = (NumBanks > 1) && (queued_o > ptr_t'(1)) &&
+      has_data_q[index_t'(head_q)] && short_q[index_t'(head_q)] &&
+      !has_data_q[index_t'(rider_entry)] && short_q[index_t'(rider_entry)];
+
   // Pointers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -210,11 +233,13 @@ module lc_sched_queue
       read_entry_q <= '0;
       first_q <= '0;
       read_bank_q <= '0;
+      rider_bank_q <= '0;
     end else begin
       if (read_en) begin
         read_entry_q <= read_entry;
         read_bank_q  <= bank_of(read_entry);
       end
+      if (rider_en) rider_bank_q <= bank_of(rider_entry);
       if (flush_i) begin
         tail_q <= '0;
         head_q <= '0;
@@ -233,9 +258,13 @@ module lc_sched_queue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       has_data_q <= '0;
+      short_q <= '0;
     end else begin
       for (int p = 0; p < NumProducers; p++) begin
-        if (accept[p]) has_data_q[index_t'(tail_q+position[p])] <= push_pkt_i[p].has_data;
+        if (accept[p]) begin
+          has_data_q[index_t'(tail_q+position[p])] <= push_pkt_i[p].has_data;
+          short_q[index_t'(tail_q+position[p])] <= lc_pkt_short(push_pkt_i[p].pkt);
+        end
       end
     end
   end
@@ -277,9 +306,32 @@ module lc_sched_queue
 
   for (genvar p = 0; p < NumProducers; p++) begin : g_push_check
     a_push_written :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        accept[p] |-> bank_we_o[bank_of(tail_q + position[p])])
+    assert property (@(posedge clk_i) disable iff (!rst_ni) accept[p] |-> bank_we_o[bank_of(
+        tail_q+position[p]
+    )])
     else $error("lc_sched_queue: push %0d without a bank write", p);
+  end
+
+  a_pair_at_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_pair_i |-> read_head_i)
+  else $error("lc_sched_queue: pair read away from the head");
+
+  a_pair_banks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rider_en && read_en |-> bank_of(
+      rider_entry
+  ) != bank_of(
+      read_entry
+  ))
+  else $error("lc_sched_queue: pair read from one bank");
+
+  // The data packet travels in short form, so its lower half must be zero
+  for (genvar p = 0; p < NumProducers; p++) begin : g_short_check
+    a_data_short :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        accept[p] && push_pkt_i[p].has_data |-> lc_pkt_short(
+        push_pkt_i[p].pkt
+    ))
+    else $error("lc_sched_queue: data packet %0d without a short form", p);
   end
 
   a_one_read :

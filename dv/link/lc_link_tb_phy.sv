@@ -38,6 +38,7 @@ module lc_link_tb_phy
     int unsigned     beat;
     int unsigned     bit_index;
     longint unsigned after;
+    bit              rider;
   } aim_t;
 
   typedef struct {
@@ -90,6 +91,14 @@ module lc_link_tb_phy
     aim[dir].beat = beat;
     aim[dir].bit_index = bit_index;
     aim[dir].after = cycle;
+    aim[dir].rider = 1'b0;
+  endtask
+
+  // Aim at data slots whose beat 0 carries a riding packet
+  task automatic aim_at_rider(int unsigned dir, int unsigned count, bit [15:0] slot_mask,
+                              int unsigned bit_index);
+    aim_at(dir, count, slot_mask, 12'hC00, {LC_SLOT_DATA, 10'd0}, 0, bit_index);
+    aim[dir].rider = 1'b1;
   endtask
 
   task automatic random_at(int unsigned dir, int unsigned per_million, int unsigned budget,
@@ -123,6 +132,7 @@ module lc_link_tb_phy
     cycle = 0;
     for (int dir = 0; dir < 2; dir++) begin
       aim[dir].count = 0;
+      aim[dir].rider = 1'b0;
       random_errors[dir].budget = 0;
       random_errors[dir].rng = new(dir + 1);
       down_left[dir] = 0;
@@ -146,7 +156,8 @@ module lc_link_tb_phy
       end
     end
     if (aim[dir].count != 0 && cycle >= aim[dir].after && aim[dir].slot_mask[slot] &&
-        (beat0[95:84] & aim[dir].ctrl_mask) == aim[dir].ctrl_value) begin
+        (beat0[95:84] & aim[dir].ctrl_mask) == aim[dir].ctrl_value &&
+        (!aim[dir].rider || beat0[41:37] != '0)) begin
       aim[dir].count--;
       beat = aim[dir].beat;
       flip[aim[dir].bit_index] = 1'b1;
@@ -188,6 +199,7 @@ module lc_link_tb_phy
             h.slot = t.slot;
             h.owner = tx_tables_i[dir].slot_owner[t.slot];
             h.ctrl = tx_data_i[dir][95:84];
+            h.beat0 = tx_data_i[dir];
             h.up = up_i[0] && up_i[1];
             hits.push_back(h);
             hit_cycles[dir][cycle] = 1'b1;

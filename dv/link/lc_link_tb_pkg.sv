@@ -12,8 +12,9 @@ package lc_link_tb_pkg;
     failures++;
   endfunction
 
-  // Stream number of a packet, carried in body bits 31:8
-  localparam int unsigned IdLow = 8;
+  // Stream number of a packet, carried in body bits 71:48 so that it survives
+  // the short form
+  localparam int unsigned IdLow = 48;
   localparam int unsigned IdWidth = 24;
 
   function automatic int unsigned packet_id(lc_pkt_t pkt);
@@ -26,6 +27,18 @@ package lc_link_tb_pkg;
 
   function automatic bit is_header_opcode(lc_opcode_e op);
     return op == LC_OP_RD || op == LC_OP_WMASK || op == LC_OP_WR_RSP;
+  endfunction
+
+  // Packets of a header or data slot in delivery order, from the link format
+  function automatic void slot_packets(lc_slot_kind_e kind, bit [4:0][127:0] beats,
+                                       output lc_pkt_t pkts[5]);
+    foreach (pkts[i]) pkts[i] = '0;
+    if (kind == LC_SLOT_HEADER) begin
+      for (int b = 0; b < 5; b++) pkts[b] = lc_pkt_t'(beats[b][83:0]);
+    end else if (kind == LC_SLOT_DATA) begin
+      pkts[0] = lc_pkt_t'({beats[0][83:42], 42'd0});
+      pkts[1] = lc_pkt_t'({beats[0][41:0], 42'd0});
+    end
   endfunction
 
   // Slot CRC from the link format, independent of the CRC functions in lc_pkg
@@ -54,6 +67,7 @@ package lc_link_tb_pkg;
     int unsigned     slot;
     int unsigned     owner;
     bit [11:0]       ctrl;
+    bit [127:0]      beat0;
     bit              up;
   } lc_link_tb_hit_t;
 
@@ -155,7 +169,7 @@ package lc_link_tb_pkg;
       item.domain = domain_t'(domain);
       item.pkt.opcode = opcode;
       item.pkt.tracker = tracker_t'(rng.below(128));
-      item.pkt.body[71:40] = rng.next();
+      item.pkt.body[47:42] = 6'(rng.next());
       item.pkt.body[IdLow+:IdWidth] = next_id[IdWidth-1:0];
       next_id++;
       return item;
@@ -181,7 +195,7 @@ package lc_link_tb_pkg;
       if (!data) return base(LC_OP_RD);
       if (rng.below(256) < partial_share) begin
         item = base(LC_OP_WMASK);
-        item.pkt.body[71:40] = rng.next();
+        item.pkt.body[41:0] = {rng.next(), 10'(rng.next())};
         wr_item = base(LC_OP_WR);
         wr_item.pkt.tracker = item.pkt.tracker;
         wr_item.has_data = 1'b1;
@@ -305,6 +319,7 @@ package lc_link_tb_pkg;
     int unsigned resends[MaxDomains];
     int unsigned wraps[MaxDomains];
     int unsigned nulls_full[MaxDomains];
+    int unsigned riders[MaxDomains];
     int unsigned train_slots;
     int unsigned late_train;
     int unsigned stale_train;
@@ -334,6 +349,7 @@ package lc_link_tb_pkg;
         resends[d] = 0;
         wraps[d] = 0;
         nulls_full[d] = 0;
+        riders[d] = 0;
       end
     endfunction
 
@@ -451,19 +467,26 @@ package lc_link_tb_pkg;
           end
         end
         LC_SLOT_DATA: begin
-          lc_pkt_t pkt;
-          pkt = lc_pkt_t'(beats[0][83:0]);
-          if (!is_data_opcode(pkt.opcode))
-            flag($sformatf("data slot %0d carries opcode %0d", s.slot, pkt.opcode));
+          lc_pkt_t pkts[5];
+          slot_packets(s.kind, beats, pkts);
+          if (!is_data_opcode(pkts[0].opcode))
+            flag($sformatf("data slot %0d carries opcode %0d", s.slot, pkts[0].opcode));
+          if (pkts[1].opcode == LC_OP_NONE) begin
+            if (pkts[1] != '0) flag($sformatf("data slot %0d empty rider not zero", s.slot));
+          end else begin
+            riders[d]++;
+            if (!is_header_opcode(pkts[1].opcode) || pkts[1].opcode == LC_OP_WMASK)
+              flag($sformatf("data slot %0d rider has opcode %0d", s.slot, pkts[1].opcode));
+          end
         end
         default: ;
       endcase
       if (s.kind == LC_SLOT_HEADER || s.kind == LC_SLOT_DATA) begin
-        for (int b = 0; b < (s.kind == LC_SLOT_DATA ? 1 : 5); b++) begin
-          lc_pkt_t pkt;
-          pkt = lc_pkt_t'(beats[b][83:0]);
-          if (pkt.opcode != LC_OP_NONE)
-            due[key(d, packet_id(pkt))].push_back(s.cycle + delay + 6 + b);
+        lc_pkt_t pkts[5];
+        slot_packets(s.kind, beats, pkts);
+        for (int b = 0; b < 5; b++) begin
+          if (pkts[b].opcode != LC_OP_NONE)
+            due[key(d, packet_id(pkts[b]))].push_back(s.cycle + delay + 6 + b);
         end
         if (s.seq == sent[d] % 16) begin
           if (sent[d] - acked[d] >= 8)
@@ -486,12 +509,10 @@ package lc_link_tb_pkg;
           content[d][s.seq] = slot_content();
           sent[d]++;
           replay_next[d] = sent[d];
-          for (int b = 0; b < (s.kind == LC_SLOT_DATA ? 1 : 5); b++) begin
-            lc_pkt_t pkt;
-            pkt = lc_pkt_t'(beats[b][83:0]);
-            if (pkt.opcode != LC_OP_NONE && !first_slot.exists(key(d, packet_id(pkt)))) begin
-              first_slot[key(d, packet_id(pkt))]  = s.slot;
-              first_cycle[key(d, packet_id(pkt))] = s.cycle;
+          for (int b = 0; b < 5; b++) begin
+            if (pkts[b].opcode != LC_OP_NONE && !first_slot.exists(key(d, packet_id(pkts[b])))) begin
+              first_slot[key(d, packet_id(pkts[b]))]  = s.slot;
+              first_cycle[key(d, packet_id(pkts[b]))] = s.cycle;
             end
           end
         end else begin

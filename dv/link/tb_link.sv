@@ -843,6 +843,103 @@ module tb_link;
              worst[2], worst[3]);
   endtask
 
+  // Random errors on a mix in which most data slots carry a riding packet
+  task automatic test_rider_errors();
+    int unsigned riders;
+    int unsigned rider_hits;
+    for (int die = 0; die < 2; die++)
+      for (int d = 0; d < MaxDomains; d++) begin
+        u_main.stream[die][d].data_share = '{128, 128};
+        u_main.stream[die][d].partial_share = 32;
+      end
+    power_up(0, 4000);
+    load(0, 1);
+    step(1000);
+    u_main.u_phy.random_at(0, 20000, 200, seed * 2 + 1);
+    u_main.u_phy.random_at(1, 20000, 200, seed * 2 + 2);
+    step(50000);
+    u_main.u_phy.clear_errors();
+    step(500);
+    drain(0);
+    check_crc_counts(0);
+    for (int die = 0; die < 2; die++)
+      check(u_main.link_down_count[die] == 0, $sformatf("die %0d went down", die));
+    riders = 0;
+    for (int die = 0; die < 2; die++)
+      for (int d = 0; d < MaxDomains; d++) riders += u_main.monitor[die].riders[d];
+    rider_hits = 0;
+    foreach (u_main.u_phy.hits[i])
+      if (u_main.u_phy.hits[i].ctrl[11:10] == 2'(LC_SLOT_DATA) &&
+          u_main.u_phy.hits[i].beat0[41:37] != '0)
+        rider_hits++;
+    check(riders > 1000, $sformatf("only %0d data slots carried a riding packet", riders));
+    check(rider_hits > 20, $sformatf("only %0d corrupted slots carried a riding packet", rider_hits));
+    $display("figure: %0d data slots with riding packets, %0d of them among %0d corrupted slots",
+             riders, rider_hits, u_main.u_phy.hits.size());
+  endtask
+
+  // A nak of a data slot whose riding packet is the next packet its receiver
+  // waits for. The corrupted bit lies in the riding packet, and the paired run
+  // without the error gives the undisturbed delivery times.
+  task automatic test_rider_nak();
+    longint unsigned first_error[MaxDomains];
+    longint worst[MaxDomains];
+    int unsigned checked;
+    penalty_start();
+    for (int sys = 0; sys < 2; sys++)
+      for (int die = 0; die < 2; die++)
+        for (int d = 0; d < MaxDomains; d++) begin
+          lc_link_tb_stream stream;
+          stream = `LC_SYS(sys, stream[die][d]);
+          stream.data_share = '{128, 128};
+          stream.partial_share = 0;
+        end
+    step(1000);
+    first_error = '{0, 0, 0, 0};
+    for (int d = 0; d < MaxDomains; d++)
+      for (int dir = 0; dir < 2; dir++) begin
+        int unsigned hits_before;
+        hits_before = u_pair.u_phy.hits.size();
+        u_pair.u_phy.aim_at_rider(dir, 1, slots_of(d), 5 + 7 * d + dir);
+        for (int i = 0; i < 4000 && u_pair.u_phy.hits.size() == hits_before; i++) step(1);
+        check(u_pair.u_phy.hits.size() == hits_before + 1, $sformatf(
+              "no data slot with a riding packet of domain %0d from die %0d to corrupt", d, dir));
+        if (first_error[d] == 0 && u_pair.u_phy.hits.size() == hits_before + 1)
+          first_error[d] = u_pair.u_phy.hits[hits_before].cycle;
+        step(1200);
+      end
+    drain(1);
+    worst = '{0, 0, 0, 0};
+    compare_delivery(first_error, worst);
+
+    // Each corrupted rider arrives once, later than in the run without errors
+    checked = 0;
+    foreach (u_pair.u_phy.hits[i]) begin
+      lc_link_tb_hit_t h;
+      lc_pkt_t pkts[5];
+      int unsigned id;
+      h = u_pair.u_phy.hits[i];
+      slot_packets(LC_SLOT_DATA, {512'd0, h.beat0}, pkts);
+      id = packet_id(pkts[1]);
+      if (!u_pair.board[h.dir][h.owner].delivered_at.exists(id) ||
+          !u_main.board[h.dir][h.owner].delivered_at.exists(id)) begin
+        fail($sformatf("riding packet %0d of domain %0d from die %0d not delivered", id, h.owner,
+                       h.dir));
+      end else begin
+        longint added;
+        added = longint'(u_pair.board[h.dir][h.owner].delivered_at[id]) -
+            longint'(u_main.board[h.dir][h.owner].delivered_at[id]);
+        check(added > 0 && added <= 160, $sformatf(
+              "riding packet %0d of domain %0d from die %0d moved by %0d cycles", id, h.owner,
+              h.dir, added));
+        checked++;
+      end
+    end
+    check(checked == 2 * MaxDomains, $sformatf("%0d corrupted riders checked", checked));
+    $display("figure: riders corrupted in %0d slots, worst added delay per domain %0d %0d %0d %0d",
+             checked, worst[0], worst[1], worst[2], worst[3]);
+  endtask
+
   // Paired runs that differ only in the other domains' traffic
   task automatic test_isolation();
     for (int errors = 0; errors < 2; errors++)
@@ -911,6 +1008,8 @@ module tb_link;
       "link_schedule_mismatch": test_schedule_mismatch();
       "link_crc_penalty": test_crc_penalty();
       "link_isolation": test_isolation();
+      "link_rider_errors": test_rider_errors();
+      "link_rider_nak": test_rider_nak();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     step(2);

@@ -1120,9 +1120,20 @@ package lc_tb_coh_tests_pkg;
       coh_figures(1);
     endtask
 
+    // Ways of the filter on die 1 that a domain owns
+    function int home_ways_of(int d);
+      bit [31:0] ways;
+      int count;
+      ways = envs[0].model.cfg[1].rw_value[RegSfWays];
+      count = 0;
+      for (int w = 0; w < 16; w++) if (ways[2*w+:2] == 2'(d)) count++;
+      return count;
+    endfunction
+
     // Sustained read-shared of lines homed on the peer. Lines in distinct sets
-    // first, for comparison, then sixteen lines of each set in turn, so the
-    // domain's filter ways overflow; only the second run has a target.
+    // first, for comparison, then lines of sets whose ways of the domain were
+    // filled beforehand, so that every grant back-invalidates one of the
+    // domain's own lines; only the second run has a target.
     task test_perf_throughput();
       localparam longint Warmup = 1600;
       localparam longint Window = 4800;
@@ -1140,14 +1151,28 @@ package lc_tb_coh_tests_pkg;
           real rate;
           real target;
           int snoops_before;
+          int ways;
+          int per_set;
+          int reads;
+          int issued;
           a = coh_env(0).agents[0][d];
-          a.log.delete();
           slots = envs[0].model.cfg[0].slots_of(d);
+          ways = home_ways_of(d);
+          per_set = 16 - ways;
+          reads = slots * 100 + 64;
+          if (evict) begin
+            for (int set = 0; set < (reads + per_set - 1) / per_set; set++)
+              for (int tag = 0; tag < ways; tag++)
+                void'(issue(0, 0, OpReadShared, line_of(0, d, 1, tag * 1024 + 900 + set), cycle_now));
+            coh_quiet(2'b01, "throughput fill");
+          end
+          a.log.delete();
           snoops_before = coh_env(0).model.snoops_seen[0];
           t0 = cycle_now + Warmup;
-          for (int k = 0; k < slots * 100 + 64; k++)
+          for (int k = 0; k < reads; k++)
             void'(issue(0, 0, OpReadShared,
-                        line_of(0, d, 1, evict ? (k % 16) * 1024 + 900 + k / 16 : 2048 + k), cycle_now));
+                        line_of(0, d, 1, evict ? (ways + k % per_set) * 1024 + 900 + k / per_set :
+                                                 2048 + k), cycle_now));
           wait_until(t0 + Window);
           lines = 0;
           foreach (a.log[i])
@@ -1166,6 +1191,11 @@ package lc_tb_coh_tests_pkg;
             tb_error($sformatf("domain %0d: no filter eviction during the throughput run", d));
           a.steps.delete();
           coh_quiet(2'b01, "throughput drain");
+          issued = 0;
+          foreach (a.log[i]) if (a.log[i].op == OpReadShared) issued++;
+          if (evict && coh_env(0).model.snoops_seen[0] - snoops_before != issued)
+            tb_error($sformatf("domain %0d: %0d back-invalidations for %0d reads", d,
+                               coh_env(0).model.snoops_seen[0] - snoops_before, issued));
         end
       end
       coh_figures(0);

@@ -1899,6 +1899,95 @@ package lc_tb_tests_pkg;
           wait_idle(2'b01, 50000, "throughput drain");
         end
       end
+
+      // A switch that gives domain 1 eleven slots is refused with reason 7
+      begin
+        int owner[16] = '{0, 1, 1, 1, 0, 1, 1, 1, 0, 1, 1, 1, 0, 1, 3, 1};
+        bit [31:0] schedule;
+        bit [31:0] epoch;
+        bit [31:0] status;
+        lc_tb_apb_cmd cmds[$];
+        for (int slot = 0; slot < 16; slot++) schedule[2*slot+:2] = 2'(owner[slot]);
+        cfg_write(2'b01, 2'b01, RegShadow + RegSchedule, schedule);
+        read_reg(0, 0, RegEpoch, epoch);
+        cfg_write(2'b01, 2'b01, RegSwitchEpoch, epoch + 64);
+        cmds.push_back(apb_cmd(0, 0, 1'b1, RegSwitchCtrl, 32'h1));
+        apb_wait(cmds);
+        read_reg(0, 0, RegSwitchStatus, status);
+        if (!cmds[0].slverr || status[0] || !status[3] || status[6:4] != 3'd7)
+          tb_error($sformatf("arm of an 11-slot schedule: PSLVERR %0d, SWITCH_STATUS %08h",
+                             cmds[0].slverr, status));
+        figures.push_back($sformatf("switch to 11 slots for domain 1: PSLVERR %0d, reason %0d",
+                                    cmds[0].slverr, status[6:4]));
+      end
+
+      // Domain 1 again at 10 slots, the most a schedule may give one domain.
+      // The schedule is written before the link comes up, as a first
+      // configuration.
+      wide_bring_up(2'b01);
+      std_tables(2'b01);
+      for (int write = 0; write < 2; write++) begin
+        int slots;
+        int count;
+        longint t0;
+        int lines;
+        real rate;
+        real target;
+        string what;
+        slots = envs[0].model.cfg[0].slots_of(1);
+        if (slots != 10) tb_error($sformatf("domain 1 holds %0d slots, expected 10", slots));
+        t0 = cycle_now + Warmup;
+        count = int'((longint'(slots) * (Warmup + Window) * 12) / 800) + 16;
+        for (int k = 0; k < count; k++) begin
+          lc_tb_txn t;
+          t = make_txn(0, 0, 1'(write),
+                       window_addr(0, 0, PagesHome1 + 16'h900 + 16'(k / 64), 64 * (k % 64)), 4,
+                       3'd4, BurstIncr, 4'd1);
+          t.not_before = cycle_now;
+          envs[0].push(t);
+        end
+        wait_until(t0 + Window);
+        lines = 0;
+        foreach (envs[0].done_log[i])
+        if (envs[0].done_log[i].domain == 1 && envs[0].done_log[i].write == 1'(write) &&
+              envs[0].done_log[i].done_cycle >= t0 && envs[0].done_log[i].done_cycle < t0 + Window)
+          lines++;
+        rate   = real'(lines) / real'(Window);
+        target = 0.95 * real'(slots) / 80.0;
+        what   = write ? "full-line writes" : "reads";
+        figures.push_back($sformatf(
+                          "domain 1 remote %s at %0d slots: %0.4f lines per cycle, target %0.4f",
+                          what, slots, rate, target));
+        if (rate < target)
+          tb_error($sformatf("domain 1 remote %s at %0d slots: %0.4f lines per cycle, below %0.4f",
+                             what, slots, rate, target));
+        envs[0].ar_q[0][1].delete();
+        envs[0].aw_q[0][1].delete();
+        wait_idle(2'b01, 50000, "throughput drain");
+      end
+    endtask
+
+    // Reset and bring-up with domain 1 at 10 slots, taken from domain 2
+    task wide_bring_up(bit [1:0] systems);
+      int owner[16] = '{0, 1, 1, 1, 0, 1, 2, 1, 0, 1, 1, 1, 0, 1, 3, 1};
+      bit [31:0] schedule;
+      for (int s = 0; s < 16; s++) schedule[2*s+:2] = 2'(owner[s]);
+      for (int s = 0; s < 2; s++) begin
+        if (!systems[s]) continue;
+        envs[s].rst_n[0] = 1'b0;
+        envs[s].rst_n[1] = 1'b0;
+        envs[s].phy_up   = 1'b0;
+      end
+      wait_cycles(20);
+      for (int s = 0; s < 2; s++) begin
+        if (!systems[s]) continue;
+        envs[s].rst_n[0] = 1'b1;
+        envs[s].rst_n[1] = 1'b1;
+      end
+      wait_cycles(10);
+      cfg_write(systems, 2'b11, RegSchedule, schedule);
+      for (int s = 0; s < 2; s++) if (systems[s]) envs[s].phy_up = 1'b1;
+      wait_link_up(systems, "reset");
     endtask
 
     // Compare one domain's requests between the clean and the faulty system:
