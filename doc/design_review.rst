@@ -143,3 +143,15 @@ Second review of the plan
      - High
      - Write-backs and answers not yet sent are kept and resent in a new session. A dirty answer already sent and not yet acknowledged is not kept, because ``lc_trk`` does not see the link acknowledgements
      - ``coh_session_timeout_dirty_answer``. It fails on that answer (known issue)
+   * - Coherent read-shared with a filter eviction behind every grant needs a data slot for the grant and a fifth of a header slot for the back-invalidation, so a domain reaches only about 85% of k/80 however the home schedules its packets
+     - High
+     - A data slot's beat 0 also carries the next header packet of the domain's stream in a 42-bit short form, which every packet but ``WMASK`` and ``SEM_NOTIFY`` has. The home puts a waiting snoop right behind a data response, so the back-invalidation rides in the grant's slot
+     - ``coh_perf_throughput`` (every grant back-invalidates one of the domain's own lines), ``link_rider_errors`` in the link testbench, and ``a_sched_open`` in ``make formal``
+   * - A CRC error hits a data slot whose riding packet is the snoop the peer waits for
+     - Medium
+     - None needed. The riding packet belongs to the slot, so the slot is nakked and resent whole, and go-back-N keeps it ahead of later packets
+     - ``link_rider_nak`` (one corrupted riding packet per domain and direction against an error-free paired run, at most 160 cycles later)
+   * - Eight replay entries, each held about 60 cycles from slot build to its ack, carry about 10.7 slots per frame, so a domain given 12 slots cannot reach 95% of k/80
+     - Medium
+     - No domain may hold more than 10 slots. An arm for a schedule that gives a domain more is refused with PSLVERR and reason 7
+     - ``perf_throughput`` (the refused arm for 11 slots, and domain 1's reads and writes at 10 slots)

@@ -774,11 +774,11 @@ copy completes the read-unique.
 The reset die's home holds the resent write-backs and evicts, the orphaned
 write-backs and any new requests of the survivor until software on the reset
 die sets ``HOME_CTRL.enable`` (see `Clock, reset and initialization`_). A port
-sends at most 26 orphaned write-backs per domain after one home die reset,
-one for each of the two kept snoop-shared answers, one for each of the 16
+sends at most 42 orphaned write-backs per domain after one home die reset,
+one for each of the two kept snoop-shared answers, one for each of the 32
 snoops that can be outstanding at it per domain (``PeerSnoopLimit``) and one
 for each of the 8 slots of the domain's replay window, whose answers the home
-may have received before the ack returned. The home has 26 places per domain
+may have received before the ack returned. The home has 42 places per domain
 for them, each freed at the B of its memory write,
 so an orphaned write-back always finds a place and no acknowledgement is sent
 for it.
@@ -1852,7 +1852,7 @@ from the fourth cycle after the last cycle of the domain's (1,024 + L)-th
 home turn counted from the first turn of frame E1. A turn in which the walk has to wait
 is added to that count. The walk waits for a busy line, for a free table
 entry, and for room in the domain's peer snoops, because it reads a set only
-while the domain has at most 13 of its 16 peer snoops outstanding. The walk starts
+while the domain has at most 29 of its 32 peer snoops outstanding. The walk starts
 again from set 0 when the set of the domain's draining ways changes, and a
 way already reported drained stays drained. For example, with the default
 ``HOME_CAL`` domain 0 has four turns per frame, and a single draining way of
@@ -1909,7 +1909,7 @@ cluster. The steps on the home die of region r are:
    ``REGION_RECALL`` with ``release`` = 1 ends the hold without a switch.
 
 The walk uses the filter walker of the way handover drain, and like it waits
-in a turn where the domain has more than 13 of its 16 peer snoops
+in a turn where the domain has more than 29 of its 32 peer snoops
 outstanding. While a found line waits for its start (a refused start is
 offered again in the next turn), the walk reads no further set. The walk and
 the hold use the region's base and limit as they were when the recall

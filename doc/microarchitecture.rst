@@ -380,7 +380,7 @@ that answer (a recall of the page holds every read of it, for example).
 Releases leave the port's queue ahead of reads, the last free tracker is
 kept for them, and a release that has been sent never waits for an answer,
 so a queued release always gets a tracker in the end. The home keeps
-at most ``PeerSnoopLimit`` (16) snoops and probes of a domain outstanding at
+at most ``PeerSnoopLimit`` (32) snoops and probes of a domain outstanding at
 the peer, and the requester side has room for that many per domain, because
 the receiver never pushes back.
 
@@ -391,7 +391,7 @@ the receiver never pushes back.
 ``RECOVERED``. ``lc_home`` sends its grants, errors, done packets, snoops, probes and
 ``ANSWER_WRITTEN`` as transmit producer 1, and ``lc_trk`` sends the rest as producer 0.
 
-The home has 26 places per domain for orphaned write-backs
+The home has 42 places per domain for orphaned write-backs
 (``SfOrphanHolds``, equal to ``AnswerBuffers + PeerSnoopLimit`` plus the
 replay depth), which is
 every keep slot of a domain in ``lc_trk_keep``. It fills them in arrival
@@ -483,9 +483,9 @@ set in that cycle it also frees the semaphores the peer held.
 
 ``lc_trk_keep`` holds the line of each dirty snoop answer in a slot of its
 domain until the link has acknowledged it. A domain has ``AnswerBuffers`` +
-``PeerSnoopLimit`` + ``Cfg.replay_depth`` (26) slots. The first
+``PeerSnoopLimit`` + ``Cfg.replay_depth`` (42) slots. The first
 ``AnswerBuffers`` take snoop-shared answers, which also wait for
-``ANSWER_WRITTEN``. The rest cover the 16 answers the home can still be
+``ANSWER_WRITTEN``. The rest cover the 32 answers the home can still be
 waiting for and the 8 that can sit in the replay window. We learn which
 link slot carried an answer without tagging the packet. ``lc_trk`` is the
 only producer of ``SNP_RSP_DAT``, each such packet fills a data slot of its

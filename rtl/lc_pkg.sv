@@ -349,7 +349,9 @@ package lc_pkg;
   // the tracker field of the packet.
   localparam int unsigned HtnWidth = TrackerWidth;
   localparam int unsigned ReturnedTrackers = 2;
-  localparam int unsigned PeerSnoopLimit = 16;
+  // Covers a domain at DomainSlotLimit slots, 0.125 lines per cycle, over a
+  // snoop round trip of up to about 250 cycles
+  localparam int unsigned PeerSnoopLimit = 32;
   localparam int unsigned LocalWriteBackSlots = 4;
   localparam int unsigned LocalSnoopLimit = 8;
   // Used by the port's snoop answer delay

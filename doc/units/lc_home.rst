@@ -263,7 +263,7 @@ Snoops and answers
 ~~~~~~~~~~~~~~~~~~
 
 The local snoop leaves on ``home_snp_o`` in stage 3 with the home transaction
-number (HTN). Peer snoops, probes and back-invalidations go into a queue of 16
+number (HTN). Peer snoops, probes and back-invalidations go into a queue of 32
 per domain and take the domain's rotation cycle on the transmit channel when
 ``lc_home_rsp`` offers nothing there. The same channel carries, in this
 order, ``ANSWER_WRITTEN`` packets, snoops and ``COH_DONE`` packets.
@@ -447,7 +447,7 @@ the first session). ``lc_sf`` records in each table entry whether it started
 in recovery, and in recovery a local read or a recall snoops the peer
 whatever the filter shows.
 
-An ``ORPHAN_WB`` is placed in one of 26 line places of its domain
+An ``ORPHAN_WB`` is placed in one of 42 line places of its domain
 (``SfOrphanHolds``, one per keep slot of the requester), in arrival order,
 and held in ``lc_sf`` on the orphan hold slot of that place
 (144 + 26d + place). The places of a domain form a ring, so the place number

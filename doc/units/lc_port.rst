@@ -279,7 +279,7 @@ Snoops
 ------
 
 ``lc_port_snp`` keeps two snoop queues per domain: 8 entries for ``lc_home``
-(``LocalSnoopLimit``) and 16 for the link (``PeerSnoopLimit``). In each cycle
+(``LocalSnoopLimit``) and 32 for the link (``PeerSnoopLimit``). In each cycle
 with ``time_i.run`` high, the domain whose rotation cycle it is may issue one
 item. A home snoop is always ready. A link snoop is ready once the cluster has
 taken every grant of the domain from the peer that reached ``lc_trk`` before

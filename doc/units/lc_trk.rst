@@ -304,7 +304,7 @@ taken. Both count modulo 256, which is enough because a domain never has more
 than 128 grants waiting.
 
 Answers come back on the coherent request channel with ``answer`` set and
-need no tracker. They wait in a pool of 16 per domain (``PeerSnoopLimit``).
+need no tracker. They wait in a pool of 32 per domain (``PeerSnoopLimit``).
 An answer is ready once the number of write-backs and evicts of the domain
 sent to the peer has reached the count it carries, and dispatch offers the
 lowest ready entry ahead of the remote list, never between a ``WMASK`` and its ``WR``, and only while
@@ -314,13 +314,14 @@ tracker field. A new session after a link-down timeout keeps the answers
 not yet sent, because the peer home still waits for them, and a peer die
 reset empties the pools.
 
-Dirty lines live in ``lc_trk_keep``, which gives each domain 18 line slots
-(``AnswerBuffers`` + ``PeerSnoopLimit``). A dirty answer to a snoop-shared
+Dirty lines live in ``lc_trk_keep``, which gives each domain 42 line slots
+(``AnswerBuffers`` + ``PeerSnoopLimit`` + ``Cfg.replay_depth``). A dirty answer to a snoop-shared
 takes one of slots 0 and 1, the answer buffers, and keeps it until
 ``ANSWER_WRITTEN`` with its home transaction number arrives. Any other dirty
 answer takes a slot from 2 up and frees it when its packet is sent. The home
 counts the answer buffers, so one is always free for a snoop-shared, and
-slots 2 to 17 cover every snoop the home can have outstanding.
+slots 2 to 41 cover every snoop the home can have outstanding and the
+answers still in the replay window.
 
 When the peer die resets (``session_reset_i`` with ``peer_fresh_i``), every
 slot still held becomes an orphaned write-back. The port may still answer
