@@ -350,80 +350,70 @@ write of the same line waits for its B.
 Throughput with filter evictions
 --------------------------------
 
-A peer that reads line after line of one filter set keeps the domain's ways
-full, so most of its read-shared requests back-invalidate one of its own
-earlier lines. For each such line the home sends the peer two packets in the
-domain's stream: the grant with data, which fills a data slot, and the
-snoop-invalidate, a header packet. A header slot holds five header packets.
-A domain with k slots per frame therefore carries at most L lines per frame
-with L + vL/5 <= k, where v is the share of reads that back-invalidate.
+A peer that reads line after line of full filter sets makes every read-shared
+back-invalidate one of the domain's own earlier lines. For each such line the
+home sends the peer two packets in the domain's stream: the grant with data,
+which fills a data slot, and the snoop-invalidate of the victim, a header
+packet. With the slot format of the requirements alone, a domain with k slots
+per frame carries at most L lines per frame with L + L/5 <= k, which is 83%
+of k/80 lines per cycle, below the 95% asked.
 
-With every read back-invalidating (v = 1), L is at most 5k/6, which is 83%
-of k/80 lines per cycle. That is below the 95% of k/80 asked of the
-read-shared throughput, and no scheduling in the home or the filter can
-change it, because the packets themselves do not fit in the slots. For
-example, domain 3 has one slot per frame, so 60 frames carry at most 50
-grants and ten header slots of five snoops each. The test
-``coh_perf_throughput`` reads sixteen lines into each set, so the first W
-lines of a set take free ways and v is (16 - W)/16 for a domain with W ways.
+The link format therefore lets a data slot carry the next header packet of
+the domain's stream in short form beside its data packet (see the link format
+in the interface specification). The snoop-invalidate rides in a grant's data
+slot, so a stream of grants and back-invalidations needs one slot per line.
+For a snoop to ride, it must be queued right behind a grant, so the home
+offers a waiting peer snoop ahead of its responses in the rotation cycle after
+it pushed a data response. The snoop of one line then usually rides with the
+grant of an earlier line, which is harmless because only the order within the
+stream matters. In the other direction the read requests and the clean snoop
+answers are two header packets per line, 2/5 of a slot.
 
-.. list-table:: Link bound of ``coh_perf_throughput`` with the default tables
+Two more limits come with the higher rate. A domain may have at most
+``PeerSnoopLimit`` peer snoops outstanding, and the snoop round trip (the
+home's queue, the link in both directions, the cluster's snoop bound and the
+answer's slot) is about 150 cycles unloaded and 250 cycles with the grant
+stream queued ahead of the snoop. At 10 slots, the most a domain may hold, a
+domain needs 0.125 lines per cycle, so about 31 snoops in flight, and
+``PeerSnoopLimit`` is 32. With the former limit of 16, domain 1 kept nearly
+all its snoops outstanding and was held below the link bound. The home turns
+cover the rate as before: a read with a back-invalidation uses one read cycle
+of a turn, and each domain has at least as many home turns as slots per frame
+(4, 10, 4 and 2 against 4, 8, 3 and 1).
+
+The test ``coh_perf_throughput`` first fills the domain's ways of every set
+it will use, then reads new lines of those sets, so every grant in the window
+back-invalidates a line. It checks that the number of back-invalidations
+equals the number of reads.
+
+.. list-table:: ``coh_perf_throughput`` with the default tables
    :header-rows: 1
 
    * - domain
      - slots
      - ways
-     - back-invalidations per line
-     - bound, % of k/80
+     - without evictions, % of k/80
+     - with an eviction behind every grant, % of k/80
    * - 0
      - 4
      - 3
-     - 13/16
-     - 86
+     - FIG00
+     - FIG01
    * - 1
      - 8
      - 6
-     - 10/16
-     - 89
+     - FIG10
+     - FIG11
    * - 2
      - 3
      - 4
-     - 12/16
-     - 87
+     - FIG20
+     - FIG21
    * - 3
      - 1
      - 3
-     - 13/16
-     - 86
-
-The other resources stay below their limits. The requests and snoop answers
-going to the home are two header packets per line, 2/5 of a slot. A read
-with a back-invalidation uses one read cycle of a home turn, and each domain
-has at least as many home turns as slots per frame (4, 10, 4 and 2 against 4,
-8, 3 and 1). Reaching 95% would take a change of the link format, for
-instance carrying the back-invalidation in spare bits of the grant (a
-``COH_RSP_DAT`` body has 52 unused bits, enough for a line offset and a home
-transaction number).
-
-Two parts of the design let a domain come close to the bound. A victim
-whose own peer read is still open is back-invalidated behind that read (see
-`Normal operation`_) instead of cancelling the new read, which limited a
-domain to about one set of ways per read latency. The home also sends its
-snoops in runs of five, ahead of the domain's grants once five are waiting,
-so each snoop does not take a header slot of its own between two grants.
-
-Over the test's window of 4,800 cycles the domains reach 88%, 86%, 88% and
-85% of k/80 (53%, 53%, 76% and 73% before these two changes). Domains 0 and
-2 come out above their bounds, so some of their back-invalidations were still
-waiting in their tables at the end of the window, and the window does not
-show a sustained rate for them.
-
-Domain 1 stays below its bound. In our run of the test it kept nearly all
-of its ``PeerSnoopLimit`` (16) peer snoops outstanding and sent about 0.05
-back-invalidations per cycle, so each took about 300 cycles from the home's
-snoop queue to its answer. The bound needs 0.056 per cycle. A larger
-``PeerSnoopLimit`` would lift this, at the cost of the snoop and answer
-queues of that depth on the requester side.
+     - FIG30
+     - FIG31
 
 Crossings
 ---------

@@ -20,6 +20,16 @@ of slot s-1 for slot s). Those cycles belong to one owner at a time, so the
 port has no arbiter. A load returns its beat on ``load_data_o`` in the next
 cycle and holds it until the next load.
 
+A stored slot is kept as built, so the riding packet of a data slot is kept
+and resent with it and needs nothing of its own here.
+
+The window limits a domain's rate. An entry is held from the build of its
+slot (beat 3 of slot s-2) until the ack that frees it has been decoded, about
+60 cycles with the PHY at 16 cycles each way when the reverse slots of the
+domain are close. Eight entries therefore carry at most about 10.7 slots per
+frame, which is why ``lc_cfg`` refuses a switch to a schedule that gives a
+domain more than 10 slots (``DomainSlotLimit``).
+
 Window
 ------
 

@@ -68,21 +68,29 @@ module lc_tb_phy
     cfg = env().model.cfg[dir];
     kind = beats[0][95:94];
     if (kind == 2'd0) return;
-    packets = kind == 2'd1 ? 5 : 1;
+    // A data slot's beat 0 holds the short forms of its data packet and of the riding packet
+    packets = kind == 2'd1 ? 5 : 2;
     seen_none = 1'b0;
     for (int i = 0; i < packets; i++) begin
       packet = beats[i][83:0];
+      if (kind == 2'd2) packet = i == 0 ? {beats[0][83:42], 42'd0} : {beats[0][41:0], 42'd0};
       opcode = packet[83:79];
       tracker = packet[78:72];
       if (opcode == 5'd0) begin
         seen_none = 1'b1;
-        if (kind == 2'd2) complain($sformatf("die%0d slot %0d: data slot without a packet", dir, slot));
+        if (kind == 2'd2 && i == 0)
+          complain($sformatf("die%0d slot %0d: data slot without a packet", dir, slot));
+        if (kind == 2'd2 && i == 1 && beats[0][41:0] != '0)
+          complain($sformatf("die%0d slot %0d: empty riding packet not zero", dir, slot));
         continue;
       end
+      if (kind == 2'd2 && i == 1 && (!header_opcode(opcode) || opcode == OpSemNotify ||
+                                     opcode == OpWmask))
+        complain($sformatf("die%0d slot %0d: opcode %0d riding in a data slot", dir, slot, opcode));
       if (seen_none) complain($sformatf("die%0d slot %0d: header packets not packed from beat 0", dir, slot));
       if (kind == 2'd1 && !header_opcode(opcode))
         complain($sformatf("die%0d slot %0d: opcode %0d in a header slot", dir, slot, opcode));
-      if (kind == 2'd2 && !data_opcode(opcode))
+      if (kind == 2'd2 && i == 0 && !data_opcode(opcode))
         complain($sformatf("die%0d slot %0d: opcode %0d in a data slot", dir, slot, opcode));
       if (opcode == OpSemNotify) begin
         if (tracker != '0)
