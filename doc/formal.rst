@@ -356,6 +356,9 @@ first reached:
    * - ``c_remote_error``
      - A domain 0 remote read completed with SLVERR
      - 18
+   * - ``c_rider``
+     - A domain 0 data slot whose beat 0 carries a riding packet
+     - 20
    * - ``c_two_headers``
      - A domain 0 header slot with two packets
      - 21

@@ -349,15 +349,22 @@ module lc_link_tb_stack
          ));
 
   // One packet per cycle on the delivery channel. A header packet other than the first
-  // follows its predecessor in the previous cycle, and a data packet is alone in its slot.
+  // follows its predecessor in the previous cycle, and a data packet comes first in its slot,
+  // followed only by its riding packet in the place of packet 1.
   logic rx_is_data;
   assign rx_is_data = rx_pkt.pkt.opcode == LC_OP_WR || rx_pkt.pkt.opcode == LC_OP_RD_RSP;
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rx_valid && rx_packet_index != '0 |-> $past(
-      rx_valid && !rx_is_data
-  ))
+      rx_valid
+  ) && (!$past(
+      rx_is_data
+  ) || rx_packet_index == 1))
   else flag($sformatf("header packet %0d delivered without its predecessor", rx_packet_index));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rx_valid && rx_is_data |-> rx_packet_index == '0)
+  else flag($sformatf("data packet delivered as packet %0d", rx_packet_index));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rx_valid && rx_is_data |-> rx_packet_index == '0)
