@@ -373,8 +373,8 @@ Two more limits come with the higher rate. A domain may have at most
 ``PeerSnoopLimit`` peer snoops outstanding, and the snoop round trip (the
 home's queue, the link in both directions, the cluster's snoop bound and the
 answer's slot) is about 150 cycles unloaded and 250 cycles with the grant
-stream queued ahead of the snoop. At 10 slots, the most a domain may hold, a
-domain needs 0.125 lines per cycle, so about 31 snoops in flight, and
+stream queued ahead of the snoop. At 9 slots, the most a domain may hold, a
+domain needs 0.107 lines per cycle, so about 27 snoops in flight, and
 ``PeerSnoopLimit`` is 32. With the former limit of 16, domain 1 kept nearly
 all its snoops outstanding and was held below the link bound. The home turns
 cover the rate as before: a read with a back-invalidation uses one read cycle
@@ -386,34 +386,7 @@ it will use, then reads new lines of those sets, so every grant in the window
 back-invalidates a line. It checks that the number of back-invalidations
 equals the number of reads.
 
-.. list-table:: ``coh_perf_throughput`` with the default tables
-   :header-rows: 1
-
-   * - domain
-     - slots
-     - ways
-     - without evictions, % of k/80
-     - with an eviction behind every grant, % of k/80
-   * - 0
-     - 4
-     - 3
-     - FIG00
-     - FIG01
-   * - 1
-     - 8
-     - 6
-     - FIG10
-     - FIG11
-   * - 2
-     - 3
-     - 4
-     - FIG20
-     - FIG21
-   * - 3
-     - 1
-     - 3
-     - FIG30
-     - FIG31
+RESULTS_PLACEHOLDER
 
 Crossings
 ---------

@@ -151,7 +151,7 @@ Second review of the plan
      - Medium
      - None needed. The riding packet belongs to the slot, so the slot is nakked and resent whole, and go-back-N keeps it ahead of later packets
      - ``link_rider_nak`` (one corrupted riding packet per domain and direction against an error-free paired run, at most 160 cycles later)
-   * - Eight replay entries, each held about 60 cycles from slot build to its ack, carry about 10.7 slots per frame, so a domain given 12 slots cannot reach 95% of k/80
+   * - Eight replay entries, each held about 70 cycles from slot build to its ack, carry 9 slots per frame, so a domain given 10 or more slots cannot reach 95% of k/80 (domain 1 at 10 slots measured 90%)
      - Medium
-     - No domain may hold more than 10 slots. An arm for a schedule that gives a domain more is refused with PSLVERR and reason 7
-     - ``perf_throughput`` (the refused arm for 11 slots, and domain 1's reads and writes at 10 slots)
+     - No domain may hold more than 9 slots. An arm for a schedule that gives a domain more is refused with PSLVERR and reason 7
+     - ``perf_throughput`` (the refused arm for 10 slots, and domain 1's reads and writes at 9 slots)

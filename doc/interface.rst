@@ -1465,10 +1465,11 @@ sequence number and packets, with the current acknowledgement fields and a CRC
 for the position it is sent in.
 
 A replay entry is held from the build of its slot until the acknowledgement
-comes back, about 60 cycles at the stated PHY delay. Eight entries therefore
-carry about 10.7 slots per frame, and a domain keeps 95% of k/80 lines per
-cycle only up to k = 10 slots per frame. No schedule may give a domain more
-than 10 slots. A switch to one that does is refused (reason 7 of
+comes back, about 70 cycles at the stated PHY delay. Eight entries therefore
+carry 9 slots per frame, which a domain given 10 slots reaches (0.1125 lines
+per cycle, 90% of k/80), and a domain keeps 95% of k/80 lines per cycle only
+up to k = 9 slots per frame. No schedule may give a domain more than 9
+slots. A switch to one that does is refused (reason 7 of
 `Refusal`_). The direct write of the active schedule at the first
 configuration is not checked, and a domain given more slots there is limited
 by its replay entries.
@@ -1771,7 +1772,7 @@ reason) and sets ``IRQ_STATUS.switch_refused``.
      - Arm written while a page tag or region recall runs, or while a coherent region of this home changes in the shadow table without a completed region recall (see `Recall before a table switch`_)
      - APB write, answered with PSLVERR
    * - 7
-     - Arm or local switch written while the shadow ``SCHEDULE`` gives one domain more than 10 slots (see `Sequence numbers, acknowledgements and replay`_)
+     - Arm or local switch written while the shadow ``SCHEDULE`` gives one domain more than 9 slots (see `Sequence numbers, acknowledgements and replay`_)
      - APB write, answered with PSLVERR
 
 A switch armed on one die only is refused there with reason 1, and the other

@@ -271,7 +271,7 @@ a test that hangs.
    * - ``perf_latency``
      - Domain 0's remote 64-byte read from each die, one read at each of the 80 frame phases
    * - ``perf_throughput``
-     - Remote reads of all domains at once, then remote full-line writes of each domain alone, from die 0. Then an arm for a schedule that gives domain 1 eleven slots, which must be refused with reason 7, and domain 1's reads and full-line writes again at 10 slots, the schedule written before the link comes up
+     - Remote reads of all domains at once, then remote full-line writes of each domain alone, from die 0. Then an arm for a schedule that gives domain 1 ten slots, which must be refused with reason 7, and domain 1's reads and full-line writes again at 9 slots, the schedule written before the link comes up
    * - ``perf_crc_dN``
      - Paired systems with identical traffic, one error in domain N's first busy slot in each direction in one system only
    * - ``resp_stall_random``

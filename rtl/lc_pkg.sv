@@ -349,8 +349,8 @@ package lc_pkg;
   // the tracker field of the packet.
   localparam int unsigned HtnWidth = TrackerWidth;
   localparam int unsigned ReturnedTrackers = 2;
-  // Covers a domain at DomainSlotLimit slots, 0.125 lines per cycle, over a
-  // snoop round trip of up to about 250 cycles
+  // Covers a domain at DomainSlotLimit slots, about 0.11 lines per cycle,
+  // over a snoop round trip of up to about 280 cycles
   localparam int unsigned PeerSnoopLimit = 32;
   localparam int unsigned LocalWriteBackSlots = 4;
   localparam int unsigned LocalSnoopLimit = 8;
@@ -611,9 +611,9 @@ package lc_pkg;
   localparam logic [SwitchReasonWidth-1:0] SwitchSlots = 3'd7;
 
   // Most slots per frame that one domain may hold. Eight replay entries, each
-  // held about 60 cycles from slot build to its ack, carry no more than about
-  // ten slots per frame, so a schedule that gives a domain more is refused.
-  localparam int unsigned DomainSlotLimit = 10;
+  // held about 70 cycles from slot build to its ack, carry 9 slots per frame
+  // (measured at 10 slots), so a schedule that gives a domain more is refused.
+  localparam int unsigned DomainSlotLimit = 9;
 
   // Fault log entries
   typedef enum logic [2:0] {

@@ -134,7 +134,7 @@ progress, and that every tracker group and filter way whose owner differs
 between the two copies reads drained, and that no page tag recall runs and
 no coherent region of this home differs between the two copies (reason 6,
 ``region_revoked_q``, registered), and that the shadow schedule gives no
-domain more than ``DomainSlotLimit`` (10) slots (reason 7, ``slots_over_q``,
+domain more than ``DomainSlotLimit`` (9) slots (reason 7, ``slots_over_q``,
 registered). The region recall that would allow such a
 switch is not built, so it is always refused. A refused arm answers
 ``PSLVERR`` and

@@ -25,10 +25,9 @@ and resent with it and needs nothing of its own here.
 
 The window limits a domain's rate. An entry is held from the build of its
 slot (beat 3 of slot s-2) until the ack that frees it has been decoded, about
-60 cycles with the PHY at 16 cycles each way when the reverse slots of the
-domain are close. Eight entries therefore carry at most about 10.7 slots per
-frame, which is why ``lc_cfg`` refuses a switch to a schedule that gives a
-domain more than 10 slots (``DomainSlotLimit``).
+70 cycles with the PHY at 16 cycles each way. Eight entries therefore carry 9
+slots per frame, which is why ``lc_cfg`` refuses a switch to a schedule that
+gives a domain more than 9 slots (``DomainSlotLimit``).
 
 Window
 ------

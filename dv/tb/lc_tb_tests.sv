@@ -1900,9 +1900,9 @@ package lc_tb_tests_pkg;
         end
       end
 
-      // A switch that gives domain 1 eleven slots is refused with reason 7
+      // A switch that gives domain 1 ten slots is refused with reason 7
       begin
-        int owner[16] = '{0, 1, 1, 1, 0, 1, 1, 1, 0, 1, 1, 1, 0, 1, 3, 1};
+        int owner[16] = '{0, 1, 1, 1, 0, 1, 2, 1, 0, 1, 1, 1, 0, 1, 3, 1};
         bit [31:0] schedule;
         bit [31:0] epoch;
         bit [31:0] status;
@@ -1915,13 +1915,13 @@ package lc_tb_tests_pkg;
         apb_wait(cmds);
         read_reg(0, 0, RegSwitchStatus, status);
         if (!cmds[0].slverr || status[0] || !status[3] || status[6:4] != 3'd7)
-          tb_error($sformatf("arm of an 11-slot schedule: PSLVERR %0d, SWITCH_STATUS %08h",
+          tb_error($sformatf("arm of a 10-slot schedule: PSLVERR %0d, SWITCH_STATUS %08h",
                              cmds[0].slverr, status));
-        figures.push_back($sformatf("switch to 11 slots for domain 1: PSLVERR %0d, reason %0d",
+        figures.push_back($sformatf("switch to 10 slots for domain 1: PSLVERR %0d, reason %0d",
                                     cmds[0].slverr, status[6:4]));
       end
 
-      // Domain 1 again at 10 slots, the most a schedule may give one domain.
+      // Domain 1 again at 9 slots, the most a schedule may give one domain.
       // The schedule is written before the link comes up, as a first
       // configuration.
       wide_bring_up(2'b01);
@@ -1935,7 +1935,7 @@ package lc_tb_tests_pkg;
         real target;
         string what;
         slots = envs[0].model.cfg[0].slots_of(1);
-        if (slots != 10) tb_error($sformatf("domain 1 holds %0d slots, expected 10", slots));
+        if (slots != 9) tb_error($sformatf("domain 1 holds %0d slots, expected 9", slots));
         t0 = cycle_now + Warmup;
         count = int'((longint'(slots) * (Warmup + Window) * 12) / 800) + 16;
         for (int k = 0; k < count; k++) begin
@@ -1967,9 +1967,9 @@ package lc_tb_tests_pkg;
       end
     endtask
 
-    // Reset and bring-up with domain 1 at 10 slots, taken from domain 2
+    // Reset and bring-up with domain 1 at 9 slots, one taken from domain 2
     task wide_bring_up(bit [1:0] systems);
-      int owner[16] = '{0, 1, 1, 1, 0, 1, 2, 1, 0, 1, 1, 1, 0, 1, 3, 1};
+      int owner[16] = '{0, 1, 1, 1, 0, 1, 2, 1, 0, 1, 2, 1, 0, 1, 3, 1};
       bit [31:0] schedule;
       for (int s = 0; s < 16; s++) schedule[2*s+:2] = 2'(owner[s]);
       for (int s = 0; s < 2; s++) begin
@@ -1984,7 +1984,9 @@ package lc_tb_tests_pkg;
         envs[s].rst_n[0] = 1'b1;
         envs[s].rst_n[1] = 1'b1;
       end
-      wait_cycles(10);
+      // The APB port waits for the tag store sweep, 8,192 cycles, which is
+      // longer than the APB model allows for one transfer
+      wait_cycles(9000);
       cfg_write(systems, 2'b11, RegSchedule, schedule);
       for (int s = 0; s < 2; s++) if (systems[s]) envs[s].phy_up = 1'b1;
       wait_link_up(systems, "reset");
