@@ -386,8 +386,6 @@ it will use, then reads new lines of those sets, so every grant in the window
 back-invalidates a line. It checks that the number of back-invalidations
 equals the number of reads.
 
-RESULTS_PLACEHOLDER
-
 Crossings
 ---------
 

@@ -207,11 +207,16 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
 - Label and partition switches that remove a permission on coherent lines
   are not checked by the hardware, and software must run a region recall
   first.
-- Coherent read-shared throughput with filter evictions stays below its
-  target (`coh_perf_throughput`), which the link format cannot reach: every
-  back-invalidation is a header packet next to a grant that fills a slot
-  (`doc/coherence.rst`, "Throughput with filter evictions"). Domain 1 also
-  stays below that link bound, limited by its 16 outstanding peer snoops.
+- Coherent read-shared throughput with a filter eviction behind every grant
+  (`coh_perf_throughput`) has no passing run yet with riding header packets
+  and 32 peer snoops per domain, the change meant to reach its target
+  (`doc/coherence.rst`, "Throughput with filter evictions"). Before it, the
+  test reached 88%, 86%, 88% and 85% of k/80.
+- `perf_throughput` failed its last run in the part added for the slot limit:
+  domain 1 at 10 slots reached 90% of k/80, and its own bring-up wrote
+  `SCHEDULE` before the tag store sweep had ended. The limit is now 9 slots
+  and the test waits for the sweep, but that version has not run yet. Its
+  parts at the default schedule reached 100% of k/80 in every domain.
 - Tables are shadowed and switched at an agreed epoch (`doc/interface.rst`,
   "Reconfiguration at epochs"). Direct writes of the active tables still take
   effect at once and are meant for the first configuration, and a direct
