@@ -384,7 +384,43 @@ of a turn, and each domain has at least as many home turns as slots per frame
 The test ``coh_perf_throughput`` first fills the domain's ways of every set
 it will use, then reads new lines of those sets, so every grant in the window
 back-invalidates a line. It checks that the number of back-invalidations
-equals the number of reads.
+equals the number of reads. Over its window of 4,800 cycles the domains reach
+these rates with the default tables:
+
+.. list-table:: ``coh_perf_throughput``, % of k/80
+   :header-rows: 1
+
+   * - domain
+     - slots
+     - ways
+     - without evictions
+     - with an eviction behind every grant
+   * - 0
+     - 4
+     - 3
+     - 100
+     - 100
+   * - 1
+     - 8
+     - 6
+     - 100
+     - 94
+   * - 2
+     - 3
+     - 4
+     - 100
+     - 99
+   * - 3
+     - 1
+     - 3
+     - 100
+     - 100
+
+Domain 1 stays 1% below its target, which the link no longer bounds. The
+cause has not been found yet. The home has a response or a snoop to push in
+only some of the domain's rotation cycles, and a grant pushed while its snoop
+is not yet queued leaves without a rider, so the snoop then takes a header
+slot of its own. That is our leading guess, not a measured fact.
 
 Crossings
 ---------

@@ -208,10 +208,10 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   are not checked by the hardware, and software must run a region recall
   first.
 - Coherent read-shared throughput with a filter eviction behind every grant
-  (`coh_perf_throughput`) has no passing run yet with riding header packets
-  and 32 peer snoops per domain, the change meant to reach its target
-  (`doc/coherence.rst`, "Throughput with filter evictions"). Before it, the
-  test reached 88%, 86%, 88% and 85% of k/80.
+  (`coh_perf_throughput`) reaches 100%, 94%, 99% and 100% of k/80 in
+  domains 0 to 3 with riding header packets and 32 peer snoops per domain,
+  so domain 1 misses the 95% target (`doc/coherence.rst`, "Throughput with
+  filter evictions"). Without riding packets it reached 88%, 86%, 88% and 85%.
 - `perf_throughput` failed its last run in the part added for the slot limit:
   domain 1 at 10 slots reached 90% of k/80, and its own bring-up wrote
   `SCHEDULE` before the tag store sweep had ended. The limit is now 9 slots
