@@ -102,7 +102,7 @@ Budgets
    * - Coherent reads from the peer need two non-memory home cycles per line against one per turn, capping domain 0 at about 2 lines per frame
      - High
      - The local snoop answer is part of the read's own pipeline, and evicts complete on link acknowledgement
-     - ``coh_perf_throughput``. It fails: with filter evictions domains 0 to 3 reach 88%, 86%, 88% and 85% of k/80, against a link bound of 86%, 89%, 87% and 86% for this traffic (known issue, see the Coherence document)
+     - ``coh_perf_throughput`` with an eviction behind every grant. It fails in domain 1 only: domains 0 to 3 reach 100%, 94%, 99% and 100% of k/80 with riding header packets (known issue, see the Coherence document)
    * - Semaphore latency measured from the home turn hides up to 40 cycles of turn wait for domain 3
      - Medium
      - Latency is given at the port as a function of arrival phase
@@ -151,6 +151,18 @@ Second review of the plan
      - High
      - A word holds neighbouring sets of one way, so it carries one domain's entries only. Each operation reads the word in stage 0 and merges every filter write made before its own write-back, and a denied, cancelled or dropped operation writes nothing
      - ``sf_packed_words`` in the snoop filter testbench, with operations on sets of one word one, two and three cycles apart, denials and a cancel, against the reference model. The unit also asserts that a word write leaves the word's other entries as written
+   * - Coherent read-shared with a filter eviction behind every grant needs a data slot for the grant and a fifth of a header slot for the back-invalidation, so a domain reaches only about 85% of k/80 however the home schedules its packets
+     - High
+     - A data slot's beat 0 also carries the next header packet of the domain's stream in a 42-bit short form, which every packet but ``WMASK`` and ``SEM_NOTIFY`` has. The home puts a waiting snoop right behind a data response, so the back-invalidation rides in the grant's slot
+     - ``coh_perf_throughput`` (every grant back-invalidates one of the domain's own lines), ``link_rider_errors`` in the link testbench, and ``a_sched_open`` in ``make formal``
+   * - A CRC error hits a data slot whose riding packet is the snoop the peer waits for
+     - Medium
+     - None needed. The riding packet belongs to the slot, so the slot is nakked and resent whole, and go-back-N keeps it ahead of later packets
+     - ``link_rider_nak`` (one corrupted riding packet per domain and direction against an error-free paired run, at most 160 cycles later)
+   * - Eight replay entries, each held about 70 cycles from slot build to its ack, carry 9 slots per frame, so a domain given 10 or more slots cannot reach 95% of k/80 (domain 1 at 10 slots measured 90%)
+     - Medium
+     - No domain may hold more than 9 slots. An arm for a schedule that gives a domain more is refused with PSLVERR and reason 7
+     - ``perf_throughput`` (the refused arm for 10 slots, and domain 1's reads and writes at 9 slots)
 
 Sessions that resume after a timeout
 ------------------------------------

@@ -32,7 +32,7 @@ module lc_cfg_arm
 
     // Tables and the state of the units they hand over
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the owners, the drain bits and the regions are compared
+    // Only the owners, the drain bits, the slots and the regions are compared
     input lc_tables_t                 active_i,
     input lc_tables_t                 shadow_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -89,6 +89,7 @@ module lc_cfg_arm
   logic idle_ok;
   logic drained_ok;
   logic recall_ok;
+  logic slots_over_q;
   logic arm_ok;
 
   assign arm_write   = write_allowed_i && addr_i == OffsetSwitchCtrl && wdata_i[0];
@@ -125,6 +126,23 @@ module lc_cfg_arm
     end
   end
 
+  // No domain may hold more slots than its replay entries carry
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slots_over_q <= 1'b0;
+    end else begin
+      slots_over_q <= 1'b0;
+      for (int d = 0; d < MaxDomains; d++) begin
+        logic [SlotIndexWidth:0] count;
+        count = '0;
+        for (int s = 0; s < Cfg.slots_per_frame; s++) begin
+          if (shadow_i.slot_owner[s] == domain_t'(d)) count = count + 1'b1;
+        end
+        if (count > (SlotIndexWidth + 1)'(DomainSlotLimit)) slots_over_q <= 1'b1;
+      end
+    end
+  end
+
   assign idle_ok   = !armed_o && !staging_i && !label_busy_i;
   assign recall_ok = !recall_busy_i && !(region_busy_i && !region_done_i) && !revoked_i;
 
@@ -138,6 +156,9 @@ module lc_cfg_arm
     end else if (!drained_ok) begin
       arm_ok = 1'b0;
       arm_reason_o = SwitchNotDrained;
+    end else if (slots_over_q) begin
+      arm_ok = 1'b0;
+      arm_reason_o = SwitchSlots;
     end else if (!recall_ok) begin
       arm_ok = 1'b0;
       arm_reason_o = SwitchRecall;

@@ -171,6 +171,9 @@ through our own fault source, in place of a ``CFG_WRITE``.
    * - 5
      - Every tracker group and filter way whose owner differs between the two
        copies reads drained
+   * - 7
+     - The shadow schedule gives no domain more than ``DomainSlotLimit`` (9)
+       slots (``slots_over_q``, registered)
    * - 6
      - No page tag recall, no region recall without ``region_done``, and
        ``revoked`` of ``lc_cfg_revoke`` low

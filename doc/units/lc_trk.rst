@@ -305,7 +305,7 @@ taken. Both count modulo 256, which is enough because a domain never has more
 than 128 grants waiting.
 
 Answers come back on the coherent request channel with ``answer`` set and
-need no tracker. They wait in a pool of 16 per domain (``PeerSnoopLimit``).
+need no tracker. They wait in a pool of 32 per domain (``PeerSnoopLimit``).
 An answer is ready once the number of write-backs and evicts of the domain
 sent to the peer has reached the count it carries, and dispatch offers the
 lowest ready entry ahead of the remote list, never between a ``WMASK`` and its ``WR``, and only while
@@ -314,13 +314,13 @@ with the line, or ``PROBE_RSP``, with the home transaction number in the
 tracker field. A link failure keeps the answers not yet sent, because the
 peer home still waits for them, and a peer die reset empties the pools.
 
-Dirty lines live in ``lc_trk_keep``, which gives each domain 26 line slots
-(``AnswerBuffers`` + ``PeerSnoopLimit`` + the replay depth). A dirty answer to
+Dirty lines live in ``lc_trk_keep``, which gives each domain 42 line slots
+(``AnswerBuffers`` + ``PeerSnoopLimit`` + ``Cfg.replay_depth``). A dirty answer to
 a snoop-shared takes one of slots 0 and 1, the answer buffers, and keeps it
 until ``ANSWER_WRITTEN`` with its home transaction number arrives. Any other
 dirty answer takes a slot from 2 up and frees it when the link acknowledges
 the slot that carried it. The home counts the answer buffers, so one is
-always free for a snoop-shared, and slots 2 to 25 cover every snoop the home
+always free for a snoop-shared, and slots 2 to 41 cover every snoop the home
 can have outstanding and the eight slots of the replay window. The held lines
 are needed only for a home die reset. A link failure resumes the session and
 replay delivers the answers themselves.
