@@ -1866,6 +1866,9 @@ reason) and sets ``IRQ_STATUS.switch_refused``.
      - Arm or local switch written while the shadow ``SCHEDULE`` gives one domain more than 9 slots (see `Sequence numbers, acknowledgements and replay`_)
      - APB write, answered with PSLVERR
 
+An arm that fails more than one of the APB checks reports the first of
+reasons 4, 5, 7 and 6 that applies.
+
 A switch armed on one die only is refused there with reason 1, and the other
 die sees nothing. The same holds when the two dies were armed for different
 epochs: each refuses its own. Reasons 4 to 7 carry the requester's domain and
@@ -2420,12 +2423,12 @@ order and sets ``overflow``: ``REGION`` or ``DECODE``, ``LABEL_READ`` or
    * - 5
      - ``SCHEDULE``
      - A schedule mismatch at training, or a refused switch (see `Refusal`_)
-     - ``lc_lctl`` for reasons 0 to 3, ``lc_cfg`` for reasons 4 to 6
-     - Reasons 0 to 3: domain 0 and partition ID 0. Reasons 4 to 6: as ``CFG_WRITE``
+     - ``lc_lctl`` for reasons 0 to 3, ``lc_cfg`` for reasons 4 to 7
+     - Reasons 0 to 3: domain 0 and partition ID 0. Reasons 4 to 7: as ``CFG_WRITE``
      - Bits 15:0 bits 15:0 of ``SWITCH_EPOCH`` (zero for reason 0), bits 18:16 the reason
    * - 6
      - ``PORT``
-     - A run of stall cycles on R, B or the coherent answers
+     - A run of stall cycles on R, B, the coherent answers or the snoops
      - ``lc_port``
      - See `Response backpressure`_
      - See `Response backpressure`_
