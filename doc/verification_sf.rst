@@ -199,6 +199,12 @@ Tests
      - 96,000 cycles of random operations on three low sets in every domain with calendar holds, while the drain bits of ways in all four domains change every 12,000 cycles. At least three walks end, with busy lines and 12 or more back-invalidations
      - 20
 
+We ran ``sf_packed_words`` once on a copy of the RTL in which stage 2 of
+``lc_sf_filter`` does not merge the write of stage 3 into its word. It
+failed on the unit's word assertion, and with assertions off
+(``+verilator+noassert``) on the reference model, where the write-back of
+the first read's line came back as untracked three steps later.
+
 Limits
 ------
 
