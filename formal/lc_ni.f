@@ -7,8 +7,12 @@ rtl/lc_sched.sv
 rtl/lc_rply.sv
 rtl/lc_trk_pick.sv
 rtl/lc_trk_list.sv
+rtl/lc_trk_answer.sv
 rtl/lc_trk_dispatch.sv
 rtl/lc_trk_keep.sv
+rtl/lc_trk_alloc.sv
+rtl/lc_trk_capture.sv
+rtl/lc_trk_coh_rsp.sv
 rtl/lc_trk.sv
 formal/lc_fv_pkg.sv
 formal/lc_ni_tx.sv

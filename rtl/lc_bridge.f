@@ -27,7 +27,11 @@ rtl/lc_port.sv
 rtl/lc_trk_pick.sv
 rtl/lc_trk_list.sv
 rtl/lc_trk_keep.sv
+rtl/lc_trk_answer.sv
 rtl/lc_trk_dispatch.sv
+rtl/lc_trk_alloc.sv
+rtl/lc_trk_capture.sv
+rtl/lc_trk_coh_rsp.sv
 rtl/lc_trk.sv
 rtl/lc_sem_tx.sv
 rtl/lc_sem.sv

@@ -134,7 +134,6 @@ module lc_trk
   localparam logic [TurnCycleWidth-1:0] LastCycle = TurnCycleWidth'(Cfg.turn_cycles - 1);
   localparam logic [TurnCycleWidth-1:0] SelectCycle = TurnCycleWidth'(Cfg.turn_cycles - 2);
   localparam logic [TurnIndexWidth-1:0] LastTurn = TurnIndexWidth'(NumTurns - 1);
-  localparam logic [BeatIndexWidth-1:0] LastBeat = BeatIndexWidth'(Cfg.beats_per_slot - 1);
 
   typedef logic [IndexWidth-1:0] index_t;
   typedef logic [PairListWidth-1:0] pair_list_t;
@@ -166,22 +165,16 @@ module lc_trk
   endfunction
 
   // Rotation position
-  logic [TurnCycleWidth-1:0] cycle_prev;
   logic [TurnIndexWidth-1:0] turn_next;
   domain_t own_domain;
   logic own_active;
-  domain_t pick_domain;
-  logic pick_active;
   logic select_cycle;
   logic present_cycle;
 
-  assign cycle_prev = (time_i.turn_cycle == '0) ? LastCycle : time_i.turn_cycle - 1'b1;
   assign turn_next = (time_i.turn == LastTurn) ? '0 : time_i.turn + 1'b1;
 
   assign own_domain = domain_t'(time_i.turn_cycle);
   assign own_active = time_i.run && domain_live(own_domain);
-  assign pick_domain = domain_t'(cycle_prev);
-  assign pick_active = domain_live(pick_domain);
   assign select_cycle = time_i.run && (time_i.turn_cycle == SelectCycle);
   assign present_cycle = time_i.run && (time_i.turn_cycle == LastCycle);
 
@@ -229,58 +222,7 @@ module lc_trk
   // Allocation
   // ---------------------------------------------------------------------------
 
-  // Free tracker pick, one domain per cycle, the cycle after its allocation
-  logic [NumTrackers-1:0] pick_request;
-  logic pick_found;
-  index_t pick_index;
-  logic [NumDomains-1:0] pick_valid_q;
-  index_t [NumDomains-1:0] pick_index_q;
-  logic [NumDomains-1:0] pick_spare_q;
-  logic [NumTrackers-1:0] pick_request_reversed;
-  logic pick_high_found;
-  index_t pick_high_reversed;
-  logic pick_spare;
-
-  always_comb begin
-    for (int t = 0; t < NumTrackers; t++) begin
-      pick_request[t] = (state_q[t] == TRK_FREE) && (tracker_domain[t] == pick_domain) &&
-          !tables_i.group_drain[t/GroupSize];
-    end
-  end
-
-  lc_trk_pick #(
-      .Width(NumTrackers)
-  ) u_pick (
-      .request_i(pick_request),
-      .valid_o  (pick_found),
-      .index_o  (pick_index)
-  );
-
-  // The highest free tracker differs from the lowest when two are free
-  assign pick_request_reversed = {<<{pick_request}};
-
-  lc_trk_pick #(
-      .Width(NumTrackers)
-  ) u_pick_high (
-      .request_i(pick_request_reversed),
-      .valid_o  (pick_high_found),
-      .index_o  (pick_high_reversed)
-  );
-
-  assign pick_spare = pick_high_found &&
-      (pick_index != index_t'(NumTrackers - 1) - pick_high_reversed);
-
-  always_comb begin
-    req_ready_o = '0;
-    req_spare_o = '0;
-    for (int d = 0; d < NumDomains; d++) begin
-      req_ready_o[d] = pick_valid_q[d] && time_i.run && (time_i.turn_cycle == TurnCycleWidth'(d));
-      req_spare_o[d] = pick_spare_q[d];
-    end
-  end
-
-  // lc_port offers a line request or a coherent request in a rotation cycle,
-  // never both
+  logic [NumTrackers-1:0] tracker_free;
   logic alloc;
   domain_t alloc_domain;
   index_t alloc_index;
@@ -294,86 +236,47 @@ module lc_trk
   logic [2:0] alloc_prot;
   line_mask_t alloc_mask;
   line_data_t alloc_data;
-
+  lc_sem_op_e alloc_sem_op;
   logic coh_answer;
 
-  assign coh_answer = coh_req_valid_i && coh_req_i.answer;
-  assign alloc_coh = coh_req_valid_i && !coh_req_i.answer;
-  assign alloc_domain = alloc_coh ? coh_req_i.domain : req_i.domain;
-  assign alloc = (req_valid_i || alloc_coh) && req_ready_o[alloc_domain];
-  assign alloc_index = pick_index_q[domain_list_t'(alloc_domain)];
-  assign alloc_ok = (alloc_err == LC_RESP_OKAY);
-
   always_comb begin
-    if (alloc_coh) begin
-      alloc_write = coh_req_i.op == LC_COH_WRITE_BACK;
-      alloc_remote = coh_req_i.remote;
-      alloc_err = coh_req_i.err;
-      alloc_line = coh_req_i.line;
-      alloc_pid = coh_req_i.pid;
-      alloc_prot = '0;
-      alloc_mask = alloc_write ? '1 : '0;
-      alloc_data = coh_req_i.data;
-    end else begin
-      alloc_write = req_i.write;
-      alloc_remote = req_i.remote;
-      alloc_err = req_i.err;
-      alloc_line = req_i.line;
-      alloc_pid = req_i.pid;
-      alloc_prot = req_i.prot;
-      alloc_mask = req_i.mask;
-      alloc_data = req_i.data;
-    end
+    for (int t = 0; t < NumTrackers; t++) tracker_free[t] = state_q[t] == TRK_FREE;
   end
 
-  // Semaphore operation from the direction and the lane of the single beat
-  lc_sem_op_e alloc_sem_op;
-
-  always_comb begin
-    if (!req_i.write) alloc_sem_op = LC_SEM_ACQUIRE;
-    else if (req_i.lane[0] == 2'd0) alloc_sem_op = LC_SEM_RELEASE;
-    else if (req_i.data[DataWidth]) alloc_sem_op = LC_SEM_SUBSCRIBE;
-    else alloc_sem_op = LC_SEM_UNSUBSCRIBE;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pick_valid_q <= '0;
-      pick_index_q <= '0;
-      pick_spare_q <= '0;
-    end else begin
-      if (alloc) begin
-        pick_valid_q[domain_list_t'(alloc_domain)] <= 1'b0;
-        pick_spare_q[domain_list_t'(alloc_domain)] <= 1'b0;
-      end
-      if (pick_active) begin
-        pick_valid_q[domain_list_t'(pick_domain)] <= pick_found;
-        pick_index_q[domain_list_t'(pick_domain)] <= pick_index;
-        pick_spare_q[domain_list_t'(pick_domain)] <= pick_spare;
-      end
-    end
-  end
-
-  // Drained groups
-  logic [MaxGroups-1:0] group_drained_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      group_drained_q <= '0;
-    end else begin
-      for (int g = 0; g < MaxGroups; g++) begin
-        group_drained_q[g] <= 1'b0;
-        if (g * GroupSize < NumTrackers) begin
-          group_drained_q[g] <= tables_i.group_drain[g];
-          for (int t = g * GroupSize; t < (g + 1) * GroupSize && t < NumTrackers; t++) begin
-            if (state_q[t] != TRK_FREE) group_drained_q[g] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  assign group_drained_o = group_drained_q;
+  lc_trk_alloc #(
+      .Cfg           (Cfg),
+      .line_req_t    (line_req_t),
+      .coh_line_req_t(coh_line_req_t)
+  ) u_alloc (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .time_i          (time_i),
+      .tables_i        (tables_i),
+      .tracker_domain_i(tracker_domain),
+      .free_i          (tracker_free),
+      .req_valid_i     (req_valid_i),
+      .req_i           (req_i),
+      .req_ready_o     (req_ready_o),
+      .req_spare_o     (req_spare_o),
+      .coh_req_valid_i (coh_req_valid_i),
+      .coh_req_i       (coh_req_i),
+      .group_drained_o (group_drained_o),
+      .alloc_o         (alloc),
+      .alloc_domain_o  (alloc_domain),
+      .alloc_index_o   (alloc_index),
+      .alloc_ok_o      (alloc_ok),
+      .alloc_coh_o     (alloc_coh),
+      .alloc_write_o   (alloc_write),
+      .alloc_remote_o  (alloc_remote),
+      .alloc_err_o     (alloc_err),
+      .alloc_line_o    (alloc_line),
+      .alloc_pid_o     (alloc_pid),
+      .alloc_prot_o    (alloc_prot),
+      .alloc_mask_o    (alloc_mask),
+      .alloc_data_o    (alloc_data),
+      .alloc_sem_op_o  (alloc_sem_op),
+      .answer_o        (coh_answer)
+  );
 
   // Request fields
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -633,154 +536,81 @@ module lc_trk
   // Responses
   // ---------------------------------------------------------------------------
 
-  // Local responses are refused in the last beat of every slot. Received
-  // lines are at least one slot apart, so this gap lets a local line that
-  // lost the buffer write port to a received line drain from the hold
-  // register before the next received line can arrive.
-  logic active_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) active_q <= 1'b0;
-    else active_q <= 1'b1;
-  end
-
-  always_comb begin
-    home_rsp_ready_o = '0;
-    for (int d = 0; d < NumDomains; d++) begin
-      home_rsp_ready_o[d] = active_q && time_i.run && (time_i.beat != LastBeat);
-    end
-  end
-
-  logic   local_take;
+  // Response matching and the inbound buffer write port
+  logic [NumTrackers-1:0] home_wait;
+  logic [NumTrackers-1:0] at_peer;
+  logic [NumTrackers-1:0] tracker_release;
+  logic local_hit;
   index_t local_index;
-  logic   local_hit;
-  logic   local_data;
-
-  assign local_take = home_rsp_valid_i && home_rsp_ready_o[home_rsp_i.domain];
-  assign local_index = index_t'(home_rsp_i.tracker);
-  assign local_hit = local_take && (int'(home_rsp_i.tracker) < int'(NumTrackers)) &&
-      (state_q[local_index] == TRK_HOME) && (tracker_domain[local_index] == home_rsp_i.domain) &&
-      (write_q[local_index] == home_rsp_i.write) && !sem_q[local_index] &&
-      (coh_q[local_index] == home_rsp_i.coh);
-  assign local_data = local_hit && !home_rsp_i.write &&
-      (!home_rsp_i.coh || (home_rsp_i.has_data && home_rsp_i.resp == LC_RESP_OKAY));
-
-  // Semaphore answers from lc_sem, which has no ready
+  logic sem_hit;
   index_t sem_index;
-  logic   sem_hit;
-
-  assign sem_index = index_t'(sem_rsp_i.tracker);
-  assign sem_hit = sem_rsp_valid_i && (int'(sem_rsp_i.tracker) < int'(NumTrackers)) &&
-      (state_q[sem_index] == TRK_HOME) && sem_q[sem_index] &&
-      (tracker_domain[sem_index] == sem_rsp_i.domain);
-
-  logic rx_response;
-  logic rx_is_write;
-  logic rx_is_sem;
   index_t rx_index;
   logic rx_hit;
-  logic rx_data;
-  // Only the response code of the body is defined
-  /* verilator lint_off UNUSEDSIGNAL */
-  lc_rsp_body_t rx_body;
-  lc_sem_rsp_body_t rx_sem_body;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign rx_response = rx_valid_i &&
-      ((rx_pkt_i.pkt.opcode == LC_OP_RD_RSP) || (rx_pkt_i.pkt.opcode == LC_OP_WR_RSP) ||
-       (rx_pkt_i.pkt.opcode == LC_OP_SEM_RSP));
-  assign rx_is_write = (rx_pkt_i.pkt.opcode == LC_OP_WR_RSP);
-  assign rx_is_sem = (rx_pkt_i.pkt.opcode == LC_OP_SEM_RSP);
-  assign rx_index = index_t'(rx_pkt_i.pkt.tracker);
-  assign rx_body = lc_rsp_body_t'(rx_pkt_i.pkt.body);
-  assign rx_sem_body = lc_sem_rsp_body_t'(rx_pkt_i.pkt.body);
-  assign rx_hit = rx_response && !session_reset_i &&
-      (int'(rx_pkt_i.pkt.tracker) < int'(NumTrackers)) && (state_q[rx_index] == TRK_PEER) &&
-      (tracker_domain[rx_index] == rx_pkt_i.domain) && !coh_q[rx_index] &&
-      (rx_is_sem ? sem_q[rx_index] : (!sem_q[rx_index] && (write_q[rx_index] == rx_is_write)));
-  assign rx_data = rx_hit && !rx_is_write && !rx_is_sem;
-
-  // The late response to a request completed at a link-down timeout is
-  // dropped, and only then may its tracker number be used again
   logic rx_late;
-
-  assign rx_late = rx_response && !session_reset_i &&
-      (int'(rx_pkt_i.pkt.tracker) < int'(NumTrackers)) && quarantine_q[rx_index] &&
-      (tracker_domain[rx_index] == rx_pkt_i.domain) && !coh_q[rx_index] && !sem_q[rx_index] &&
-      !rx_is_sem && (write_q[rx_index] == rx_is_write);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      granted_q <= '0;
-    end else begin
-      if (sem_hit) granted_q[sem_index] <= sem_rsp_i.granted;
-      if (rx_hit && rx_is_sem) granted_q[rx_index] <= rx_sem_body.granted;
-    end
-  end
-
-  // Grants to coherent requests, and the write-back and evict trackers the
-  // home returns in grants and done packets
-  logic rx_grant;
   logic rx_grant_hit;
   logic rx_grant_data;
-  logic rx_carries_returns;
-  logic rx_line;
-  // The body's spare bits are not defined
+  // Only the response codes and the grant are used here
   /* verilator lint_off UNUSEDSIGNAL */
+  lc_rsp_body_t rx_body;
   lc_grant_body_t grant_body;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [ReturnedTrackers-1:0] returned_hit;
   index_t [ReturnedTrackers-1:0] returned_index;
-
-  assign grant_body = lc_grant_body_t'(rx_pkt_i.pkt.body);
-  assign rx_grant = rx_valid_i &&
-      ((rx_pkt_i.pkt.opcode == LC_OP_COH_RSP) || (rx_pkt_i.pkt.opcode == LC_OP_COH_RSP_DAT));
-  assign rx_carries_returns = rx_grant || (rx_valid_i && rx_pkt_i.pkt.opcode == LC_OP_COH_DONE);
-  assign rx_grant_hit = rx_grant && !session_reset_i &&
-      (int'(rx_pkt_i.pkt.tracker) < int'(NumTrackers)) && (state_q[rx_index] == TRK_PEER) &&
-      coh_q[rx_index] && (tracker_domain[rx_index] == rx_pkt_i.domain) &&
-      !(coh_op_q[rx_index] inside {LC_COH_WRITE_BACK, LC_COH_EVICT});
-  assign rx_grant_data = rx_grant_hit && (rx_pkt_i.pkt.opcode == LC_OP_COH_RSP_DAT) &&
-      (grant_body.resp == LC_RESP_OKAY);
-  assign rx_line = rx_data || rx_grant_data;
-
-  for (genvar r = 0; r < ReturnedTrackers; r++) begin : g_returned
-    assign returned_index[r] = index_t'(grant_body.returned[r].tracker);
-    assign returned_hit[r] = rx_carries_returns && !session_reset_i &&
-        grant_body.returned[r].valid &&
-        (int'(grant_body.returned[r].tracker) < int'(NumTrackers)) &&
-        (state_q[returned_index[r]] == TRK_PEER) && coh_q[returned_index[r]] &&
-        (tracker_domain[returned_index[r]] == rx_pkt_i.domain) &&
-        (coh_op_q[returned_index[r]] inside {LC_COH_WRITE_BACK, LC_COH_EVICT});
-  end
-
-  // Snoops and probes from the peer go to lc_port with the count of the
-  // domain's grants that arrived before them
-  logic [NumDomains-1:0][7:0] grants_arrived_q;
-  logic [NumDomains-1:0][7:0] grants_delivered_q;
-  // Only the line of a snoop body is defined
-  /* verilator lint_off UNUSEDSIGNAL */
-  lc_snp_body_t snp_body;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign snp_body = lc_snp_body_t'(rx_pkt_i.pkt.body);
-  assign link_snp_valid_o = rx_valid_i && !session_reset_i &&
-      (rx_pkt_i.pkt.opcode inside {LC_OP_SNP_SHARED, LC_OP_SNP_INV, LC_OP_PROBE});
+  logic inbound_we;
+  index_t inbound_waddr;
+  line_data_t inbound_wdata;
 
   always_comb begin
-    link_snp_o = '0;
-    link_snp_o.domain = rx_pkt_i.domain;
-    link_snp_o.htn = rx_pkt_i.pkt.tracker;
-    unique case (rx_pkt_i.pkt.opcode)
-      LC_OP_SNP_SHARED: link_snp_o.op = LC_HOME_SNP_SHARED;
-      LC_OP_SNP_INV: link_snp_o.op = LC_HOME_SNP_INV;
-      default: link_snp_o.op = LC_HOME_SNP_PROBE;
-    endcase
-    if (rx_pkt_i.pkt.opcode != LC_OP_PROBE) link_snp_o.line = snp_body.line;
-    link_snp_grants_o  = grants_arrived_q[domain_list_t'(rx_pkt_i.domain)];
-    grants_delivered_o = '0;
-    for (int d = 0; d < NumDomains; d++) grants_delivered_o[d] = grants_delivered_q[d];
+    for (int t = 0; t < NumTrackers; t++) begin
+      home_wait[t] = state_q[t] == TRK_HOME;
+      at_peer[t] = state_q[t] == TRK_PEER;
+      tracker_release[t] = coh_op_q[t] inside {LC_COH_WRITE_BACK, LC_COH_EVICT};
+    end
   end
+
+  lc_trk_capture #(
+      .Cfg       (Cfg),
+      .home_rsp_t(home_rsp_t),
+      .rx_pkt_t  (rx_pkt_t),
+      .sem_rsp_t (sem_rsp_t)
+  ) u_capture (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .time_i          (time_i),
+      .session_reset_i (session_reset_i),
+      .tracker_domain_i(tracker_domain),
+      .home_wait_i     (home_wait),
+      .at_peer_i       (at_peer),
+      .quarantine_i    (quarantine_q),
+      .write_i         (write_q),
+      .sem_i           (sem_q),
+      .coh_i           (coh_q),
+      .release_i       (tracker_release),
+      .home_rsp_valid_i(home_rsp_valid_i),
+      .home_rsp_i      (home_rsp_i),
+      .home_rsp_ready_o(home_rsp_ready_o),
+      .sem_rsp_valid_i (sem_rsp_valid_i),
+      .sem_rsp_i       (sem_rsp_i),
+      .rx_valid_i      (rx_valid_i),
+      .rx_pkt_i        (rx_pkt_i),
+      .local_hit_o     (local_hit),
+      .local_index_o   (local_index),
+      .sem_hit_o       (sem_hit),
+      .sem_index_o     (sem_index),
+      .rx_index_o      (rx_index),
+      .rx_hit_o        (rx_hit),
+      .rx_late_o       (rx_late),
+      .rx_body_o       (rx_body),
+      .rx_grant_hit_o  (rx_grant_hit),
+      .rx_grant_data_o (rx_grant_data),
+      .grant_body_o    (grant_body),
+      .returned_hit_o  (returned_hit),
+      .returned_index_o(returned_index),
+      .granted_o       (granted_q),
+      .inbound_we_o    (inbound_we),
+      .inbound_waddr_o (inbound_waddr),
+      .inbound_wdata_o (inbound_wdata)
+  );
 
   function automatic lc_mesi_e granted_state(lc_grant_e grant);
     unique case (grant)
@@ -790,52 +620,6 @@ module lc_trk
     endcase
   endfunction
 
-  // Inbound buffer write port: received lines first, then the held local
-  // line, then a new local line
-  logic hold_valid_q;
-  index_t hold_index_q;
-  line_data_t hold_data_q;
-  logic hold_load;
-  logic inbound_we;
-  index_t inbound_waddr;
-  line_data_t inbound_wdata;
-
-  assign hold_load = local_data && (rx_line || hold_valid_q);
-
-  always_comb begin
-    inbound_we = 1'b0;
-    inbound_waddr = '0;
-    inbound_wdata = '0;
-    if (rx_line) begin
-      inbound_we = 1'b1;
-      inbound_waddr = rx_index;
-      inbound_wdata = rx_pkt_i.data;
-    end else if (hold_valid_q) begin
-      inbound_we = 1'b1;
-      inbound_waddr = hold_index_q;
-      inbound_wdata = hold_data_q;
-    end else if (local_data) begin
-      inbound_we = 1'b1;
-      inbound_waddr = local_index;
-      inbound_wdata = home_rsp_i.data;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_valid_q <= 1'b0;
-      hold_index_q <= '0;
-    end else if (hold_load) begin
-      hold_valid_q <= 1'b1;
-      hold_index_q <= local_index;
-    end else if (!rx_line) begin
-      hold_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (hold_load) hold_data_q <= home_rsp_i.data;
-  end
 
   // Write retirement, in the domain's own rotation cycle
   lc_resp_e [NumDomains-1:0] burst_resp_q;
@@ -905,7 +689,7 @@ module lc_trk
   line_offset_t wr_line_q;
   part_id_t wr_pid_q;
 
-  // Coherent line read, see below
+  // Coherent line read, lc_trk_coh_rsp
   logic coh_read;
   index_t coh_choice_index;
 
@@ -995,143 +779,62 @@ module lc_trk
     wr_rsp_o.burst_last = 1'b1;
   end
 
-  // Coherent responses. Grants from the peer leave in arrival order, because
-  // a snoop from the peer waits for the grants that arrived before it. Local
-  // grants and completed write-backs and evicts need no order and are found
-  // by a pick of the lowest number. In turn cycle 1 before a response turn of
-  // s we choose between the two, alternating when both have a response, and
-  // read its line, in turn cycle 3 we offer it, and the tracker waits for the
-  // cluster to take it once the port has. The inbound buffer's read port is
-  // free in turn cycle 1.
-  logic coh_select_cycle;
-  logic [NumTrackers-1:0] coh_pick_request;
-  logic coh_found;
-  index_t coh_found_index;
-  logic [NumDomains-1:0] grant_nonempty;
-  index_t [NumDomains-1:0] grant_head;
-  logic [NumTrackers-1:0] coh_listed_q;
-  logic [NumDomains-1:0] prefer_list_q;
-  logic list_ready;
-  logic use_list;
-  logic coh_from_list_q;
-  logic port_listed_q;
-  logic coh_pick;
-  logic coh_read_q;
-  logic coh_sel_q;
-  index_t coh_index_q;
-  domain_t coh_domain_q;
-  line_data_t coh_line_q;
+  // Coherent responses and snoops from the peer
+  logic [NumTrackers-1:0] tracker_done;
   logic coh_take;
-  logic port_valid_q;
-  index_t port_index_q;
-
-  assign coh_select_cycle = time_i.run && (time_i.turn_cycle == SelectCycle - 1'b1);
-
-  always_comb begin
-    for (int t = 0; t < NumTrackers; t++) begin
-      coh_pick_request[t] = (state_q[t] == TRK_DONE) && coh_q[t] &&
-          (tracker_domain[t] == select_domain_q) && !coh_listed_q[t];
-    end
-  end
-
-  lc_trk_pick #(
-      .Width(NumTrackers)
-  ) u_coh_pick (
-      .request_i(coh_pick_request),
-      .valid_o  (coh_found),
-      .index_o  (coh_found_index)
-  );
-
-  assign list_ready = grant_nonempty[domain_list_t'(select_domain_q)] &&
-      (state_q[grant_head[domain_list_t'(select_domain_q)]] == TRK_DONE);
-  assign use_list = list_ready && (!coh_found || prefer_list_q[domain_list_t'(select_domain_q)]);
-  assign coh_choice_index = use_list ? grant_head[domain_list_t'(select_domain_q)] :
-      coh_found_index;
-  assign coh_pick = coh_select_cycle && domain_live(select_domain_q) && (list_ready || coh_found);
-  assign coh_read = coh_pick && coh_has_data_q[coh_choice_index];
-  assign coh_rsp_valid_o = coh_sel_q && present_cycle;
-  assign coh_take = coh_rsp_valid_o && coh_rsp_ready_i[coh_domain_q];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      coh_read_q   <= 1'b0;
-      coh_sel_q    <= 1'b0;
-      coh_index_q  <= '0;
-      coh_domain_q <= '0;
-      port_valid_q <= 1'b0;
-      port_index_q <= '0;
-      coh_from_list_q <= 1'b0;
-      port_listed_q <= 1'b0;
-      prefer_list_q <= '0;
-      coh_listed_q <= '0;
-      grants_arrived_q <= '0;
-      grants_delivered_q <= '0;
-    end else begin
-      coh_read_q <= coh_read;
-      if (coh_pick) begin
-        coh_sel_q    <= 1'b1;
-        coh_index_q  <= coh_choice_index;
-        coh_domain_q <= select_domain_q;
-        coh_from_list_q <= use_list;
-        if (list_ready && coh_found) prefer_list_q[domain_list_t'(select_domain_q)] <= !use_list;
-      end else if (present_cycle) begin
-        coh_sel_q <= 1'b0;
-      end
-      if (coh_take) begin
-        port_valid_q  <= 1'b1;
-        port_index_q  <= coh_index_q;
-        port_listed_q <= coh_from_list_q;
-      end else if (coh_delivered_i) begin
-        port_valid_q <= 1'b0;
-      end
-      if (coh_delivered_i && port_listed_q)
-        grants_delivered_q[domain_list_t'(tracker_domain[port_index_q])] <=
-            grants_delivered_q[domain_list_t'(tracker_domain[port_index_q])] + 1'b1;
-      if (rx_grant_hit) begin
-        coh_listed_q[rx_index] <= 1'b1;
-        grants_arrived_q[domain_list_t'(rx_pkt_i.domain)] <=
-            grants_arrived_q[domain_list_t'(rx_pkt_i.domain)] + 1'b1;
-      end
-      if (alloc) coh_listed_q[alloc_index] <= 1'b0;
-    end
-  end
-
-  // Grants from the peer in arrival order, per domain
-  lc_trk_list #(
-      .NumLists  (NumDomains),
-      .NumEntries(NumTrackers),
-      .NumPops   (1)
-  ) u_grant_list (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(rx_grant_hit),
-      .push_list_i (domain_list_t'(rx_pkt_i.domain)),
-      .push_entry_i(rx_index),
-      .pop_valid_i (coh_take && coh_from_list_q),
-      .pop_list_i  (domain_list_t'(coh_domain_q)),
-      .nonempty_o  (grant_nonempty),
-      .head_o      (grant_head)
-  );
-
-  always_ff @(posedge clk_i) begin
-    if (coh_read_q) coh_line_q <= inbound_rdata;
-  end
+  index_t coh_index;
+  logic port_valid;
+  index_t port_index;
 
   always_comb begin
-    coh_rsp_o = '0;
-    coh_rsp_o.domain = coh_domain_q;
-    coh_rsp_o.tag = coh_tag_q[coh_index_q];
-    coh_rsp_o.line = tracker_line[coh_index_q];
-    coh_rsp_o.pid = tracker_pid[coh_index_q];
-    coh_rsp_o.resp = resp_q[coh_index_q];
-    coh_rsp_o.state = coh_state_q[coh_index_q];
-    coh_rsp_o.has_data = coh_has_data_q[coh_index_q];
-    if (coh_has_data_q[coh_index_q]) coh_rsp_o.data = coh_line_q;
+    for (int t = 0; t < NumTrackers; t++) tracker_done[t] = state_q[t] == TRK_DONE;
   end
 
-  assign coh_delivered_valid_o   = coh_delivered_i && port_valid_q && coh_local_q[port_index_q];
-  assign coh_delivered_domain_o  = tracker_domain[port_index_q];
-  assign coh_delivered_tracker_o = tracker_t'(port_index_q);
+  lc_trk_coh_rsp #(
+      .Cfg           (Cfg),
+      .rx_pkt_t      (rx_pkt_t),
+      .coh_line_rsp_t(coh_line_rsp_t)
+  ) u_coh_rsp (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .time_i                 (time_i),
+      .session_reset_i        (session_reset_i),
+      .rx_valid_i             (rx_valid_i),
+      .rx_pkt_i               (rx_pkt_i),
+      .link_snp_valid_o       (link_snp_valid_o),
+      .link_snp_o             (link_snp_o),
+      .link_snp_grants_o      (link_snp_grants_o),
+      .grants_delivered_o     (grants_delivered_o),
+      .select_domain_i        (select_domain_q),
+      .tracker_domain_i       (tracker_domain),
+      .done_i                 (tracker_done),
+      .coh_i                  (coh_q),
+      .coh_local_i            (coh_local_q),
+      .coh_has_data_i         (coh_has_data_q),
+      .coh_tag_i              (coh_tag_q),
+      .line_i                 (tracker_line),
+      .pid_i                  (tracker_pid),
+      .resp_i                 (resp_q),
+      .coh_state_i            (coh_state_q),
+      .alloc_i                (alloc),
+      .alloc_index_i          (alloc_index),
+      .rx_grant_hit_i         (rx_grant_hit),
+      .rx_index_i             (rx_index),
+      .coh_read_o             (coh_read),
+      .coh_choice_index_o     (coh_choice_index),
+      .inbound_rdata_i        (inbound_rdata),
+      .coh_take_o             (coh_take),
+      .coh_index_o            (coh_index),
+      .port_valid_o           (port_valid),
+      .port_index_o           (port_index),
+      .coh_rsp_valid_o        (coh_rsp_valid_o),
+      .coh_rsp_o              (coh_rsp_o),
+      .coh_rsp_ready_i        (coh_rsp_ready_i),
+      .coh_delivered_i        (coh_delivered_i),
+      .coh_delivered_valid_o  (coh_delivered_valid_o),
+      .coh_delivered_domain_o (coh_delivered_domain_o),
+      .coh_delivered_tracker_o(coh_delivered_tracker_o)
+  );
 
   // ---------------------------------------------------------------------------
   // Tracker state
@@ -1218,10 +921,10 @@ module lc_trk
               (burst_pick && (burst_pick_head == index_t'(t)))) begin
             state_d[t] = freed;
           end
-          if (coh_take && (coh_index_q == index_t'(t))) state_d[t] = TRK_PORT;
+          if (coh_take && (coh_index == index_t'(t))) state_d[t] = TRK_PORT;
         end
         TRK_PORT: begin
-          if (coh_delivered_i && port_valid_q && (port_index_q == index_t'(t))) state_d[t] = freed;
+          if (coh_delivered_i && port_valid && (port_index == index_t'(t))) state_d[t] = freed;
         end
         TRK_QUARANTINE: begin
           if (!quarantine_d[t]) state_d[t] = TRK_FREE;
@@ -1320,33 +1023,6 @@ module lc_trk
           tracker_domain[alloc_index] == alloc_domain)
   else $error("lc_trk: tracker allocated while busy or owned by another domain");
 
-  // A draining group is never picked, and a drained group stays empty
-  a_pick_not_draining :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pick_found |-> !tables_i.group_drain[32'(pick_index) / GroupSize])
-  else $error("lc_trk: tracker picked in a draining group");
-
-  for (genvar g = 0; g < MaxGroups; g++) begin : g_drained_check
-    if (g * GroupSize < NumTrackers) begin : g_used
-      a_drained_empty :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          group_drained_q[g] && tables_i.group_drain[g] |=> !alloc ||
-          32'(alloc_index) / GroupSize != g)
-      else $error("lc_trk: allocation in drained group %0d", g);
-    end
-  end
-
-  // Rotation channels
-  a_req_rotation :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_valid_i |-> time_i.run && time_i.turn_cycle == req_i.domain)
-  else $error("lc_trk: line request outside its domain's rotation cycle");
-
-  a_home_rsp_rotation :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      home_rsp_valid_i |-> time_i.run && time_i.turn_cycle == home_rsp_i.domain)
-  else $error("lc_trk: local response outside its domain's rotation cycle");
-
   // One request outstanding per tracker
   a_home_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -1358,48 +1034,8 @@ module lc_trk
       tx_first |-> state_q[tx_tracker] == (tx_resend ? TRK_RESEND : TRK_QUEUED))
   else $error("lc_trk: request to the peer from a tracker that is not queued");
 
-  // Responses only for waiting trackers
-  a_home_rsp_waiting :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) local_take |-> local_hit)
-  else $error("lc_trk: local response for a tracker that is not waiting on the home");
-
-  a_sem_rsp_waiting :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sem_rsp_valid_i |-> sem_hit)
-  else $error("lc_trk: semaphore answer for a tracker that is not waiting on lc_sem");
-
-  a_sem_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sem_req_valid_o |-> state_q[home_tracker] == TRK_QUEUED && sem_q[home_tracker])
-  else $error("lc_trk: semaphore operation from a tracker that is not a queued semaphore line");
-
-  a_rx_rsp_waiting :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rx_response && !session_reset_i |-> rx_hit || rx_late)
-  else $error("lc_trk: peer response for a tracker that is not waiting on the peer");
-
-  a_grant_waiting :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_grant && !session_reset_i |-> rx_grant_hit)
-  else $error("lc_trk: grant for a tracker that is not waiting on the peer");
-
-  for (genvar r = 0; r < ReturnedTrackers; r++) begin : g_returned_check
-    a_returned_waiting :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        rx_carries_returns && !session_reset_i && grant_body.returned[r].valid |-> returned_hit[r])
-    else $error("lc_trk: returned tracker number that no write-back or evict holds");
-  end
-
-  a_coh_spare :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      alloc && alloc_coh && !(coh_req_i.op inside {LC_COH_WRITE_BACK, LC_COH_EVICT}) |->
-          pick_spare_q[domain_list_t'(alloc_domain)])
-  else $error("lc_trk: coherent read or upgrade took the last free tracker of its domain");
-
-  a_coh_single_source :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(req_valid_i && coh_req_valid_i))
-  else $error("lc_trk: line request and coherent request in one cycle");
-
   a_coh_delivered_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) coh_delivered_i |-> port_valid_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) coh_delivered_i |-> port_valid)
   else $error("lc_trk: coherent response delivered that lc_trk did not hand over");
 
   a_coh_rsp_turn :
@@ -1407,10 +1043,6 @@ module lc_trk
       coh_rsp_valid_o |-> time_i.run && time_i.turn_cycle == LastCycle &&
           tables_i.rsp_owner[turn_next] == coh_rsp_o.domain)
   else $error("lc_trk: coherent response outside the cycle before its response turn");
-
-  a_hold_drained :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_line |-> !hold_valid_q)
-  else $error("lc_trk: received line while a local line is still held");
 
   // Responses only before the domain's response turn
   a_rd_rsp_turn :

@@ -190,8 +190,7 @@ module lc_trk_dispatch
     end
   end
 
-  // Snoop answers per domain. The home keeps at most PeerSnoopLimit snoops
-  // of a domain outstanding, so the pool never fills.
+  // Snoop answers per domain
   localparam int unsigned AnswerDepth = PeerSnoopLimit;
   localparam int unsigned AnswerPtrWidth = $clog2(AnswerDepth);
 
@@ -429,84 +428,35 @@ module lc_trk_dispatch
     end
   end
 
-  // Answer pools. An answer waits only for releases, and one that waits for
-  // a release still without a tracker must not hold back the others, so any
-  // ready answer may go, the lowest entry first.
-  for (genvar d = 0; d < NumDomains; d++) begin : g_answer
-    answer_t pool_q[AnswerDepth];
-    logic [AnswerDepth-1:0] valid_q;
-    logic [7:0] sent_q;
-    logic [AnswerDepth-1:0] ready;
-    logic free_found;
-    answer_ptr_t free_index;
-    logic push;
-    logic pop;
+  // Answer pools
+  answer_t new_answer;
 
-    assign push = answer_valid_i && answer_domain_i == domain_t'(d);
-    assign pop  = answer_pop && tx_domain_q == domain_t'(d);
+  assign new_answer = '{
+          htn: answer_htn_i,
+          kind: answer_kind_i,
+          probe: answer_probe_i,
+          releases: answer_releases_i,
+          slot: answer_slot_i
+      };
 
-    // An entry may go once the releases counted before it have all been sent
-    always_comb begin
-      for (int i = 0; i < AnswerDepth; i++) begin
-        logic [7:0] behind;
-        behind   = pool_q[i].releases - sent_q;
-        ready[i] = valid_q[i] && (behind == '0 || behind[7]);
-      end
-    end
-
-    lc_trk_pick #(
-        .Width(AnswerDepth)
-    ) u_ready (
-        .request_i(ready),
-        .valid_o  (answer_ready[d]),
-        .index_o  (answer_index[d])
-    );
-
-    lc_trk_pick #(
-        .Width(AnswerDepth)
-    ) u_free (
-        .request_i(~valid_q),
-        .valid_o  (free_found),
-        .index_o  (free_index)
-    );
-
-    assign answer_head[d] = pool_q[answer_index[d]];
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        for (int i = 0; i < AnswerDepth; i++) pool_q[i] <= '0;
-        valid_q <= '0;
-        sent_q  <= '0;
-      end else begin
-        if (peer_reset_i) begin
-          valid_q <= '0;
-        end else begin
-          if (pop) valid_q[tx_answer_index_q] <= 1'b0;
-          if (push) begin
-            pool_q[free_index] <= '{
-                htn: answer_htn_i,
-                kind: answer_kind_i,
-                probe: answer_probe_i,
-                releases: answer_releases_i,
-                slot: answer_slot_i
-            };
-            valid_q[free_index] <= 1'b1;
-          end
-        end
-        if (release_sent && tx_domain_q == domain_t'(d)) sent_q <= sent_q + 1'b1;
-      end
-    end
-
-`ifndef SYNTHESIS
-    a_answer_room :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> free_found)
-    else $error("lc_trk_dispatch: more than PeerSnoopLimit snoop answers queued in a domain");
-
-    a_answer_pop_valid :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> valid_q[tx_answer_index_q])
-    else $error("lc_trk_dispatch: answer sent from an empty pool entry");
-`endif
-  end
+  lc_trk_answer #(
+      .Cfg     (Cfg),
+      .answer_t(answer_t)
+  ) u_answer (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .peer_reset_i  (peer_reset_i),
+      .push_valid_i  (answer_valid_i),
+      .push_domain_i (answer_domain_i),
+      .push_answer_i (new_answer),
+      .pop_valid_i   (answer_pop),
+      .pop_domain_i  (tx_domain_q),
+      .pop_index_i   (tx_answer_index_q),
+      .release_sent_i(release_sent),
+      .ready_o       (answer_ready),
+      .head_o        (answer_head),
+      .index_o       (answer_index)
+  );
 
   // Dirty lines of answers and orphaned write-backs are read from
   // lc_trk_keep. As for the outbound buffer, the line is read again in every

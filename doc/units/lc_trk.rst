@@ -10,7 +10,9 @@ and direction has been answered. Trackers are numbered 0 to
 ``Cfg.num_trackers - 1`` and the tracker number is the ID that the home and
 the peer see, so a number is never in use twice.
 
-The unit is built from four modules.
+The unit is built from the modules below. ``lc_trk`` keeps the tracker
+state and the request fields and passes the other modules flags per tracker
+(free, waiting on the home, at the peer, done) instead of the state itself.
 
 .. list-table::
    :header-rows: 1
@@ -18,13 +20,43 @@ The unit is built from four modules.
    * - Module
      - Contents
    * - ``lc_trk``
-     - Tracker state, allocation, response capture, inbound buffer, ordering and presentation
+     - Tracker state, request fields, lists, write retirement, read and B selection and presentation, inbound buffer, resend pick
+   * - ``lc_trk_alloc``
+     - Free tracker picks, ``req_ready_o``, ``req_spare_o``, drained groups, and the allocation fields of a line or coherent request
+   * - ``lc_trk_capture``
+     - Matching of local, semaphore and peer responses, grants and returned numbers to their trackers, ``home_rsp_ready_o``, inbound buffer write port and hold register
+   * - ``lc_trk_coh_rsp``
+     - Snoops to the port, grant counts, choice and offer of coherent responses, the tracker held by the port
    * - ``lc_trk_dispatch``
      - Dispatch decisions, outbound buffer, local requests and packets to the peer
+   * - ``lc_trk_answer``
+     - Snoop answer pools of every domain
+   * - ``lc_trk_keep``
+     - Dirty answer lines, orphaned write-backs and ``RECOVERED``
    * - ``lc_trk_list``
      - A set of FIFOs of tracker numbers, built as linked lists through one next-pointer array
    * - ``lc_trk_pick``
-     - Balanced-tree priority encoder that finds the lowest free tracker
+     - Balanced-tree priority encoder that finds the lowest set bit, or the highest with ``Highest`` set
+
+The modules meet at the contracts below. A combinational output is valid in
+the cycle of its inputs, and nothing passes between the modules through a
+register that the contract does not name.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contract
+   * - ``lc_trk_alloc``
+     - ``alloc_o`` and its fields are combinational from the request and the registered pick of the request's domain (see `Allocation`_). ``answer_o`` marks a snoop answer, which takes no tracker.
+   * - ``lc_trk_capture``
+     - The hit flags and tracker numbers are combinational in the cycle of the response, from the tracker flags of that cycle. Read data is written into the inbound buffer in the same cycle or, from the hold register, in the next. ``granted_o`` is registered and changes in the cycle after a semaphore answer.
+   * - ``lc_trk_coh_rsp``
+     - The choice is made in turn cycle 1 for ``select_domain_i``, with an inbound buffer read (``coh_read_o``) whose data is taken in the next cycle. ``coh_take_o`` is asserted in turn cycle 3 when the port takes the offer, and ``port_valid_o`` and ``port_index_o`` name the tracker the port holds from the next cycle until ``coh_delivered_i``. Snoops pass through in the cycle they are delivered.
+   * - ``lc_trk_dispatch``
+     - Takes the dispatch list heads and the resend pick in turn cycle d - 1, and ``home_xfer_o`` and ``tx_first_o`` pop the lists and move the tracker state in turn cycle d.
+   * - ``lc_trk_answer``
+     - An answer is stored in the cycle it arrives. ``ready_o``, ``head_o`` and ``index_o`` are combinational from the stored pools, and an entry is freed in the cycle its packet is transferred.
 
 Tracker life
 ------------
@@ -480,3 +512,13 @@ trackers waiting on the peer, no line and coherent request in one cycle, a
 delivery report only for a response the port holds, coherent responses only
 before their domain's response turn, and a snoop answer queue that never
 overflows.
+
+The split of the unit into the modules above was checked against the
+single-module version it replaced. Every port of the four ``lc_trk``
+instances of the top-level testbench, and the signals that moved between
+modules, were recorded in every cycle of noncoh_random, coh_random and
+resume_noncoh_timeout on both versions. The records are identical except for
+the power-up values of the two data registers without reset (the held local
+line and the coherent line), which draw other random initial values in their
+new scope. The coherent line's value also shows in the data of ``coh_rsp_o``
+before the first coherent line is read, while ``coh_rsp_valid_o`` is low.
