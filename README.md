@@ -43,18 +43,27 @@ die against per-page information-flow labels.
 - Time-division link: 16 slots of five beats per 80-cycle frame, CRC-32
   seeded with slot index and owner, per-domain sequence numbers, cumulative
   acks and naks, and per-domain go-back-N replay buffers of eight slots.
+- A data slot's beat 0 also carries the next header packet of its domain's
+  stream in a 42-bit short form, so a grant and the back-invalidation behind
+  it share one slot. No schedule may give a domain more than 9 slots, the
+  most its eight replay entries carry.
 - Link bring-up with PHY deskew, training, frame alignment of die 1 to die 0,
-  sessions that survive a short link loss and restart after a peer reset or a
-  timeout.
+  and sessions that resume after any link loss. Only a die reset starts a new
+  session. At the link-down timeout the non-coherent requests to the peer
+  complete with SLVERR and their tracker numbers wait for the late response,
+  while coherent requests and semaphore operations wait for the link.
 - Cross-die MESI coherence for coherent regions: the cluster's coherent port
-  with snoops answered at a fixed bound, coherent trackers, a coherent home
-  with a 16,384-line snoop filter (1,024 sets of 16 ways split by domain)
-  and a home transaction table per domain, snoop-shared to the peer, denied
-  requests that answer at the allowed time, the recall of a coherent page's
-  lines before its tag changes, the recall of a coherent region's lines
+  with snoops answered at a fixed bound, counted from the cycle the cluster
+  takes the snoop, coherent trackers, a coherent home with a 16,384-line snoop
+  filter (1,024 sets of 16 ways split by domain, four sets of a way to each
+  RAM word) and a home transaction table per domain, snoop-shared to the peer,
+  denied requests that answer at the allowed time, the recall of a coherent
+  page's lines before its tag changes, the recall of a coherent region's lines
   before a table switch that revokes it (`REGION_RECALL`), and both sides of
   die resets (recovery mode, answer buffers, orphaned write-backs, recovery
   done, clearing after a peer reset).
+- Responses and snoops that the cluster stalls on the coherent port are kept
+  and sent in order, and each stall is logged as a `PORT` fault.
 - 64 hardware semaphores, 32 homed on each die, reached by single-beat AXI
   accesses to a semaphore region: try-acquire answered at a fixed latency,
   release by the owner, label checks at the home and release notifications
@@ -62,6 +71,9 @@ die against per-page information-flow labels.
 - APB4 registers for every table, shadow tables switched at an epoch that
   both dies agree on over a control bit in every slot, two-step handover of
   tracker groups, a configuration label, fault log, counters and interrupts.
+  A switch whose region, label or partition changes take a permission on a
+  coherent region of this home is refused until a region recall holds that
+  region.
   After reset the home holds the peer's requests until software has written
   the tables and set `HOME_CTRL.enable`.
   Filter ways are handed over in two steps as well, with a drain walk that
@@ -86,7 +98,7 @@ command is `make ci`, which `.ci/run` calls.
 | `make test-home-coh` | A directed check of the coherent home (`lc_home` with `lc_sf`) against a scripted port, peer, label check and memory (`dv/tb/tb_home_coh.sv`) |
 | `make test-recall` | A directed check of the tag and region recall sequencer (`lc_home_recall`) with `lc_cfg`: recalled pages and lines against a reference, refused starts and open transactions, every refusal of `REGION_RECALL`, the arm's reason 6, release, and the end of the hold at a switch (`dv/recall`) |
 | `make elab` | Yosys elaboration of the full design with checks for latches, loops, undriven and multiply driven nets |
-| `make mutants` | The planted faults that have joined, each applied to a copy of the RTL and run against its test |
+| `make mutants` | The planted faults that have joined, each selected in a copy of the RTL and run against its test |
 | `make formal` | SymbiYosys noninterference and safety proofs on two copies of `lc_sched`, `lc_rply` and `lc_trk` at 2 domains, 4 slots and 4 trackers, and the same properties as SVA in Verilator |
 | `make coverage` | Line and branch coverage of the RTL (Verilator `--coverage-line`) merged over the last runs of the three test lists, against 90% each |
 | `make model` | The Murphi models of the coherence protocol (`dv/murphi`, needs the `rumur` package), outside CI |
@@ -95,46 +107,40 @@ command is `make ci`, which `.ci/run` calls.
 
 The test plans are `doc/verification.rst` (top level),
 `doc/verification_link.rst` (link layer) and `doc/verification_sf.rst` (snoop
-filter). Tests that fail and stay in the suite
-are listed in `dv/known_issues.txt` and below. The mutant table
-`dv/mutants/table.tsv` lists deliberate test faults: each row is a one-line
-change to a copy of the RTL, never to the product, and the test that must catch
-it. Two rows are waived as equivalent, with the reason in the table, one
-row left the run because its line is gone, and six survivors stay out of the
-run until a test catches them (see the known issues).
+filter). Tests that fail and stay in the suite are listed in
+`dv/known_issues.txt` and below.
 
-`make ci` runs `lint` first, then `test` and `coverage` while `elab` and
-`formal` run beside them (their output is printed when they end), and
-`mutants` last, with `JOBS` set to the core count. `make test` builds the six
-benches at once and runs the three test lists side by side. The top-level
-list starts the tests named in `LONG_TESTS` in the Makefile first, longest
-first, because `sem_latency` alone runs about eight minutes. Every Verilator
-build writes one C++ file per part of a module (`--output-groups 0`) and
-compiles it through ccache, whose store is `$(BUILD)/ccache`. Hot code is
-compiled with `-O1` and the constructors and coverage setup with `-O0`.
-`make mutants` builds each bench once from the unchanged RTL before the
-mutants, so a mutant build recompiles only the files its line reaches.
+Every simulation starts from a random initial state. `scripts/sim.sh` draws
+Verilator's seed from the list entry's name, its `+seed` and its initial-state
+number, and each log begins with that seed and the command that repeats the
+run. `make test` runs every entry from state 1, and the random-traffic and
+reset tests once more from state 2 (the `_state2` entries). `sem_latency` runs
+as four entries (`sem_latency_p0` to `_p3`), each sweeping 20 of the 80
+arrival phases alone and under contention.
 
-The last CI run before this arrangement passed in 3318 s (55 minutes). We
-measured the parts on a shared 8-core machine at a load of about 20, so the
-times below compare like with like rather than predict CI.
+The mutant table `dv/mutants/table.tsv` lists deliberate test faults. Each
+row is a one-line change to a copy of the RTL, never to the product, and the
+test that must catch it. `make mutants` builds each bench once, from a copy of
+the RTL in the build folder in which `+mutant=N` selects row N at run time,
+checks that this copy passes a test with no row selected, and then runs each
+row's test with its row selected. A row that cannot be selected at run time
+would get a build of its own, and the run names it. Only a failing test, the
+testbench's cycle watchdog included, counts as a kill. Two rows are waived as
+equivalent and three survivors stay out of the run until a test or a proof
+catches them, each with its reason in the table and in the known issues. Four
+rows left the run because their lines are gone.
 
-| Step | Before | After |
-|---|---|---|
-| Build of a top-level mutant (row 1) at `-j 2` | 7 min 34 s | 78 s |
-| Generated C++ compiled for that mutant | all of it, in 4 grouped files | 4 of 205 files |
-| Largest cold C++ file of the coverage build, CPU time | 40 s at `-O1` | 13 s at `-O0` |
-| Top-level test list at 8 jobs, scheduled from the test times of an earlier run | 14 minutes | 9 minutes |
+`make ci` runs `test` and then `coverage`, while `lint`, `elab` and `formal`
+run beside them in one job and `mutants` in another, with `JOBS` set to the
+core count. Each side job writes its own log, which is printed when the tests
+end. `make test` builds the six benches at once and runs the three lists side
+by side, starting the tests named in `LONG_TESTS` first. The coverage builds
+put counters in the RTL only (`dv/coverage.vlt`), since `make coverage` counts
+nothing else. Every Verilator build writes one C++ file per part of a module
+(`--output-groups 0`) and compiles it through ccache, whose store is
+`$(BUILD)/ccache`.
 
-The old top-level mutant builds found nothing in ccache because Verilator
-grouped the generated files into one fast and one cold file per build job. The schedule
-row counts the 87 tests that passed in that run and leaves out the failing
-ones. The last full `.ci/run` on a clean clone, on an
-8-core machine with little other load, passed in 3915 s (65 minutes): about
-10 minutes of lint and builds, 18 minutes of the top-level list, and 37
-minutes of mutants (43 rows, 41 killed and 2 waived), whose Verilator runs
-take about 3 minutes of CPU each before the C++ cache helps. This is over the
-half-hour aim.
+CI_TIME_PARAGRAPH
 
 `make model` checks the cross-die protocol model of one domain (two dies, one
 home, the per-domain ordered link with loss and go-back-N replay) in four
