@@ -204,11 +204,6 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   domains 0 to 3 with riding header packets and 32 peer snoops per domain,
   so domain 1 misses the 95% target (`doc/coherence.rst`, "Throughput with
   filter evictions"). Without riding packets it reached 88%, 86%, 88% and 85%.
-- `perf_throughput` failed its last run in the part added for the slot limit:
-  domain 1 at 10 slots reached 90% of k/80, and its own bring-up wrote
-  `SCHEDULE` before the tag store sweep had ended. The limit is now 9 slots
-  and the test waits for the sweep, but that version has not run yet. Its
-  parts at the default schedule reached 100% of k/80 in every domain.
 - Tables are shadowed and switched at an agreed epoch (`doc/interface.rst`,
   "Reconfiguration at epochs"). Direct writes of the active tables still take
   effect at once and are meant for the first configuration, and a direct
