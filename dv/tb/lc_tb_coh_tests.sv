@@ -1264,6 +1264,7 @@ package lc_tb_coh_tests_pkg;
           int per_set;
           int reads;
           int issued;
+          int tally_start[2][4][TallyKinds];
           a = coh_env(0).agents[0][d];
           slots = envs[0].model.cfg[0].slots_of(d);
           ways = home_ways_of(d);
@@ -1282,11 +1283,23 @@ package lc_tb_coh_tests_pkg;
             void'(issue(0, 0, OpReadShared,
                         line_of(0, d, 1, evict ? (ways + k % per_set) * 1024 + 900 + k / per_set :
                                                  2048 + k), cycle_now));
+          wait_until(t0);
+          tally_start = envs[0].slot_tally;
           wait_until(t0 + Window);
           lines = 0;
           foreach (a.log[i])
             if (a.log[i].op == OpReadShared && a.log[i].done_cycle >= t0 && a.log[i].done_cycle < t0 + Window)
               lines++;
+          for (int dir = 0; dir < 2; dir++) begin
+            int count[TallyKinds];
+            foreach (count[k]) count[k] = envs[0].slot_tally[dir][d][k] - tally_start[dir][d][k];
+            tb_info($sformatf("domain %0d %s, die%0d sends: %0d null, %0d data with a rider (%0d snoops), %0d data alone, %0d header (%0d packets, %0d with one, %0d with a snoop, %0d snoops, %0d led by a snoop after data alone)",
+                              d, evict_name[evict], dir, count[TallyNull], count[TallyDataRider],
+                              count[TallySnoopRider], count[TallyDataAlone], count[TallyHeader],
+                              count[TallyHeaderPackets], count[TallyHeaderSingle],
+                              count[TallyHeaderSnoop], count[TallySnoopHeader],
+                              count[TallyAloneThenSnoop]));
+          end
           rate = real'(lines) / real'(Window);
           target = 0.95 * real'(slots) / 80.0;
           figures.push_back($sformatf("domain %0d coherent read-shared from the peer, %s: %0.4f lines per cycle, %0.0f%% of k/80 (%0d slots), %0d back-invalidations",

@@ -71,6 +71,43 @@ module lc_tb_phy
     return opcode inside {OpRd, OpWr};
   endfunction
 
+  // Slot counts by owner, kind and riding packet
+  function automatic void tally(int dir, int owner, bit [127:0] beats[5]);
+    bit [1:0] kind;
+    bit [4:0] opcode;
+    int packets;
+    int snoops;
+    lc_tb_env e;
+    e = env();
+    kind = beats[0][95:94];
+    case (kind)
+      SlotNull: e.slot_tally[dir][owner][TallyNull]++;
+      SlotData: begin
+        opcode = beats[0][41:37];
+        if (opcode == OpNone) e.slot_tally[dir][owner][TallyDataAlone]++;
+        else e.slot_tally[dir][owner][TallyDataRider]++;
+        if (opcode == OpSnpInv) e.slot_tally[dir][owner][TallySnoopRider]++;
+      end
+      SlotHeader: begin
+        packets = 0;
+        snoops = 0;
+        for (int i = 0; i < 5; i++) begin
+          if (beats[i][83:79] != OpNone) packets++;
+          if (beats[i][83:79] == OpSnpInv) snoops++;
+        end
+        e.slot_tally[dir][owner][TallyHeader]++;
+        e.slot_tally[dir][owner][TallyHeaderPackets] += packets;
+        e.slot_tally[dir][owner][TallySnoopHeader] += snoops;
+        if (snoops > 0) e.slot_tally[dir][owner][TallyHeaderSnoop]++;
+        if (packets == 1) e.slot_tally[dir][owner][TallyHeaderSingle]++;
+        if (beats[0][83:79] == OpSnpInv && e.last_kind[dir][owner] == SlotData)
+          e.slot_tally[dir][owner][TallyAloneThenSnoop]++;
+      end
+      default: ;
+    endcase
+    e.last_kind[dir][owner] = kind == SlotData && beats[0][41:37] != OpNone ? SlotTrain : kind;
+  endfunction
+
   // Decode and check one complete non-training slot
   function automatic void check_slot(int dir, int slot, bit [127:0] beats[5]);
     bit [1:0] kind;
@@ -83,6 +120,7 @@ module lc_tb_phy
     lc_tb_die_cfg cfg;
     cfg = env().model.cfg[dir];
     kind = beats[0][95:94];
+    tally(dir, int'(cfg.slot_owner[slot]), beats);
     if (kind == SlotNull) return;
     // A data slot's beat 0 holds the short forms of its data packet and of the riding packet
     packets = kind == SlotHeader ? 5 : 2;

@@ -51,6 +51,19 @@ package lc_tb_pkg;
   localparam bit [4:0] OpRecovered = 5'd30;
 
   // Opcode sets of the packet table
+  // Slot counts of the link monitor, per direction and owner
+  localparam int TallyNull = 0;
+  localparam int TallyHeader = 1;
+  localparam int TallyDataRider = 2;
+  localparam int TallyDataAlone = 3;
+  localparam int TallyHeaderPackets = 4;
+  localparam int TallyHeaderSnoop = 5;
+  localparam int TallySnoopRider = 6;
+  localparam int TallySnoopHeader = 7;
+  localparam int TallyHeaderSingle = 8;
+  localparam int TallyAloneThenSnoop = 9;
+  localparam int TallyKinds = 10;
+
   function automatic bit header_opcode(bit [4:0] opcode);
     return opcode inside {OpRd, OpWmask, OpWrRsp, OpSemOp, OpSemRsp, OpSemNotify,
                           OpRdShared, OpRdUnique, OpCleanUniq, OpEvictPacket, OpSnpShared, OpSnpInv,
@@ -1172,6 +1185,8 @@ package lc_tb_pkg;
     lc_tb_wire_t wire_log[$];
     bit log_wire;
     bit log_wire_all;
+    int slot_tally[2][4][TallyKinds];
+    bit [1:0] last_kind[2][4];
 
     // Port values the tests look at
     bit [3:0] ar_flags[2];
