@@ -418,10 +418,13 @@ these rates with the default tables:
      - 100
 
 Domain 1 stays 1% below its target, which the link no longer bounds. The
-cause has not been found yet. The home has a response or a snoop to push in
-only some of the domain's rotation cycles, and a grant pushed while its snoop
-is not yet queued leaves without a rider, so the snoop then takes a header
-slot of its own. That is our leading guess, not a measured fact.
+link monitor counts domain 1's slots from die 1 over the window: 331 data
+slots with a riding snoop, 120 without a rider, 29 header slots that carry
+116 snoops and no null slot. The 29 header slots are the missing 6%. They are
+runs of snoops in ``lc_home_coh_tx``, which go ahead of the grants once five
+snoops wait, and the grants behind a run then find no snoop to take. No
+header slot follows a data slot that left without a rider, so a snoop that
+was late for its grant is not the cause.
 
 Crossings
 ---------

@@ -203,7 +203,9 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   (`coh_perf_throughput`) reaches 100%, 94%, 99% and 100% of k/80 in
   domains 0 to 3 with riding header packets and 32 peer snoops per domain,
   so domain 1 misses the 95% target (`doc/coherence.rst`, "Throughput with
-  filter evictions"). Without riding packets it reached 88%, 86%, 88% and 85%.
+  filter evictions"). The lost 6% are header slots that carry runs of
+  snoops, sent ahead of the grants once five snoops wait. Without riding
+  packets it reached 88%, 86%, 88% and 85%.
 - Tables are shadowed and switched at an agreed epoch (`doc/interface.rst`,
   "Reconfiguration at epochs"). Direct writes of the active tables still take
   effect at once and are meant for the first configuration, and a direct
