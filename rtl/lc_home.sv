@@ -753,6 +753,8 @@ module lc_home
   // or ahead of the response during a run of snoops or right after a data
   // response, so that the snoop rides in that response's data slot. A
   // response held back that way is offered again in a later rotation cycle.
+  // A run of snoops does not go ahead of a data response, because its header
+  // slot would cost the domain a slot while the snoops could ride in grants.
   domain_t rotation_domain;
   logic coh_tx_valid;
   logic coh_tx_first_now;
@@ -762,7 +764,8 @@ module lc_home
   assign rotation_domain = domain_t'(time_i.turn_cycle);
   assign coh_tx_first_now = time_i.run &&
       ({1'b0, rotation_domain} < (DomainWidth + 1)'(NumDomains)) &&
-      (coh_tx_first[rotation_domain] || after_data_q[rotation_domain]) &&
+      ((coh_tx_first[rotation_domain] && !(rsp_tx_valid && rsp_tx_pkt.has_data)) ||
+       after_data_q[rotation_domain]) &&
       coh_tx_ready[rotation_domain];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
