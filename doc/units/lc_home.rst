@@ -290,13 +290,17 @@ per domain and take the domain's rotation cycle on the transmit channel when
 ``lc_home_rsp`` offers nothing there. The same channel carries, in this
 order, ``ANSWER_WRITTEN`` packets, snoops and ``COH_DONE`` packets.
 
-Once five snoops of a domain wait, they take its rotation cycles ahead of
-``lc_home_rsp`` until all five are in the transmit queue, and the response
-that was held back is offered again in a later rotation cycle. Five header
-packets fill one header slot, so the run costs the domain one slot. Without
-it a snoop pushed between two grants would take a header slot alone, and a
-peer that back-invalidates on most of its reads would lose up to half of its
-slots that way. The decision looks only at the domain's own queue, so it
+A snoop also goes ahead of the response in the rotation cycle right after a
+data response of its domain has gone into the transmit queue, so that it
+rides in that response's data slot as its short-form header packet. Once five
+snoops of a domain wait, they take its rotation cycles ahead of
+``lc_home_rsp`` until all five are in the transmit queue, but only while no
+data response is on offer. Five header packets fill one header slot, so such
+a run costs the domain one slot, which is cheaper than five header slots but
+dearer than five grants that each carry one snoop. With a data response on
+offer the run waits, and its snoops ride behind the grants one by one. A
+response held back by a snoop is offered again in a later rotation cycle.
+Every one of these decisions looks only at the domain's own queues, so it
 keeps isolation.
 
 A back-invalidation that waited behind its line's peer read (``back_inv_o``
