@@ -145,7 +145,7 @@ mutants:
 # Noninterference and safety proofs at the small configuration
 formal:
 	mkdir -p $(BUILD)/formal/sim
-	sby -f --prefix $(BUILD)/formal/lc_ni -j 2 formal/lc_ni.sby
+	sby -f --prefix $(BUILD)/formal/lc_ni -j 3 formal/lc_ni.sby
 	$(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
 		-Mdir $(BUILD)/formal/sim --top-module tb_ni -f formal/lc_ni.f
 	for seed in 1 2 3; do \

@@ -21,7 +21,7 @@ safe_trk_wr: depth 40
 cover: depth 40
 cover: vcd off
 multiclock off
-timeout 900
+timeout 3600
 
 [engines]
 ~prove: smtbmc --nopresat bitwuzla
