@@ -405,26 +405,27 @@ these rates with the default tables:
      - 8
      - 6
      - 100
-     - 94
+     - 100
    * - 2
      - 3
      - 4
      - 100
-     - 99
+     - 100
    * - 3
      - 1
      - 3
      - 100
      - 100
 
-Domain 1 stays 1% below its target, which the link no longer bounds. The
-link monitor counts domain 1's slots from die 1 over the window: 331 data
-slots with a riding snoop, 120 without a rider, 29 header slots that carry
-116 snoops and no null slot. The 29 header slots are the missing 6%. They are
-runs of snoops in ``lc_home_coh_tx``, which go ahead of the grants once five
-snoops wait, and the grants behind a run then find no snoop to take. No
-header slot follows a data slot that left without a rider, so a snoop that
-was late for its grant is not the cause.
+A first version reached 94% in domain 1 and 99% in domain 2. The link
+monitor counted domain 1's slots from die 1 over the window: 331 data slots
+with a riding snoop, 120 without a rider, 29 header slots that carried 116
+snoops and no null slot. The 29 header slots were the missing 6%. They were
+runs of snoops in ``lc_home_coh_tx``, which went ahead of the grants once
+five snoops waited, so the grants behind a run found no snoop to take. A run
+now waits while a data response is on offer, and its snoops ride behind the
+grants one by one. With that, domain 1's slots from die 1 in the window are
+all data slots with a riding snoop.
 
 Crossings
 ---------

@@ -102,7 +102,7 @@ Budgets
    * - Coherent reads from the peer need two non-memory home cycles per line against one per turn, capping domain 0 at about 2 lines per frame
      - High
      - The local snoop answer is part of the read's own pipeline, and evicts complete on link acknowledgement
-     - ``coh_perf_throughput`` with an eviction behind every grant. It fails in domain 1 only: domains 0 to 3 reach 100%, 94%, 99% and 100% of k/80 with riding header packets (known issue, see the Coherence document)
+     - ``coh_perf_throughput`` with an eviction behind every grant: 100% of k/80 in every domain with riding header packets
    * - Semaphore latency measured from the home turn hides up to 40 cycles of turn wait for domain 3
      - Medium
      - Latency is given at the port as a function of arrival phase

@@ -27,7 +27,7 @@ written into the repository or the flow. It then runs
 gets ``TMPDIR=/tmp``, because ABC hangs when the temporary path is long. A
 full run of the design without the coherent units takes about 20 to 30
 minutes, most of it in ABC, and yosys peaks at about 1.2 GB. The coherent
-design does not finish yet (see the results). The flow only reruns yosys when the RTL, a library or a
+design has not finished yet (see the results). The flow only reruns yosys when the RTL, a library or a
 mapping file has changed.
 
 .. list-table:: Outputs under ``build/syn``
@@ -47,6 +47,13 @@ mapping file has changed.
      - Full report of the 10 worst hold paths at BC
    * - ``logs/asap7/lc_bridge/base/``
      - Yosys and OpenROAD logs
+
+The synthesis is hierarchical (``SYNTH_HIERARCHICAL = 1``). After the coarse
+pass yosys keeps every module whose estimated size is above
+``SYNTH_MINIMUM_KEEP_SIZE`` (2,000 NAND2 equivalents) and flattens the smaller
+ones into their parents, so ABC maps each kept module on its own. We need this
+because ABC does not finish on the flattened coherent design (see the
+results).
 
 The configuration sets ``CORNER = WC`` for mapping and ``CORNERS = WC BC`` for
 timing. ``ADDER_MAP_FILE`` is empty, so yosys keeps its own adder mapping.
@@ -405,6 +412,34 @@ too large or too deep for ABC in one piece. Splitting the synthesis by unit,
 or finding the remaining wide logic (the per-entry line searches of
 ``lc_sf_table`` still select whole domain tables), is the next step. There
 are no cell counts or timing figures for the coherent design.
+
+Two hierarchical runs followed. The first, of the design before the coherent
+home was split into units, got through every yosys pass in about 35 minutes on
+a machine loaded with other builds (load average about 20 on 8 cores) and
+reached ABC. ABC mapped ``lc_bridge``, ``lc_cfg`` and ``lc_home`` on their own
+in a few minutes each and then worked on ``lc_home_coh`` for 75 minutes until
+the run was stopped. That module, with its small children flattened into it,
+gave ABC a netlist of 54,914 inputs and 605,409 AND nodes, 405 levels deep
+after structural hashing. A separate ABC run of the same netlist with the
+flow's area script was still in its ``dch`` step after 20 minutes. The depth
+points at long chains of searches in the coherent home, which would also fail
+timing. The second run is of the design with the coherent home split into
+``lc_home_coh_snoop``, ``_wb``, ``_answer``, ``_tx`` and ``_hold``, each kept
+on its own, which gives ABC a netlist of ``lc_home_coh`` about a seventh of the
+size. The second run got through yosys in about 90 minutes
+at a load average of 16 to 30 and reached ABC, which mapped ``lc_bridge``,
+``lc_cfg``, ``lc_home``, ``lc_home_coh`` (in about 10 minutes) and
+``lc_home_coh_answer`` on their own. It then worked on ``lc_home_coh_hold``,
+whose netlist for ABC is two thirds of the size of the whole unsplit module,
+for more than 40 minutes until the run was stopped, so there are still no
+cell counts or timing figures for the coherent design.
+``lc_home_coh_hold`` picks its held response and its dropped peer read with
+loops over the 256 and 128 IDs that yosys turns into priority chains as long
+as the loops, and each step of the dropped-read loop reads ``in_pipe`` of the
+ID's transaction through a 256-to-1 multiplexer. Rewriting these picks as
+balanced trees (``lc_trk_pick``) over registered request vectors is the next
+step, and the same holds for the per-domain dirty-write pick of
+``lc_home_coh_wb``.
 
 To look for other large structures we ran plain yosys on single units, with
 ``SYNTHESIS`` defined and the RAM models of ``syn/models`` read as in

@@ -140,16 +140,24 @@ nothing else. Every Verilator build writes one C++ file per part of a module
 (`--output-groups 0`) and compiles it through ccache, whose store is
 `$(BUILD)/ccache`.
 
-CI_TIME_PARAGRAPH
+The run of `.ci/run` on a clean clone of this tree, on the 8-core machine
+that CI uses but with a synthesis run and other builds beside it (load
+average 16 to 29), took CI_WALL. Its top-level coverage build took 18
+minutes there, and the directed coherent tests named in `LONG_TESTS` take 2
+to 12 CPU minutes each on the coverage build. This is over the half-hour aim
+on 8 cores, and the same work on a 2-core machine would take several hours
+(see the known issues).
 
 `make model` checks the cross-die protocol model of one domain (two dies, one
-home, the per-domain ordered link with loss and go-back-N replay) in four
-configurations (base, two filter ways, page-tag recall, die reset) and the
-home and snoop filter pipeline model with a two-turn calendar. Each run takes
-under five minutes on two threads and explores 0.9 to 5.6 million states. The main things left out are
-slot loss in the to-peer direction, a link timeout without a reset, and
-clean-unique, recall and resets in the pipeline model. `doc/coherence.rst`
-gives the details.
+home, the per-domain ordered link with slot loss in both directions and
+go-back-N replay) in five configurations (base, two filter ways, page-tag
+recall, die reset, and a link outage that resumes the session) and the home
+and snoop filter pipeline model with a two-turn calendar. The outage run
+explored 1,178,821 states in 86 s on two threads. The base and recall runs
+reached their five-minute limit on a machine loaded with other builds and
+have not completed since the model gained slot loss to the peer. The main
+things left out are a die reset during an outage, and clean-unique, recall
+and resets in the pipeline model. `doc/coherence.rst` gives the details.
 
 ## Measured results
 
@@ -161,21 +169,28 @@ With the PHY model at 16 cycles each way and memory at 100 cycles.
 | Spread of that latency over arrival phases | at most 40 cycles | 19 cycles | `test-top` (`perf_latency`) |
 | Remote read throughput, domains 0 to 3 (4, 8, 3, 1 slots) | 95% of k/80 lines per cycle | 100% of k/80 in every domain | `test-top` (`perf_throughput`) |
 | Remote full-line write throughput, domains 0 to 3 | 95% of k/80 lines per cycle | 100% of k/80 in every domain | `test-top` (`perf_throughput`) |
-| Added latency from one CRC error, domains 0 to 3, worst direction | at most 160 cycles | 80, 80, 120 and 160 cycles | `test-top` (`perf_crc_d0` to `perf_crc_d3`) |
+| Domain 1 at the slot limit of 9, reads and writes | 95% of k/80 lines per cycle | 0.1125 lines per cycle (100% of k/80), and an arm for 10 slots refused with reason 7 | `test-top` (`perf_throughput`) |
+| Added latency from one CRC error, domains 0 to 3, worst direction | at most 160 cycles | 80, 80, 100 and 160 cycles | `test-top` (`perf_crc_d0` to `perf_crc_d3`) |
 | Error in domain 2's slot 6, measured write in slot 10 | at most 160 cycles | both writes move by 80 cycles | `test-top` (`perf_crc_slot6`) |
 | Added packet delay from one CRC error, link layer alone, domains 0 to 3 | at most 160 cycles | 80, 70, 120 and 160 cycles | `test-link` (`link_crc_penalty`) |
-| Other domains' timing under one CRC error | unchanged | unchanged, cycle for cycle | `test-top` (`perf_crc_*`), `test-link` (`link_crc_penalty`) |
+| Added delay from one corrupted data slot with a riding packet, domains 0 to 3 | at most 160 cycles | 80, 70, 80 and 160 cycles | `test-link` (`link_rider_nak`) |
+| Riding packets under random CRC errors | exactly once, in order | 7,749 data slots with riding packets, 148 of them among 388 corrupted slots, nothing lost or repeated | `test-link` (`link_rider_errors`) |
+| Other domains' timing under one CRC error | unchanged | unchanged, cycle for cycle | `test-top` (`perf_crc_*`), `test-link` (`link_crc_penalty`, `link_rider_nak`) |
 | Domain 0 coherent read-shared from die 0, request accepted to response | | 211 to 230 cycles with the home on die 1, 131 to 150 with the home on die 0, 191 to 210 when die 1 holds the line dirty, over 80 arrival phases | `test-top` (`coh_perf_latency`) |
-| Coherent read-shared throughput from die 0, home on die 1, with filter evictions | 95% of k/80 lines per cycle | 88%, 86%, 88% and 85% of k/80 in domains 0 to 3, against 100% in every domain without evictions. The link carries at most 86%, 89%, 87% and 86% with this traffic | `test-top` (`coh_perf_throughput`, failing) |
-| Line and branch coverage of the RTL over the three test lists (Verilator `--coverage-line`) | 90% each | 98.8% of lines, 98.4% of branches | `coverage` after `test` |
-| Isolation: each domain's port trace against paired runs with other traffic | identical | identical for every domain, with and without link errors | `test-top` (`isolation_*`, `max_burst`), `test-link` (`link_isolation`) |
+| Coherent read-shared throughput from die 0, home on die 1, every grant back-invalidating a line of the domain | 95% of k/80 lines per cycle | 100% of k/80 in every domain, with 305, 629, 234 and 79 back-invalidations in the window, and 100% without evictions | `test-top` (`coh_perf_throughput`) |
+| Coherent port stalls on both dies, random coherent traffic | nothing lost, one `PORT` entry per stall run | one writer or several readers and the last write throughout, and `FAULT_COUNT` equal to the stall runs the testbench counted | `test-top` (`coh_random_stall`, `coh_random_stall_s167`, `coh_basic_*_stall`) |
+| Line and branch coverage of the RTL over the three test lists (Verilator `--coverage-line`) | 90% each | COVERAGE | `coverage` after `test` |
+| Isolation: each domain's port trace against paired runs with other traffic | identical | identical for every domain, with and without link errors | `test-top` (`isolation_*`, `coh_isolation_*`, `max_burst`), `test-link` (`link_isolation`) |
 
 Synthesis with the stock OpenROAD flow on ASAP7 (`make synth`, timing of the
 synthesized netlist before placement, ideal clocks, no wire parasitics). The
 last run that finished covers the full-size design with semaphores and live
 reconfiguration, before the coherent units were joined and before the
 transmit queue enables changed. Synthesis of the coherent design has not
-finished yet (see the known issues).
+finished yet. It is now hierarchical, so ABC maps each large module on its
+own, and ABC has mapped the top level, `lc_cfg`, `lc_home`, `lc_home_coh` and
+`lc_home_coh_answer` but not yet `lc_home_coh_hold` (see the known issues and
+`doc/synthesis.rst`).
 
 | Figure | Target | Measured |
 |---|---|---|
@@ -194,7 +209,11 @@ copy's domain 1 idle (bounded, 45 cycles), the safety properties of the three
 units (bounded, 40 to 50 cycles), and the calendar, acknowledgement and
 replay-window properties without a bound (abc pdr). The proofs fix the reset
 phase and receive offset, hold the calendar running and the tables constant,
-and `doc/formal.rst` lists what else they leave out. All tasks pass.
+and `doc/formal.rst` lists what else they leave out. The transmit harness
+builds data slots with riding packets, and a link-down timeout in the tracker
+harness resumes the session. All nine tasks passed on this tree, in 21
+minutes on a loaded machine with three jobs. Each task has an hour, and a
+task that runs out of time fails.
 
 ## Known issues
 
@@ -202,16 +221,12 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   of its domain's read queue also holds up the reads behind it. A region
   recall holds for at least 1,024 of the domain's home turns, and until the
   switch epoch after that.
-- Label and partition switches that remove a permission on coherent lines
-  are not checked by the hardware, and software must run a region recall
-  first.
-- Coherent read-shared throughput with a filter eviction behind every grant
-  (`coh_perf_throughput`) reaches 100%, 94%, 99% and 100% of k/80 in
-  domains 0 to 3 with riding header packets and 32 peer snoops per domain,
-  so domain 1 misses the 95% target (`doc/coherence.rst`, "Throughput with
-  filter evictions"). The lost 6% are header slots that carry runs of
-  snoops, sent ahead of the grants once five snoops wait. Without riding
-  packets it reached 88%, 86%, 88% and 85%.
+- Only one region recall can hold at a time, so a switch that revokes a
+  permission on two coherent regions of one home cannot be armed at once and
+  must be made in steps (`doc/interface.rst`, "Revoking label and partition
+  changes"). Partition changes on a requesting die for regions homed on the
+  other die are not checked there. The revoke check counts only the label
+  entries that a page tag has named since reset.
 - Tables are shadowed and switched at an agreed epoch (`doc/interface.rst`,
   "Reconfiguration at epochs"). Direct writes of the active tables still take
   effect at once and are meant for the first configuration, and a direct
@@ -219,51 +234,39 @@ and `doc/formal.rst` lists what else they leave out. All tasks pass.
   that hides the control word from one die only can leave the dies with
   different tables, which the link then reports as a schedule mismatch at
   training.
-- A cluster that stalls R, B or the coherent answers delays the responses of
-  every domain, and a memory that drops its ready signals delays every
-  domain's home turns, so both break isolation (see the rules in
-  `doc/interface.rst`). No response is lost, and each stall of the cluster is
+- A cluster that stalls R, B, the coherent answers or the snoops delays the
+  responses of every domain, and a memory that drops its ready signals delays
+  every domain's home turns, so both break isolation (see the rules in
+  `doc/interface.rst`). Nothing is lost, and each stall of the cluster is
   logged as a `PORT` fault.
 - The home returns tracker numbers only in `COH_DONE`, although grants and
   errors may carry them too, and it raises no error for an untracked peer
   write-back or evict outside recovery, because a back-invalidation that
   crosses an evict looks the same.
-- `lc_home_coh` holds about 1,150 lines of logic in one module and should be
-  split.
-- Synthesis of the coherent design has not finished yet. The transaction
-  table in `lc_sf_table` is now updated entry by entry and read through
-  per-field vectors, and a plain yosys run of `lc_home_coh` shows no
-  whole-array multiplexer any more. The last `make synth` run got through
-  every yosys pass in about 31 minutes and then sat in ABC's first step for
-  33 minutes before it was stopped, so there are no cell counts or timing
-  figures for the coherent design (see `doc/synthesis.rst`).
-- Timing at 533 MHz was missed by 56.1 ps in the last finished synthesis
-  (`make synth`) on the write enables of one transmit queue RAM, which one net
-  drove into 13 macros. The enables now depend only on the rotation cycle and
-  the queue pointers, but no finished run has timed that yet, and no run has
-  wire parasitics or placed clocks. There is no layout target (`make pnr`).
-- Mutant 13 of `dv/mutants/table.tsv` (the arrival-order count of remote
-  writes in `lc_home`) survives every top-level test, `write_order` included.
-  Read against the design, the count only breaks ties between a remote write
-  and the next local write, which the remote write wins in either case. An
-  eqy run of the mutated `lc_home` against the original at full size, with
-  the coherent home, line buffer, write path, response queues and RAM
-  wrappers as common black boxes, does not prove it: with the count and the
-  stored orders unmatched, the write pick of domain 0 passes a 10-cycle base
-  case and fails induction, so the result is unknown. Removing the count is
-  the likely fix. The row stays out of the CI run.
-- Mutant 37 (`lc_home_coh`, a cancelled peer read marked for retry) acts
-  only when a new session starts while a cancelled peer read waits for its
-  retry, and no passing test starts a new session with coherent traffic.
-  Mutant 39 (`lc_port_coh`, a tie-off in the generate branch for unused
-  domains) cannot act at the full size and has no equivalence proof. Both
-  stay out of the CI run.
-- Mutant 43 (the recall sequencer) has no catching test or equivalence
-  proof yet (reason in the table). Mutants 49 and 50, drawn for the orphan
-  store, survive. The store is cleared by every reset of its die, and at most
-  26 orphaned write-backs of a domain follow one reset, so its ring of 26
-  places never comes round and its held count never reaches the limit that
-  the two faults need. Neither has an equivalence proof. All three stay out of the CI run.
-- `.ci/run` takes about 65 minutes, over the half-hour aim, and the mutants
-  take more than half of it. `sem_latency` runs about eight minutes on the
-  coverage build, because its sweep of 80 arrival phases is sequential.
+- `lc_trk` still holds about 800 lines of logic after its split and `lc_cfg`
+  about 640, over the style's guide of about 600.
+- Synthesis of the coherent design has not finished in two hierarchical runs
+  of `make synth`. In the second, ABC mapped the top level and the kept
+  modules from `lc_cfg` to `lc_home_coh_answer` on their own, stayed on
+  `lc_home_coh_hold` until the run was stopped and never reached the rest, so
+  there is no cell count,
+  area or timing figure for the coherent design, and no per-unit table. The
+  long priority chains of its ID picks are the likely cause
+  (`doc/synthesis.rst`, "Results"). The best figures are those of the last
+  run that finished, without the coherent units: -56.1 ps of setup slack at
+  the slow corner on the write enables of one transmit queue RAM, since
+  reworked but not timed. No run has wire parasitics or placed clocks, and
+  there is no layout target (`make pnr`).
+- Mutants 37 (`lc_home_coh_hold`, a cancelled peer read marked for retry),
+  39 (`lc_port_coh`, a tie-off in the generate branch for domains the
+  full-size configuration never builds) and 43 (the recall sequencer) survive
+  and stay out of the CI run, with their reasons in the table. None has an
+  equivalence proof. Rows 51 to 57 were drawn for the units that changed
+  most (riding packets, session resume, the packed filter, the revoke check
+  and snoop backpressure) and have not run yet, so they are not in the CI
+  run.
+- `.ci/run` is over the half-hour aim. The top-level list runs on the
+  coverage build, and its directed coherent tests take 2 to 12 CPU minutes
+  each. On a 2-core machine the whole run would take several hours, past
+  the 120-minute limit. The fix is to shorten those tests or run most of the
+  list on a build without coverage, and it has not been made.
