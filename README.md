@@ -140,13 +140,14 @@ nothing else. Every Verilator build writes one C++ file per part of a module
 (`--output-groups 0`) and compiles it through ccache, whose store is
 `$(BUILD)/ccache`.
 
-The run of `.ci/run` on a clean clone of this tree, on the 8-core machine
+A run of `.ci/run` on a clean clone of this tree, on the 8-core machine
 that CI uses but with a synthesis run and other builds beside it (load
-average 16 to 29), took CI_WALL. Its top-level coverage build took 18
-minutes there, and the directed coherent tests named in `LONG_TESTS` take 2
-to 12 CPU minutes each on the coverage build. This is over the half-hour aim
-on 8 cores, and the same work on a 2-core machine would take several hours
-(see the known issues).
+average 16 to 29), spent 18 minutes on the top-level coverage build and more
+than 55 minutes on the top-level list that follows it, while the 43 mutant
+rows finished beside the lists in about 40 minutes. The directed coherent
+tests named in `LONG_TESTS` take 2 to 12 CPU minutes each on the coverage
+build. This is over the half-hour aim on 8 cores, and the same work on a
+2-core machine would take several hours (see the known issues).
 
 `make model` checks the cross-die protocol model of one domain (two dies, one
 home, the per-domain ordered link with slot loss in both directions and
