@@ -142,9 +142,11 @@ nothing else. Every Verilator build writes one C++ file per part of a module
 
 A run of `.ci/run` on a clean clone of this tree, on the 8-core machine
 that CI uses but with a synthesis run and other builds beside it (load
-average 16 to 29), spent 18 minutes on the top-level coverage build and more
-than 55 minutes on the top-level list that follows it, while the 43 mutant
-rows finished beside the lists in about 40 minutes. The directed coherent
+average 16 to 29), took 84 minutes: 18 minutes for the top-level coverage build and 65 for the
+top-level list that follows it, while the 43 mutant rows finished beside the
+lists in about 40 minutes. Every test passed, and the formal tasks of that
+run ran out of their former 15 minutes under the load, so they now have an
+hour and three jobs (a separate `make formal` of this tree passed). The directed coherent
 tests named in `LONG_TESTS` take 2 to 12 CPU minutes each on the coverage
 build. This is over the half-hour aim on 8 cores, and the same work on a
 2-core machine would take several hours (see the known issues).
@@ -180,7 +182,7 @@ With the PHY model at 16 cycles each way and memory at 100 cycles.
 | Domain 0 coherent read-shared from die 0, request accepted to response | | 211 to 230 cycles with the home on die 1, 131 to 150 with the home on die 0, 191 to 210 when die 1 holds the line dirty, over 80 arrival phases | `test-top` (`coh_perf_latency`) |
 | Coherent read-shared throughput from die 0, home on die 1, every grant back-invalidating a line of the domain | 95% of k/80 lines per cycle | 100% of k/80 in every domain, with 305, 629, 234 and 79 back-invalidations in the window, and 100% without evictions | `test-top` (`coh_perf_throughput`) |
 | Coherent port stalls on both dies, random coherent traffic | nothing lost, one `PORT` entry per stall run | one writer or several readers and the last write throughout, and `FAULT_COUNT` equal to the stall runs the testbench counted | `test-top` (`coh_random_stall`, `coh_random_stall_s167`, `coh_basic_*_stall`) |
-| Line and branch coverage of the RTL over the three test lists (Verilator `--coverage-line`) | 90% each | 98.8% of lines and 98.4% of branches before the changes above; not yet measured on this tree | `coverage` after `test` |
+| Line and branch coverage of the RTL over the three test lists (Verilator `--coverage-line`) | 90% each | 99.1% of lines (5,296 of 5,342), 98.8% of branches (3,530 of 3,572) | `coverage` after `test` |
 | Isolation: each domain's port trace against paired runs with other traffic | identical | identical for every domain, with and without link errors | `test-top` (`isolation_*`, `coh_isolation_*`, `max_burst`), `test-link` (`link_isolation`) |
 
 Synthesis with the stock OpenROAD flow on ASAP7 (`make synth`, timing of the
