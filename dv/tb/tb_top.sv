@@ -10,6 +10,7 @@ module tb_top;
   import lc_tb_reconf2_tests_pkg::*;
   import lc_tb_coh3_tests_pkg::*;
   import lc_tb_resume_tests_pkg::*;
+  import lc_tb_retry_tests_pkg::*;
 
   bit clk;
   lc_tb_trace_t [1:0][3:0] trace_a;
@@ -28,6 +29,7 @@ module tb_top;
   lc_tb_coh3_tests coh3_tests;
   lc_tb_resume_tests resume_tests;
   lc_tb_resume_sem_tests resume_sem_tests;
+  lc_tb_retry_tests retry_tests;
 
   lc_tb_system #(
       .Sys(0)
@@ -88,6 +90,11 @@ module tb_top;
     return s;
   endfunction
 
+  // Memory reads of system 0 for the retry tests
+  always @(negedge clk)
+    for (int die = 0; die < 2; die++)
+      for (int d = 0; d < 4; d++) if (trace_a[die][d].m_ar) note_mem_read(die, trace_a[die][d].m_ar_addr);
+
   always @(negedge clk) begin
     if (compare_on) begin
       for (int die = 0; die < 2; die++) begin
@@ -132,9 +139,11 @@ module tb_top;
     coh3_tests = new(seed);
     resume_tests = new(seed);
     resume_sem_tests = new(seed);
+    retry_tests = new(seed);
     if (sem_tests.owns(test_name)) tests = sem_tests;
     else if (resume_tests.owns_resume(test_name)) tests = resume_tests;
     else if (resume_sem_tests.owns_resume_sem(test_name)) tests = resume_sem_tests;
+    else if (retry_tests.owns_retry(test_name)) tests = retry_tests;
     else if (coh3_tests.owns_coh3(test_name)) tests = coh3_tests;
     else if (reconf2_tests.owns_reconf2(test_name)) tests = reconf2_tests;
     else if (reconf_tests.owns_reconf(test_name)) tests = reconf_tests;
@@ -150,6 +159,7 @@ module tb_top;
     fork
       if (resume_tests.owns_resume(test_name)) resume_tests.run_resume(test_name);
       else if (resume_sem_tests.owns_resume_sem(test_name)) resume_sem_tests.run_resume_sem(test_name);
+      else if (retry_tests.owns_retry(test_name)) retry_tests.run_retry(test_name);
       else if (reconf2_tests.owns_reconf2(test_name)) reconf2_tests.run_reconf2(test_name);
       else if (reconf_tests.owns_reconf(test_name)) reconf_tests.run_reconf(test_name);
       else if (coh3_tests.owns_coh3(test_name)) coh3_tests.run_coh3(test_name);

@@ -1,0 +1,330 @@
+// Top-level tests of peer reads retried behind a busy snoop filter victim
+
+package lc_tb_retry_tests_pkg;
+  import lc_pkg::*;
+  import lc_tb_pkg::*;
+  import lc_tb_tests_pkg::*;
+  import lc_tb_port_tests_pkg::*;
+  import lc_tb_coh_pkg::*;
+  import lc_tb_coh_tests_pkg::*;
+
+  localparam bit [31:0] SfWaysDefault = 32'hFEA9_5540;
+  localparam bit [39:0] HomeCalDefault = 40'h85_6178_5617;
+  localparam int FilterSets = 1024;
+  localparam int TurnCycles = 4;
+  localparam int SetLines = 16;
+  localparam int IdleTrials = 4;
+  localparam int ReadTrials = 8;
+  localparam int ReadSet = 40;
+  localparam int DirtySet = 41;
+  localparam int WriteBackSet = 42;
+  localparam longint TrialTimeout = 6000;
+  localparam longint VictimWait = 1000;
+
+  typedef enum int {
+    BusyLocalRead,
+    BusyHeldResponse,
+    BusyDirtyRead,
+    BusyWriteBack
+  } busy_e;
+
+  // Memory reads of system 0 by line, counted from the port trace
+  int mem_reads[2][bit [47:0]];
+
+  function automatic void note_mem_read(int die, bit [47:0] addr);
+    bit [47:0] line;
+    line = {addr[47:6], 6'd0};
+    if (mem_reads[die].exists(line)) mem_reads[die][line]++;
+    else mem_reads[die][line] = 1;
+  endfunction
+
+  function automatic int mem_reads_of(int die, bit [47:0] addr);
+    bit [47:0] line;
+    line = {addr[47:6], 6'd0};
+    return mem_reads[die].exists(line) ? mem_reads[die][line] : 0;
+  endfunction
+
+  class lc_tb_retry_tests extends lc_tb_coh_tests;
+    lc_tb_rng timing[4];
+    int requests;
+    int holds;
+    int idle_latency_max[4];
+    int trials[4];
+    int measured[4];
+    int held[4];
+    int held_twice[4];
+    int latency_max[4];
+    lc_tb_coh_entry peer_lines[4][$];
+    int next_member[4];
+
+    function new(int test_seed);
+      super.new(test_seed);
+      for (int d = 0; d < 4; d++) timing[d] = new(mix64(64'(test_seed) * 64'd31 + 64'(d) ^ 64'h5E7));
+    endfunction
+
+    function bit owns_retry(string test_name);
+      return test_name inside {"coh_peer_read_cancel_retry"};
+    endfunction
+
+    function int max_int(int a, int b);
+      return a > b ? a : b;
+    endfunction
+
+    function int ways_of(int d);
+      int ways;
+      ways = 0;
+      for (int w = 0; w < 16; w++) if (SfWaysDefault[2*w+:2] == 2'(d)) ways++;
+      return ways;
+    endfunction
+
+    // Longest wait in cycles from one home turn of domain d to its next
+    function int turn_gap(int d);
+      int gap;
+      int last;
+      int first;
+      gap = 0;
+      last = -1;
+      first = -1;
+      for (int t = 0; t < 20; t++) begin
+        if (HomeCalDefault[2*t+:2] != 2'(d)) continue;
+        if (first < 0) first = t;
+        if (last >= 0) gap = max_int(gap, t - last);
+        last = t;
+      end
+      gap = max_int(gap, first + 20 - last);
+      return gap * TurnCycles;
+    endfunction
+
+    // Line k of a filter set in domain d's region homed on die 0
+    function lc_tb_coh_entry set_member(int d, int set, int k);
+      return line_of(0, d, 0, set + FilterSets * k);
+    endfunction
+
+    function string kind_name(busy_e kind);
+      case (kind)
+        BusyLocalRead: return "home read";
+        BusyHeldResponse: return "home read, response held";
+        BusyDirtyRead: return "home read of dirty peer lines";
+        default: return "peer write-back";
+      endcase
+    endfunction
+
+    function lc_tb_coh_step request(int die, int op, lc_tb_coh_entry e, longint when);
+      if (op != OpStore) requests++;
+      return issue(0, die, op, e, when);
+    endfunction
+
+    // The peer takes every way that domain d owns in the set
+    task fill_set(int d, int set, bit dirty);
+      lc_tb_coh_step list[$];
+      peer_lines[d].delete();
+      for (int k = 0; k < ways_of(d); k++) begin
+        peer_lines[d].push_back(set_member(d, set, k));
+        list.push_back(request(1, dirty ? OpReadUnique : OpReadShared, set_member(d, set, k),
+                               cycle_now + 2 * k));
+      end
+      if (dirty)
+        for (int k = 0; k < ways_of(d); k++)
+          list.push_back(request(1, OpStore, set_member(d, set, k), 0));
+      wait_steps(list, $sformatf("d%0d set %0d fill", d, set), TrialTimeout);
+      foreach (peer_lines[d][i])
+        expect_state(0, 1, peer_lines[d][i], dirty ? LC_MESI_M : LC_MESI_S, "set fill");
+      next_member[d] = ways_of(d);
+    endtask
+
+    // The peer's read of one more line of a full set must back-invalidate
+    // exactly one of the lines it held there. The new line takes its place.
+    // The snoop may reach the peer after the grant, so we wait for it.
+    task check_victim(int d, lc_tb_coh_entry e, string what);
+      int lost;
+      longint deadline;
+      lc_tb_coh_entry kept[$];
+      deadline = cycle_now + VictimWait;
+      forever begin
+        lost = 0;
+        foreach (peer_lines[d][i]) if (peer_lines[d][i].state[1] == LC_MESI_I) lost++;
+        if (lost > 0 || cycle_now >= deadline) break;
+        @(tick);
+      end
+      if (lost != 1)
+        tb_error($sformatf("%s: the peer lost %0d lines of the full set, expected one victim", what,
+                           lost));
+      foreach (peer_lines[d][i]) if (peer_lines[d][i].state[1] != LC_MESI_I) kept.push_back(peer_lines[d][i]);
+      kept.push_back(e);
+      peer_lines[d] = kept;
+    endtask
+
+    // A retried read keeps its first memory read
+    function void check_one_memory_read(lc_tb_coh_entry e, string what);
+      int count;
+      count = mem_reads_of(0, coh_env(0).model.mem_addr(0, e.line));
+      if (count != 1)
+        tb_error($sformatf("%s: %0d memory reads of line %06h, expected one", what, count, e.line));
+    endfunction
+
+    // The home cluster's responses are held while any trial asks for it
+    task hold_responses(longint start, int cycles);
+      wait_until(start);
+      holds++;
+      coh_env(0).hold_ready[0][0] = 1'b1;
+      wait_cycles(cycles);
+      holds--;
+      if (holds == 0) coh_env(0).hold_ready[0][0] = 1'b0;
+    endtask
+
+    // Peer read of one more line of the full set while its victim is idle
+    task idle_trial(int d, int set, int phase);
+      lc_tb_coh_step s;
+      lc_tb_coh_entry e;
+      string what;
+      what = $sformatf("d%0d set %0d idle victim, phase %0d", d, set, phase);
+      wait_cycles(phase);
+      e = set_member(d, set, next_member[d]++);
+      s = request(1, OpReadShared, e, cycle_now);
+      wait_steps('{s}, what, TrialTimeout);
+      expect_grant(s, RespOkay, LC_MESI_S, 1, what);
+      check_victim(d, e, what);
+      check_one_memory_read(e, what);
+      if (s.done) idle_latency_max[d] = max_int(idle_latency_max[d], int'(s.done_cycle - s.accept_cycle));
+    endtask
+
+    // Peer read of one more line of the full set while the lines it holds
+    // there are busy. The peer read goes `delta` cycles after the first busy
+    // request.
+    task busy_trial(int d, int set, busy_e kind, int delta, int hold);
+      lc_tb_coh_step list[$];
+      lc_tb_coh_step evicts[$];
+      lc_tb_coh_step read;
+      lc_tb_coh_entry e;
+      longint start;
+      int ways;
+      int latency;
+      string what;
+      ways = ways_of(d);
+      what = $sformatf("d%0d set %0d %s, read at %0d", d, set, kind_name(kind), delta);
+      e = set_member(d, set, next_member[d]++);
+      start = cycle_now + 8 + (delta < 0 ? -delta : 0);
+
+      // One agent presents the peer's write-backs and read, so they go in time order
+      if (kind == BusyWriteBack) begin
+        bit read_added;
+        read_added = 1'b0;
+        foreach (peer_lines[d][k]) begin
+          if (!read_added && delta < 2 * k) begin
+            read = request(1, OpReadShared, e, start + delta);
+            read_added = 1'b1;
+          end
+          list.push_back(request(1, OpWriteBack, peer_lines[d][k], start + 2 * k));
+        end
+        if (!read_added) read = request(1, OpReadShared, e, start + delta);
+      end else begin
+        foreach (peer_lines[d][k]) list.push_back(request(0, OpReadShared, peer_lines[d][k], start + k));
+        read = request(1, OpReadShared, e, start + delta);
+      end
+      list.push_back(read);
+
+      // The home keeps a local read's entry open until its response is delivered
+      if (kind == BusyHeldResponse)
+        fork
+          hold_responses(start, hold);
+        join_none
+
+      wait_steps(list, what, TrialTimeout);
+      expect_grant(read, RespOkay, LC_MESI_S, 1, what);
+      check_one_memory_read(e, what);
+      if (kind == BusyWriteBack)
+        for (int k = 0; k < ways; k++) expect_grant(list[k], RespOkay, LC_MESI_I, 0, what);
+      if (kind inside {BusyLocalRead, BusyHeldResponse}) begin
+        // A home read that starts after the victim's back-invalidation finds
+        // no peer copy of that line and is granted E
+        for (int k = 0; k < ways; k++)
+          if (list[k].resp != RespOkay || !list[k].has_data ||
+              !(list[k].state inside {LC_MESI_S, LC_MESI_E}))
+            tb_error($sformatf("%s: home read of line %06h answered %s %s data %0d, expected S or E with data",
+                               what, list[k].entry.line, resp_name(list[k].resp),
+                               state_name(list[k].state), list[k].has_data));
+        check_victim(d, e, what);
+      end
+
+      // The home cluster lets its copies go, so the set can take the next trial
+      for (int k = 0; k < ways; k++)
+        if (list[k].entry.state[0] != LC_MESI_I)
+          evicts.push_back(request(0, list[k].entry.state[0] == LC_MESI_M ? OpWriteBack : OpEvict,
+                                   list[k].entry, 0));
+      wait_steps(evicts, {what, ", home cluster clean-up"}, TrialTimeout);
+      if (!read.done) return;
+
+      latency = int'(read.done_cycle - read.accept_cycle);
+      trials[kind]++;
+      latency_max[kind] = max_int(latency_max[kind], latency);
+
+      // Only a read sent after every home read could start counts, because a
+      // read waiting behind them for the read cycle is late without a cancel
+      if (kind inside {BusyLocalRead, BusyHeldResponse} && delta >= ways * turn_gap(d)) begin
+        measured[kind]++;
+        if (latency > idle_latency_max[d] + turn_gap(d)) held[kind]++;
+        if (latency > idle_latency_max[d] + 2 * turn_gap(d)) held_twice[kind]++;
+      end
+    endtask
+
+    // One set takes the idle and home read trials line after line, and two
+    // more sets with dirty peer lines take one trial each
+    task domain_trials(int d);
+      fill_set(d, ReadSet, 1'b0);
+      for (int i = 0; i < IdleTrials; i++)
+        idle_trial(d, ReadSet, i * 80 / IdleTrials + int'(timing[d].range(0, 80 / IdleTrials - 1)));
+      for (int i = 0; i < ReadTrials && next_member[d] < SetLines; i++)
+        busy_trial(d, ReadSet, i % 2 ? BusyHeldResponse : BusyLocalRead,
+                   int'(timing[d].range(0, ways_of(d) * turn_gap(d) + 100)) - 16,
+                   int'(timing[d].range(200, 500)));
+      fill_set(d, DirtySet, 1'b1);
+      busy_trial(d, DirtySet, BusyDirtyRead, int'(timing[d].range(0, 100)) - 16, 0);
+      fill_set(d, WriteBackSet, 1'b1);
+      busy_trial(d, WriteBackSet, BusyWriteBack, int'(timing[d].range(0, 3 * turn_gap(d))) - 8, 0);
+    endtask
+
+    // Domains 0, 1 and 2 run side by side. Domain 3 has one link slot per
+    // frame and would take longer than the three together.
+    task test_peer_read_cancel_retry();
+      int grants_before;
+      coh_start(2'b01);
+      figures.push_back($sformatf("coherent traffic from cycle %0d", cycle_now));
+      grants_before = coh_env(0).model.grants_checked;
+      requests = 0;
+      holds = 0;
+      fork
+        domain_trials(0);
+        domain_trials(1);
+        domain_trials(2);
+      join
+
+      coh_quiet(2'b01, "peer reads behind busy victims");
+      if (coh_env(0).model.grants_checked - grants_before != requests)
+        tb_error($sformatf("%0d coherent responses for %0d requests",
+                           coh_env(0).model.grants_checked - grants_before, requests));
+
+      figures.push_back($sformatf(
+                        "peer read with an idle victim: at most %0d, %0d and %0d cycles in domains 0, 1 and 2",
+                        idle_latency_max[0], idle_latency_max[1], idle_latency_max[2]));
+      for (int kind = 0; kind < 4; kind++)
+        figures.push_back($sformatf("%s: %0d peer reads, at most %0d cycles",
+                                    kind_name(busy_e'(kind)), trials[kind], latency_max[kind]));
+      for (int kind = 0; kind < 2; kind++)
+        figures.push_back($sformatf(
+                          "%s: %0d of %0d measured reads later than the idle-victim maximum by more than one home turn gap, %0d by more than two",
+                          kind_name(busy_e'(kind)), held[kind], measured[kind], held_twice[kind]));
+      need(held[BusyHeldResponse] > 0, "a peer read delayed behind a busy victim");
+      need(held_twice[BusyHeldResponse] > 0,
+           "a peer read delayed behind a busy victim by two home turn gaps");
+      coh_figures(0);
+    endtask
+
+    task run_retry(string test_name);
+      case (test_name)
+        "coh_peer_read_cancel_retry": test_peer_read_cancel_retry();
+        default: tb_error($sformatf("unknown test %s", test_name));
+      endcase
+    endtask
+  endclass
+
+endpackage
