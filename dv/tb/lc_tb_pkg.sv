@@ -1165,6 +1165,7 @@ package lc_tb_pkg;
     int wr_owner[bit [41:0]];
 
     // Reset, PHY and memory controls
+    bit clock_on;
     bit rst_n[2];
     bit phy_up;
     bit phy_side_down[2];
@@ -1238,6 +1239,7 @@ package lc_tb_pkg;
       phy_up = 1'b0;
       mem_range_check[0] = 1'b1;
       mem_range_check[1] = 1'b1;
+      clock_on = 1'b0;
       rst_n[0] = 1'b0;
       rst_n[1] = 1'b0;
     endfunction

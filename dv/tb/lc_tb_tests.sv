@@ -235,6 +235,7 @@ package lc_tb_tests_pkg;
       used |= systems;
       for (int s = 0; s < 2; s++) begin
         if (!systems[s]) continue;
+        envs[s].clock_on = 1'b1;
         envs[s].rst_n[0] = 1'b0;
         envs[s].rst_n[1] = 1'b0;
         envs[s].phy_up   = 1'b0;
@@ -442,6 +443,7 @@ package lc_tb_tests_pkg;
       lc_tb_txn t;
 
       used = 2'b01;
+      envs[0].clock_on = 1'b1;
       envs[0].rst_n[0] = 1'b0;
       envs[0].rst_n[1] = 1'b0;
       envs[0].phy_up = 1'b0;
@@ -1991,6 +1993,7 @@ package lc_tb_tests_pkg;
       for (int s = 0; s < 16; s++) schedule[2*s+:2] = 2'(owner[s]);
       for (int s = 0; s < 2; s++) begin
         if (!systems[s]) continue;
+        envs[s].clock_on = 1'b1;
         envs[s].rst_n[0] = 1'b0;
         envs[s].rst_n[1] = 1'b0;
         envs[s].phy_up   = 1'b0;

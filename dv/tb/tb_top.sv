@@ -12,6 +12,9 @@ module tb_top;
   import lc_tb_resume_tests_pkg::*;
 
   bit clk;
+  bit [1:0] clock_on;
+  logic clk_a;
+  logic clk_b;
   lc_tb_trace_t [1:0][3:0] trace_a;
   lc_tb_trace_t [1:0][3:0] trace_b;
 
@@ -32,19 +35,33 @@ module tb_top;
   lc_tb_system #(
       .Sys(0)
   ) u_sys_a (
-      .clk_i  (clk),
+      .clk_i  (clk_a),
       .trace_o(trace_a)
   );
 
   lc_tb_system #(
       .Sys(1)
   ) u_sys_b (
-      .clk_i  (clk),
+      .clk_i  (clk_b),
       .trace_o(trace_b)
   );
 
   // Clock and resets are two-state, so both dies start in reset before the first edge
   initial forever #5 clk = ~clk;
+
+  // A system's clock starts once a test brings it up or releases a reset of
+  // it, and never stops. A system that a test leaves in reset is not
+  // simulated at all, which nearly halves the run time of single-system tests.
+  initial clock_on = 2'b00;
+
+  always @(negedge clk) begin
+    for (int s = 0; s < 2; s++)
+    if (envs[s] != null && (envs[s].clock_on || envs[s].rst_n[0] || envs[s].rst_n[1]))
+      clock_on[s] <= 1'b1;
+  end
+
+  assign clk_a = clk && clock_on[0];
+  assign clk_b = clk && clock_on[1];
 
   always @(posedge clk) begin
     cycle_now <= cycle_now + 1;
