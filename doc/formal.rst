@@ -444,3 +444,158 @@ From the repository root:
 or times out fails the run, and so does a bounded task that stops short of its
 depth. The workdirs are ``build/formal/lc_ni_<task>``, and a failing task
 leaves its trace in ``engine_0`` there.
+
+Equivalence of surviving mutants
+--------------------------------
+
+A row of the mutant table that no test kills either gets a test or is shown
+to be equivalent to the product. For the second we use eqy, one script per
+row in ``formal/mutants/mN.eqy``. ``scripts/mutants.py`` makes a folder for
+row N holding ``gold/rtl`` (a plain copy of ``rtl/``) and ``gate/rtl`` (the
+same with the row's old text replaced by its new text at the row's
+occurrence), copies the script there and runs ``eqy -f mN.eqy`` in it. The
+proof passes only if eqy exits with status 0 and prints its line that the
+designs are equivalent. A partition that eqy cannot decide, or a run that
+times out, is a failure.
+
+Each script elaborates the unit that holds the changed line as its own top,
+with its default parameters, which are those of ``LcDefaultCfg``. The ports of
+that unit are the same in gold and gate. If its outputs are equal for every
+input sequence, whatever drives and reads them in ``lc_bridge`` sees the same
+thing, so the whole design is equivalent too, and the runs stay short. As in
+the proofs above, Yosys reads the RTL with ``SYNTHESIS`` defined, so the
+units' assertions are left out.
+
+eqy cuts the two netlists at every pair of nets with the same name and proves
+each piece on its own. By default every register is such a cut, which is
+enough for a change in combinational logic. The scripts group the bits of
+each net into one piece (``join *``), because a piece per bit meant about
+4,000 separate solver runs for ``lc_port_coh`` and took well over five
+minutes. A change that only matters through the history of a register needs
+that register left unmatched, so its piece holds both copies of the register
+and is proved by induction from reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Top
+     - Change
+     - Strategy
+     - Result
+     - Wall time
+   * - 39
+     - ``lc_port_coh``
+     - Tie-off of ``trk_cand_o`` in the branch for domains beyond
+       ``num_domains``
+     - ``sat``
+     - Pass
+     - 2 min 7 s
+   * - 24
+     - ``lc_link``
+     - Line copy loop bound raised by two
+     - ``sat``
+     - Pass
+     - 1 min 0 s
+   * - 43
+     - ``lc_home_recall``
+     - Lowest-page loop starting two indexes above ``mask_q``
+     - ``sat``
+     - Pass
+     - 16 s
+   * - 53
+     - ``lc_sf_filter``
+     - Leading bit of ``victim_sum`` set
+     - ``sat``
+     - Pass
+     - 4 min 57 s
+   * - 54
+     - ``lc_lctl``
+     - Reset value of ``mismatch_seen_q``
+     - ``sby``, ``abc pdr``
+     - Pass
+     - 1 min 49 s
+   * - 23
+     - ``lc_link``
+     - Reset value of ``deliver_header_q``
+     - ``sby``, ``abc pdr``
+     - Not equivalent at ``lc_link``
+     -
+
+The times are wall times of single runs on the shared eight-core machine
+while other builds ran beside them. The row 53 run saw a load average of
+about 22, and two of its partitions took most of the time.
+
+Row 39 is equivalent because the full-size configuration builds all four
+domains, so the ``g_unused`` branch does not exist in either netlist. In
+row 24 the two extra iterations write slices above the 512-bit line, which
+SystemVerilog drops. In row 43 the first two iterations read ``mask_q`` out of
+range. Such a read returns X, and an ``if`` whose condition is X takes its
+else branch, so those iterations never set ``page``. The gate script models
+the reads as zero with ``setundef -zero``, which is that rule. Without it eqy
+treats the X bits as free inputs and fails on ``page``, as it should. Row 53
+keeps only ``victim_sum[3:0]``, and with 16 ways the wrap changes bit 4 alone.
+Its script black-boxes the way banks (``lc_ram_1r1w``), so the proof holds
+for any RAM contents, and reads the ``fakeregfile`` models from
+``syn/models`` because slang resolves every module name in the wrapper.
+
+Row 54 is sequential. ``mismatch_seen_q`` is read only as
+``mismatch_q && !mismatch_seen_q``, ``mismatch_q`` also resets to zero, and
+one clock after reset the flag holds ``mismatch_q``. Both registers are left
+unmatched, and ``sticky status_o`` merges the piece that carries
+``mismatch_q`` out through ``status_o`` into the pieces that read it, so the
+piece holding ``fault_valid_o`` sees the real ``mismatch_q`` rather than a free
+input. ``abc pdr`` then proves it. We use ``sby`` rather than ``sat`` for any
+change of a reset value, because eqy's ``sat`` strategy passed a visible one
+in our runs: with ``deliver_domain_q`` of ``lc_link`` reset to ``'1``, which
+shows on ``rx_pkt_o.domain`` right after reset, ``sat`` reported every
+partition equivalent, while ``sby`` with ``smtbmc`` reported that partition
+not equivalent.
+
+Row 23 is not proved, and its waiver does not hold as stated.
+``deliver_pkt`` selects on ``deliver_header_q`` in every cycle, so until the
+first delivery ``rx_pkt_o.pkt`` carries the delayed PHY bits in header form
+in the gate and in short form in the gold, while ``rx_valid_o`` is low. eqy,
+with ``deliver_header_q``, ``deliver_active_q`` and ``deliver_pkt`` unmatched,
+proved ``rx_valid_o`` equal and reported the partition of ``rx_pkt_o`` not
+equivalent. The counterexample (abc pdr) fails in the reset cycle itself,
+because at the cut ``pkt_pipe_q`` is a free input. In the real unit
+``pkt_pipe_q`` is zero in reset and takes PHY data six clocks later, so the
+outputs part a few cycles after reset. The row is equivalent only if
+``lc_trk``, ``lc_home`` and ``lc_sem`` read ``rx_pkt`` only while
+``rx_valid`` is high, which would need a proof with ``lc_bridge`` as top, and
+we have not run one.
+
+To check that each proof can fail, we ran its script on a copy with a change
+that is not equivalent on a nearby line of the same unit. These copies were
+scratch folders and are not kept.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Script
+     - Change in the gate copy
+     - eqy result
+   * - ``m39.eqy``
+     - ``trk_cand_o[d]`` of the built branch with ``&&`` for ``||``
+     - Fail on ``trk_cand_o``
+   * - ``m24.eqy``
+     - ``rx_train_o`` taken from ``line_pipe_q[NumBeats-3]``
+     - Fail on ``rx_train_o``, ``pkt_pipe_q`` and ``line_pipe_q``
+   * - ``m43.eqy``
+     - ``if (!mask_q[k])`` in the lowest-page loop
+     - Fail on ``page``
+   * - ``m53.eqy``
+     - The wrap subtracts ``Ways - 1`` instead of ``Ways``
+     - Fail on ``victim_way_o``
+   * - ``m54.eqy``
+     - ``mismatch_q`` resets to one
+     - Fail on the merged piece holding ``status_o`` and ``fault_valid_o``
+
+To run one proof by hand, make the folder as the script does and call eqy
+there:
+
+.. code-block:: sh
+
+   python3 scripts/mutants.py run --table dv/mutants/table.tsv \
+       --build build/mutants --only 54 --prove
