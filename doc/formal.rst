@@ -520,7 +520,7 @@ and is proved by induction from reset.
      - Reset value of ``deliver_header_q``
      - ``sby``, ``abc pdr``
      - Not equivalent at ``lc_link``
-     -
+     - About 1 min
 
 The times are wall times of single runs on the shared eight-core machine
 while other builds ran beside them. The row 53 run saw a load average of
@@ -537,7 +537,10 @@ treats the X bits as free inputs and fails on ``page``, as it should. Row 53
 keeps only ``victim_sum[3:0]``, and with 16 ways the wrap changes bit 4 alone.
 Its script black-boxes the way banks (``lc_ram_1r1w``), so the proof holds
 for any RAM contents, and reads the ``fakeregfile`` models from
-``syn/models`` because slang resolves every module name in the wrapper.
+``syn/models`` because slang resolves every module name in the wrapper. eqy
+still compares the inputs of the black boxes: with ``||`` for ``&&`` in the
+bank write enable, a change seen nowhere but at the banks, it failed the
+enable of every bank.
 
 Row 54 is sequential. ``mismatch_seen_q`` is read only as
 ``mismatch_q && !mismatch_seen_q``, ``mismatch_q`` also resets to zero, and
