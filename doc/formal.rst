@@ -569,6 +569,15 @@ outputs part a few cycles after reset. The row is equivalent only if
 ``rx_valid`` is high, which would need a proof with ``lc_bridge`` as top, and
 we have not run one.
 
+Row 57 (``lc_port_snp`` returning the line data on a clean hit) is not proved
+either. ``lc_port_snp`` alone is not equivalent, because its
+``home_snp_rsp_o.data`` differs on a clean hit, and the change is harmless
+only because ``lc_home_coh_answer`` reads the data of dirty answers alone. The
+smallest unit that holds both is ``lc_bridge``. Reading and preparing
+``lc_bridge`` in Yosys, once and without flattening, had not finished after
+400 s on the loaded machine, and eqy reads gold and gate before it starts, so
+we did not run that proof. Row 23 would need the same top.
+
 To check that each proof can fail, we ran its script on a copy with a change
 that is not equivalent on a nearby line of the same unit. These copies were
 scratch folders and are not kept.
