@@ -574,7 +574,7 @@ either. ``lc_port_snp`` alone is not equivalent, because its
 ``home_snp_rsp_o.data`` differs on a clean hit, and the change is harmless
 only because ``lc_home_coh_answer`` reads the data of dirty answers alone. The
 smallest unit that holds both is ``lc_bridge``. Reading and preparing
-``lc_bridge`` in Yosys, once and without flattening, had not finished after
+``lc_bridge`` in Yosys had not finished after
 400 s on the loaded machine, and eqy reads gold and gate before it starts, so
 we did not run that proof. Row 23 would need the same top.
 
