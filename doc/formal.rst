@@ -531,9 +531,12 @@ domains, so the ``g_unused`` branch does not exist in either netlist. In
 row 24 the two extra iterations write slices above the 512-bit line, which
 SystemVerilog drops. In row 43 the first two iterations read ``mask_q`` out of
 range. Such a read returns X, and an ``if`` whose condition is X takes its
-else branch, so those iterations never set ``page``. The gate script models
-the reads as zero with ``setundef -zero``, which is that rule. Without it eqy
-treats the X bits as free inputs and fails on ``page``, as it should. Row 53
+else branch, so those iterations never set ``page``. The script models the
+reads as zero with ``setundef -zero``, which is that rule. Without it eqy
+treats the X bits of the gate as free inputs and fails on ``page``, as it
+should. The script applies the same to the gold, whose only X bits are reads
+of ``home_owner`` past the last turn. In the other scripts eqy's own rule
+holds, under which any gate value matches an X bit of the gold. Row 53
 keeps only ``victim_sum[3:0]``, and with 16 ways the wrap changes bit 4 alone.
 Its script black-boxes the way banks (``lc_ram_1r1w``), so the proof holds
 for any RAM contents, and reads the ``fakeregfile`` models from
