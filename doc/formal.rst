@@ -502,7 +502,7 @@ and is proved by induction from reset.
      - Lowest-page loop starting two indexes above ``mask_q``
      - ``sat``
      - Pass
-     - 16 s
+     - 15 s
    * - 53
      - ``lc_sf_filter``
      - Leading bit of ``victim_sum`` set
