@@ -484,6 +484,7 @@ and is proved by induction from reset.
      - Strategy
      - Result
      - Wall time
+     - CPU time
    * - 39
      - ``lc_port_coh``
      - Tie-off of ``trk_cand_o`` in the branch for domains beyond
@@ -491,40 +492,48 @@ and is proved by induction from reset.
      - ``sat``
      - Pass
      - 2 min 7 s
+     - 1 min 53 s
    * - 24
      - ``lc_link``
      - Line copy loop bound raised by two
      - ``sat``
      - Pass
      - 1 min 0 s
+     - 32 s
    * - 43
      - ``lc_home_recall``
      - Lowest-page loop starting two indexes above ``mask_q``
      - ``sat``
      - Pass
      - 15 s
+     - 12 s
    * - 53
      - ``lc_sf_filter``
      - Leading bit of ``victim_sum`` set
      - ``sat``
      - Pass
      - 4 min 57 s
+     - 1 min 59 s
    * - 54
      - ``lc_lctl``
      - Reset value of ``mismatch_seen_q``
      - ``sby``, ``abc pdr``
      - Pass
      - 1 min 49 s
+     - 1 min 10 s
    * - 23
      - ``lc_link``
      - Reset value of ``deliver_header_q``
      - ``sby``, ``abc pdr``
      - Not equivalent at ``lc_link``
      - About 1 min
+     - Not recorded
 
-The times are wall times of single runs on the shared eight-core machine
-while other builds ran beside them. The row 53 run saw a load average of
-about 22, and two of its partitions took most of the time.
+The times are those of single runs on the shared eight-core machine while
+other builds ran beside them, and the CPU time is eqy's sum over its solver
+runs. The row 53 run saw a load average of about 22, and three of its
+partitions (``stage1_word``, ``stage2_word`` and ``bank_wdata``) took three
+quarters of its time.
 
 Row 39 is equivalent because the full-size configuration builds all four
 domains, so the ``g_unused`` branch does not exist in either netlist. In
