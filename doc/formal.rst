@@ -576,7 +576,7 @@ proved ``rx_valid_o`` equal and reported the partition of ``rx_pkt_o`` not
 equivalent. The counterexample (abc pdr) fails in the reset cycle itself,
 because at the cut ``pkt_pipe_q`` is a free input. In the real unit
 ``pkt_pipe_q`` is zero in reset and takes PHY data six clocks later, so the
-outputs part a few cycles after reset. The row is equivalent only if
+outputs differ from then until the first delivery. The row is equivalent only if
 ``lc_trk``, ``lc_home`` and ``lc_sem`` read ``rx_pkt`` only while
 ``rx_valid`` is high, which would need a proof with ``lc_bridge`` as top, and
 we have not run one.
@@ -586,9 +586,9 @@ either. ``lc_port_snp`` alone is not equivalent, because its
 ``home_snp_rsp_o.data`` differs on a clean hit, and the change is harmless
 only because ``lc_home_coh_answer`` reads the data of dirty answers alone. The
 smallest unit that holds both is ``lc_bridge``. Reading and preparing
-``lc_bridge`` in Yosys had not finished after
-400 s on the loaded machine, and eqy reads gold and gate before it starts, so
-we did not run that proof. Row 23 would need the same top.
+``lc_bridge`` in Yosys had not finished after 400 s on the loaded machine,
+and eqy reads gold and gate before it starts, so we did not run that proof.
+Row 23 would need the same top.
 
 To check that each proof can fail, we ran its script on a copy with a change
 that is not equivalent on a nearby line of the same unit. These copies were
