@@ -576,10 +576,10 @@ proved ``rx_valid_o`` equal and reported the partition of ``rx_pkt_o`` not
 equivalent. The counterexample (abc pdr) fails in the reset cycle itself,
 because at the cut ``pkt_pipe_q`` is a free input. In the real unit
 ``pkt_pipe_q`` is zero in reset and takes PHY data six clocks later, so the
-outputs can differ from then until the first delivery. The row is equivalent only if
-``lc_trk``, ``lc_home`` and ``lc_sem`` read ``rx_pkt`` only while
-``rx_valid`` is high, which would need a proof with ``lc_bridge`` as top, and
-we have not run one.
+outputs can differ from then until the first delivery. The row is
+equivalent only if ``lc_trk``, ``lc_home`` and ``lc_sem`` read ``rx_pkt``
+only while ``rx_valid`` is high, which would need a proof with ``lc_bridge``
+as top, and we have not run one.
 
 Row 57 (``lc_port_snp`` returning the line data on a clean hit) is not proved
 either. ``lc_port_snp`` alone is not equivalent, because its
