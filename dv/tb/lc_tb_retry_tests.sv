@@ -123,10 +123,16 @@ package lc_tb_retry_tests_pkg;
         list.push_back(request(1, dirty ? OpReadUnique : OpReadShared, set_member(d, set, k),
                                cycle_now + 2 * k));
       end
-      if (dirty)
-        for (int k = 0; k < ways_of(d); k++)
-          list.push_back(request(1, OpStore, set_member(d, set, k), 0));
       wait_steps(list, $sformatf("d%0d set %0d fill", d, set), TrialTimeout);
+
+      // Stores go only after the grants, because the cluster model spins on a
+      // store at the head of its queue whose line is still busy
+      if (dirty) begin
+        list.delete();
+        for (int k = 0; k < ways_of(d); k++)
+          list.push_back(request(1, OpStore, set_member(d, set, k), cycle_now));
+        wait_steps(list, $sformatf("d%0d set %0d stores", d, set), TrialTimeout);
+      end
       foreach (peer_lines[d][i])
         expect_state(0, 1, peer_lines[d][i], dirty ? LC_MESI_M : LC_MESI_S, "set fill");
       next_member[d] = ways_of(d);
