@@ -7,6 +7,9 @@ package lc_tb_retry_tests_pkg;
   import lc_tb_port_tests_pkg::*;
   import lc_tb_coh_pkg::*;
   import lc_tb_coh_tests_pkg::*;
+  import lc_tb_reconf_tests_pkg::*;
+  import lc_tb_reconf2_tests_pkg::*;
+  import lc_tb_resume_tests_pkg::*;
 
   localparam bit [31:0] SfWaysDefault = 32'hFEA9_5540;
   localparam bit [39:0] HomeCalDefault = 40'h85_6178_5617;
@@ -328,6 +331,78 @@ package lc_tb_retry_tests_pkg;
     task run_retry(string test_name);
       case (test_name)
         "coh_peer_read_cancel_retry": test_peer_read_cancel_retry();
+        default: tb_error($sformatf("unknown test %s", test_name));
+      endcase
+    endtask
+  endclass
+
+  // Revoke checks of page label entries
+  class lc_tb_retry_switch_tests extends lc_tb_resume_tests;
+
+    function new(int test_seed);
+      super.new(test_seed);
+    endfunction
+
+    function bit owns_retry_switch(string test_name);
+      return test_name inside {"switch_revoke_label_entry", "switch_tag_after_grant"};
+    endfunction
+
+    // Partition 1 of domain 1 has label 2 (every confidentiality bit, no
+    // integrity bit). Label `page_label` holds `value` and tags one page of
+    // domain 1's region on each home.
+    task page_label_setup(bit [7:0] page_label, bit [31:0] value, int index);
+      coh_start(2'b01);
+      sw.clear_log(2'b01, 2'b11);
+      cfg_write(2'b01, 2'b11, RegLabel + 16'd4 * 16'd2, 32'hFFFF_0000);
+      cfg_write(2'b01, 2'b11, RegLabel + 16'd4 * 16'(page_label), value);
+      for (int home = 0; home < 2; home++) set_page_tag(0, home, coh_page(Loser, home, index), page_label);
+      for (int home = 0; home < 2; home++) wait_recall_idle(0, home);
+    endtask
+
+    // Test: a shadow change of a page label entry that takes partition 1's
+    // write on the page is refused without a region recall, once by a lost
+    // confidentiality bit and once by a gained integrity bit. Putting the
+    // shadow back lets the next arm through.
+    task test_switch_revoke_label_entry();
+      bit [31:0] revoking[2];
+      int switches;
+      revoking = '{32'hFFFE_0000, 32'hFFFF_0001};
+      page_label_setup(8'd60, 32'hFFFF_0000, 7000);
+      switches = 0;
+      foreach (revoking[i]) begin
+        string what;
+        what = $sformatf("page label 60 from FFFF0000 to %08h", revoking[i]);
+        wait_not_busy(2'b01);
+        sw.shadow_write(2'b01, 2'b11, RegLabel + 16'd4 * 16'd60, revoking[i]);
+        arm_expect(1'b1, switches, {what, " without a region recall"});
+        wait_not_busy(2'b01);
+        sw.shadow_write(2'b01, 2'b11, RegLabel + 16'd4 * 16'd60, 32'hFFFF_0000);
+        switches++;
+        arm_expect(1'b0, switches, {what, ", shadow put back"});
+      end
+      coh_quiet(2'b01, "page label revokes");
+    endtask
+
+    // Test: after a shadow change of label 50 that only grants, a tag write
+    // that names label 50 again is not a first naming, so the next switch is
+    // taken without a region recall
+    task test_switch_tag_after_grant();
+      int switches;
+      page_label_setup(8'd50, 32'h0001_0000, 7600);
+      switches = 0;
+      wait_not_busy(2'b01);
+      sw.shadow_write(2'b01, 2'b11, RegLabel + 16'd4 * 16'd50, 32'h0);
+      for (int home = 0; home < 2; home++) set_page_tag(0, home, coh_page(Loser, home, 7664), 8'd50);
+      for (int home = 0; home < 2; home++) wait_recall_idle(0, home);
+      switches++;
+      arm_expect(1'b0, switches, "grant-only label switch after a tag write naming the label again");
+      coh_quiet(2'b01, "tag write after a grant-only shadow write");
+    endtask
+
+    task run_retry_switch(string test_name);
+      case (test_name)
+        "switch_revoke_label_entry": test_switch_revoke_label_entry();
+        "switch_tag_after_grant": test_switch_tag_after_grant();
         default: tb_error($sformatf("unknown test %s", test_name));
       endcase
     endtask

@@ -33,6 +33,7 @@ module tb_top;
   lc_tb_resume_tests resume_tests;
   lc_tb_resume_sem_tests resume_sem_tests;
   lc_tb_retry_tests retry_tests;
+  lc_tb_retry_switch_tests retry_switch_tests;
 
   lc_tb_system #(
       .Sys(0)
@@ -157,10 +158,12 @@ module tb_top;
     resume_tests = new(seed);
     resume_sem_tests = new(seed);
     retry_tests = new(seed);
+    retry_switch_tests = new(seed);
     if (sem_tests.owns(test_name)) tests = sem_tests;
     else if (resume_tests.owns_resume(test_name)) tests = resume_tests;
     else if (resume_sem_tests.owns_resume_sem(test_name)) tests = resume_sem_tests;
     else if (retry_tests.owns_retry(test_name)) tests = retry_tests;
+    else if (retry_switch_tests.owns_retry_switch(test_name)) tests = retry_switch_tests;
     else if (coh3_tests.owns_coh3(test_name)) tests = coh3_tests;
     else if (reconf2_tests.owns_reconf2(test_name)) tests = reconf2_tests;
     else if (reconf_tests.owns_reconf(test_name)) tests = reconf_tests;
@@ -177,6 +180,7 @@ module tb_top;
       if (resume_tests.owns_resume(test_name)) resume_tests.run_resume(test_name);
       else if (resume_sem_tests.owns_resume_sem(test_name)) resume_sem_tests.run_resume_sem(test_name);
       else if (retry_tests.owns_retry(test_name)) retry_tests.run_retry(test_name);
+      else if (retry_switch_tests.owns_retry_switch(test_name)) retry_switch_tests.run_retry_switch(test_name);
       else if (reconf2_tests.owns_reconf2(test_name)) reconf2_tests.run_reconf2(test_name);
       else if (reconf_tests.owns_reconf(test_name)) reconf_tests.run_reconf(test_name);
       else if (coh3_tests.owns_coh3(test_name)) coh3_tests.run_coh3(test_name);
