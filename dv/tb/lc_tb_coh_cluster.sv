@@ -193,10 +193,14 @@ module lc_tb_coh_cluster
   function automatic bit stores_only(lc_tb_coh_env ce, int d);
     lc_tb_coh_agent a;
     lc_tb_coh_step s;
+    lc_tb_coh_step head;
     a = ce.agents[Die][d];
     while (a.steps.size() > 0 && a.steps[0].op == OpStore && a.steps[0].not_before <= cycle_now) begin
+      head = a.steps[0];
       s = a.next(1'b0);
       if (s != null) complain("request returned without its flag");
+      // A store whose line is busy stays at the head until a later cycle
+      if (a.steps.size() > 0 && a.steps[0] == head) break;
     end
     return 1'b1;
   endfunction
