@@ -23,6 +23,8 @@ package lc_tb_retry_tests_pkg;
   localparam int WriteBackSet = 42;
   localparam longint TrialTimeout = 6000;
   localparam longint VictimWait = 1000;
+  localparam int PairsPerDomain = 16;
+  localparam int LocalReach = 12;
 
   typedef enum int {
     BusyLocalRead,
@@ -66,7 +68,7 @@ package lc_tb_retry_tests_pkg;
     endfunction
 
     function bit owns_retry(string test_name);
-      return test_name inside {"coh_peer_read_cancel_retry"};
+      return test_name inside {"coh_peer_read_cancel_retry", "write_order_remote_after_local"};
     endfunction
 
     function int max_int(int a, int b);
@@ -328,9 +330,132 @@ package lc_tb_retry_tests_pkg;
       coh_figures(0);
     endtask
 
+    // Test: a local write waits at the home behind a burst of its domain's
+    // local writes, and a remote write of the same domain and line arrives
+    // after it. Memory must take the local write first and end with the
+    // remote data. The remote write leaves die 1 from 0 to 40 cycles after
+    // the local write is accepted, so it reaches the home at every phase of
+    // the domain's turns.
+    task test_write_order_remote_after_local();
+      lc_tb_rng rng;
+      write_pair_t pairs[$];
+      int contested;
+      int scanned;
+      scanned = 0;
+      rng = new(stream_seed(0, 0, 81));
+      bring_up(2'b01);
+      std_tables(2'b01);
+      envs[0].log_wire = 1'b1;
+      envs[0].log_mem_aw = 1'b1;
+
+      for (int d = 0; d < 4; d++) begin
+        for (int k = 0; k < PairsPerDomain; k++) begin
+          write_pair_t pair;
+          bit [47:0] target;
+          bit [21:0] line;
+          longint deadline;
+          longint seen;
+          int flood_lines;
+
+          // Local writes of other lines keep the domain's write turns busy,
+          // except in one pair of four
+          flood_lines = k % 4 == 0 ? 0 : int'(rng.range(2, 12));
+          if (flood_lines > 0)
+            envs[0].push(make_txn(0, 0, 1'b1,
+                                  window_addr(0, 0, PagesHome0 + 16'h1600 + 16'(d * 16 + k % 16)),
+                                  4 * flood_lines, 3'd4, BurstIncr, 4'(d)));
+
+          // Local write of the line from die 0
+          target = window_addr(0, 0, PagesHome0 + 16'h1500 + 16'(d), 64 * k);
+          pair.local_write = make_txn(0, 0, 1'b1, target, 4, 3'd4, BurstIncr, 4'(d));
+          for (int b = 0; b < 4; b++) pair.local_write.wstrb[b] = 16'(rng.next64()) | 16'h0101;
+          pair.local_write.overlap_ok = 1'b1;
+          pair.local_write.defer_commit = 1'b1;
+          envs[0].push(pair.local_write);
+          deadline = cycle_now + 20000;
+          while (pair.local_write.accept_cycle < 0 && cycle_now < deadline) @(tick);
+          if (pair.local_write.accept_cycle < 0) begin
+            tb_error($sformatf("%s never accepted", pair.local_write.describe()));
+            return;
+          end
+
+          // Remote write of the same line from die 1
+          pair.gap = int'(rng.range(0, 40));
+          line = 22'((target - envs[0].model.cfg[0].window_base) >> 6);
+          pair.remote = make_txn(0, 1, 1'b1, target - envs[0].model.cfg[0].window_base +
+                                 envs[0].model.cfg[1].window_base, 4, 3'd4, BurstIncr, 4'(d));
+          for (int b = 0; b < 4; b++) pair.remote.wstrb[b] = 16'(rng.next64()) | 16'h8080;
+          pair.remote.overlap_ok = 1'b1;
+          pair.remote.defer_commit = 1'b1;
+          pair.remote.not_before = pair.local_write.accept_cycle + longint'(pair.gap);
+          envs[0].push(pair.remote);
+
+          // Its WR packet on the wire gives the delivery cycle at the home:
+          // beat 0 of slot s plus the PHY delay plus the six beats to receive
+          // position (s + 1, 1)
+          seen = -1;
+          deadline = cycle_now + 20000;
+          while (seen < 0 && cycle_now < deadline) begin
+            @(tick);
+            if (pair.remote.accept_cycle < 0) continue;
+            for (; scanned < envs[0].wire_log.size(); scanned++)
+              if (seen < 0 && envs[0].wire_log[scanned].dir == 1 &&
+                  envs[0].wire_log[scanned].opcode == OpWr &&
+                  envs[0].wire_log[scanned].line == line &&
+                  envs[0].wire_log[scanned].cycle > pair.remote.accept_cycle)
+                seen = envs[0].wire_log[scanned].cycle;
+          end
+          if (seen < 0) begin
+            tb_error($sformatf("%s never seen on the wire", pair.remote.describe()));
+            return;
+          end
+          pair.delivery = seen - 4 + PhyDelay + 6;
+          pair.mem_addr = envs[0].model.cfg[0].mem_base + 48'(target - envs[0].model.cfg[0].window_base);
+          pairs.push_back(pair);
+        end
+        wait_idle(2'b01, 100000, $sformatf("domain %0d write pairs", d));
+      end
+
+      // Home order: the local write, then the remote one. A pair counts as
+      // contested when the local write reached memory only after the remote
+      // write had arrived at the home.
+      contested = 0;
+      foreach (pairs[i]) begin
+        longint first_write;
+        if (pairs[i].delivery <= pairs[i].local_write.accept_cycle + LocalReach)
+          tb_error($sformatf("%s delivered in cycle %0d, not after the local write accepted in cycle %0d",
+                             pairs[i].remote.describe(), pairs[i].delivery,
+                             pairs[i].local_write.accept_cycle));
+        first_write = -1;
+        foreach (envs[0].mem_aw_log[j])
+          if (first_write < 0 && envs[0].mem_aw_log[j].die == 0 &&
+              envs[0].mem_aw_log[j].addr == pairs[i].mem_addr &&
+              envs[0].mem_aw_log[j].cycle > pairs[i].local_write.accept_cycle)
+            first_write = envs[0].mem_aw_log[j].cycle;
+        if (first_write >= pairs[i].delivery) contested++;
+        envs[0].model.commit_write(pairs[i].local_write, 1'b0);
+        envs[0].model.commit_write(pairs[i].remote, 1'b0);
+      end
+      figures.push_back($sformatf(
+                        "%0d write pairs, %0d with the local write still at the home when the remote write arrived",
+                        pairs.size(), contested));
+      if (contested < pairs.size() / 8)
+        tb_error($sformatf("only %0d of %0d pairs held the local write at the home past the remote write's arrival",
+                           contested, pairs.size()));
+
+      // Read every line back from both dies
+      foreach (pairs[i])
+        for (int die = 0; die < 2; die++)
+          envs[0].push(make_txn(0, die, 1'b0, pairs[i].local_write.addr - envs[0].model.cfg[0].window_base +
+                                envs[0].model.cfg[die].window_base, 4, 3'd4, BurstIncr,
+                                4'(pairs[i].local_write.domain)));
+      wait_idle(2'b01, 100000, "read-back of the write pairs");
+    endtask
+
     task run_retry(string test_name);
       case (test_name)
         "coh_peer_read_cancel_retry": test_peer_read_cancel_retry();
+        "write_order_remote_after_local": test_write_order_remote_after_local();
         default: tb_error($sformatf("unknown test %s", test_name));
       endcase
     endtask
