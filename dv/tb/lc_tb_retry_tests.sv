@@ -270,7 +270,9 @@ package lc_tb_retry_tests_pkg;
       latency_max[kind] = max_int(latency_max[kind], latency);
 
       // Only a read sent after every home read could start counts, because a
-      // read waiting behind them for the read cycle is late without a cancel
+      // read waiting behind them for the read cycle is late without a cancel.
+      // A late read still need not have been cancelled: its own snoop of the
+      // home cluster can wait behind the held responses as well.
       if (kind inside {BusyLocalRead, BusyHeldResponse} && delta >= ways * turn_gap(d)) begin
         measured[kind]++;
         if (latency > idle_latency_max[d] + turn_gap(d)) held[kind]++;
@@ -324,9 +326,9 @@ package lc_tb_retry_tests_pkg;
         figures.push_back($sformatf(
                           "%s: %0d of %0d measured reads later than the idle-victim maximum by more than one home turn gap, %0d by more than two",
                           kind_name(busy_e'(kind)), held[kind], measured[kind], held_twice[kind]));
-      need(held[BusyHeldResponse] > 0, "a peer read delayed behind a busy victim");
+      need(held[BusyHeldResponse] > 0, "a peer read late while its set's lines were busy");
       need(held_twice[BusyHeldResponse] > 0,
-           "a peer read delayed behind a busy victim by two home turn gaps");
+           "a peer read late by two home turn gaps while its set's lines were busy");
       coh_figures(0);
     endtask
 

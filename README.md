@@ -268,6 +268,15 @@ task that runs out of time fails.
   most (riding packets, session resume, the packed filter, the revoke check
   and snoop backpressure) and have not run yet, so they are not in the CI
   run.
+- `write_order_remote_after_local` fails. A local write of a domain waits
+  at its home behind a burst of the same domain's local writes, and a remote
+  write of that domain to the same line arrives 22 or more cycles after the
+  local write's AW was accepted. Memory took the remote write first (domain
+  3, second pair), while the test expects the order of arrival at the home
+  that `doc/interface.rst`, "Memory port", gives. The same document's
+  "Meeting points" table calls the order of two dies' writes to one line
+  free, and it does not say when a local write reaches the home, so the
+  specification has to settle which is meant.
 - `.ci/run` is over the half-hour aim. The top-level list runs on the
   coverage build, and its directed coherent tests take 2 to 12 CPU minutes
   each. On a 2-core machine the whole run would take several hours, past
