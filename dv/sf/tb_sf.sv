@@ -16,6 +16,7 @@ module tb_sf;
   longint cycle;
   longint watchdog;
   int compare_domain;
+  int random_cycles;
   int pair_checks;
 
   lc_sf_tb_bench u_main (
@@ -23,8 +24,13 @@ module tb_sf;
       .time_i(time_now)
   );
 
+  // The paired bench gets a clock only in the test that compares the two
+  logic pair_clk;
+  bit pair_on;
+  assign pair_clk = clk & pair_on;
+
   lc_sf_tb_bench u_pair (
-      .clk_i (clk),
+      .clk_i (pair_clk),
       .time_i(time_now)
   );
 
@@ -882,6 +888,9 @@ module tb_sf;
     hold_rate = 0;
     watchdog = 150_000;
     if (!$value$plusargs("test=%s", name)) name = "sf_random_1";
+    pair_on = name == "sf_isolation";
+    // A repeat of a random test from another initial state may run shorter
+    if (!$value$plusargs("cycles=%d", random_cycles)) random_cycles = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     test_name = name;
     time_rng = seed;
@@ -913,17 +922,17 @@ module tb_sf;
       end
       "sf_random_1", "sf_random_2", "sf_random_3", "sf_random_4": begin
         hold_rate = 2;
-        test_random(40_000, 1'b0);
+        test_random(random_cycles > 0 ? random_cycles : 40_000, 1'b0);
       end
       "sf_random_crowded": begin
         hold_rate = 2;
         watchdog = 200_000;
-        test_random(60_000, 1'b0, 1'b1);
+        test_random(random_cycles > 0 ? random_cycles : 60_000, 1'b0, 1'b1);
       end
       "sf_random_sweep": begin
         hold_rate = 2;
         watchdog = 200_000;
-        test_random(60_000, 1'b1);
+        test_random(random_cycles > 0 ? random_cycles : 60_000, 1'b1);
       end
       default: fail($sformatf("unknown test %s", name));
     endcase

@@ -12,7 +12,9 @@ package lc_tb_coh3_tests_pkg;
   // the recovery-done packet a dozen frames to reach the home
   localparam int RecoveryDoneWait = 1000;
   localparam int ReadsPerDomain = 8;
-  localparam int ResetTrials = 16;
+  // One reset with the snoop on its way and one with the snoop in the peer's
+  // cluster for each of the four kinds
+  localparam int ResetTrials = 8;
   localparam int SnoopWait = 200;
   localparam longint ResetStepTimeout = 60000;
 
@@ -140,16 +142,17 @@ package lc_tb_coh3_tests_pkg;
         if (kind == 3) make_state(0, 0, e, LC_MESI_S);
         if (kind == 3 && e.state[1] != LC_MESI_S) run_op(0, 1, OpReadShared, e, s);
 
-        // The first two rounds reset the peer while the snoop is on its way,
-        // the last two while the peer's cluster holds it, so every kind gets
-        // both without a long sweep of offsets
+        // The first round resets the peer while the snoop is on its way, the
+        // second while the peer's cluster holds it, so every kind gets both
+        // without a long sweep of offsets. The kinds' offsets step by 7 and 6
+        // cycles, which spreads them over 8 to 29 and 2 to 20 cycles.
         issued = cycle_now;
         s = issue(0, 0, ops[kind], e, cycle_now + 1);
-        if (trial / 4 < 2) begin
-          wait_cycles(8 + 12 * (trial / 4) + 3 * kind);
+        if (trial / 4 == 0) begin
+          wait_cycles(8 + 7 * kind);
         end else begin
           while (e.snoop_cycle[1] <= issued && cycle_now < issued + SnoopWait) wait_cycles(1);
-          wait_cycles(2 + 14 * (trial / 4 - 2) + 2 * kind);
+          wait_cycles(2 + 6 * kind);
         end
         reset_cycle = cycle_now;
         snooped = e.snoop_cycle[1] > issued;

@@ -515,42 +515,63 @@ package lc_tb_coh_tests_pkg;
     endtask
 
     // A home snoop meets the peer's write-back or evict of the line
+    task snoop_meets_peer_wb_sweeps(int d);
+      sweep(d, 0, 1, LC_MESI_M, OpWriteBack, 0, LC_MESI_I, OpReadUnique, -60, 60, 3,
+            "peer write-back against local read-unique");
+      sweep(d, 0, 1, LC_MESI_M, OpWriteBack, 0, LC_MESI_I, OpReadShared, -60, 60, 3,
+            "peer write-back against local read-shared");
+      sweep(d, 0, 1, LC_MESI_E, OpEvict, 0, LC_MESI_I, OpReadUnique, -60, 60, 3,
+            "peer evict against local read-unique");
+    endtask
+
+    // Domains are time-isolated, so the sweeps of two domains run side by
+    // side. The cluster port and its snoop answers still take one domain a
+    // cycle, which moves an offset by a cycle at most.
     task test_snoop_meets_peer_wb();
       int prior;
       coh_start(2'b01);
       prior = coh_env(0).model.snoop_on_busy[OpWriteBack];
-      for (int d = 0; d < 4; d += 3) begin
-        sweep(d, 0, 1, LC_MESI_M, OpWriteBack, 0, LC_MESI_I, OpReadUnique, -60, 60, 3,
-              "peer write-back against local read-unique");
-        sweep(d, 0, 1, LC_MESI_M, OpWriteBack, 0, LC_MESI_I, OpReadShared, -60, 60, 3,
-              "peer write-back against local read-shared");
-        sweep(d, 0, 1, LC_MESI_E, OpEvict, 0, LC_MESI_I, OpReadUnique, -60, 60, 3,
-              "peer evict against local read-unique");
-      end
+      fork
+        snoop_meets_peer_wb_sweeps(0);
+        snoop_meets_peer_wb_sweeps(3);
+      join
       coh_quiet(2'b01, "snoop against write-back");
       need(coh_env(0).model.snoop_on_busy[OpWriteBack] > prior, "home snoop reached a line with its write-back outstanding");
       need(coh_env(0).model.snoop_on_busy[OpEvict] > 0, "home snoop reached a line with its evict outstanding");
       coh_figures(0);
     endtask
 
+    task local_wb_vs_peer_snoop_sweeps(int d);
+      sweep(d, 0, 0, LC_MESI_M, OpWriteBack, 1, LC_MESI_I, OpReadShared, -40, 60, 2, "local write-back against peer read-shared");
+      sweep(d, 1, 1, LC_MESI_M, OpWriteBack, 0, LC_MESI_I, OpReadUnique, -40, 60, 2, "local write-back against peer read-unique");
+    endtask
+
+    // Every domain's sweep at once
     task test_local_wb_vs_peer_snoop();
       coh_start(2'b01);
-      for (int d = 0; d < 4; d++) begin
-        sweep(d, 0, 0, LC_MESI_M, OpWriteBack, 1, LC_MESI_I, OpReadShared, -40, 60, 2, "local write-back against peer read-shared");
-        sweep(d, 1, 1, LC_MESI_M, OpWriteBack, 0, LC_MESI_I, OpReadUnique, -40, 60, 2, "local write-back against peer read-unique");
-      end
+      fork
+        local_wb_vs_peer_snoop_sweeps(0);
+        local_wb_vs_peer_snoop_sweeps(1);
+        local_wb_vs_peer_snoop_sweeps(2);
+        local_wb_vs_peer_snoop_sweeps(3);
+      join
       coh_quiet(2'b01, "local write-back against peer snoop");
       need(coh_env(0).model.snoop_after_release > 0,
            $sformatf("snoop missing a line within 150 cycles of its write-back (%0d)", coh_env(0).model.snoop_after_release));
       coh_figures(0);
     endtask
 
+    task local_grant_vs_peer_snoop_sweeps(int d);
+      sweep(d, 0, 0, LC_MESI_I, OpReadUnique, 1, LC_MESI_I, OpReadUnique, -30, 90, 2, "local and peer read-unique");
+      sweep(d, 1, 1, LC_MESI_I, OpReadUnique, 0, LC_MESI_I, OpReadShared, -30, 90, 2, "local read-unique and peer read-shared");
+    endtask
+
     task test_local_grant_vs_peer_snoop();
       coh_start(2'b01);
-      for (int d = 0; d < 4; d += 2) begin
-        sweep(d, 0, 0, LC_MESI_I, OpReadUnique, 1, LC_MESI_I, OpReadUnique, -30, 90, 2, "local and peer read-unique");
-        sweep(d, 1, 1, LC_MESI_I, OpReadUnique, 0, LC_MESI_I, OpReadShared, -30, 90, 2, "local read-unique and peer read-shared");
-      end
+      fork
+        local_grant_vs_peer_snoop_sweeps(0);
+        local_grant_vs_peer_snoop_sweeps(2);
+      join
       coh_quiet(2'b01, "local grant against peer snoop");
       need(coh_env(0).model.snoop_behind_grant > 0,
            $sformatf("snoop of a line at most 40 cycles after its grant (closest %0d cycles)",
@@ -558,12 +579,17 @@ package lc_tb_coh_tests_pkg;
       coh_figures(0);
     endtask
 
+    task snoop_overtakes_response_sweeps(int d);
+      sweep(d, 0, 1, LC_MESI_I, OpReadShared, 0, LC_MESI_I, OpReadUnique, 0, 160, 2, "peer read-shared then local read-unique");
+      sweep(d, 0, 1, LC_MESI_I, OpReadUnique, 0, LC_MESI_I, OpReadUnique, 0, 160, 2, "peer read-unique then local read-unique");
+    endtask
+
     task test_snoop_overtakes_response();
       coh_start(2'b01);
-      for (int d = 0; d < 4; d += 3) begin
-        sweep(d, 0, 1, LC_MESI_I, OpReadShared, 0, LC_MESI_I, OpReadUnique, 0, 160, 2, "peer read-shared then local read-unique");
-        sweep(d, 0, 1, LC_MESI_I, OpReadUnique, 0, LC_MESI_I, OpReadUnique, 0, 160, 2, "peer read-unique then local read-unique");
-      end
+      fork
+        snoop_overtakes_response_sweeps(0);
+        snoop_overtakes_response_sweeps(3);
+      join
       coh_quiet(2'b01, "snoop behind a response");
       need(coh_env(0).model.snoop_behind_grant > 0,
            $sformatf("snoop of a line at most 40 cycles after its grant (%0d, closest %0d cycles)",
@@ -571,22 +597,29 @@ package lc_tb_coh_tests_pkg;
       coh_figures(0);
     endtask
 
-    task test_clean_unique_after_copy_lost();
+    task clean_unique_after_copy_lost_sweep(int d);
       lc_tb_coh_step a;
       lc_tb_coh_step b;
       lc_tb_coh_entry e;
-      coh_start(2'b01);
-      for (int d = 0; d < 4; d += 3) begin
-        for (int delta = -20; delta <= 120; delta += 2) begin
-          e = fresh(0, d, 0);
-          make_state(0, 0, e, LC_MESI_S);
-          run_op(0, 1, OpReadShared, e, a);
-          race(0, 1, OpCleanUnique, 0, OpReadUnique, e, delta, a, b);
-          read_back(0, e);
-        end
+      for (int delta = -20; delta <= 120; delta += 2) begin
+        e = fresh(0, d, 0);
+        make_state(0, 0, e, LC_MESI_S);
+        run_op(0, 1, OpReadShared, e, a);
+        race(0, 1, OpCleanUnique, 0, OpReadUnique, e, delta, a, b);
+        read_back(0, e);
       end
-      // Back-invalidations: the peer fills one filter set while holding a clean-unique
-      for (int k = 0; k < 8; k++) filter_upgrade_collision(0, 1, 0, k);
+    endtask
+
+    task test_clean_unique_after_copy_lost();
+      coh_start(2'b01);
+      fork
+        begin
+          clean_unique_after_copy_lost_sweep(0);
+          // Back-invalidations: the peer fills one filter set while holding a clean-unique
+          for (int k = 0; k < 8; k++) filter_upgrade_collision(0, 1, 0, k);
+        end
+        clean_unique_after_copy_lost_sweep(3);
+      join
       coh_quiet(2'b01, "clean-unique after the copy was lost");
       need(coh_env(0).model.snoop_on_busy[OpCleanUnique] > 0, "snoop-invalidate of a line with a clean-unique outstanding");
       coh_figures(0);

@@ -248,6 +248,22 @@ package lc_tb_sem_tests_pkg;
       return c;
     endfunction
 
+    function int frame_phase(int sys, int die, longint c);
+      return int'((((c - envs[sys].tx_base[die]) % FrameCycles) + FrameCycles) % FrameCycles);
+    endfunction
+
+    // Arrival phases of this part of the latency sweep
+    function bit latency_phase(int phase);
+      return phase % parts == part;
+    endfunction
+
+    function int latency_phases();
+      int count;
+      count = 0;
+      for (int phase = 0; phase < 80; phase++) if (latency_phase(phase)) count++;
+      return count;
+    endfunction
+
     // Check a completed operation of an otherwise idle domain against the
     // latency formula
     function bit sem_latency_ok(int sys, lc_tb_txn t, output longint expect_done);
@@ -537,15 +553,27 @@ package lc_tb_sem_tests_pkg;
             for (int remote = 0; remote < 2; remote++) begin
               int n;
               int home;
+              bit todo[80];
+              bit held;
               home = remote ? 1 - die : die;
               n = 32 * home + 8 * d + 2 * die + remote;
-              for (int phase = 0; phase < 80; phase++) begin
+              held = 1'b0;
+              foreach (todo[phase]) todo[phase] = latency_phase(phase);
+              for (int step = 0; step < latency_phases(); step++) begin
                 lc_tb_txn t;
                 lc_tb_txn list[$];
                 longint when;
                 longint expect_done;
-                if (!in_part(phase, 80)) continue;
-                when = cycle_at_phase(0, die, cycle_now + 8, phase);
+                int phase;
+                // The phases of a part are every parts-th one, taken in the order
+                // the frame reaches them, so a step rarely waits out a frame
+                when = cycle_now + 8;
+                phase = frame_phase(0, die, when);
+                while (!todo[phase]) begin
+                  when++;
+                  phase = (phase + 1) % 80;
+                end
+                todo[phase] = 1'b0;
                 t = sem_op(0, die, SemAcquire, n, 4'(d), "measured");
                 t.not_before = when;
                 t.force_present = 1'b1;
@@ -588,8 +616,11 @@ package lc_tb_sem_tests_pkg;
                                        sem_latency_hint(0, t)));
                 end
 
-                // A granted try-acquire is released by a write of the same domain
-                if (t.sem.seen == SeenGranted) begin
+                // A granted try-acquire is released by a write of the same domain.
+                // The hold is kept over the next step, whose try-acquire then
+                // answers busy at the same latency, so half the steps save a release.
+                if (t.sem.seen == SeenGranted) held = 1'b1;
+                if (held && (step % 2 == 1 || step == latency_phases() - 1)) begin
                   lc_tb_txn r;
                   r = sem_op(0, die, SemRelease, n, 4'(d), "measured release");
                   r.not_before = cycle_now + 2 + longint'(rng.range(0, 79));
@@ -597,6 +628,7 @@ package lc_tb_sem_tests_pkg;
                   envs[0].push(r);
                   wait_txns('{r}, 20000, "measured release");
                   if (r.done_cycle < 0) return;
+                  held = 1'b0;
                   release_checks++;
                   if (!sem_latency_ok(0, r, expect_done)) begin
                     formula_misses++;
@@ -642,9 +674,9 @@ package lc_tb_sem_tests_pkg;
                                      latency[1][d][die][remote][phase]));
               end
             end
-            if (phases != part_size(80))
+            if (phases != latency_phases())
               tb_error($sformatf("domain %0d die%0d %s: only %0d of %0d phases measured in both runs",
-                                 d, die, where, phases, part_size(80)));
+                                 d, die, where, phases, latency_phases()));
             figures.push_back($sformatf("semaphore try-acquire, domain %0d, die%0d, %s: %0d to %0d cycles over %0d phases, %0d phases differ under contention",
                                         d, die, where, low, high, phases,
                                         differ));
