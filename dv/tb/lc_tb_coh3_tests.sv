@@ -136,6 +136,9 @@ package lc_tb_coh3_tests_pkg;
         bit snooped;
         string what;
         kind = trial % 4;
+        // Parts (+part=K +parts=N) split the kinds, and with two parts each
+        // takes one kind whose peer copy is dirty
+        if (kind % parts != part) continue;
         e = fresh(0, 0, 0);
         what = $sformatf("trial %0d, %s", trial, kind_name[kind]);
         make_state(0, 1, e, peer_state[kind]);
@@ -180,8 +183,9 @@ package lc_tb_coh3_tests_pkg;
 
       coh_quiet(2'b01, "peer resets with domain 0 snoops outstanding");
       for (int kind = 0; kind < 4; kind++)
-        need(caught[kind] > 0, $sformatf("peer reset within the snoop bound of a domain 0 %s snoop (%0d of %0d)",
-                                         kind_name[kind], caught[kind], ResetTrials / 4));
+        if (kind % parts == part)
+          need(caught[kind] > 0, $sformatf("peer reset within the snoop bound of a domain 0 %s snoop (%0d of %0d)",
+                                           kind_name[kind], caught[kind], ResetTrials / 4));
       need(coh_env(0).model.lost_answers > 0,
            $sformatf("dirty peer answer lost with the peer (%0d)", coh_env(0).model.lost_answers));
       coh_figures(0);
