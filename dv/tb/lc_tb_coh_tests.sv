@@ -579,9 +579,10 @@ package lc_tb_coh_tests_pkg;
       coh_figures(0);
     endtask
 
+    // Every fourth cycle, as a snoop within 40 cycles of the grant counts
     task snoop_overtakes_response_sweeps(int d);
-      sweep(d, 0, 1, LC_MESI_I, OpReadShared, 0, LC_MESI_I, OpReadUnique, 0, 160, 2, "peer read-shared then local read-unique");
-      sweep(d, 0, 1, LC_MESI_I, OpReadUnique, 0, LC_MESI_I, OpReadUnique, 0, 160, 2, "peer read-unique then local read-unique");
+      sweep(d, 0, 1, LC_MESI_I, OpReadShared, 0, LC_MESI_I, OpReadUnique, 0, 160, 4, "peer read-shared then local read-unique");
+      sweep(d, 0, 1, LC_MESI_I, OpReadUnique, 0, LC_MESI_I, OpReadUnique, 0, 160, 4, "peer read-unique then local read-unique");
     endtask
 
     task test_snoop_overtakes_response();

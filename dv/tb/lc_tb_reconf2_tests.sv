@@ -485,6 +485,7 @@ package lc_tb_reconf2_tests_pkg;
 
       // Other domains' coherent traffic in the first system only. Non-coherent
       // traffic is left out because lc_trk's a_read_order fires under the mix.
+      // 800 requests a stream outlast the three rounds, which end near cycle 20,000.
       for (int d = 0; d < 4; d++) begin
         lc_tb_coh_entry pool[$];
         if (d == Loser) continue;
@@ -492,7 +493,7 @@ package lc_tb_reconf2_tests_pkg;
           pool.push_back(line_of(0, d, 0, 4000 + k));
           pool.push_back(line_of(0, d, 1, 4000 + k));
         end
-        for (int die = 0; die < 2; die++) start_random(0, die, d, 3000, pool, 0, 12);
+        for (int die = 0; die < 2; die++) start_random(0, die, d, 800, pool, 0, 12);
       end
 
       for (int round = 0; round < 3; round++) begin
