@@ -517,11 +517,83 @@ def bench_of(test, benches):
     raise SystemExit(f"test {test} is in no test list")
 
 
+STATUSES = ("joined", "survived", "waived", "proved", "drawn", "gone")
+
+MAX_WAIVED = 2
+
+SUCCESS_LINE = "Successfully proved designs equivalent"
+
+
+def prove(row, build, timeout):
+    """Runs the row's eqy proof on a plain copy of the RTL (gold) against a
+    copy with the row's change made outright (gate). Returns the outcome and
+    the log's tail."""
+    ident = row["id"]
+    script = os.path.join("formal", "mutants", f"m{ident}.eqy")
+    if not os.path.exists(script):
+        return ident, "no-proof", f"{script} is missing"
+    folder = os.path.abspath(os.path.join(build, "proof", f"m{ident}"))
+    if os.path.exists(folder):
+        shutil.rmtree(folder)
+    os.makedirs(folder)
+    copy_rtl(os.path.join(folder, "gold"))
+    if not apply_mutant(row, os.path.join(folder, "gate")):
+        return ident, "line-gone", ""
+    shutil.copy(script, folder)
+    log = os.path.join(folder, "eqy.log")
+    try:
+        result = subprocess.run(["eqy", "-f", f"m{ident}.eqy"], cwd=folder, capture_output=True,
+                                text=True, timeout=timeout)
+    except subprocess.TimeoutExpired as expired:
+        text = expired.stdout or ""
+        if isinstance(text, bytes):
+            text = text.decode(errors="replace")
+        open(log, "w").write(text)
+        return ident, "proof-timeout", text[-300:]
+    text = result.stdout + result.stderr
+    open(log, "w").write(text)
+    # Only the exit status and eqy's own summary line count, with colours removed
+    plain = re.sub(r"\x1b\[[0-9;]*m", "", text)
+    if result.returncode == 0 and re.search(rf"^.*\b{SUCCESS_LINE}\b", plain, re.M):
+        return ident, "proved", ""
+    return ident, "proof-failed", plain[-300:]
+
+
 def run(args):
     rows = read_table(args.table)
-    joined = [row for row in rows if row["status"] in ("joined", "waived")]
+    problems = []
+    for row in rows:
+        if row["status"] not in STATUSES:
+            problems.append(f"row {row['id']} has unknown status {row['status']!r}")
+    waived_rows = [row for row in rows if row["status"] == "waived"]
+    if len(waived_rows) > MAX_WAIVED:
+        problems.append(f"{len(waived_rows)} rows waived, at most {MAX_WAIVED} allowed")
+    gone = [row for row in rows if row["status"] == "gone"]
+    chosen = [row for row in rows if row["status"] in STATUSES and row["status"] != "gone"]
     if args.only:
-        joined = [row for row in joined if row["id"] in args.only.split(",")]
+        wanted = args.only.split(",")
+        by_id = {row["id"]: row for row in rows}
+        for ident in wanted:
+            if ident not in by_id:
+                problems.append(f"row {ident} is not in the table")
+            elif by_id[ident]["status"] == "gone":
+                print(f"mutant {ident:>3} is gone, not run")
+        chosen = [row for row in chosen if row["id"] in wanted]
+        gone = [row for row in gone if row["id"] in wanted]
+    elif args.prove:
+        raise SystemExit("--prove needs --only")
+    else:
+        # A drawn row has never run, so the whole-table run refuses it
+        for row in chosen:
+            if row["status"] == "drawn":
+                problems.append(f"row {row['id']}: drawn row never run")
+        chosen = [row for row in chosen if row["status"] != "drawn"]
+    if args.prove:
+        proofs = chosen
+        joined = []
+    else:
+        proofs = [row for row in chosen if row["status"] == "proved"]
+        joined = [row for row in chosen if row["status"] != "proved"]
     bench = {row["id"]: bench_of(row["test"], BENCHES) for row in joined}
     os.makedirs(args.build, exist_ok=True)
     logs = os.path.abspath(os.path.join(args.build, "logs"))
@@ -532,6 +604,9 @@ def run(args):
     used = [b for b in BENCHES if b in bench.values()]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool, \
             concurrent.futures.ThreadPoolExecutor(max_workers=len(used) or 1) as builders:
+        futures = {}
+        for row in proofs:
+            futures[pool.submit(prove, row, args.build, args.proof_timeout)] = row
         # The benches build side by side, because a build spends its first
         # minutes in Verilator on one core, and the runs of each bench start
         # as soon as its build is done
@@ -539,7 +614,6 @@ def run(args):
         for each in used:
             members = [row for row in joined if bench[row["id"]] == each]
             building[builders.submit(build_selectable, members, args.build, each, args.jobs)] = (each, members)
-        futures = {}
         checks = []
         for done in concurrent.futures.as_completed(building):
             each, members = building[done]
@@ -562,28 +636,70 @@ def run(args):
             unselected[name] = outcome
     for ident, reason in sorted(own.items(), key=lambda item: int(item[0])):
         print(f"mutant {ident:>3} built on its own: {reason}")
-    survivors = 0
-    for row in joined:
-        outcome, _ = results[row["id"]]
-        waived = row["status"] == "waived"
-        print(f"mutant {row['id']:>3} {row['unit']:<9} {outcome:<9} {'(waived) ' if waived else ''}"
-              f"{row['file']}:{row['line']}  log {os.path.join(args.build, 'logs', 'm' + row['id'] + '.log')}")
-        if outcome == "survived" and not waived:
-            survivors += 1
-        if outcome in ("no-build", "line-gone", "timeout"):
-            survivors += 1
+
+    # Outcome against the row's status
+    counts = {}
+    known = []
+    failing = []
+    for row in sorted(chosen, key=lambda item: int(item["id"])):
+        ident, status = row["id"], row["status"]
+        outcome, detail = results[ident]
+        if outcome in ("proved", "proof-failed", "proof-timeout", "no-proof"):
+            where = os.path.join(args.build, "proof", f"m{ident}", "eqy.log")
+        else:
+            where = os.path.join(args.build, "logs", f"m{ident}.log")
+        note = ""
+        if outcome == "killed":
+            counts["killed"] = counts.get("killed", 0) + 1
+            if status in ("survived", "waived", "drawn"):
+                note = "killed, the table can mark it joined"
+        elif outcome == "proved":
+            counts["proved"] = counts.get("proved", 0) + 1
+            if status != "proved":
+                note = "proof passes, the table can mark it proved"
+        elif outcome == "survived" and status == "survived":
+            counts["survived (known)"] = counts.get("survived (known)", 0) + 1
+            known.append(ident)
+        elif outcome == "survived" and status == "waived":
+            counts["waived"] = counts.get("waived", 0) + 1
+        elif outcome == "survived" and status == "drawn":
+            counts["survived (drawn)"] = counts.get("survived (drawn)", 0) + 1
+            note = "survives, not yet in the table as such"
+            known.append(ident)
+        elif outcome == "survived":
+            counts["survived (failing)"] = counts.get("survived (failing)", 0) + 1
+            failing.append(ident)
+        else:
+            counts[outcome] = counts.get(outcome, 0) + 1
+            failing.append(ident)
+        print(f"mutant {ident:>3} {row['unit']:<15} {status:<8} {outcome:<13} "
+              f"{row['file']}:{row['line']}  log {where}" + (f"  ({note})" if note else ""))
+        if outcome not in ("killed", "survived", "proved") and detail:
+            print("    " + detail.strip().replace("\n", "\n    "))
+    if gone:
+        counts["gone"] = len(gone)
     broken = 0
     for name, outcome in unselected.items():
         status = "passes" if outcome == "survived" else f"fails ({outcome})"
         print(f"shared {name} build with no mutant selected {status}")
         if outcome != "survived":
             broken += 1
-    killed = sum(1 for row in joined if results[row["id"]][0] == "killed")
-    waived = sum(1 for row in joined if row["status"] == "waived")
-    print(f"mutants run {len(joined)}, killed {killed}, waived {waived}, "
-          f"not killed and not waived {survivors}, shared builds {len(unselected)}, "
-          f"own builds {len(own)}")
-    return 1 if survivors or broken else 0
+    for problem in problems:
+        print(f"mutant table: {problem}")
+    order = ["killed", "proved", "waived", "survived (known)", "survived (drawn)", "gone"]
+    order += sorted(key for key in counts if key not in order)
+    total = len(chosen) + len(gone)
+    parts = []
+    for key in order:
+        if key in counts:
+            word, _, kind = key.partition(" ")
+            parts.append(f"{word} {counts[key]}" + (f" {kind}" if kind else ""))
+    print(f"mutant rows {total}: " + ", ".join(parts))
+    if known:
+        print("survivors: " + ", ".join(known))
+    if failing:
+        print("rows failing the run: " + ", ".join(failing))
+    return 1 if failing or broken or problems else 0
 
 
 def main():
@@ -598,7 +714,10 @@ def main():
     run_parser.add_argument("--table", required=True)
     run_parser.add_argument("--build", required=True)
     run_parser.add_argument("--jobs", type=int, default=4)
-    run_parser.add_argument("--only", help="comma-separated row ids to run")
+    run_parser.add_argument("--only", help="comma-separated row ids to run, of any status but gone")
+    run_parser.add_argument("--prove", action="store_true",
+                            help="run the eqy proof of each --only row instead of its test")
+    run_parser.add_argument("--proof-timeout", type=int, default=1800, help="seconds per proof")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
