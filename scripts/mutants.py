@@ -539,6 +539,10 @@ def prove(row, build, timeout):
     copy_rtl(os.path.join(folder, "gold"))
     if not apply_mutant(row, os.path.join(folder, "gate")):
         return ident, "line-gone", ""
+    # Slang resolves the macro names in the RAM wrappers even when a proof
+    # leaves the RAMs out, so both sides get the macro models
+    for side in ("gold", "gate"):
+        shutil.copytree(os.path.join("syn", "models"), os.path.join(folder, side, "syn", "models"))
     shutil.copy(script, folder)
     log = os.path.join(folder, "eqy.log")
     try:
