@@ -7,6 +7,7 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -545,17 +546,18 @@ def prove(row, build, timeout):
         shutil.copytree(os.path.join("syn", "models"), os.path.join(folder, side, "syn", "models"))
     shutil.copy(script, folder)
     log = os.path.join(folder, "eqy.log")
-    try:
-        result = subprocess.run(["eqy", "-f", f"m{ident}.eqy"], cwd=folder, capture_output=True,
-                                text=True, timeout=timeout)
-    except subprocess.TimeoutExpired as expired:
-        text = expired.stdout or ""
-        if isinstance(text, bytes):
-            text = text.decode(errors="replace")
-        open(log, "w").write(text)
-        return ident, "proof-timeout", text[-300:]
-    text = result.stdout + result.stderr
-    open(log, "w").write(text)
+    # eqy runs in a session of its own, so a time-out stops its solvers too
+    with open(log, "w") as handle:
+        process = subprocess.Popen(["eqy", "-f", f"m{ident}.eqy"], cwd=folder, stdout=handle,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return ident, "proof-timeout", open(log, errors="replace").read()[-300:]
+    text = open(log, errors="replace").read()
+    result = process
     # Only the exit status and eqy's own summary line count, with colours removed
     plain = re.sub(r"\x1b\[[0-9;]*m", "", text)
     if result.returncode == 0 and re.search(rf"^.*\b{SUCCESS_LINE}\b", plain, re.M):
