@@ -568,6 +568,7 @@ def prove(row, build, timeout):
 def run(args):
     rows = read_table(args.table)
     problems = []
+    refused = []
     for row in rows:
         if row["status"] not in STATUSES:
             problems.append(f"row {row['id']} has unknown status {row['status']!r}")
@@ -593,6 +594,7 @@ def run(args):
         for row in chosen:
             if row["status"] == "drawn":
                 problems.append(f"row {row['id']}: drawn row never run")
+        refused = [row for row in chosen if row["status"] == "drawn"]
         chosen = [row for row in chosen if row["status"] != "drawn"]
     if args.prove:
         proofs = chosen
@@ -684,6 +686,8 @@ def run(args):
             print("    " + detail.strip().replace("\n", "\n    "))
     if gone:
         counts["gone"] = len(gone)
+    if refused:
+        counts["drawn (never run)"] = len(refused)
     broken = 0
     for name, outcome in unselected.items():
         status = "passes" if outcome == "survived" else f"fails ({outcome})"
@@ -694,7 +698,7 @@ def run(args):
         print(f"mutant table: {problem}")
     order = ["killed", "proved", "waived", "survived (known)", "survived (drawn)", "gone"]
     order += sorted(key for key in counts if key not in order)
-    total = len(chosen) + len(gone)
+    total = len(chosen) + len(gone) + len(refused)
     parts = []
     for key in order:
         if key in counts:
