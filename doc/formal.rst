@@ -484,6 +484,7 @@ and is proved by induction from reset.
      - Strategy
      - Result
      - Wall time
+     - CPU time
    * - 39
      - ``lc_port_coh``
      - Tie-off of ``trk_cand_o`` in the branch for domains beyond
@@ -491,49 +492,60 @@ and is proved by induction from reset.
      - ``sat``
      - Pass
      - 2 min 7 s
+     - 1 min 53 s
    * - 24
      - ``lc_link``
      - Line copy loop bound raised by two
      - ``sat``
      - Pass
      - 1 min 0 s
+     - 32 s
    * - 43
      - ``lc_home_recall``
      - Lowest-page loop starting two indexes above ``mask_q``
      - ``sat``
      - Pass
-     - 16 s
+     - 15 s
+     - 12 s
    * - 53
      - ``lc_sf_filter``
      - Leading bit of ``victim_sum`` set
      - ``sat``
      - Pass
      - 4 min 57 s
+     - 1 min 59 s
    * - 54
      - ``lc_lctl``
      - Reset value of ``mismatch_seen_q``
      - ``sby``, ``abc pdr``
      - Pass
      - 1 min 49 s
+     - 1 min 10 s
    * - 23
      - ``lc_link``
      - Reset value of ``deliver_header_q``
      - ``sby``, ``abc pdr``
      - Not equivalent at ``lc_link``
      - About 1 min
+     - Not recorded
 
-The times are wall times of single runs on the shared eight-core machine
-while other builds ran beside them. The row 53 run saw a load average of
-about 22, and two of its partitions took most of the time.
+The times are those of single runs on the shared eight-core machine while
+other builds ran beside them, and the CPU time is eqy's sum over its solver
+runs. The row 53 run saw a load average of about 22, and three of its
+partitions (``stage1_word``, ``stage2_word`` and ``bank_wdata``) took three
+quarters of its time.
 
 Row 39 is equivalent because the full-size configuration builds all four
 domains, so the ``g_unused`` branch does not exist in either netlist. In
 row 24 the two extra iterations write slices above the 512-bit line, which
 SystemVerilog drops. In row 43 the first two iterations read ``mask_q`` out of
 range. Such a read returns X, and an ``if`` whose condition is X takes its
-else branch, so those iterations never set ``page``. The gate script models
-the reads as zero with ``setundef -zero``, which is that rule. Without it eqy
-treats the X bits as free inputs and fails on ``page``, as it should. Row 53
+else branch, so those iterations never set ``page``. The script models the
+reads as zero with ``setundef -zero``, which is that rule. Without it eqy
+treats the X bits of the gate as free inputs and fails on ``page``, as it
+should. The script applies the same to the gold, whose only X bits are reads
+of ``home_owner`` past the last turn. In the other scripts eqy's own rule
+holds, under which any gate value matches an X bit of the gold. Row 53
 keeps only ``victim_sum[3:0]``, and with 16 ways the wrap changes bit 4 alone.
 Its script black-boxes the way banks (``lc_ram_1r1w``), so the proof holds
 for any RAM contents, and reads the ``fakeregfile`` models from
@@ -564,10 +576,19 @@ proved ``rx_valid_o`` equal and reported the partition of ``rx_pkt_o`` not
 equivalent. The counterexample (abc pdr) fails in the reset cycle itself,
 because at the cut ``pkt_pipe_q`` is a free input. In the real unit
 ``pkt_pipe_q`` is zero in reset and takes PHY data six clocks later, so the
-outputs part a few cycles after reset. The row is equivalent only if
-``lc_trk``, ``lc_home`` and ``lc_sem`` read ``rx_pkt`` only while
-``rx_valid`` is high, which would need a proof with ``lc_bridge`` as top, and
-we have not run one.
+outputs can differ from then until the first delivery. The row is
+equivalent only if ``lc_trk``, ``lc_home`` and ``lc_sem`` read ``rx_pkt``
+only while ``rx_valid`` is high, which would need a proof with ``lc_bridge``
+as top, and we have not run one.
+
+Row 57 (``lc_port_snp`` returning the line data on a clean hit) is not proved
+either. ``lc_port_snp`` alone is not equivalent, because its
+``home_snp_rsp_o.data`` differs on a clean hit, and the change is harmless
+only because ``lc_home_coh_answer`` reads the data of dirty answers alone. The
+smallest unit that holds both is ``lc_bridge``. Reading and preparing
+``lc_bridge`` in Yosys had not finished after 400 s on the loaded machine,
+and eqy reads gold and gate before it starts, so we did not run that proof.
+Row 23 would need the same top.
 
 To check that each proof can fail, we ran its script on a copy with a change
 that is not equivalent on a nearby line of the same unit. These copies were
