@@ -231,16 +231,13 @@ module lc_home_coh_hold
   logic pending_any;
   id_t  pending_id;
 
-  always_comb begin
-    pending_any = 1'b0;
-    pending_id  = '0;
-    for (int i = Ids - 1; i >= 0; i--) begin
-      if (pending_q[i] && !dropped_q[i]) begin
-        pending_any = 1'b1;
-        pending_id  = id_t'(i);
-      end
-    end
-  end
+  lc_trk_pick #(
+      .Width(Ids)
+  ) u_pending_pick (
+      .request_i(pending_q & ~dropped_q),
+      .valid_o  (pending_any),
+      .index_o  (pending_id)
+  );
 
   logic pending_push;
   assign pending_push = pending_any && !done_valid_i;
@@ -385,16 +382,24 @@ module lc_home_coh_hold
   // no new read until then
   assign dropped_o = dropped_q;
 
-  always_comb begin
-    drop_any = 1'b0;
-    drop_id  = '0;
-    for (int i = Ids - 1; i >= Ids / 2; i--) begin
-      if (dropped_q[i] && !fields_i.in_pipe[{domain_q[i], htn_q[i]}]) begin
-        drop_any = 1'b1;
-        drop_id  = id_t'(i);
-      end
-    end
+  // Peer reads that are dropped and out of the pipeline
+  logic [  Ids/2-1:0] drop_ready;
+  logic [IdWidth-2:0] drop_index;
+
+  for (genvar i = 0; i < Ids / 2; i++) begin : g_drop_ready
+    assign drop_ready[i] = dropped_q[Ids/2+i] &&
+        !fields_i.in_pipe[{domain_q[Ids/2+i], htn_q[Ids/2+i]}];
   end
+
+  lc_trk_pick #(
+      .Width(Ids / 2)
+  ) u_drop_pick (
+      .request_i(drop_ready),
+      .valid_o  (drop_any),
+      .index_o  (drop_index)
+  );
+
+  assign drop_id = drop_any ? {1'b1, drop_index} : '0;
 
   assign drop_done_o = drop_any && !session_reset_i;
   assign drop_domain_o = domain_q[drop_id];

@@ -320,20 +320,22 @@ module lc_home_coh_wb
   // oldest orphaned write-back, then the oldest local write-back. Peer
   // write-backs come from the remote lists.
   for (genvar d = 0; d < NumDomains; d++) begin : g_write_candidate
+    logic [SfEntries-1:0] dirty_ready;
     logic dirty_any;
     htn_t dirty_htn;
 
-    always_comb begin
-      dirty_any = 1'b0;
-      dirty_htn = '0;
-      for (int h = SfEntries - 1; h >= 0; h--) begin
-        if (entries_i[d][h].valid && entries_i[d][h].write_needed &&
-            !entries_i[d][h].write_busy) begin
-          dirty_any = 1'b1;
-          dirty_htn = htn_t'(h);
-        end
-      end
+    for (genvar h = 0; h < SfEntries; h++) begin : g_dirty_ready
+      assign dirty_ready[h] = entries_i[d][h].valid && entries_i[d][h].write_needed &&
+          !entries_i[d][h].write_busy;
     end
+
+    lc_trk_pick #(
+        .Width(SfEntries)
+    ) u_dirty_pick (
+        .request_i(dirty_ready),
+        .valid_o  (dirty_any),
+        .index_o  (dirty_htn)
+    );
 
     logic orphan_any;
 
