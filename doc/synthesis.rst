@@ -433,13 +433,80 @@ at a load average of 16 to 30 and reached ABC, which mapped ``lc_bridge``,
 whose netlist for ABC is two thirds of the size of the whole unsplit module,
 for more than 40 minutes until the run was stopped, so there are still no
 cell counts or timing figures for the coherent design.
-``lc_home_coh_hold`` picks its held response and its dropped peer read with
-loops over the 256 and 128 IDs that yosys turns into priority chains as long
-as the loops, and each step of the dropped-read loop reads ``in_pipe`` of the
-ID's transaction through a 256-to-1 multiplexer. Rewriting these picks as
-balanced trees (``lc_trk_pick``) over registered request vectors is the next
-step, and the same holds for the per-domain dirty-write pick of
-``lc_home_coh_wb``.
+``lc_home_coh_hold`` picked its held response and its dropped peer read with
+loops over the 256 and 128 IDs, which yosys turns into priority chains as
+long as the loops, and each step of the dropped-read loop read ``in_pipe`` of
+the ID's transaction through a 256-to-1 multiplexer. ``lc_home_coh_wb`` picked
+the dirty write of each domain with a loop over 64 entries.
+
+These picks now use ``lc_trk_pick``, the balanced tree that finds the
+lowest set bit. The held-response pick takes ``pending_q`` with the dropped IDs
+masked, and each dirty-write pick takes one ready bit per entry of its domain.
+For the dropped-read pick we first look up ``in_pipe`` for every peer read, so
+the tree gets one ready bit per ID (dropped, and its transaction out of the
+pipeline). Every request vector comes from flops or from a single lookup of
+flops, so nothing had to be registered and every pick keeps its cycle.
+
+We checked that both modules behave exactly as before with a yosys miter of
+the old and the new module. Every flop and every RAM macro is cut into an
+input and an output (``expose -evert-dff -evert``), and ``sat -prove`` shows
+that the outputs and the next state agree for every input and every state. The
+only signal left out is the picked index in a cycle with nothing to pick, which
+no output or flop uses then. The same check with a fault planted in the new
+dropped-read pick (ID 128 never picked) fails, as it should.
+
+We synthesized both modules alone, before and after, with plain yosys
+(``synth -flatten`` to its own gate library with its default ABC script, then
+``stat`` and ``ltp -noff``), with ``SYNTHESIS`` defined and the RAM macros read
+as black boxes. The runs shared the machine with other builds at a load
+average of about 18 on 8 cores, so their times are wall-clock times under that
+load. Two runs of the same netlist differed by up to a factor of two.
+
+.. list-table:: Single modules, yosys gates
+   :header-rows: 1
+
+   * - Module
+     - Picks
+     - Cells
+     - Flops
+     - Logic levels
+     - Yosys time
+   * - ``lc_home_coh_hold``
+     - Loops
+     - 257,304
+     - 20,393
+     - 274
+     - 23 min
+   * - ``lc_home_coh_hold``
+     - ``lc_trk_pick``
+     - 260,312
+     - 20,393
+     - 42
+     - 27 min
+   * - ``lc_home_coh_wb``
+     - Loops
+     - 38,427
+     - 6,817
+     - 76
+     - 3 min
+   * - ``lc_home_coh_wb``
+     - ``lc_trk_pick``
+     - 38,557
+     - 6,817
+     - 31
+     - 3 min
+
+The cells of ``lc_home_coh_wb`` include its 64 macros. The longest path of
+``lc_home_coh_hold`` used to run from ``pending_q`` through the whole
+held-response chain to ``push_o``. It now runs from ``in_pipe`` through the
+lookup, the dropped-read pick and the read of ``domain_q`` to
+``drop_domain_o``. The size of the module hardly changes, because most of its
+logic is elsewhere. The four retry heads are read out of ``start_head_q`` (256
+entries of 49 bits) through 256-to-1 multiplexers, about 50,000 multiplexer
+inputs, and the 128 lookups of ``in_pipe`` add about 33,000. Both are wide but
+only eight levels deep. Only peer reads are ever retried, so the retry heads
+could be kept for the 128 peer IDs alone, which would halve the largest of
+these multiplexers. That has not been done.
 
 To look for other large structures we ran plain yosys on single units, with
 ``SYNTHESIS`` defined and the RAM models of ``syn/models`` read as in
