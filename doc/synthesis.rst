@@ -508,6 +508,13 @@ only eight levels deep. Only peer reads are ever retried, so the retry heads
 could be kept for the 128 peer IDs alone, which would halve the largest of
 these multiplexers. That has not been done.
 
+``make synth`` of the design with the new picks (commit ``36b1ed5``) ran at a
+load average of 17 to 21 on 8 cores. After 75 minutes yosys was still in the
+flattening coarse pass (``synth -flatten -run coarse:fine``) and had not
+reached ABC, so whether ABC now gets through ``lc_home_coh_hold`` is still
+open. There are no cell counts, areas or slack figures for the coherent
+design yet.
+
 To look for other large structures we ran plain yosys on single units, with
 ``SYNTHESIS`` defined and the RAM models of ``syn/models`` read as in
 ``syn/elab.ys``. The multiplexer input bits below add up the data inputs of
