@@ -1,5 +1,6 @@
 rtl/lc_pkg.sv
 rtl/lc_region_pkg.sv
+rtl/lc_label_pkg.sv
 rtl/lc_cfg_pkg.sv
 rtl/lc_port_pkg.sv
 rtl/lc_home_pkg.sv

@@ -63,27 +63,19 @@ module lc_cfg_revoke
   localparam int unsigned CountWidth = LabelIndexWidth + 1;
   localparam int unsigned NumLabels = 1 << LabelIndexWidth;
 
-  typedef logic [LabelHalfWidth-1:0] half_t;
-  typedef logic [2*LabelHalfWidth-1:0] label_t;
-
-  function automatic logic subset(input half_t a, input half_t b);
-    return (a & ~b) == '0;
-  endfunction
-
-  function automatic logic may_read(input label_t page, input label_t requester);
-    return subset(page[31:16], requester[31:16]) && subset(requester[15:0], page[15:0]);
-  endfunction
-
-  function automatic logic may_write(input label_t page, input label_t requester);
-    return subset(requester[31:16], page[31:16]) && subset(page[15:0], requester[15:0]);
-  endfunction
+  typedef lc_label_pkg::label_t label_t;
 
   // The requester may read or write a page of label old_label but not one of
   // label new_label
   function automatic logic loses(input label_t old_label, input label_t new_label,
                                  input label_t requester);
-    return (may_read(old_label, requester) && !may_read(new_label, requester)) ||
-        (may_write(old_label, requester) && !may_write(new_label, requester));
+    logic read_lost;
+    logic write_lost;
+    read_lost = lc_label_pkg::may_read(old_label, requester) &&
+        !lc_label_pkg::may_read(new_label, requester);
+    write_lost = lc_label_pkg::may_write(old_label, requester) &&
+        !lc_label_pkg::may_write(new_label, requester);
+    return read_lost || write_lost;
   endfunction
 
   // Label write, stage 1

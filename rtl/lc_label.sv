@@ -66,23 +66,7 @@ module lc_label
   localparam int unsigned TagBankAddrWidth = (TagBankWords > 1) ? $clog2(TagBankWords) : 1;
   localparam int unsigned TagBankWidth = (TagBanks > 1) ? $clog2(TagBanks) : 1;
 
-  typedef logic [LabelHalfWidth-1:0] half_t;
-  typedef logic [LabelWidth-1:0] label_t;
-
-  // a <= b on every bit
-  function automatic logic subset(input half_t a, input half_t b);
-    return (a & ~b) == '0;
-  endfunction
-
-  function automatic logic read_rule(input label_t page, input label_t requester);
-    return subset(page[LabelWidth-1-:LabelHalfWidth], requester[LabelWidth-1-:LabelHalfWidth]) &&
-        subset(requester[LabelHalfWidth-1:0], page[LabelHalfWidth-1:0]);
-  endfunction
-
-  function automatic logic write_rule(input label_t page, input label_t requester);
-    return subset(requester[LabelWidth-1-:LabelHalfWidth], page[LabelWidth-1-:LabelHalfWidth]) &&
-        subset(page[LabelHalfWidth-1:0], requester[LabelHalfWidth-1:0]);
-  endfunction
+  typedef lc_label_pkg::label_t label_t;
 
   // Initialization sweep
   logic [TagAddrWidth-1:0] sweep_index_q;
@@ -183,8 +167,8 @@ module lc_label
   logic   stage2_write_ok;
   logic   stage2_allow;
 
-  assign stage2_read_ok = read_rule(page_label, requester_label);
-  assign stage2_write_ok = write_rule(page_label, requester_label);
+  assign stage2_read_ok = lc_label_pkg::may_read(page_label, requester_label);
+  assign stage2_write_ok = lc_label_pkg::may_write(page_label, requester_label);
   assign stage2_allow = stage2_partition_valid_q && (stage2_write_q ? stage2_write_ok :
       stage2_read_ok && (!stage2_ownership_q || stage2_write_ok));
 
@@ -326,7 +310,8 @@ module lc_label
       if (cfg_label_read) begin
         cfg_rdata_q <= {shadow_label, page_label};
       end
-      if (cfg_op_q == LC_LBL_CFG_CHECK) cfg_allow_q <= write_rule(page_label, requester_label);
+      if (cfg_op_q == LC_LBL_CFG_CHECK)
+        cfg_allow_q <= lc_label_pkg::may_write(page_label, requester_label);
     end
   end
 
@@ -452,7 +437,7 @@ module lc_label
   assign tag_rdata = bank_rdata[read_bank_q];
 
   // Label table, active and shadow banks
-  logic   copy_busy;
+  logic copy_busy;
 
   lc_label_table #(
       .LabelEntries(LabelEntries)

@@ -78,7 +78,7 @@ module lc_sem
   localparam logic [ApbAddrWidth-1:0] OffsetSemIrqEnable = 16'hA20;
 
   typedef logic [SemIndexWidth-1:0] index_t;
-  typedef logic [31:0] label_t;
+  typedef lc_label_pkg::label_t label_t;
 
   typedef struct packed {
     logic                                       held;
@@ -104,20 +104,6 @@ module lc_sem
     logic [SemSubscribers-1:0]                  subscribed;
     logic [SemSubscribers-1:0][PartIdWidth-1:0] subscriber_pid;
   } notify_t;
-
-  function automatic logic subset(input logic [LabelHalfWidth-1:0] inner,
-                                  input logic [LabelHalfWidth-1:0] outer);
-    return (inner & ~outer) == '0;
-  endfunction
-
-  // Label of the semaphore may flow to the label of the reader
-  function automatic logic may_read(input label_t sem_label, input label_t reader);
-    return subset(sem_label[31:16], reader[31:16]) && subset(reader[15:0], sem_label[15:0]);
-  endfunction
-
-  function automatic logic may_write(input label_t sem_label, input label_t writer);
-    return subset(writer[31:16], sem_label[31:16]) && subset(sem_label[15:0], writer[15:0]);
-  endfunction
 
   typedef struct packed {
     sem_state_t    state;
@@ -243,7 +229,8 @@ module lc_sem
       requester = part_label_i[check_q[l].pid];
       sem_label = label_q[check_q[l].index];
       check_partition_ok[l] = partition_ok[check_q[l].pid];
-      check_label_ok[l] = may_read(sem_label, requester) && may_write(sem_label, requester);
+      check_label_ok[l] = lc_label_pkg::may_read(sem_label, requester) &&
+          lc_label_pkg::may_write(sem_label, requester);
     end
   end
 
@@ -460,7 +447,7 @@ module lc_sem
         logic allowed;
         pid = notify_q[l].subscriber_pid[k];
         allowed = notify_q[l].valid && notify_q[l].subscribed[k] && partition_ok[pid] &&
-            may_read(label_q[notify_q[l].index], part_label_i[pid]);
+            lc_label_pkg::may_read(label_q[notify_q[l].index], part_label_i[pid]);
         if (allowed) begin
           if (1'(k / MaxDomains) == die_id_i) begin
             local_set[k%MaxDomains][notify_q[l].index] = 1'b1;

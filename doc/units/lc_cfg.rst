@@ -240,13 +240,13 @@ The label table is not in flops, so its part is kept as counts. ``used_q``
 marks the label entries that a page tag has named since reset (entry 0 from
 reset), set from the tag word of every allowed ``TAG_CMD`` 1 in the cycle its
 label port trip answers. For every partition p we keep ``count_q[p]``, the
-number of marked entries i whose change takes a read or a write from p,
-judged with p's active label copy ``Qa`` on both sides. We also keep
-``differs_q``, one bit per entry whose shadow differs from the active entry,
-and ``differ_q``, their number. Every label write comes back from
-``lc_label`` with the active entry and the shadow entry as they were before
-the write, so the counts change by what the entry took before and takes
-after.
+number of marked entries i whose change takes a read or a write from p, judged
+with p's active label copy ``Qa`` on both sides by the page rules of
+``lc_label_pkg``. We also keep ``differs_q``, one bit per entry whose shadow
+differs from the active entry, and ``differ_q``, their number. Every label
+write comes back from ``lc_label`` with the active entry and the shadow entry
+as they were before the write, so the counts change by what the entry took
+before and takes after.
 
 .. list-table::
    :header-rows: 1

@@ -71,6 +71,11 @@ pass, and when only the write rule fails its denial reports
 reports ``LC_FAULT_LABEL_READ`` or ``LC_FAULT_LABEL_WRITE`` with the check's
 domain, partition ID and line offset in cycle t+3.
 
+Both rules are written once, as ``may_read`` and ``may_write`` of
+``lc_label_pkg``, and ``lc_sem`` and ``lc_cfg_revoke`` call the same two
+functions. The package must be compiled after ``lc_pkg`` and before any of
+these modules.
+
 The home starts checks in turn cycles 0 to 2 only, so the tag port is free in
 turn cycle 3 and the label ports are free in turn cycle 0. The configuration
 port uses exactly those two cycles. While the calendar is held no check

@@ -49,13 +49,14 @@ order of the interface specification holds without a stall. The write-back
 takes the local lane's result for its semaphore, then the link lane's, then
 the base state for every other semaphore.
 
-The two label rules of a try-acquire or release are evaluated separately and
-ANDed, which amounts to label equality. A failed operation keeps the state it
-found, answers SLVERR and reports a ``SEMAPHORE`` fault with the layout of
-``FAULT_LINE`` given in the interface specification. Faults leave on
-``fault_valid_o[0]`` (link lane) and ``fault_valid_o[1]`` (local lane), which
-are fault sources 2 and 3 of ``lc_cfg``, so a cycle with two faults logs the
-link one.
+The two label rules of a try-acquire or release (``may_read`` and
+``may_write`` of ``lc_label_pkg``, the page rules of ``lc_label``) are
+evaluated separately and ANDed, which amounts to label equality. A failed
+operation keeps the state it found, answers SLVERR and reports a ``SEMAPHORE``
+fault with the layout of ``FAULT_LINE`` given in the interface specification.
+Faults leave on ``fault_valid_o[0]`` (link lane) and ``fault_valid_o[1]``
+(local lane), which are fault sources 2 and 3 of ``lc_cfg``, so a cycle with
+two faults logs the link one.
 
 Notifications
 -------------
