@@ -585,8 +585,29 @@ move a line, the run follows its text if it is unique, or the same
 occurrence while the file still holds that many copies. Otherwise the row
 counts as not killed, so a run never quietly tests the wrong line. Rows are
 only added by later draws. A row leaves the run only when it does not build
-or its line is gone, and a survivor is either caught by a new test or shown
-equivalent, with at most two waived and the reason written in the row.
+or its line is gone.
+
+The run checks each row against its status. A ``joined`` row must be killed.
+A ``survived`` row is a known issue, so it runs and is reported without
+failing the run. A ``proved`` row runs its eqy proof
+(``formal/mutants/mN.eqy``) on a plain copy of ``rtl/`` against a copy with
+the change made outright, and the proof must pass within its time limit
+(``doc/formal.rst``, "Equivalence of surviving mutants"). A ``drawn`` row
+that has never run, or more than two ``waived`` rows, fails the run, and
+``gone`` rows are only counted. The run ends with one line of counts and the
+ids of the survivors.
+
+When a line went away with a rewrite while its job stayed in the design, the
+row's fault comes back as a new row on the line that does that job now. Rows
+59 to 62 are such rows for 13, 49, 50 and 58. Row 59 has the fault of 13 on the
+domain check of the local write count in ``lc_home``, because remote writes
+are no longer counted. Row 60 has the fault of 49 on the orphan waiting
+count, because the held count is gone. Row 61 has the fault of 50 on the
+reset of the orphan taken flags, the only place that clears them now. Row 62
+has the fault of 58 on the grant match in ``lc_trk_capture``, where the split
+of ``lc_trk`` moved it, and runs against ``coh_random`` because the test first
+named sends no coherent traffic. No row has been redrawn or had its fault
+rewritten.
 
 A row is placed by widening its changed operator or literal to the
 expression around it, up to a bracket, a separator, an assignment or the
