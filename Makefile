@@ -24,7 +24,7 @@ export CCACHE_BASEDIR := $(CURDIR)
 endif
 
 # Top-level tests that start first, longest first
-LONG_TESTS := coh_peer_reset_snoop_d0 apb_timing_recall coh_recovery_ends coh_local_wb_vs_peer_snoop \
+LONG_TESTS := coh_peer_reset_snoop_d0 coh_peer_reset_snoop_d0_p1 apb_timing_recall coh_recovery_ends coh_local_wb_vs_peer_snoop \
 	coh_snoop_overtakes_response coh_snoop_meets_peer_wb coh_clean_unique_after_copy_lost \
 	coh_local_grant_vs_peer_snoop coh_peer_reset_answer_written handover_ways \
 	handover_ways_isolation coh_stale_shared_entry_miss realign_local
