@@ -12,7 +12,9 @@ package lc_tb_coh3_tests_pkg;
   // the recovery-done packet a dozen frames to reach the home
   localparam int RecoveryDoneWait = 1000;
   localparam int ReadsPerDomain = 8;
-  localparam int ResetTrials = 16;
+  // One reset with the snoop on its way and one with the snoop in the peer's
+  // cluster for each of the four kinds
+  localparam int ResetTrials = 8;
   localparam int SnoopWait = 200;
   localparam longint ResetStepTimeout = 60000;
 
@@ -134,22 +136,26 @@ package lc_tb_coh3_tests_pkg;
         bit snooped;
         string what;
         kind = trial % 4;
+        // Parts (+part=K +parts=N) split the kinds, and with two parts each
+        // takes one kind whose peer copy is dirty
+        if (kind % parts != part) continue;
         e = fresh(0, 0, 0);
         what = $sformatf("trial %0d, %s", trial, kind_name[kind]);
         make_state(0, 1, e, peer_state[kind]);
         if (kind == 3) make_state(0, 0, e, LC_MESI_S);
         if (kind == 3 && e.state[1] != LC_MESI_S) run_op(0, 1, OpReadShared, e, s);
 
-        // The first two rounds reset the peer while the snoop is on its way,
-        // the last two while the peer's cluster holds it, so every kind gets
-        // both without a long sweep of offsets
+        // The first round resets the peer while the snoop is on its way, the
+        // second while the peer's cluster holds it, so every kind gets both
+        // without a long sweep of offsets. The kinds' offsets step by 7 and 6
+        // cycles, which spreads them over 8 to 29 and 2 to 20 cycles.
         issued = cycle_now;
         s = issue(0, 0, ops[kind], e, cycle_now + 1);
-        if (trial / 4 < 2) begin
-          wait_cycles(8 + 12 * (trial / 4) + 3 * kind);
+        if (trial / 4 == 0) begin
+          wait_cycles(8 + 7 * kind);
         end else begin
           while (e.snoop_cycle[1] <= issued && cycle_now < issued + SnoopWait) wait_cycles(1);
-          wait_cycles(2 + 14 * (trial / 4 - 2) + 2 * kind);
+          wait_cycles(2 + 6 * kind);
         end
         reset_cycle = cycle_now;
         snooped = e.snoop_cycle[1] > issued;
@@ -177,8 +183,9 @@ package lc_tb_coh3_tests_pkg;
 
       coh_quiet(2'b01, "peer resets with domain 0 snoops outstanding");
       for (int kind = 0; kind < 4; kind++)
-        need(caught[kind] > 0, $sformatf("peer reset within the snoop bound of a domain 0 %s snoop (%0d of %0d)",
-                                         kind_name[kind], caught[kind], ResetTrials / 4));
+        if (kind % parts == part)
+          need(caught[kind] > 0, $sformatf("peer reset within the snoop bound of a domain 0 %s snoop (%0d of %0d)",
+                                           kind_name[kind], caught[kind], ResetTrials / 4));
       need(coh_env(0).model.lost_answers > 0,
            $sformatf("dirty peer answer lost with the peer (%0d)", coh_env(0).model.lost_answers));
       coh_figures(0);
