@@ -315,6 +315,8 @@ a test that hangs.
      - Each fault kind provoked at the top level: ``DECODE``, ``REGION``, ``LABEL_READ`` and ``LABEL_WRITE`` at the home die, ``CFG_WRITE``, ``SCHEDULE`` with reasons 4 and 1, ``PORT`` on R and ``SEMAPHORE`` at the home die. Each entry is checked for ``FAULT_STATUS``, ``FAULT_LINE``, ``FAULT_COUNT``, ``IRQ_STATUS`` and ``irq_o`` under ``IRQ_ENABLE``, then two faults in a row for ``overflow``, and one corrupted slot of domain 2 for ``CRC_ERRORS`` and ``REPLAYS`` of that domain only
    * - ``write_order``
      - In each domain, 32 pairs of a remote write of a line from die 1 and a local write of the same line from die 0 whose AW is accepted 1 to 80 cycles after the remote write's delivery at the home. Most pairs run behind a burst of local writes, and some also behind a stream of remote writes of the same domain, so that the remote write is still waiting at the home when the local one is accepted. Memory must end with the local write applied over the remote one, checked by reading each line back from both dies and by the final memory comparison
+   * - ``write_order_remote_after_local``
+     - In each domain, 16 pairs of a local write of a line from die 0 that waits behind a burst of the domain's local writes, and a remote write of the same line from die 1 that leaves 0 to 40 cycles after the local AW is accepted. The test expects memory to end with the remote data. It fails on the product and is a listed known issue, because the specification does not say when a local write reaches the home
    * - ``perf_crc_slot6``
      - Two domain 2 writes swept over 40 arrival phases, the error placed in slot 6 whenever the first write rides there. The case with the second write in slot 10 must occur
    * - ``sem_basic``
@@ -369,6 +371,8 @@ each line from both dies.
      - Dense read-unique, store and write-back of eight lines by the peer in every domain
    * - ``coh_filter_back_to_back``, ``coh_victim_busy``
      - Random traffic on six lines of one filter set per home, and set fills whose victims have open transactions
+   * - ``coh_peer_read_cancel_retry``
+     - In domains 0 to 2 side by side, die 1 fills one filter set of a die 0 home with read-shared copies and then reads one more line of the set while the line that would be its victim is busy: read by die 0's own cluster, held behind a response, held dirty by die 1 and snooped, or written back by die 1. Every read must complete exactly once with the data the model predicts. Some reads must come back later than the latest read of the same set with an idle victim by one and by two home turn gaps. The ports do not show whether a read was cancelled and retried, so the test cannot tell a cancel from other waits (see the known issues)
    * - ``coh_corrupt_snoop_answer``
      - A CRC error in the slot carrying a snoop answer, with and without data
    * - ``coh_tag_change_in_flight``, ``coh_recall_read_unique_wb``
@@ -435,6 +439,10 @@ same packet again, which is not a reuse.
      - Partition 1 of domain 1 has label 2, with every confidentiality bit and no integrity bit, and the test pages of domain 1's regions carry a tag of the same label. Every other partition has label 0, which neither reads nor writes these pages, so a change of label 2 revokes only on domain 1's regions. A label switch that clears confidentiality bit 0 of label 2, and a partition switch that moves partition 1 to such a label, take both permissions while dirty lines of domain 1's regions sit on both dies for both homes. The arm is refused with PSLVERR and reason 6 on both dies without a region recall, and on die 1 with only die 0's region recalled. The refusals change no line. After both recalls the switch is taken and partition 1's reads and read-uniques are denied. The tables go back with recalls and a switch, and every line reads its last write from both dies
    * - ``switch_grant_only``
      - With dirty lines on both dies, a label switch that only clears a confidentiality bit of a label that no partition uses and one page on each home carries, and a partition switch that makes an invalid partition valid, are both taken without a region recall, and the lines keep their data
+   * - ``switch_revoke_label_entry``
+     - Page label entry 60 tags coherent pages of a domain and holds every confidentiality bit. A shadow write that clears confidentiality bit 0 of that entry, and one that sets integrity bit 0, each take a permission on the pages, so the arm must be refused with reason 6 without a region recall. With the shadow entry put back the arm is taken
+   * - ``switch_tag_after_grant``
+     - A shadow write of label entry 50 that only grants, then page tag writes that name label 50 on a coherent page of each home, then an arm without a region recall, which must be taken
 
 Cover points of these tests: at least one coherent request to the peer in
 flight at the drop and one answered after the link returns, at least one
