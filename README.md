@@ -98,7 +98,7 @@ command is `make ci`, which `.ci/run` calls.
 | `make test-home-coh` | A directed check of the coherent home (`lc_home` with `lc_sf`) against a scripted port, peer, label check and memory (`dv/tb/tb_home_coh.sv`) |
 | `make test-recall` | A directed check of the tag and region recall sequencer (`lc_home_recall`) with `lc_cfg`: recalled pages and lines against a reference, refused starts and open transactions, every refusal of `REGION_RECALL`, the arm's reason 6, release, and the end of the hold at a switch (`dv/recall`) |
 | `make elab` | Yosys elaboration of the full design with checks for latches, loops, undriven and multiply driven nets |
-| `make mutants` | The planted faults that have joined, each selected in a copy of the RTL and run against its test |
+| `make mutants` | Every row of the planted-fault table: each fault selected in a copy of the RTL and run against its test, or its equivalence proof run with eqy, and the counts |
 | `make formal` | SymbiYosys noninterference and safety proofs on two copies of `lc_sched`, `lc_rply` and `lc_trk` at 2 domains, 4 slots and 4 trackers, and the same properties as SVA in Verilator |
 | `make coverage` | Line and branch coverage of the RTL (Verilator `--coverage-line`) merged over the last runs of the three test lists, against 90% each |
 | `make model` | The Murphi models of the coherence protocol (`dv/murphi`, needs the `rumur` package), outside CI |
@@ -116,19 +116,31 @@ number, and each log begins with that seed and the command that repeats the
 run. `make test` runs every entry from state 1, and the random-traffic and
 reset tests once more from state 2 (the `_state2` entries). `sem_latency` runs
 as four entries (`sem_latency_p0` to `_p3`), each sweeping 20 of the 80
-arrival phases alone and under contention.
+arrival phases alone and under contention. The top-level testbench holds two
+systems of two dies for the paired runs, and a system that a test never
+brings up gets no clock, so a single-system test simulates one system.
 
 The mutant table `dv/mutants/table.tsv` lists deliberate test faults. Each
 row is a one-line change to a copy of the RTL, never to the product, and the
-test that must catch it. `make mutants` builds each bench once, from a copy of
-the RTL in the build folder in which `+mutant=N` selects row N at run time,
-checks that this copy passes a test with no row selected, and then runs each
-row's test with its row selected. A row that cannot be selected at run time
-would get a build of its own, and the run names it. Only a failing test, the
-testbench's cycle watchdog included, counts as a kill. Two rows are waived as
-equivalent and three survivors stay out of the run until a test or a proof
-catches them, each with its reason in the table and in the known issues. Four
-rows left the run because their lines are gone.
+test that must catch it. `make mutants` runs the whole table. It builds each
+bench once, from a copy of the RTL in the build folder in which `+mutant=N`
+selects row N at run time, checks that this copy passes a test with no row
+selected, and then runs each row's test with its row selected. Only a failing
+test, the testbench's cycle watchdog included, counts as a kill. A joined row
+must be killed. A proved row runs its eqy proof (`formal/mutants/mN.eqy`),
+which compares a plain copy of the RTL with a copy that has the change made
+outright, and a proof that fails, stays undecided or runs out of time fails
+the run. A survived row is a known issue, so it runs and is reported without
+failing the run. A drawn row that has never run, or more than two waived
+rows, fails the run, and rows whose lines are gone are only counted. The run
+ends with one line of counts.
+
+Of the 62 rows, 48 are killed by their tests, 5 are proved equivalent with
+eqy (24, 39, 43, 53 and 54), 2 are waived on argument (23 and 57, whose
+proofs would need `lc_bridge` as the top), 2 survive (37 and 59) and 5 have
+lost their lines. Rows 59 to 62 bring back the faults of rows 13, 49, 50 and
+58 on the lines that do their jobs now (`doc/verification.rst`, "Planted
+faults"). No row has been redrawn or had its fault rewritten.
 
 `make ci` runs `test` and then `coverage`, while `lint`, `elab` and `formal`
 run beside them in one job and `mutants` in another, with `JOBS` set to the
@@ -190,10 +202,10 @@ synthesized netlist before placement, ideal clocks, no wire parasitics). The
 last run that finished covers the full-size design with semaphores and live
 reconfiguration, before the coherent units were joined and before the
 transmit queue enables changed. Synthesis of the coherent design has not
-finished yet. It is now hierarchical, so ABC maps each large module on its
-own, and ABC has mapped the top level, `lc_cfg`, `lc_home`, `lc_home_coh` and
-`lc_home_coh_answer` but not yet `lc_home_coh_hold` (see the known issues and
-`doc/synthesis.rst`).
+finished yet. It is hierarchical, so ABC maps each large module on its own.
+ABC has mapped the top level, `lc_cfg`, `lc_home`, `lc_home_coh` and
+`lc_home_coh_answer`, and the picks of `lc_home_coh_hold`, where it stayed,
+are now balanced trees (see the known issues and `doc/synthesis.rst`).
 
 | Figure | Target | Measured |
 |---|---|---|
@@ -248,26 +260,31 @@ task that runs out of time fails.
   crosses an evict looks the same.
 - `lc_trk` still holds about 800 lines of logic after its split and `lc_cfg`
   about 640, over the style's guide of about 600.
-- Synthesis of the coherent design has not finished in two hierarchical runs
-  of `make synth`. In the second, ABC mapped the top level and the kept
-  modules from `lc_cfg` to `lc_home_coh_answer` on their own, stayed on
-  `lc_home_coh_hold` until the run was stopped and never reached the rest, so
-  there is no cell count,
-  area or timing figure for the coherent design, and no per-unit table. The
-  long priority chains of its ID picks are the likely cause
-  (`doc/synthesis.rst`, "Results"). The best figures are those of the last
-  run that finished, without the coherent units: -56.1 ps of setup slack at
-  the slow corner on the write enables of one transmit queue RAM, since
-  reworked but not timed. No run has wire parasitics or placed clocks, and
-  there is no layout target (`make pnr`).
-- Mutants 37 (`lc_home_coh_hold`, a cancelled peer read marked for retry),
-  39 (`lc_port_coh`, a tie-off in the generate branch for domains the
-  full-size configuration never builds) and 43 (the recall sequencer) survive
-  and stay out of the CI run, with their reasons in the table. None has an
-  equivalence proof. Rows 51 to 57 were drawn for the units that changed
-  most (riding packets, session resume, the packed filter, the revoke check
-  and snoop backpressure) and have not run yet, so they are not in the CI
-  run.
+- Synthesis of the coherent design has not finished. In the second
+  hierarchical run of `make synth`, ABC mapped the top level and the kept
+  modules from `lc_cfg` to `lc_home_coh_answer` on their own and then stayed
+  on `lc_home_coh_hold`. The long priority chains of its ID picks and of the
+  dirty-write picks of `lc_home_coh_wb` are now `lc_trk_pick` trees, which
+  cut their depth in single-module yosys runs from 274 to 42 and from 76 to
+  31 levels (`doc/synthesis.rst`, "Results"). A `make synth` run with the
+  trees was stopped after 80 minutes, still in yosys' coarse passes, so it is
+  not known whether ABC now gets through, and there is no cell count, area,
+  timing figure or per-unit table for the coherent design. The best figures
+  are those of the last run that finished, without the coherent units: -56.1
+  ps of setup slack at the slow corner on the write enables of one transmit
+  queue RAM, since reworked but not timed. No run has wire parasitics or
+  placed clocks, and there is no layout target (`make pnr`).
+- Mutants 37 (`lc_home_coh_hold`, a cancelled peer read never retried) and
+  59 (`lc_home`, write order counts stuck at zero, so a remote write can
+  overtake older local writes of its domain) survive, with their reasons in
+  the table. `coh_peer_read_cancel_retry` keeps a filter victim busy while
+  the peer reads, but nothing at the ports shows that a read was cancelled,
+  and it does not catch 37. `write_order_remote_after_local`, written for 59,
+  fails on the product itself (next item). Rows 23 and 57 are waived on
+  argument. An eqy proof of 23 at `lc_link` shows `rx_pkt_o` differing while
+  `rx_valid_o` is low, and 57 changes only data that `lc_home_coh_answer`
+  does not store, so both would need a proof with `lc_bridge` as the top,
+  which has not been run (`doc/formal.rst`).
 - `write_order_remote_after_local` fails. A local write of a domain waits
   at its home behind a burst of the same domain's local writes, and a remote
   write of that domain to the same line arrives 22 or more cycles after the
