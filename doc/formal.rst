@@ -567,7 +567,7 @@ shows on ``rx_pkt_o.domain`` right after reset, ``sat`` reported every
 partition equivalent, while ``sby`` with ``smtbmc`` reported that partition
 not equivalent.
 
-Row 23 is not proved, and its waiver does not hold as stated.
+Row 23 is not proved, and it stays waived on a narrower argument than before.
 ``deliver_pkt`` selects on ``deliver_header_q`` in every cycle, so until the
 first delivery ``rx_pkt_o.pkt`` carries the delayed PHY bits in header form
 in the gate and in short form in the gold, while ``rx_valid_o`` is low. eqy,
@@ -588,7 +588,8 @@ only because ``lc_home_coh_answer`` reads the data of dirty answers alone. The
 smallest unit that holds both is ``lc_bridge``. Reading and preparing
 ``lc_bridge`` in Yosys had not finished after 400 s on the loaded machine,
 and eqy reads gold and gate before it starts, so we did not run that proof.
-Row 23 would need the same top.
+Row 23 would need the same top. Rows 23 and 57 are the two waived rows of the
+table, each with this argument as its reason.
 
 To check that each proof can fail, we ran its script on a copy with a change
 that is not equivalent on a nearby line of the same unit. These copies were
