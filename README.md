@@ -277,9 +277,13 @@ task that runs out of time fails.
 - Mutants 37 (`lc_home_coh_hold`, a cancelled peer read never retried) and
   59 (`lc_home`, write order counts stuck at zero, so a remote write can
   overtake older local writes of its domain) survive, with their reasons in
-  the table. `coh_peer_read_cancel_retry` keeps a filter victim busy while
-  the peer reads, but nothing at the ports shows that a read was cancelled,
-  and it does not catch 37. `write_order_remote_after_local`, written for 59,
+  the table. Row 37 survives `coh_filter_back_to_back` as well, the one test
+  whose peer reads the filter cancels, because a cancelled read is still
+  offered again from its retry queue, and the flag matters only when a new
+  session starts while such a read waits. No test makes a peer die reset
+  meet a waiting retry. `coh_peer_read_cancel_retry` keeps filter victims
+  busy while the peer reads, but nothing at the ports shows that a read was
+  cancelled. `write_order_remote_after_local`, written for 59,
   fails on the product itself (next item). Rows 23 and 57 are waived on
   argument. An eqy proof of 23 at `lc_link` shows `rx_pkt_o` differing while
   `rx_valid_o` is low, and 57 changes only data that `lc_home_coh_answer`
