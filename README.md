@@ -152,16 +152,17 @@ nothing else. Every Verilator build writes one C++ file per part of a module
 (`--output-groups 0`) and compiles it through ccache, whose store is
 `$(BUILD)/ccache`.
 
-A run of `.ci/run` on a clean clone of this tree, on the 8-core machine
-that CI uses but with a synthesis run and other builds beside it (load
-average 16 to 29), took 84 minutes: 18 minutes for the top-level coverage build and 65 for the
-top-level list that follows it, while the 43 mutant rows finished beside the
-lists in about 40 minutes. Every test passed, and the formal tasks of that
-run ran out of their former 15 minutes under the load, so they now have an
-hour and three jobs (a separate `make formal` of this tree passed). The directed coherent
-tests named in `LONG_TESTS` take 2 to 12 CPU minutes each on the coverage
-build. This is over the half-hour aim on 8 cores, and the same work on a
-2-core machine would take several hours (see the known issues).
+A run of `.ci/run` on a clean clone of this tree took 57 minutes on the
+8-core machine that CI uses, with two more top-level mutant builds and other
+runs beside it (load average up to 29). The top-level coverage build took 26
+minutes and the top-level list that follows it 31, while `lint`, `elab` and
+`formal` finished beside them in 32 minutes and the 62 mutant rows in 34.
+Every test passed except the one listed known issue, and coverage was 99.1%
+of lines and 98.8% of branches. The top-level list took 201 CPU minutes on
+the coverage build and the snoop filter list 43, against about 400 and 48
+before its clock gating and the shorter directed tests. This is still over
+the half-hour aim on 8 cores, and the same work on a 2-core machine would
+take over two hours (see the known issues).
 
 `make model` checks the cross-die protocol model of one domain (two dies, one
 home, the per-domain ordered link with slot loss in both directions and
@@ -194,7 +195,7 @@ With the PHY model at 16 cycles each way and memory at 100 cycles.
 | Domain 0 coherent read-shared from die 0, request accepted to response | | 211 to 230 cycles with the home on die 1, 131 to 150 with the home on die 0, 191 to 210 when die 1 holds the line dirty, over 80 arrival phases | `test-top` (`coh_perf_latency`) |
 | Coherent read-shared throughput from die 0, home on die 1, every grant back-invalidating a line of the domain | 95% of k/80 lines per cycle | 100% of k/80 in every domain, with 305, 629, 234 and 79 back-invalidations in the window, and 100% without evictions | `test-top` (`coh_perf_throughput`) |
 | Coherent port stalls on both dies, random coherent traffic | nothing lost, one `PORT` entry per stall run | one writer or several readers and the last write throughout, and `FAULT_COUNT` equal to the stall runs the testbench counted | `test-top` (`coh_random_stall`, `coh_random_stall_s167`, `coh_basic_*_stall`) |
-| Line and branch coverage of the RTL over the three test lists (Verilator `--coverage-line`) | 90% each | 99.1% of lines (5,296 of 5,342), 98.8% of branches (3,530 of 3,572) | `coverage` after `test` |
+| Line and branch coverage of the RTL over the three test lists (Verilator `--coverage-line`) | 90% each | 99.1% of lines (5,262 of 5,308), 98.8% of branches (3,523 of 3,565) | `coverage` after `test` |
 | Isolation: each domain's port trace against paired runs with other traffic | identical | identical for every domain, with and without link errors | `test-top` (`isolation_*`, `coh_isolation_*`, `max_burst`), `test-link` (`link_isolation`) |
 
 Synthesis with the stock OpenROAD flow on ASAP7 (`make synth`, timing of the
@@ -298,8 +299,10 @@ task that runs out of time fails.
   "Meeting points" table calls the order of two dies' writes to one line
   free, and it does not say when a local write reaches the home, so the
   specification has to settle which is meant.
-- `.ci/run` is over the half-hour aim. The top-level list runs on the
-  coverage build, and its directed coherent tests take 2 to 12 CPU minutes
-  each. On a 2-core machine the whole run would take several hours, past
-  the 120-minute limit. The fix is to shorten those tests or run most of the
-  list on a build without coverage, and it has not been made.
+- `.ci/run` is over the half-hour aim. It took 57 minutes on 8 cores with
+  other builds beside it, and its work adds up to about 380 CPU minutes:
+  the top-level list (201 on the coverage build), the snoop filter list
+  (43), the nine Verilator builds of the benches and the mutant copies, the
+  formal tasks and the mutant runs. On a 2-core machine that is well past
+  the 120-minute limit. On the coverage build 24 top-level tests still take
+  2.5 to 5 CPU minutes each, and the random snoop filter tests 1 to 5.
