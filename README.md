@@ -227,9 +227,9 @@ replay-window properties without a bound (abc pdr). The proofs fix the reset
 phase and receive offset, hold the calendar running and the tables constant,
 and `doc/formal.rst` lists what else they leave out. The transmit harness
 builds data slots with riding packets, and a link-down timeout in the tracker
-harness resumes the session. All nine tasks passed on this tree, in 21
-minutes on a loaded machine with three jobs. Each task has an hour, and a
-task that runs out of time fails.
+harness resumes the session. All nine tasks passed in the last CI run, where lint, elab and formal
+together took 32 minutes with three proof jobs beside the test builds. Each
+task has an hour, and a task that runs out of time fails.
 
 ## Known issues
 
