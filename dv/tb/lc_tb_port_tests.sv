@@ -576,6 +576,52 @@ package lc_tb_port_tests_pkg;
       figures.push_back($sformatf("%0d APB transfers measured", apb_count));
     endtask
 
+    // Delivery cycle at the home of a remote write, from its WR packet on the
+    // wire: beat 0 of slot s plus the PHY delay plus the six beats to receive
+    // position (s + 1, 1). Wire log entries before `scanned` are not looked
+    // at again. Gives -1, with an error, when the packet never shows.
+    task wire_delivery(lc_tb_txn remote, bit [21:0] line, inout int scanned, output longint delivery);
+      longint deadline;
+      longint seen;
+      seen = -1;
+      deadline = cycle_now + 20000;
+      while (seen < 0 && cycle_now < deadline) begin
+        @(tick);
+        if (remote.accept_cycle < 0) continue;
+        for (; scanned < envs[0].wire_log.size(); scanned++)
+          if (seen < 0 && envs[0].wire_log[scanned].dir == 1 &&
+              envs[0].wire_log[scanned].opcode == OpWr &&
+              envs[0].wire_log[scanned].line == line &&
+              envs[0].wire_log[scanned].cycle > remote.accept_cycle)
+            seen = envs[0].wire_log[scanned].cycle;
+      end
+      if (seen < 0) begin
+        tb_error($sformatf("%s never seen on the wire", remote.describe()));
+        delivery = -1;
+        return;
+      end
+      delivery = seen - 4 + PhyDelay + 6;
+    endtask
+
+    // First memory write of die 0 to an address after a cycle, or -1
+    function automatic longint first_memory_write(bit [47:0] mem_addr, longint after);
+      foreach (envs[0].mem_aw_log[j])
+        if (envs[0].mem_aw_log[j].die == 0 && envs[0].mem_aw_log[j].addr == mem_addr &&
+            envs[0].mem_aw_log[j].cycle > after)
+          return envs[0].mem_aw_log[j].cycle;
+      return -1;
+    endfunction
+
+    // Every line of the write pairs read back from both dies
+    task read_back_pairs(write_pair_t pairs[$]);
+      foreach (pairs[i])
+        for (int die = 0; die < 2; die++)
+          envs[0].push(make_txn(0, die, 1'b0, pairs[i].local_write.addr - envs[0].model.cfg[0].window_base +
+                                envs[0].model.cfg[die].window_base, 4, 3'd4, BurstIncr,
+                                4'(pairs[i].local_write.domain)));
+      wait_idle(2'b01, 100000, "read-back of the write pairs");
+    endtask
+
     // Test: a domain's remote and local writes to one line reach memory in
     // the order they reach the home
     task test_write_order();
@@ -598,7 +644,6 @@ package lc_tb_port_tests_pkg;
           bit [47:0] target;
           bit [21:0] line;
           longint deadline;
-          longint seen;
           int flood_lines;
           int remote_lines;
 
@@ -647,26 +692,8 @@ package lc_tb_port_tests_pkg;
           pair.remote.defer_commit = 1'b1;
           envs[0].push(pair.remote);
 
-          // Its WR packet on the wire gives the delivery cycle at the home:
-          // beat 0 of slot s plus the PHY delay plus the six beats to receive
-          // position (s + 1, 1)
-          seen = -1;
-          deadline = cycle_now + 20000;
-          while (seen < 0 && cycle_now < deadline) begin
-            @(tick);
-            if (pair.remote.accept_cycle < 0) continue;
-            for (; scanned < envs[0].wire_log.size(); scanned++)
-              if (seen < 0 && envs[0].wire_log[scanned].dir == 1 &&
-                  envs[0].wire_log[scanned].opcode == OpWr &&
-                  envs[0].wire_log[scanned].line == line &&
-                  envs[0].wire_log[scanned].cycle > pair.remote.accept_cycle)
-                seen = envs[0].wire_log[scanned].cycle;
-          end
-          if (seen < 0) begin
-            tb_error($sformatf("%s never seen on the wire", pair.remote.describe()));
-            return;
-          end
-          pair.delivery = seen - 4 + PhyDelay + 6;
+          wire_delivery(pair.remote, line, scanned, pair.delivery);
+          if (pair.delivery < 0) return;
 
           // Local write of the same line from die 0, accepted after the delivery
           pair.gap = rng.chance(50) ? int'(rng.range(1, 8)) : int'(rng.range(9, 80));
@@ -695,12 +722,7 @@ package lc_tb_port_tests_pkg;
           tb_error($sformatf("%s accepted in cycle %0d, not after the delivery in cycle %0d",
                              pairs[i].local_write.describe(), pairs[i].local_write.accept_cycle,
                              pairs[i].delivery));
-        first_write = -1;
-        foreach (envs[0].mem_aw_log[j])
-          if (first_write < 0 && envs[0].mem_aw_log[j].die == 0 &&
-              envs[0].mem_aw_log[j].addr == pairs[i].mem_addr &&
-              envs[0].mem_aw_log[j].cycle > pairs[i].remote.accept_cycle)
-            first_write = envs[0].mem_aw_log[j].cycle;
+        first_write = first_memory_write(pairs[i].mem_addr, pairs[i].remote.accept_cycle);
         if (first_write > pairs[i].local_write.accept_cycle &&
             first_write >= pairs[i].delivery + 40)
           contested++;
@@ -725,14 +747,7 @@ package lc_tb_port_tests_pkg;
         tb_error($sformatf("only %0d of %0d pairs held the remote write at the home past the local write's acceptance",
                            contested, pairs.size()));
 
-      // Read every line back from both dies
-      foreach (pairs[i]) begin
-        for (int die = 0; die < 2; die++)
-          envs[0].push(make_txn(0, die, 1'b0, pairs[i].local_write.addr - envs[0].model.cfg[0].window_base +
-                                envs[0].model.cfg[die].window_base, 4, 3'd4, BurstIncr,
-                                4'(pairs[i].local_write.domain)));
-      end
-      wait_idle(2'b01, 100000, "read-back of the write pairs");
+      read_back_pairs(pairs);
     endtask
 
     // Raw APB write whose PSLVERR the caller checks

@@ -356,7 +356,6 @@ package lc_tb_retry_tests_pkg;
           bit [47:0] target;
           bit [21:0] line;
           longint deadline;
-          longint seen;
           int flood_lines;
 
           // Local writes of other lines keep the domain's write turns busy,
@@ -392,26 +391,8 @@ package lc_tb_retry_tests_pkg;
           pair.remote.not_before = pair.local_write.accept_cycle + longint'(pair.gap);
           envs[0].push(pair.remote);
 
-          // Its WR packet on the wire gives the delivery cycle at the home:
-          // beat 0 of slot s plus the PHY delay plus the six beats to receive
-          // position (s + 1, 1)
-          seen = -1;
-          deadline = cycle_now + 20000;
-          while (seen < 0 && cycle_now < deadline) begin
-            @(tick);
-            if (pair.remote.accept_cycle < 0) continue;
-            for (; scanned < envs[0].wire_log.size(); scanned++)
-              if (seen < 0 && envs[0].wire_log[scanned].dir == 1 &&
-                  envs[0].wire_log[scanned].opcode == OpWr &&
-                  envs[0].wire_log[scanned].line == line &&
-                  envs[0].wire_log[scanned].cycle > pair.remote.accept_cycle)
-                seen = envs[0].wire_log[scanned].cycle;
-          end
-          if (seen < 0) begin
-            tb_error($sformatf("%s never seen on the wire", pair.remote.describe()));
-            return;
-          end
-          pair.delivery = seen - 4 + PhyDelay + 6;
+          wire_delivery(pair.remote, line, scanned, pair.delivery);
+          if (pair.delivery < 0) return;
           pair.mem_addr = envs[0].model.cfg[0].mem_base + 48'(target - envs[0].model.cfg[0].window_base);
           pairs.push_back(pair);
         end
@@ -428,12 +409,7 @@ package lc_tb_retry_tests_pkg;
           tb_error($sformatf("%s delivered in cycle %0d, not after the local write accepted in cycle %0d",
                              pairs[i].remote.describe(), pairs[i].delivery,
                              pairs[i].local_write.accept_cycle));
-        first_write = -1;
-        foreach (envs[0].mem_aw_log[j])
-          if (first_write < 0 && envs[0].mem_aw_log[j].die == 0 &&
-              envs[0].mem_aw_log[j].addr == pairs[i].mem_addr &&
-              envs[0].mem_aw_log[j].cycle > pairs[i].local_write.accept_cycle)
-            first_write = envs[0].mem_aw_log[j].cycle;
+        first_write = first_memory_write(pairs[i].mem_addr, pairs[i].local_write.accept_cycle);
         if (first_write >= pairs[i].delivery) contested++;
         envs[0].model.commit_write(pairs[i].local_write, 1'b0);
         envs[0].model.commit_write(pairs[i].remote, 1'b0);
@@ -445,13 +421,7 @@ package lc_tb_retry_tests_pkg;
         tb_error($sformatf("only %0d of %0d pairs held the local write at the home past the remote write's arrival",
                            contested, pairs.size()));
 
-      // Read every line back from both dies
-      foreach (pairs[i])
-        for (int die = 0; die < 2; die++)
-          envs[0].push(make_txn(0, die, 1'b0, pairs[i].local_write.addr - envs[0].model.cfg[0].window_base +
-                                envs[0].model.cfg[die].window_base, 4, 3'd4, BurstIncr,
-                                4'(pairs[i].local_write.domain)));
-      wait_idle(2'b01, 100000, "read-back of the write pairs");
+      read_back_pairs(pairs);
     endtask
 
     task run_retry(string test_name);

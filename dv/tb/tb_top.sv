@@ -108,10 +108,13 @@ module tb_top;
     return s;
   endfunction
 
-  // Memory reads of system 0 for the retry tests
+  // Memory reads of system 0, counted only for the retry tests that check them
+  bit count_mem_reads;
+
   always @(negedge clk)
-    for (int die = 0; die < 2; die++)
-      for (int d = 0; d < 4; d++) if (trace_a[die][d].m_ar) note_mem_read(die, trace_a[die][d].m_ar_addr);
+    if (count_mem_reads)
+      for (int die = 0; die < 2; die++)
+        for (int d = 0; d < 4; d++) if (trace_a[die][d].m_ar) note_mem_read(die, trace_a[die][d].m_ar_addr);
 
   always @(negedge clk) begin
     if (compare_on) begin
@@ -159,6 +162,7 @@ module tb_top;
     resume_sem_tests = new(seed);
     retry_tests = new(seed);
     retry_switch_tests = new(seed);
+    count_mem_reads = retry_tests.owns_retry(test_name);
     if (sem_tests.owns(test_name)) tests = sem_tests;
     else if (resume_tests.owns_resume(test_name)) tests = resume_tests;
     else if (resume_sem_tests.owns_resume_sem(test_name)) tests = resume_sem_tests;
