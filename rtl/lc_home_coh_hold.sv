@@ -118,11 +118,15 @@ module lc_home_coh_hold
   assign sf_cancel = sf_cancel_i;
 
   // Cancelled peer reads wait per domain and are offered again in a later
-  // turn, without a new AR
-  lc_home_head_t [Ids-1:0] start_head_q;
+  // turn, without a new AR. lc_sf cancels a read in the cycle after its
+  // start, so we keep the head of the last start and push it with the cancel.
+  lc_home_head_t start_head_q;
   logic retry_full;
   logic [NumDomains-1:0] retry_fulls;
-  id_t [NumDomains-1:0] retry_id;
+
+  always_ff @(posedge clk_i) begin
+    if (offer_i && start_i.started) start_head_q <= offer_head_i;
+  end
 
   for (genvar d = 0; d < NumDomains; d++) begin : g_retry_queue
     logic push;
@@ -133,22 +137,21 @@ module lc_home_coh_hold
     assign pop  = offer_i && offer_retry_i && start_i.started && (offer_domain_i == domain_t'(d));
 
     lc_home_fifo #(
-        .Width(IdWidth),
+        .Width($bits(lc_home_head_t)),
         .Depth(RetryDepth)
     ) u_queue (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .flush_i    (session_reset_i),
         .push_i     (push && !session_reset_i),
-        .push_data_i(id_t'(sf_cancel.id)),
+        .push_data_i(start_head_q),
         .pop_i      (pop),
-        .head_o     (retry_id[d]),
+        .head_o     (retry_head_o[d]),
         .empty_o    (empty),
         .full_o     (retry_fulls[d])
     );
 
     assign retry_valid_o[d] = !empty;
-    assign retry_head_o[d]  = start_head_q[retry_id[d]];
   end
 
   assign retry_full = retry_fulls[sf_cancel.domain];
@@ -164,8 +167,9 @@ module lc_home_coh_hold
   lc_grant_e [Ids-1:0] grant_q;
   logic [Ids-1:0] has_data_q;
   logic [Ids-1:0] denied_q;
-  logic [Ids-1:0] retry_pending_q;
-  logic [Ids-1:0] dropped_q;
+  logic [Ids-1:Ids/2] retry_pending_q;
+  logic [Ids-1:Ids/2] dropped_q;
+  logic [Ids-1:Ids/2] in_pipe_q;
   logic drop_any;
   id_t drop_id;
   domain_t [Ids-1:0] domain_q;
@@ -234,7 +238,7 @@ module lc_home_coh_hold
   lc_trk_pick #(
       .Width(Ids)
   ) u_pending_pick (
-      .request_i(pending_q & ~dropped_q),
+      .request_i(pending_q & ~{dropped_q, {Ids / 2{1'b0}}}),
       .valid_o  (pending_any),
       .index_o  (pending_id)
   );
@@ -290,6 +294,7 @@ module lc_home_coh_hold
       coh_q           <= '0;
       retry_pending_q <= '0;
       dropped_q       <= '0;
+      in_pipe_q       <= '0;
       waiting_q       <= '0;
       parked_q        <= '0;
       pending_q       <= '0;
@@ -299,6 +304,12 @@ module lc_home_coh_hold
       if (release_i) coh_q[release_id] <= 1'b0;
       if (sf_cancel_valid) retry_pending_q[id_t'(sf_cancel.id)] <= 1'b1;
       if (offer_i && offer_retry_i && start_i.started) retry_pending_q[start_id] <= 1'b0;
+
+      // Peer reads in the pipeline of lc_sf, from their start to stage 3 or
+      // their cancel, as the in_pipe flag of their transaction
+      if (offer_i && start_i.started && offer_remote_i) in_pipe_q[start_id] <= 1'b1;
+      if (act_read_i && act_id[IdWidth-1]) in_pipe_q[act_id] <= 1'b0;
+      if (sf_cancel_valid) in_pipe_q[id_t'(sf_cancel.id)] <= 1'b0;
 
       // A new session drops the responses of peer reads. Their memory side
       // and dirty writes finish, and the entry is closed by a done event once
@@ -358,9 +369,6 @@ module lc_home_coh_hold
       htn_q[start_id] <= start_i.htn;
       id_of_htn_q[offer_domain_i][start_i.htn] <= start_id;
     end
-    if (offer_i && start_i.started && !offer_retry_i) begin
-      start_head_q[start_id] <= offer_head_i;
-    end
     if (act_read_i) begin
       denied_q[act_id]   <= act_i.denied;
       grant_q[act_id]    <= grant_of(act_i.grant);
@@ -380,16 +388,13 @@ module lc_home_coh_hold
 
   // Dropped peer reads close one per cycle, and their line buffer entry takes
   // no new read until then
-  assign dropped_o = dropped_q;
+  assign dropped_o = {dropped_q, {Ids / 2{1'b0}}};
 
   // Peer reads that are dropped and out of the pipeline
   logic [  Ids/2-1:0] drop_ready;
   logic [IdWidth-2:0] drop_index;
 
-  for (genvar i = 0; i < Ids / 2; i++) begin : g_drop_ready
-    assign drop_ready[i] = dropped_q[Ids/2+i] &&
-        !fields_i.in_pipe[{domain_q[Ids/2+i], htn_q[Ids/2+i]}];
-  end
+  assign drop_ready = dropped_q & ~in_pipe_q;
 
   lc_trk_pick #(
       .Width(Ids / 2)
@@ -433,6 +438,21 @@ module lc_home_coh_hold
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sf_cancel_valid |-> (sf_cancel.id[IdWidth-1] == 1'b1) && coh_q[id_t'(sf_cancel.id)])
   else $error("lc_home_coh_hold: cancel of an operation that is not a peer read");
+
+  a_cancel_last_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sf_cancel_valid |-> $past(
+      offer_i && start_i.started
+  ) && ({1'b1, start_head_q.tracker} == id_t'(sf_cancel.id)))
+  else $error("lc_home_coh_hold: cancel of a read other than the last one started");
+
+  // The flag of a peer read that holds its transaction is the table's own
+  for (genvar i = Ids / 2; i < Ids; i++) begin : g_in_pipe_check
+    a_in_pipe :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        coh_q[i] && !retry_pending_q[i] |->
+        in_pipe_q[i] == fields_i.in_pipe[{domain_q[i], htn_q[i]}])
+    else $error("lc_home_coh_hold: in_pipe of a peer read differs from its transaction");
+  end
   // verilator lint_on SYNCASYNCNET
 `endif
 
