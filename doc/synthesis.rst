@@ -504,9 +504,8 @@ lookup, the dropped-read pick and the read of ``domain_q`` to
 logic is elsewhere. The four retry heads are read out of ``start_head_q`` (256
 entries of 49 bits) through 256-to-1 multiplexers, about 50,000 multiplexer
 inputs, and the 128 lookups of ``in_pipe`` add about 33,000. Both are wide but
-only eight levels deep. Only peer reads are ever retried, so the retry heads
-could be kept for the 128 peer IDs alone, which would halve the largest of
-these multiplexers. That has not been done.
+only eight levels deep. Both have since been removed (see "Hold-back state of
+the coherent home" below).
 
 ``make synth`` of the design with the new picks (commit ``36b1ed5``) ran at a
 load average of 17 to 21 on 8 cores. After 75 minutes yosys was still in the
@@ -579,6 +578,116 @@ without the hold flops and with the merged transmit queues gave +52.4 ps
 (260,554 cells, 37,704 flops, 156 macros). Semaphores added a third transmit
 producer and live reconfiguration added the staged tables, which together
 give the paths below.
+
+Hold-back state of the coherent home
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``lc_home_coh_hold`` used to keep the head of every coherent read's first
+start (256 entries of 49 bits, 12,544 flops) so that a cancelled peer read
+could be offered again, and read the four retry heads out of that array
+through 256-to-1 multiplexers. Now it keeps only the head of the last start.
+``lc_sf`` cancels a read in stage 1, the cycle after its start, so the head
+in that register is always the cancelled read's own, and it goes into the
+retry queue with the cancel. A queue entry is the 49-bit head instead of an
+8-bit ID, and the retry heads are the queue heads.
+
+The dropped-read pick needed the table flag ``in_pipe`` of each dropped peer
+read's transaction, which it looked up for all 128 peer IDs. Each peer ID now
+has its own flag ``in_pipe_q``. It is set when the read starts and cleared at
+its stage 3 (``act_read_i``) or its cancel, the same events that set and clear
+the flag of the read's table entry. The dropped, retry and ``in_pipe`` flags
+cover the 128 peer IDs only. The other per-ID arrays (state bits, grant,
+response, domain and HTN) are needed for local and peer reads alike and were
+kept.
+
+The figures below come from single-module yosys runs, with ``SYNTHESIS``
+defined, the RAM macros read as black boxes and the module as top:
+``read_slang`` of ``rtl/lc_bridge.f``, ``synth -flatten -run begin:fine``,
+``memory_map``, ``techmap`` and ``opt -fast``, then ``stat`` and ``ltp
+-noff``. Cells are yosys' own gates and flops before ABC, and levels are the
+longest path of ``ltp -noff`` in those gates. The run before the change took
+1.5 minutes at a light load and the run after it 18 minutes at a load average
+of about 40 on 8 cores.
+
+The same runs of ``lc_home_coh`` and ``lc_home``, with ``lc_sf`` as a black
+box because the flow maps it on its own, were stopped after 20 minutes, still
+in the coarse passes, on a machine at a load average of 35 to 64 with almost
+no free memory. They have no figures. Nothing else in these modules changed,
+so their cells and flops fall by the amounts of ``lc_home_coh_hold``.
+
+.. list-table:: Coherent home before and after, yosys gates without ABC
+   :header-rows: 1
+
+   * - Module
+     - Version
+     - Cells
+     - Flops
+     - Levels
+   * - ``lc_home_coh_hold``
+     - Before
+     - 152,515
+     - 20,393
+     - 27
+   * - ``lc_home_coh_hold``
+     - After
+     - 60,244
+     - 9,210
+     - 23
+
+The longest path of ``lc_home_coh_hold`` now runs from
+``local_answer_domain_i`` through the ``id_of_htn_q`` read of the answer's
+read, the ``cleared`` check and ``done_waits`` to ``parked_q``.
+
+The flop arrays of more than 2,048 bits left in these modules and in the
+children of ``lc_home`` are listed below. None is over 4,096 bits, so
+``lc_ram_1r1w`` would keep each in flops as well.
+
+.. list-table:: Flop arrays over 2,048 bits
+   :header-rows: 1
+
+   * - Module
+     - Array
+     - Bits
+     - Reason
+   * - ``lc_home_coh``
+     - ``evict_line_q``
+     - 2,816 (128 x 22)
+     - The line of a peer evict is read in the turn cycle of its offer, at
+       the head of the owner's evict queue, which can change in the cycle
+       before.
+   * - ``lc_home_remote``
+     - ``header_q``
+     - 3,712 (128 x 29)
+     - At a pop, the header of the entry behind the popped one is read into
+       the list's head register, and its index comes from ``next_q`` in the
+       same cycle.
+
+``id_of_htn_q`` of ``lc_home_coh_hold`` (256 x 8) is exactly 2,048 bits. The
+home transaction tables (11,520 bits) are in ``lc_sf_table``, under ``lc_sf``.
+
+``lc_home_coh`` reads a 22-bit line out of ``fields_o`` in ten places, two in
+its own query of the holds, four in the dirty-write heads of
+``lc_home_coh_wb`` and four in the back-invalidations of ``lc_sf_table``. The
+same yosys run of one 256-to-1 select of 22 bits alone gives a tree of 5,610
+multiplexers, 8 levels deep, and a 64-to-1 select (the domain is fixed) needs
+1,386. We kept them. The lines are in the table's own flops, and the address of each
+read (the answer's domain and HTN, or the pick of a dirty entry) is known only
+in the cycle that needs the line. A copy in a RAM would need its read address
+one cycle earlier, which only exists inside ``lc_link`` and ``lc_port``, so the
+copy would move a port-visible cycle.
+
+We checked the new ``lc_home_coh_hold`` by simulation only. The miter of
+"Results" needs the same flops in both modules, and the new module keeps its
+state differently, so it does not apply. Two assertions of the module check
+the new state in every simulation. ``a_cancel_last_start`` checks that a cancel
+follows the start of the same read by one cycle, and ``a_in_pipe`` checks that
+``in_pipe_q`` of every peer read that holds its transaction equals the flag of
+that table entry. One case is left out, a new session in the very cycle of a
+cancel. The read is then both dropped and waiting for its retry, its entry is
+already free, and the old module waited for ``in_pipe`` of that free entry,
+which a new transaction may have taken, while the new one closes it without
+waiting. Both then send a done event to that entry. The assertion leaves this
+case out, and no test is known to make it happen.
 
 Failing paths
 -------------

@@ -416,7 +416,10 @@ on, and every path named here is combinational unless a cycle is given.
        transaction is outstanding, and otherwise one held read per cycle in a
        cycle with no push from the line buffer. Keeps cancelled peer reads in
        a retry queue of eight per domain and reports the done events of
-       delivered, granted and dropped reads.
+       delivered, granted and dropped reads. A queue entry is the whole head
+       of the cancelled read, taken from its start in the cycle before the
+       cancel, and each peer ID has its own ``in_pipe`` flag, set at its
+       start and cleared at its stage 3 or cancel, for the dropped-read pick.
 
 Page tag recall
 ---------------

@@ -267,7 +267,11 @@ task has an hour, and a task that runs out of time fails.
   on `lc_home_coh_hold`. The long priority chains of its ID picks and of the
   dirty-write picks of `lc_home_coh_wb` are now `lc_trk_pick` trees, which
   cut their depth in single-module yosys runs from 274 to 42 and from 76 to
-  31 levels (`doc/synthesis.rst`, "Results"). A `make synth` run with the
+  31 levels (`doc/synthesis.rst`, "Results"). `lc_home_coh_hold` no longer
+  keeps a head per ID or looks up the table's `in_pipe` per peer ID, which
+  cuts it from 152,515 yosys gates and 20,393 flops to 60,244 and 9,210
+  before ABC ("Hold-back state of the coherent home"), and no `make synth`
+  has run with that change yet. A `make synth` run with the
   trees was stopped after 80 minutes, still in yosys' coarse passes, so it is
   not known whether ABC now gets through, and there is no cell count, area,
   timing figure or per-unit table for the coherent design. The best figures
