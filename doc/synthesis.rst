@@ -690,13 +690,16 @@ waiting. Both then send a done event to that entry. The assertion leaves this
 case out, and no test is known to make it happen.
 
 With the change, ``make test-home-coh`` and ``make test-coh-smoke`` passed, and
-so did 24 top-level tests from state 1: ``coh_peer_read_cancel_retry``,
+so did 31 top-level tests from state 1: ``coh_peer_read_cancel_retry``,
 ``coh_filter_back_to_back``, ``coh_victim_busy``, ``coh_reset_die0``,
 ``coh_reset_die1``, ``coh_random``, ``coh_random_stall``,
 ``coh_recovery_ends``, ``coh_peer_reset_snoop_d0``,
 ``coh_home_reset_after_shared_snoop``, ``coh_peer_reset_answer_written``,
-``coh_snoop_answer_replay_full``, the ten ``coh_basic_*`` tests,
-``noncoh_random`` and ``write_order``. The other ``coh_*`` entries of
+``coh_snoop_answer_replay_full``, ``coh_answer_buffers_full``,
+``coh_orphan_meets_clean_answer``, ``coh_recall_in_recovery``,
+``coh_recovery_done_crosses_snoop``, ``coh_shared_snoop_meets_evict``,
+``coh_stale_shared_entry_miss``, ``coh_wb_tracker_reuse``, the ten
+``coh_basic_*`` tests, ``noncoh_random`` and ``write_order``. The other ``coh_*`` entries of
 ``dv/tb/tests.txt`` have not been run with it.
 
 Failing paths
