@@ -1036,11 +1036,27 @@ that domain to memory.
 * ``m_axi_rready_o`` and ``m_axi_bready_o`` are always high out of reset.
 * At most 256 reads (one per ID) and 64 writes (16 per domain) are outstanding.
 
-Writes of one domain, local and remote, reach memory in the order they reach
-the home, under one AXI ID, so the memory keeps that order. The home answers a
-write only after its B response, so any access that starts after the answer sees
-it. A read and a write to the same line that are in flight at the same time, in
-the same or different domains, may be ordered either way.
+A write reaches the home when the home's queue takes it. A local write
+reaches it when the home's local queue accepts it from ``lc_trk``, and a peer
+write when the receiver delivers it. Writes of one domain, local and remote,
+reach memory in that arrival order, under one AXI ID, so the memory keeps it.
+The home answers a write only after its B response, so any access that starts
+after the answer sees it.
+
+How long a local write waits in ``lc_trk`` depends on the domain's other
+writes, and neither arrival shows at the AXI ports. Seen from the ports, two
+dies' writes to one line that are in flight together may therefore be
+performed in either order, and each is performed whole. A write whose AW is
+accepted after the other write's B response is ordered after it, and a peer
+write delivered before a local write's AW is accepted is ordered before it,
+because a local write reaches the home only after its AW. For example, when
+die 0 writes a line of domain 2 and die 1 writes the same line 20 cycles
+later, before die 0's B, memory may end with either die's data in the bytes
+that both wrote, and a read from either die that starts after both B
+responses returns the write ordered last. One die's own writes of a domain
+reach the home in AW order. A read and a write to the same line
+that are in flight at the same time, in the same or different domains, may be
+ordered either way.
 
 Semaphores
 ----------
@@ -2460,9 +2476,11 @@ Meeting points
 
    * - Case
      - Outcome
-   * - Two writes of one domain to the same line
-     - Performed in the order their line requests reach the home. For one die's own writes that is AW order
-   * - Writes of two domains, or of two dies, to the same line
+   * - Two writes of one domain from one die to the same line
+     - Performed in AW order (see `Memory port`_)
+   * - Writes of one domain from two dies to the same line
+     - Performed in the order they reach the home, which the ports do not show, so the order is free while both are in flight (see `Memory port`_)
+   * - Writes of two domains to the same line
      - Order free. Each write is performed whole (bytes of one line request are never mixed with another's)
    * - A read and a write to the same line in flight together
      - Order free. A read that starts after the write's B response sees the write
