@@ -1,6 +1,6 @@
 -- Cross-die MESI protocol of lc_bridge, one domain
 
--- base run sizes, run_models.sh overrides some for the other runs
+-- run sizes, run_models.sh overrides some for each run
 const
   LINES: 2;
   TRACKERS: 2;
@@ -14,6 +14,7 @@ const
   MAX_ACQUIRES: 3;
   MAX_RESETS: 0;
   MAX_OUTAGES: 0;
+  TO_HOME_LOSS: false;
   TO_PEER_LOSS: false;
   READ_ONLY_TAG: true;
   RECALL_IN_RECOVERY_ONLY: false;
@@ -767,15 +768,18 @@ end;
 
 -- link
 
+-- A loss only delays the stream in order, which the free delivery order
+-- already covers, so only the outage run loses slots and the others save the
+-- sent count
 rule "to-home slot sent"
-  !link_down & to_home.sent < to_home.count
+  TO_HOME_LOSS & !link_down & to_home.sent < to_home.count
 ==>
 begin
   to_home.sent := to_home.sent + 1;
 end;
 
 rule "to-home slot lost to a CRC error"
-  !link_down & to_home.sent > 0
+  TO_HOME_LOSS & !link_down & to_home.sent > 0
 ==>
 begin
   -- go-back-N rewind on nak or timeout
@@ -783,13 +787,15 @@ begin
 end;
 
 rule "to-home slot delivered and acknowledged"
-  !link_down & to_home.sent > 0
+  !link_down & ((TO_HOME_LOSS & to_home.sent > 0) | (!TO_HOME_LOSS & to_home.count > 0))
 ==>
 var p: Packet;
 begin
   p := to_home.slot[0];
   PopFront(to_home);
-  to_home.sent := to_home.sent - 1;
+  if TO_HOME_LOSS then
+    to_home.sent := to_home.sent - 1;
+  end;
   if p.opcode = OP_REQUEST & IsRelease(p.request) then
     -- releases complete on link ack
     assert peer_cache[p.line].request = p.request "ack for a release the cluster is not waiting on";
