@@ -9,6 +9,7 @@ TB_F := dv/tb/tb.f
 LINK_F := dv/link/tb.f
 COH_SMOKE_F := dv/coh_smoke/tb.f
 SF_F := dv/sf/tb.f
+HOME_COH_F := dv/tb/home_coh.f
 
 VERILATOR ?= verilator
 VERILATOR_SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal \
@@ -110,9 +111,9 @@ test:
 		test-home-coh test-recall
 
 # Directed test of the coherent home alone
-$(BUILD)/home_coh/obj/Vtb_home_coh: $(shell cat $(RTL_F) 2>/dev/null | grep -v '^[-+]') dv/tb/tb_home_coh.sv
+$(BUILD)/home_coh/obj/Vtb_home_coh: $(shell cat $(RTL_F) $(HOME_COH_F) 2>/dev/null | grep -v '^[-+]')
 	mkdir -p $(BUILD)/home_coh/obj
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -f $(RTL_F) dv/tb/tb_home_coh.sv --top-module tb_home_coh -Mdir $(BUILD)/home_coh/obj
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -f $(RTL_F) -f $(HOME_COH_F) --top-module tb_home_coh -Mdir $(BUILD)/home_coh/obj
 
 test-home-coh: $(BUILD)/home_coh/obj/Vtb_home_coh
 	scripts/sim.sh home_coh $(BUILD)/home_coh/test.log $<; cat $(BUILD)/home_coh/test.log

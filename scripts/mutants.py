@@ -147,6 +147,7 @@ BENCHES = [
     ("tb_top", "dv/tb/tb.f", "dv/tb/tests.txt"),
     ("tb_link", "dv/link/tb.f", "dv/link/tests.txt"),
     ("tb_sf", "dv/sf/tb.f", "dv/sf/tests.txt"),
+    ("tb_home_coh", "dv/tb/home_coh.f", "dv/tb/home_coh_tests.txt"),
 ]
 
 # Every row of a bench is compiled into one copy of the RTL, each behind a

@@ -657,6 +657,11 @@ module tb_home_coh;
   localparam line_offset_t LineT = 22'h103cc;
   localparam line_offset_t LineU = 22'h103dd;
   localparam line_offset_t LineW = 22'h20456;
+  localparam line_offset_t LineX = 22'h20567;
+  localparam line_offset_t LineN1 = 22'h006ee;
+  localparam line_offset_t LineN2 = 22'h00aee;
+  localparam line_offset_t LineN3 = 22'h00eee;
+  localparam line_offset_t LineN4 = 22'h012ee;
   localparam line_data_t DataT = {16{32'h5a5a_0006}};
   localparam line_data_t DataU = {16{32'h5a5a_0007}};
   localparam line_data_t DataV = {16{32'h5a5a_0001}};
@@ -1033,6 +1038,110 @@ module tb_home_coh;
       tx_pkts.delete();
       written.delete();
       expect_quiet("write order");
+    end
+
+    // Local writes of domain 3, which has two home turns in 20, queue up at
+    // the home, and a remote write of the line arrives behind them. Memory
+    // must take every local write that arrived first before the remote one,
+    // and the local write that arrives after it last.
+    begin
+      line_data_t sent[$];
+      line_data_t data;
+      int unsigned written_at_arrival;
+      int unsigned limit;
+      for (int i = 0; i < 4; i++) begin
+        data = {16{32'h6b00_0000 | 32'(i)}};
+        send_writes(1'b1, local_write(2'd3, 7'(70 + i), LineX, data), 1'b0, '0);
+        sent.push_back(data);
+      end
+      send_writes(1'b0, local_write(2'd3, 7'd0, LineX, '0), 1'b1,
+                  peer_write(2'd3, 7'd44, LineX, DataW));
+      written_at_arrival = written_data.exists(LineX) ? written_data[LineX].size() : 0;
+      sent.push_back(DataW);
+      send_writes(1'b1, local_write(2'd3, 7'd74, LineX, DataX), 1'b0, '0);
+      sent.push_back(DataX);
+      if (written_at_arrival >= 4)
+        fail("write order behind local writes: no local write waited when the remote one arrived");
+      limit = 4000;
+      while (written.size() < sent.size() && limit != 0) begin
+        @(negedge clk);
+        limit--;
+      end
+      if (!written_data.exists(LineX) || written_data[LineX].size() != sent.size()) begin
+        fail("write order behind local writes: writes missing");
+      end else begin
+        for (int i = 0; i < sent.size(); i++) begin
+          if (written_data[LineX][i] != sent[i]) begin
+            fail($sformatf("write order behind local writes: write %0d out of arrival order", i));
+          end
+        end
+      end
+      repeat (200) @(negedge clk);
+      if (local_rsps.size() != 5) fail("write order behind local writes: local responses missing");
+      if (tx_pkts.size() != 1 || tx_pkts[0].pkt.opcode != LC_OP_WR_RSP ||
+          tx_pkts[0].pkt.tracker != 7'd44) begin
+        fail("write order behind local writes: peer response missing");
+      end
+      local_rsps.delete();
+      tx_pkts.delete();
+      written.delete();
+      expect_quiet("write order behind local writes");
+    end
+
+    // A new session while a cancelled peer read waits for its retry. The
+    // three ways of domain 0 in a set hold peer copies, and local reads keep
+    // every one of them busy, so a fourth peer read is cancelled. The new
+    // session drops the read without a response, and its tracker number then
+    // serves a new read of the line, which back-invalidates one of the three.
+    begin
+      line_offset_t filled[3];
+      lc_tx_pkt_t got;
+      lc_snp_body_t snoop;
+      tracker_t victim_htn;
+      int unsigned cancels_before;
+      int unsigned limit;
+      filled = '{LineN1, LineN2, LineN3};
+      for (int i = 0; i < 3; i++) begin
+        peer_request(2'd0, LC_OP_RD_SHARED, 7'(34 + i), filled[i]);
+        expect_grant("fill for the session retry", 2'd0, 7'(34 + i), LC_RESP_OKAY, LC_GRANT_S, 1'b1,
+                     memory_line(filled[i]));
+        expect_local_snoop("fill for the session retry", LC_HOME_SNP_SHARED, filled[i]);
+      end
+      expect_quiet("fill for the session retry");
+      hold_delivery = 1'b1;
+      for (int i = 0; i < 3; i++) begin
+        send_local(2'd0, 7'(20 + i), LC_COH_RD_SHARED, filled[i]);
+        expect_local("busy victims", 7'(20 + i), LC_RESP_OKAY, LC_MESI_S, memory_line(filled[i]));
+      end
+      cancels_before = cancels;
+      peer_request(2'd0, LC_OP_RD_SHARED, 7'd37, LineN4);
+      limit = 400;
+      while (cancels == cancels_before && limit != 0) begin
+        @(negedge clk);
+        limit--;
+      end
+      if (cancels == cancels_before) fail("session retry: the peer read was never cancelled");
+      session_reset = 1'b1;
+      @(negedge clk);
+      session_reset = 1'b0;
+      repeat (100) @(negedge clk);
+      hold_delivery = 1'b0;
+      expect_quiet("session while a cancelled read waits");
+
+      peer_request(2'd0, LC_OP_RD_SHARED, 7'd37, LineN4);
+      wait_tx(got);
+      snoop = lc_snp_body_t'(got.pkt.body);
+      victim_htn = got.pkt.tracker;
+      if (got.domain != 2'd0 || got.pkt.opcode != LC_OP_SNP_INV ||
+          !(snoop.line inside {LineN1, LineN2, LineN3})) begin
+        fail($sformatf("read after the session retry: back-invalidation opcode %0d line %h",
+                       got.pkt.opcode, snoop.line));
+      end
+      expect_grant("read after the session retry", 2'd0, 7'd37, LC_RESP_OKAY, LC_GRANT_S, 1'b1,
+                   memory_line(LineN4));
+      expect_local_snoop("read after the session retry", LC_HOME_SNP_SHARED, LineN4);
+      peer_answer(2'd0, victim_htn, LC_OP_SNP_RSP, LC_ANSWER_CLEAN);
+      expect_quiet("read after the session retry");
     end
 
     if (errors == 0) $display("TEST PASSED home_coh");

@@ -1,0 +1,1 @@
+dv/tb/tb_home_coh.sv
