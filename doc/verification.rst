@@ -131,10 +131,12 @@ table, and gives each line its response and data. Reads are predicted when
 their first beat arrives, and writes change the model when their B arrives.
 The scoreboard requires R data in AR order and B in AW order within each
 domain. Requests that may meet on one line in flight are never issued
-together, because their order is free. The one exception is ``write_order``,
-whose pairs of writes have an order fixed by the specification. It marks
-them so that the cluster may issue them together and the model leaves them
-alone at their B responses, and then applies each pair in home order. After
+together, because their order is free. The exceptions are the two write order
+tests, which mark their writes so that the cluster may issue them together
+and the model leaves them alone at their B responses. ``write_order`` then
+applies each pair in the order the specification fixes, and
+``write_order_remote_after_local`` applies each group of writes in the one
+allowed order that both dies read back. After
 a lost session the lines of a write that answered SLVERR become unknown and
 are not compared again until fully rewritten. At the end of a test the memory
 models are compared with the model.
@@ -316,7 +318,7 @@ a test that hangs.
    * - ``write_order``
      - In each domain, 32 pairs of a remote write of a line from die 1 and a local write of the same line from die 0 whose AW is accepted 1 to 80 cycles after the remote write's delivery at the home. Most pairs run behind a burst of local writes, and some also behind a stream of remote writes of the same domain, so that the remote write is still waiting at the home when the local one is accepted. Memory must end with the local write applied over the remote one, checked by reading each line back from both dies and by the final memory comparison
    * - ``write_order_remote_after_local``
-     - In each domain, 16 pairs of a local write of a line from die 0 that waits behind a burst of the domain's local writes, and a remote write of the same line from die 1 that leaves 0 to 40 cycles after the local AW is accepted. The test expects memory to end with the remote data. It fails on the product and is a listed known issue, because the specification does not say when a local write reaches the home
+     - In each domain, 16 groups of two local writes of a line from die 0 that wait behind a burst of the domain's local writes, and a remote write of the same line from die 1 that leaves 0 to 40 cycles after the first local AW is accepted. When a local write reaches the home does not show at the ports, so the remote write may be performed before, between or after the local ones. After the last B both dies read the line, and both must return the same one of the three outcomes that keep die 0's AW order, each write applied whole. Byte 0 of every beat is written only by the local writes, so it always shows their order. At least one group in eight must have the first local write still short of memory when the remote write is delivered, and the final memory comparison takes the order that was read back
    * - ``perf_crc_slot6``
      - Two domain 2 writes swept over 40 arrival phases, the error placed in slot 6 whenever the first write rides there. The case with the second write in slot 10 must occur
    * - ``sem_basic``
@@ -616,6 +618,19 @@ has the fault of 58 on the grant match in ``lc_trk_capture``, where the split
 of ``lc_trk`` moved it, and runs against ``coh_random`` because the test first
 named sends no coherent traffic. No row has been redrawn or had its fault
 rewritten.
+
+Rows 37 and 59 run against ``home_coh``, the script of
+``dv/tb/tb_home_coh.sv``, which the run builds as a fourth bench. Its step
+for row 59 holds four local writes of domain 3 (two home turns in 20) at
+the home and delivers a remote write of the same line behind them, and
+memory must take the six writes in arrival order. Its step for row 37 fills
+domain 0's three ways of a set with peer copies, keeps each line busy under
+a local read whose delivery is held, and starts a new session in the cycle
+after ``lc_sf`` cancels a fourth peer read. The read must be dropped without
+a response, and its tracker number must then serve a new read of the line.
+Row 37 is caught by the ``a_event_entry`` assertion of ``lc_sf_table``,
+because the faulty home closes the dropped read with a done event for a
+free filter entry, and not by the step's own checks.
 
 A row is placed by widening its changed operator or literal to the
 expression around it, up to a bracket, a separator, an assignment or the

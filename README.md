@@ -135,10 +135,11 @@ failing the run. A drawn row that has never run, or more than two waived
 rows, fails the run, and rows whose lines are gone are only counted. The run
 ends with one line of counts.
 
-Of the 62 rows, 48 are killed by their tests, 5 are proved equivalent with
+Of the 62 rows, 50 are killed by their tests, 5 are proved equivalent with
 eqy (24, 39, 43, 53 and 54), 2 are waived on argument (23 and 57, whose
-proofs would need `lc_bridge` as the top), 2 survive (37 and 59) and 5 have
-lost their lines. Rows 59 to 62 bring back the faults of rows 13, 49, 50 and
+proofs would need `lc_bridge` as the top), none survives and 5 have lost
+their lines. Rows 37 and 59 run against `home_coh`, the script of
+`dv/tb/tb_home_coh.sv`, which `make mutants` builds as a fourth bench. Rows 59 to 62 bring back the faults of rows 13, 49, 50 and
 58 on the lines that do their jobs now (`doc/verification.rst`, "Planted
 faults"). No row has been redrawn or had its fault rewritten.
 
@@ -275,18 +276,13 @@ task has an hour, and a task that runs out of time fails.
   ps of setup slack at the slow corner on the write enables of one transmit
   queue RAM, since reworked but not timed. No run has wire parasitics or
   placed clocks, and there is no layout target (`make pnr`).
-- Mutants 37 (`lc_home_coh_hold`, a cancelled peer read never retried) and
-  59 (`lc_home`, write order counts stuck at zero, so a remote write can
-  overtake older local writes of its domain) survive, with their reasons in
-  the table. Row 37 survives `coh_filter_back_to_back` as well, the one test
-  whose peer reads the filter cancels, because a cancelled read is still
-  offered again from its retry queue, and the flag matters only when a new
-  session starts while such a read waits. No test makes a peer die reset
-  meet a waiting retry. `coh_peer_read_cancel_retry` keeps filter victims
-  busy while the peer reads, but nothing at the ports shows that a read was
-  cancelled. `write_order_remote_after_local`, written for 59,
-  fails on the product itself (next item). Rows 23 and 57 are waived on
-  argument. An eqy proof of 23 at `lc_link` shows `rx_pkt_o` differing while
+- Mutant 37 (`lc_home_coh_hold`, a cancelled peer read never marked for
+  its retry) is killed only by an assertion of `lc_sf_table`. In the
+  `home_coh` step that starts a new session while a cancelled peer read
+  waits for its retry, the faulty home closes the read's entry with a done
+  event for a free filter entry, which nothing at the home's ports shows.
+  No top-level test makes a new session meet a waiting retry. Rows 23 and
+  57 are waived on argument. An eqy proof of 23 at `lc_link` shows `rx_pkt_o` differing while
   `rx_valid_o` is low, and 57 changes only data that `lc_home_coh_answer`
   does not store, so both would need a proof with `lc_bridge` as the top,
   which has not been run (`doc/formal.rst`).
