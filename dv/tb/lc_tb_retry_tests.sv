@@ -26,6 +26,17 @@ package lc_tb_retry_tests_pkg;
   localparam int PairsPerDomain = 16;
   localparam int LocalReach = 12;
 
+  // Two local writes of a line and a remote write of it in flight together
+  typedef struct {
+    lc_tb_txn  first_local;
+    lc_tb_txn  second_local;
+    lc_tb_txn  remote;
+    lc_tb_txn  reads[2];
+    longint    delivery;
+    int        gap;
+    bit [47:0] mem_addr;
+  } write_trio_t;
+
   typedef enum int {
     BusyLocalRead,
     BusyHeldResponse,
@@ -332,18 +343,34 @@ package lc_tb_retry_tests_pkg;
       coh_figures(0);
     endtask
 
-    // Test: a local write waits at the home behind a burst of its domain's
-    // local writes, and a remote write of the same domain and line arrives
-    // after it. Memory must take the local write first and end with the
-    // remote data. The remote write leaves die 1 from 0 to 40 cycles after
-    // the local write is accepted, so it reaches the home at every phase of
-    // the domain's turns.
+    // Line after the writes in the order given, from the model's memory
+    function bit [511:0] apply_in_order(bit [47:0] mem_addr, lc_tb_txn order[$]);
+      bit [511:0] line;
+      line = envs[0].model.read_line(0, mem_addr);
+      foreach (order[i])
+        for (int k = 0; k < 64; k++)
+          if (order[i].lines[0].mask[k]) line[8*k+:8] = order[i].lines[0].data[8*k+:8];
+      return line;
+    endfunction
+
+    // Test: two local writes of a line from die 0 wait at the home behind a
+    // burst of their domain's local writes, and a remote write of the same
+    // domain and line from die 1 leaves 0 to 40 cycles after the first local
+    // AW is accepted. When a local write reaches the home does not show at
+    // the ports, so the remote write may be performed before, between or
+    // after the local ones, but the local ones keep their AW order and each
+    // write is performed whole. Both dies read the line after the last B and
+    // must see the same one of the three outcomes. Byte 0 of every beat is
+    // left out of the remote strobes, so it always shows the local order.
     task test_write_order_remote_after_local();
       lc_tb_rng rng;
-      write_pair_t pairs[$];
+      write_trio_t trios[$];
+      lc_tb_txn reads[$];
       int contested;
       int scanned;
+      int outcome_count[3];
       scanned = 0;
+      outcome_count = '{0, 0, 0};
       rng = new(stream_seed(0, 0, 81));
       bring_up(2'b01);
       std_tables(2'b01);
@@ -352,76 +379,135 @@ package lc_tb_retry_tests_pkg;
 
       for (int d = 0; d < 4; d++) begin
         for (int k = 0; k < PairsPerDomain; k++) begin
-          write_pair_t pair;
+          write_trio_t trio;
           bit [47:0] target;
           bit [21:0] line;
           longint deadline;
           int flood_lines;
 
           // Local writes of other lines keep the domain's write turns busy,
-          // except in one pair of four
+          // except in one trio of four
           flood_lines = k % 4 == 0 ? 0 : int'(rng.range(2, 12));
           if (flood_lines > 0)
             envs[0].push(make_txn(0, 0, 1'b1,
                                   window_addr(0, 0, PagesHome0 + 16'h1600 + 16'(d * 16 + k % 16)),
                                   4 * flood_lines, 3'd4, BurstIncr, 4'(d)));
 
-          // Local write of the line from die 0
+          // Two local writes of the line from die 0
           target = window_addr(0, 0, PagesHome0 + 16'h1500 + 16'(d), 64 * k);
-          pair.local_write = make_txn(0, 0, 1'b1, target, 4, 3'd4, BurstIncr, 4'(d));
-          for (int b = 0; b < 4; b++) pair.local_write.wstrb[b] = 16'(rng.next64()) | 16'h0101;
-          pair.local_write.overlap_ok = 1'b1;
-          pair.local_write.defer_commit = 1'b1;
-          envs[0].push(pair.local_write);
+          trio.first_local = make_txn(0, 0, 1'b1, target, 4, 3'd4, BurstIncr, 4'(d));
+          trio.second_local = make_txn(0, 0, 1'b1, target, 4, 3'd4, BurstIncr, 4'(d));
+          for (int b = 0; b < 4; b++) begin
+            trio.first_local.wstrb[b] = 16'(rng.next64()) | 16'h0101;
+            trio.second_local.wstrb[b] = 16'(rng.next64()) | 16'h0101;
+            trio.second_local.wdata[b][7:0] = ~trio.first_local.wdata[b][7:0];
+          end
+          trio.first_local.overlap_ok = 1'b1;
+          trio.first_local.defer_commit = 1'b1;
+          trio.second_local.overlap_ok = 1'b1;
+          trio.second_local.defer_commit = 1'b1;
+          envs[0].push(trio.first_local);
+          envs[0].push(trio.second_local);
           deadline = cycle_now + 20000;
-          while (pair.local_write.accept_cycle < 0 && cycle_now < deadline) @(tick);
-          if (pair.local_write.accept_cycle < 0) begin
-            tb_error($sformatf("%s never accepted", pair.local_write.describe()));
+          while (trio.first_local.accept_cycle < 0 && cycle_now < deadline) @(tick);
+          if (trio.first_local.accept_cycle < 0) begin
+            tb_error($sformatf("%s never accepted", trio.first_local.describe()));
             return;
           end
 
           // Remote write of the same line from die 1
-          pair.gap = int'(rng.range(0, 40));
+          trio.gap = int'(rng.range(0, 40));
           line = 22'((target - envs[0].model.cfg[0].window_base) >> 6);
-          pair.remote = make_txn(0, 1, 1'b1, target - envs[0].model.cfg[0].window_base +
+          trio.remote = make_txn(0, 1, 1'b1, target - envs[0].model.cfg[0].window_base +
                                  envs[0].model.cfg[1].window_base, 4, 3'd4, BurstIncr, 4'(d));
-          for (int b = 0; b < 4; b++) pair.remote.wstrb[b] = 16'(rng.next64()) | 16'h8080;
-          pair.remote.overlap_ok = 1'b1;
-          pair.remote.defer_commit = 1'b1;
-          pair.remote.not_before = pair.local_write.accept_cycle + longint'(pair.gap);
-          envs[0].push(pair.remote);
+          for (int b = 0; b < 4; b++)
+            trio.remote.wstrb[b] = (16'(rng.next64()) | 16'h8080) & 16'hFFFE;
+          trio.remote.overlap_ok = 1'b1;
+          trio.remote.defer_commit = 1'b1;
+          trio.remote.not_before = trio.first_local.accept_cycle + longint'(trio.gap);
+          envs[0].push(trio.remote);
 
-          wire_delivery(pair.remote, line, scanned, pair.delivery);
-          if (pair.delivery < 0) return;
-          pair.mem_addr = envs[0].model.cfg[0].mem_base + 48'(target - envs[0].model.cfg[0].window_base);
-          pairs.push_back(pair);
+          wire_delivery(trio.remote, line, scanned, trio.delivery);
+          if (trio.delivery < 0) return;
+          trio.mem_addr = envs[0].model.cfg[0].mem_base + 48'(target - envs[0].model.cfg[0].window_base);
+          trios.push_back(trio);
         end
-        wait_idle(2'b01, 100000, $sformatf("domain %0d write pairs", d));
+        wait_idle(2'b01, 100000, $sformatf("domain %0d write trios", d));
       end
 
-      // Home order: the local write, then the remote one. A pair counts as
-      // contested when the local write reached memory only after the remote
-      // write had arrived at the home.
+      // Every B is in, so both dies read each line. The model cannot know
+      // the order, so it leaves the line out of its own read check.
       contested = 0;
-      foreach (pairs[i]) begin
+      foreach (trios[i]) begin
         longint first_write;
-        if (pairs[i].delivery <= pairs[i].local_write.accept_cycle + LocalReach)
+        if (trios[i].second_local.accept_cycle <= trios[i].first_local.accept_cycle)
+          tb_error($sformatf("%s accepted in cycle %0d, not after the first local write in cycle %0d",
+                             trios[i].second_local.describe(), trios[i].second_local.accept_cycle,
+                             trios[i].first_local.accept_cycle));
+        if (trios[i].delivery <= trios[i].first_local.accept_cycle + LocalReach)
           tb_error($sformatf("%s delivered in cycle %0d, not after the local write accepted in cycle %0d",
-                             pairs[i].remote.describe(), pairs[i].delivery,
-                             pairs[i].local_write.accept_cycle));
-        first_write = first_memory_write(pairs[i].mem_addr, pairs[i].local_write.accept_cycle);
-        if (first_write >= pairs[i].delivery) contested++;
-        envs[0].model.commit_write(pairs[i].local_write, 1'b0);
-        envs[0].model.commit_write(pairs[i].remote, 1'b0);
+                             trios[i].remote.describe(), trios[i].delivery,
+                             trios[i].first_local.accept_cycle));
+        first_write = first_memory_write(trios[i].mem_addr, trios[i].first_local.accept_cycle);
+        if (first_write >= trios[i].delivery) contested++;
+        envs[0].model.unknown[0][trios[i].mem_addr[47:6]] = 1'b1;
+        for (int die = 0; die < 2; die++) begin
+          lc_tb_txn t;
+          t = make_txn(0, die, 1'b0, trios[i].first_local.addr - envs[0].model.cfg[0].window_base +
+                       envs[0].model.cfg[die].window_base, 4, 3'd4, BurstIncr,
+                       4'(trios[i].first_local.domain));
+          trios[i].reads[die] = t;
+          reads.push_back(t);
+          envs[0].push(t);
+        end
+      end
+      wait_txns(reads, 100000, "read-back of the write trios");
+
+      // Each read against the three outcomes that keep the local order
+      foreach (trios[i]) begin
+        lc_tb_txn orders[3][$];
+        bit [511:0] outcome[3];
+        int matched;
+        orders[0] = '{trios[i].remote, trios[i].first_local, trios[i].second_local};
+        orders[1] = '{trios[i].first_local, trios[i].remote, trios[i].second_local};
+        orders[2] = '{trios[i].first_local, trios[i].second_local, trios[i].remote};
+        for (int o = 0; o < 3; o++) outcome[o] = apply_in_order(trios[i].mem_addr, orders[o]);
+        matched = -1;
+        for (int die = 0; die < 2; die++) begin
+          bit [511:0] seen;
+          int found;
+          if (trios[i].reads[die].rdata.size() != 4 || trios[i].reads[die].resp != RespOkay) begin
+            tb_error($sformatf("%s: no full OKAY read-back", trios[i].reads[die].describe()));
+            continue;
+          end
+          for (int b = 0; b < 4; b++) seen[128*b+:128] = trios[i].reads[die].rdata[b];
+          found = -1;
+          for (int o = 2; o >= 0; o--) if (seen == outcome[o]) found = o;
+          if (found < 0)
+            tb_error($sformatf("%s: line %012h matches no order of the three writes that keeps die 0's AW order",
+                               trios[i].reads[die].describe(), trios[i].mem_addr));
+          else if (matched >= 0 && found != matched && outcome[found] != outcome[matched])
+            tb_error($sformatf("line %012h: die 1 reads a different write order than die 0",
+                               trios[i].mem_addr));
+          else if (matched < 0) matched = found;
+        end
+
+        // The model takes the order the dies saw, so the final memory
+        // comparison still covers the line
+        if (matched >= 0) begin
+          outcome_count[matched]++;
+          for (int j = 0; j < 3; j++) envs[0].model.commit_write(orders[matched][j], 1'b0);
+          envs[0].model.unknown[0].delete(trios[i].mem_addr[47:6]);
+        end
       end
       figures.push_back($sformatf(
-                        "%0d write pairs, %0d with the local write still at the home when the remote write arrived",
-                        pairs.size(), contested));
-      if (contested < pairs.size() / 8)
-        tb_error($sformatf("only %0d of %0d pairs held the local write at the home past the remote write's arrival",
-                           contested, pairs.size()));
-
-      read_back_pairs(pairs);
+                        "%0d write trios, %0d with the first local write still at the home when the remote write arrived",
+                        trios.size(), contested));
+      figures.push_back($sformatf("remote write performed first %0d, between %0d, last %0d times",
+                                  outcome_count[0], outcome_count[1], outcome_count[2]));
+      if (contested < trios.size() / 8)
+        tb_error($sformatf("only %0d of %0d trios held the local write at the home past the remote write's arrival",
+                           contested, trios.size()));
     endtask
 
     task run_retry(string test_name);
