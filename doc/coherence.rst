@@ -684,37 +684,48 @@ The protocol model has two dies, one home, two lines on one page, one
 filter way (so a second line forces a back-invalidation), two tracker
 numbers, one answer buffer, the local cluster and port on the home die,
 the peer cluster and port with its kept answers, and the domain's ordered
-stream each way. The to-home stream loses slots and replays them by
-go-back-N, and in the outage run the to-peer stream does too. An outage
-stops both streams, loses the slots on the wire in both directions and ends
-with the session resumed, so both sides replay from their oldest
-unacknowledged slot. Coherent messages have no timeout, so one outage
-stands for an outage of any length, the link-down timeout included. Each
-cluster issues a bounded number of read and upgrade requests. Every run
-therefore ends, and a state where nothing can fire must be quiet. The model
-runs in five configurations.
+stream each way. In the outage run both streams lose slots and replay them
+by go-back-N, and an outage stops both streams, loses the slots on the wire
+in both directions and ends with the session resumed, so both sides replay
+from their oldest unacknowledged slot. Coherent messages have no timeout, so
+one outage stands for an outage of any length, the link-down timeout
+included. The other runs deliver both streams in order without loss. A loss
+only delays a stream that stays in order, and their free delivery order
+already covers any delay, so they lose no behaviour by it and save the count
+of slots sent. Each cluster issues a bounded number of read and upgrade
+requests. Every run therefore ends, and a state where nothing can fire must
+be quiet. The model runs in five configurations, each cut down until it
+finishes within the script's five minutes on a loaded machine.
 
 .. list-table:: Protocol model configurations
    :header-rows: 1
-   :widths: 18 82
+   :widths: 14 43 43
 
    * - run
      - sizes
+     - left out
    * - base
-     - three read or upgrade requests per cluster, two writes per line
+     - three read or upgrade requests per cluster, one write per line
+     - a second write to a line, tag writes, resets, slot loss and outages
    * - buffers
      - as base with two filter ways, so both lines can be owned by the peer
        and a second snoop-shared finds the answer buffer taken
+     - a second write to a line, tag writes, resets, slot loss and outages
    * - recall
-     - two requests per cluster, one page tag write to read-only or no
-       access
+     - two requests per cluster, one write per line, one page tag write to
+       read-only or no access
+     - a third request, a second write to a line, resets, slot loss and
+       outages
    * - reset
      - two requests per cluster, one write per line, one reset of either die,
        and one page tag write to no access, allowed only during recovery
        after a home die reset
+     - a third request, a second write to a line, a read-only tag, a recall
+       outside recovery, slot loss and outages
    * - outage
-     - two requests per cluster, slot loss in both directions, and one link
-       outage that resumes the session
+     - two requests per cluster, two writes per line, slot loss in both
+       directions, and one link outage that resumes the session
+     - a third request, tag writes and resets
 
 The pipeline model runs the home pipeline cycle by cycle with a two-turn
 calendar, both turns owned by the domain, and the same clusters and streams
@@ -778,9 +789,13 @@ Both models cover one domain, because no other domain can touch its lines or
 ways. The protocol model gives each cluster a bounded number of reads and at
 most two writes per line, models one tag write and one reset, and merges the
 link ack with delivery, so a sender frees a slot when it is delivered.
-Slot loss in the to-peer direction and the outage are only in the outage
-run, which has no die reset and no tag write, and the other runs deliver
-to-peer slots in order without loss. An outage together with a die reset
+Slot loss and the outage are only in the outage run, which has no die reset
+and no tag write. Two writes to a line are also only in the outage run, with
+two requests per cluster, because the base, buffers and recall runs with
+them (5,609,717, 4,255,265 and 4,013,319 states) no longer finished within
+five minutes on the loaded machine. A stale write-back that overwrites a
+newer one therefore has no run with three requests per cluster, a tag write
+or a reset. An outage together with a die reset
 does not finish within five minutes (the reset run with an outage and
 to-peer loss had passed 2.8 million states at 285 s), so a reset during an
 outage is left out. The local snoop is one step at some

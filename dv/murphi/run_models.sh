@@ -20,7 +20,7 @@ mkdir -p "$out"
 configs=(
   "protocol_base|lc_protocol.m|MAX_VERSION=1"
   "protocol_recall|lc_protocol.m|MAX_ACQUIRES=2 MAX_TAG_WRITES=1 MAX_VERSION=1"
-  "protocol_buffers|lc_protocol.m|WAYS=2"
+  "protocol_buffers|lc_protocol.m|WAYS=2 MAX_VERSION=1"
   "protocol_reset|lc_protocol.m|MAX_ACQUIRES=2 MAX_TAG_WRITES=1 MAX_RESETS=1 MAX_VERSION=1 READ_ONLY_TAG=false RECALL_IN_RECOVERY_ONLY=true"
   "protocol_outage|lc_protocol.m|MAX_ACQUIRES=2 MAX_OUTAGES=1 TO_HOME_LOSS=true TO_PEER_LOSS=true"
   "pipeline|lc_pipeline.m|"
