@@ -290,15 +290,12 @@ task has an hour, and a task that runs out of time fails.
   `rx_valid_o` is low, and 57 changes only data that `lc_home_coh_answer`
   does not store, so both would need a proof with `lc_bridge` as the top,
   which has not been run (`doc/formal.rst`).
-- `write_order_remote_after_local` fails. A local write of a domain waits
-  at its home behind a burst of the same domain's local writes, and a remote
-  write of that domain to the same line arrives 22 or more cycles after the
-  local write's AW was accepted. Memory took the remote write first (domain
-  3, second pair), while the test expects the order of arrival at the home
-  that `doc/interface.rst`, "Memory port", gives. The same document's
-  "Meeting points" table calls the order of two dies' writes to one line
-  free, and it does not say when a local write reaches the home, so the
-  specification has to settle which is meant.
+- `write_order_remote_after_local` failed while it expected memory to take
+  a waiting local write before a remote write of the same line. The
+  specification now says that when a local write reaches the home does not
+  show at the ports, so the test accepts any order that keeps die 0's AW
+  order and checks that both dies read back the same outcome. The corrected
+  test has not run yet, so it stays listed until it passes.
 - `.ci/run` is over the half-hour aim. It took 57 minutes on 8 cores with
   other builds beside it, and its work adds up to about 380 CPU minutes:
   the top-level list (201 on the coverage build), the snoop filter list
