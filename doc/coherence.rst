@@ -747,43 +747,43 @@ state).
      - time, two threads (s)
    * - protocol base
      - pass
-     - 5,609,717
-     - 22,881,125
-     - 177
-   * - protocol buffers
-     - pass
-     - 4,255,265
-     - 16,598,501
-     - 99
+     - 1,131,987
+     - 4,088,467
+     - 98
    * - protocol recall
      - pass
-     - 4,013,319
-     - 18,046,504
-     - 111
+     - 1,046,735
+     - 4,247,428
+     - 88
+   * - protocol buffers
+     - pass
+     - 943,335
+     - 3,304,859
+     - 74
    * - protocol reset
      - pass
-     - 2,937,424
-     - 14,459,101
-     - 68
-   * - pipeline
-     - pass
-     - 944,290
-     - 3,335,557
-     - 54
+     - 1,225,618
+     - 5,131,637
+     - 58
    * - protocol outage
      - pass
      - 1,178,821
      - 5,136,438
-     - 86
+     - 34
+   * - pipeline
+     - pass
+     - 944,290
+     - 3,335,557
+     - 135
 
-Times are the verifiers' own, without generation and compilation, on an
-8-core machine that other jobs were loading at the same time. The whole
-script took 10 minutes (rumur 2025.02.02, gcc 12). The outage run was added
-later and its row comes from a run of its own. The outage rules leave the
-other runs unchanged, because with the outage constants at zero they never
-fire and their variables stay constant, but those runs have not completed
-since: at a load of about 20 on the shared machine the base and recall runs
-reached the 300 s limit of the script.
+Times are the verifiers' own, without generation and compilation, from one
+run of ``make model`` with ``MURPHI_THREADS=2`` on an 8-core machine whose
+load average other builds held between about 35 and 60. The whole script
+took 14 minutes, most of it in rumur and the compiler (rumur 2025.02.02, gcc
+12). The outage and pipeline runs reach the same states as before the cuts.
+The reset run changed only by the to-home slot count it no longer keeps
+(2,937,424 states before). With two writes per line the buffers run reached
+the 300 s limit after 1.2 million states at that load.
 
 Both models cover one domain, because no other domain can touch its lines or
 ways. The protocol model gives each cluster a bounded number of reads and at

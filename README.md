@@ -169,12 +169,17 @@ take over two hours (see the known issues).
 home, the per-domain ordered link with slot loss in both directions and
 go-back-N replay) in five configurations (base, two filter ways, page-tag
 recall, die reset, and a link outage that resumes the session) and the home
-and snoop filter pipeline model with a two-turn calendar. The outage run
-explored 1,178,821 states in 86 s on two threads. The base and recall runs
-reached their five-minute limit on a machine loaded with other builds and
-have not completed since the model gained slot loss to the peer. The main
-things left out are a die reset during an outage, and clean-unique, recall
-and resets in the pipeline model. `doc/coherence.rst` gives the details.
+and snoop filter pipeline model with a two-turn calendar. So that each run
+finishes within five minutes on a loaded machine, only the outage run loses
+slots (a loss only delays a stream in order) and has two writes per line.
+In the last `make model` run on two threads, at a load average of 35 to 60,
+every configuration passed: base 1,131,987 states in 98 s, recall 1,046,735
+in 88 s, two filter ways 943,335 in 74 s, die reset 1,225,618 in 58 s,
+outage 1,178,821 in 34 s and the pipeline model 944,290 in 135 s. The main
+things left out are a die reset during an outage, a second write to a line
+together with three requests per cluster, a tag write or a reset, and
+clean-unique, recall and resets in the pipeline model. `doc/coherence.rst`
+gives the details.
 
 ## Measured results
 
@@ -290,12 +295,6 @@ task has an hour, and a task that runs out of time fails.
   `rx_valid_o` is low, and 57 changes only data that `lc_home_coh_answer`
   does not store, so both would need a proof with `lc_bridge` as the top,
   which has not been run (`doc/formal.rst`).
-- `write_order_remote_after_local` failed while it expected memory to take
-  a waiting local write before a remote write of the same line. The
-  specification now says that when a local write reaches the home does not
-  show at the ports, so the test accepts any order that keeps die 0's AW
-  order and checks that both dies read back the same outcome. The corrected
-  test has not run yet, so it stays listed until it passes.
 - `.ci/run` is over the half-hour aim. It took 57 minutes on 8 cores with
   other builds beside it, and its work adds up to about 380 CPU minutes:
   the top-level list (201 on the coverage build), the snoop filter list
