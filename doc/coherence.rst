@@ -814,8 +814,7 @@ matter only to the buffer count and to a home die reset. It uses one write
 per line, four read requests in all, a snoop bound of two cycles and memory
 that answers in one cycle. Table switch handovers, semaphores, non-coherent
 traffic and partial writes are outside both models. Neither model has the
-back-invalidation that waits behind the victim's own peer read, and the
-models were not run again after it was added.
+back-invalidation that waits behind the victim's own peer read.
 
 Tests from the models
 ---------------------
