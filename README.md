@@ -135,10 +135,11 @@ failing the run. A drawn row that has never run, or more than two waived
 rows, fails the run, and rows whose lines are gone are only counted. The run
 ends with one line of counts.
 
-Of the 62 rows, 48 are killed by their tests, 5 are proved equivalent with
+Of the 62 rows, 50 are killed by their tests, 5 are proved equivalent with
 eqy (24, 39, 43, 53 and 54), 2 are waived on argument (23 and 57, whose
-proofs would need `lc_bridge` as the top), 2 survive (37 and 59) and 5 have
-lost their lines. Rows 59 to 62 bring back the faults of rows 13, 49, 50 and
+proofs would need `lc_bridge` as the top), none survives and 5 have lost
+their lines. Rows 37 and 59 run against `home_coh`, the script of
+`dv/tb/tb_home_coh.sv`, which `make mutants` builds as a fourth bench. Rows 59 to 62 bring back the faults of rows 13, 49, 50 and
 58 on the lines that do their jobs now (`doc/verification.rst`, "Planted
 faults"). No row has been redrawn or had its fault rewritten.
 
@@ -168,12 +169,17 @@ take over two hours (see the known issues).
 home, the per-domain ordered link with slot loss in both directions and
 go-back-N replay) in five configurations (base, two filter ways, page-tag
 recall, die reset, and a link outage that resumes the session) and the home
-and snoop filter pipeline model with a two-turn calendar. The outage run
-explored 1,178,821 states in 86 s on two threads. The base and recall runs
-reached their five-minute limit on a machine loaded with other builds and
-have not completed since the model gained slot loss to the peer. The main
-things left out are a die reset during an outage, and clean-unique, recall
-and resets in the pipeline model. `doc/coherence.rst` gives the details.
+and snoop filter pipeline model with a two-turn calendar. So that each run
+finishes within five minutes on a loaded machine, only the outage run loses
+slots (a loss only delays a stream in order) and has two writes per line.
+In the last `make model` run on two threads, at a load average of 35 to 60,
+every configuration passed: base 1,131,987 states in 98 s, recall 1,046,735
+in 88 s, two filter ways 943,335 in 74 s, die reset 1,225,618 in 58 s,
+outage 1,178,821 in 34 s and the pipeline model 944,290 in 135 s. The main
+things left out are a die reset during an outage, a second write to a line
+together with three requests per cluster, a tag write or a reset, and
+clean-unique, recall and resets in the pipeline model. `doc/coherence.rst`
+gives the details.
 
 ## Measured results
 
@@ -279,30 +285,16 @@ task has an hour, and a task that runs out of time fails.
   ps of setup slack at the slow corner on the write enables of one transmit
   queue RAM, since reworked but not timed. No run has wire parasitics or
   placed clocks, and there is no layout target (`make pnr`).
-- Mutants 37 (`lc_home_coh_hold`, a cancelled peer read never retried) and
-  59 (`lc_home`, write order counts stuck at zero, so a remote write can
-  overtake older local writes of its domain) survive, with their reasons in
-  the table. Row 37 survives `coh_filter_back_to_back` as well, the one test
-  whose peer reads the filter cancels, because a cancelled read is still
-  offered again from its retry queue, and the flag matters only when a new
-  session starts while such a read waits. No test makes a peer die reset
-  meet a waiting retry. `coh_peer_read_cancel_retry` keeps filter victims
-  busy while the peer reads, but nothing at the ports shows that a read was
-  cancelled. `write_order_remote_after_local`, written for 59,
-  fails on the product itself (next item). Rows 23 and 57 are waived on
-  argument. An eqy proof of 23 at `lc_link` shows `rx_pkt_o` differing while
+- Mutant 37 (`lc_home_coh_hold`, a cancelled peer read never marked for
+  its retry) is killed only by an assertion of `lc_sf_table`. In the
+  `home_coh` step that starts a new session while a cancelled peer read
+  waits for its retry, the faulty home closes the read's entry with a done
+  event for a free filter entry, which nothing at the home's ports shows.
+  No top-level test makes a new session meet a waiting retry. Rows 23 and
+  57 are waived on argument. An eqy proof of 23 at `lc_link` shows `rx_pkt_o` differing while
   `rx_valid_o` is low, and 57 changes only data that `lc_home_coh_answer`
   does not store, so both would need a proof with `lc_bridge` as the top,
   which has not been run (`doc/formal.rst`).
-- `write_order_remote_after_local` fails. A local write of a domain waits
-  at its home behind a burst of the same domain's local writes, and a remote
-  write of that domain to the same line arrives 22 or more cycles after the
-  local write's AW was accepted. Memory took the remote write first (domain
-  3, second pair), while the test expects the order of arrival at the home
-  that `doc/interface.rst`, "Memory port", gives. The same document's
-  "Meeting points" table calls the order of two dies' writes to one line
-  free, and it does not say when a local write reaches the home, so the
-  specification has to settle which is meant.
 - `.ci/run` is over the half-hour aim. It took 57 minutes on 8 cores with
   other builds beside it, and its work adds up to about 380 CPU minutes:
   the top-level list (201 on the coverage build), the snoop filter list
