@@ -1334,7 +1334,7 @@ are the slot control field and bits 83:0 hold one packet.
      - Last sequence number delivered in order from the peer, same domain
    * - 85
      - ``ctl_n``
-     - Inverted bit of the control word (see `Agreement with the peer`_), 1 in every slot while no switch is armed
+     - Inverted bit of the control word (see `Agreement with the peer`_)
    * - 84
      - ``nak``
      - Asks the peer to resend from ``ack_seq + 1``
@@ -1601,9 +1601,19 @@ Mismatched schedules keep both dies in ``TRAIN`` with
 ``STATUS.schedule_mismatch`` set and a ``SCHEDULE`` fault logged.
 
 In ``UP`` the link goes ``DOWN`` when ``phy_ready_i`` falls, when 16 slots in
-a row fail the CRC, when a good training slot arrives, or when software sets
+a row fail the CRC, when the same slot index fails the CRC in two consecutive
+receive frames, when a good training slot arrives, or when software sets
 ``CTRL.retrain`` (which has no effect outside ``UP``). Every domain feels a link
-failure, which the isolation rule allows. Note that the peer's last training
+failure, which the isolation rule allows.
+
+The rule for one slot index catches schedules that differ in a few slots. The
+CRC seed of a slot contains its owner, so a slot whose owner differs between
+the two dies fails in every frame while the others pass. The link then goes
+down in the second frame that carries the differing slot, trains again and
+reports the mismatch as below. Two errors that hit the same slot index in
+consecutive frames by chance also take the link down, and the session resumes
+like after any other outage. Only slots received in ``UP`` count, and the
+first frame of ``UP`` has no frame before it. Note that the peer's last training
 slots are still in flight when a die enters ``UP``, so a training slot takes
 the link down only after the first good non-training slot has been received,
 or from the sixth cycle of the second receive frame of ``UP``. CRC errors
@@ -1724,11 +1734,11 @@ PSLVERR and changes nothing.
 Switch procedure
 ~~~~~~~~~~~~~~~~
 
-#. Write the new tables into the shadow registers of each die. The two dies'
-   ``SCHEDULE`` shadows must be equal. The other tables belong to each die
-   and may differ between the dies.
+#. Write the new tables into the shadow registers of each die. The shadows of
+   the must-match tables (see below) must be equal on the two dies. The other
+   tables belong to each die and may differ between the dies.
 #. Write the switch epoch E into ``SWITCH_EPOCH`` on both dies. E must be at
-   least 12 and less than 32,768 frames ahead of ``EPOCH`` when the arm is
+   least 20 and less than 32,768 frames ahead of ``EPOCH`` when the arm is
    written.
 #. Write 1 to ``SWITCH_CTRL.arm`` on both dies, with the link up. The arm sets
    ``SWITCH_STATUS.armed``. It is refused with PSLVERR, and logs a
@@ -1764,6 +1774,25 @@ table shadow is brought up to date in the configuration cycles of ``lc_label``
 after the switch, which takes at most 1,024 cycles from frame cycle 0 of E,
 and ``SWITCH_STATUS.busy`` stays set until it has finished.
 
+The must-match tables are ``SCHEDULE``, the region table (``REGION_BASE``,
+``REGION_LIMIT`` and ``REGION_ATTR``) and the partition table. Both dies use
+them for the same traffic: the schedule on the two ends of every slot, and the
+region and partition tables at the requester and again at the home, which
+classifies the peer's requests with its own copy. The die-own tables are
+``HOME_CAL``, ``RSP_CAL``, ``TRK_GROUPS``, ``TRK_DRAIN``, ``SF_WAYS``,
+``SF_DRAIN``, ``WINDOW_BASE``, ``MEM_BASE`` and the label table. Each of them
+is used by one die only, for its own calendar, trackers, filter, address map
+or label checks, so the peer never depends on it.
+
+A switch whose shadow must-match tables equal the active ones changes only
+die-own tables. Such a one-die switch is armed like any other, with the link
+``UP``, and in frame cycle 71 of frame E - 1 the die takes it alone, whatever
+the peer sends and whether or not the link is still ``UP``. The peer needs no
+arm, and if the peer is armed for the same epoch it decides its own switch as
+usual. For example, die 1 can move home turn 5 from domain 1 to domain 2 by
+writing its ``HOME_CAL_LO`` shadow, ``SWITCH_EPOCH`` and ``SWITCH_CTRL.arm``,
+and die 0 sees nothing of it.
+
 Writing 1 to ``SWITCH_CTRL.disarm`` cancels an armed switch that has not been
 decided, and changes no table. Writing 1 to ``SWITCH_CTRL.local`` takes the
 shadows at the start of the next frame on this die alone, transmit and receive
@@ -1789,51 +1818,102 @@ every non-training slot (``ctl_n``, see `Link format`_). The bit is there in
 every slot whatever its owner sends, so the agreement never takes or delays a
 domain's slot, and its timing depends on no domain's traffic.
 
-A control word is 64 bits and takes a period of four frames, starting with a
-frame whose epoch is a multiple of 4. Bit i of the word travels, inverted, in
-slot ``i mod 16`` of the transmit frame whose epoch modulo 4 is ``i div 16``.
-An idle word is all zeros, so ``ctl_n`` reads 1 in every slot while nothing is
-armed.
+A control word is 128 bits and takes a period of eight frames, starting with
+a frame whose epoch is a multiple of 8. Bit i of the word travels, inverted, in
+slot ``i mod 16`` of the transmit frame whose epoch modulo 8 is ``i div 16``.
 
 .. list-table:: Control word
    :header-rows: 1
 
    * - Bits
      - Field
+   * - 127:96
+     - Checksum of the active must-match tables
+   * - 95:64
+     - Checksum of the shadow must-match tables, zero when not armed
    * - 63
      - ``armed``
-   * - 62:48
+   * - 62
+     - ``enabled``, a copy of ``HOME_CTRL.enable``
+   * - 61:48
      - Zero
    * - 47:32
-     - Bits 15:0 of ``SWITCH_EPOCH``
+     - Bits 15:0 of ``SWITCH_EPOCH``, zero when not armed
    * - 31:0
-     - ``SCHEDULE`` shadow
+     - ``SCHEDULE`` shadow, zero when not armed
+
+The checksum of a set of must-match tables is the CRC of `Link format`_
+(polynomial 0x04C11DB7, most significant bit first, no reflection and no final
+inversion) with the initial value ``0xFFFFFFFF``, over 65 words of 32 bits as
+their registers read: ``SCHEDULE``, ``PARTITION[0]`` to ``PARTITION[15]``, and
+then ``REGION_BASE[r]``, ``REGION_LIMIT[r]`` and ``REGION_ATTR[r]`` for r from 0
+to 15. The active checksum is taken over the active registers and the shadow
+checksum over the shadow registers. The bridge recomputes both all the time,
+and ``TABLE_SUM`` and ``SHADOW_SUM`` show the last results. A table write shows
+in them within 200 cycles.
 
 The word is sampled before the first slot of a period is built, so an arm
 written during a period is sent from the next period on. The receiver
-assembles the peer's word of each period. The word is intact when all 64
+assembles the peer's word of each period. The word is intact when all 128
 slots of the period passed the CRC while the link was ``UP``, and
-``PEER_WORD`` shows the last intact word.
+``PEER_WORD_LO`` to ``PEER_WORD_3`` show the last intact word.
+
+Table checks
+^^^^^^^^^^^^
+
+At the end of every intact period each die compares the active checksum in
+the peer's word with the one in the word it sent for the same period. When
+both words have ``enabled`` set and the checksums differ, ``STATUS.table_mismatch``
+is set, and otherwise it is cleared. Each rise of the bit logs a ``SCHEDULE``
+fault with reason 8 and sets ``IRQ_STATUS.switch_refused``. The state of the
+tables is compared, not the switches that led there, so any later switch or
+first configuration that makes the tables equal clears the bit at the end of
+the next intact period. Until both dies have set ``HOME_CTRL.enable`` nothing is
+compared, which leaves room for the first configuration after a reset.
+
+When the active must-match tables of the two dies start to differ in cycle c
+(a switch taken on one die only, or a direct write), ``STATUS.table_mismatch``
+and the fault are visible by cycle c + 1,600, provided that both dies have
+``HOME_CTRL.enable`` set, the link is ``UP`` and every slot passes the CRC from
+c on. The bit clears within the same bound after the tables become equal. A
+period with a failed slot is not compared, and the next intact one is.
+
+While the tables differ, traffic continues under each die's own tables, and
+software should mend them with a switch as soon as the fault shows.
+
+Decision
+^^^^^^^^
 
 Each die decides in frame cycle 71 of frame E - 1, from the last period that
-ended before frame E - 1 began. It compares the word it sent in that period
-with the word it received from the peer for the same period. The switch is
-taken when the received word is intact and equal to the sent word, and the
-sent word is armed with epoch E. The two dies compare the same pair of words,
-so they decide alike unless a CRC error hides the peer's word from one die
-only. In that case one die switches and the other refuses. If the schedules
-then differ, every slot fails the CRC, the link goes down and trains again,
-and training reports the mismatch (reason 0). Link errors may reach every
-domain, so this does not break the isolation rule, but software should then
-take the schedule to both dies with a local switch.
+ended before frame E - 1 began. A one-die switch is taken without a
+comparison (see `Switch procedure`_). Otherwise the die compares the word it sent in that period with
+the word it received from the peer for the same period, leaving out the active
+checksum and ``enabled``. The switch is taken when the received word is intact
+and equal to the sent word in these fields, and the sent word is armed with
+epoch E. Because the shadow checksum is part of the comparison, a switch whose
+shadow must-match tables differ between the dies is refused on both dies
+(reason 9). The two dies compare the same pair of words, so they decide alike
+unless a CRC error hides the peer's word from one die only. In that case one
+die switches and the other refuses.
+
+After such a one-sided switch the active must-match tables differ. When the
+schedules differ, the differing slots fail the CRC in every frame, the link
+goes down in the second frame and trains again, and training reports the
+mismatch (reason 0). Software then takes the schedule to both dies with a local
+switch, which is allowed while the link is not ``UP``. When only the region or
+partition tables differ, the link stays up and the table check reports
+reason 8 within the bound above. Link errors may reach every domain, so this
+does not break the isolation rule.
 
 Refusal
 ~~~~~~~
 
 A refused switch changes no table on that die and does not disturb traffic.
 It clears ``armed``, sets ``SWITCH_STATUS.refused`` and its reason, logs a
-``SCHEDULE`` fault (``FAULT_LINE`` bits 15:0 the switch epoch, bits 18:16 the
-reason) and sets ``IRQ_STATUS.switch_refused``.
+``SCHEDULE`` fault (``FAULT_LINE`` bits 15:0 the switch epoch, bits 19:16 the
+reason) and sets ``IRQ_STATUS.switch_refused``. Reasons 0 and 8 are listed
+with the refusals because they log the same fault, but no switch is refused
+and ``SWITCH_STATUS`` does not change.
 
 .. list-table:: Refusal reasons
    :header-rows: 1
@@ -1865,15 +1945,22 @@ reason) and sets ``IRQ_STATUS.switch_refused``.
    * - 7
      - Arm or local switch written while the shadow ``SCHEDULE`` gives one domain more than 9 slots (see `Sequence numbers, acknowledgements and replay`_)
      - APB write, answered with PSLVERR
+   * - 8
+     - Active must-match tables differ from the peer's (see `Table checks`_)
+     - When ``STATUS.table_mismatch`` rises
+   * - 9
+     - Peer word armed for E with the same schedule, but its shadow checksum differs
+     - Frame cycle 71 of frame E - 1
 
 An arm that fails more than one of the APB checks reports the first of
 reasons 4, 5, 7 and 6 that applies.
 
-A switch armed on one die only is refused there with reason 1, and the other
-die sees nothing. The same holds when the two dies were armed for different
+A two-die switch armed on one die only is refused there with reason 1, and the
+other die sees nothing. The same holds when the two dies were armed for different
 epochs: each refuses its own. Reasons 4 to 7 carry the requester's domain and
 partition ID like a ``CFG_WRITE`` entry. The other reasons carry domain 0 and
-partition ID 0.
+partition ID 0. At frame E - 1 the reasons are checked in the order 3, 1, 2
+and 9, and the first that applies is reported.
 
 Handing over tracker groups and filter ways
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2138,7 +2225,7 @@ at epochs`_.
      - ``STATUS``
      - RO
      - 0
-     - bit 0 init_done, bits 3:1 link_state, bit 4 rx_locked, bit 5 schedule_mismatch, bit 6 peer_fresh, bits 15:8 session
+     - bit 0 init_done, bits 3:1 link_state, bit 4 rx_locked, bit 5 schedule_mismatch, bit 6 peer_fresh, bit 7 table_mismatch (see `Table checks`_), bits 15:8 session
    * - 0x00C
      - ``CTRL``
      - WO
@@ -2198,7 +2285,7 @@ at epochs`_.
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - bit 0 fault logged, bit 1 link up, bit 2 link down, bit 3 schedule mismatch, bit 4 peer reset, bit 5 session timeout (the link-down timeout expired), bit 6 switch done, bit 7 switch refused
+     - bit 0 fault logged, bit 1 link up, bit 2 link down, bit 3 schedule mismatch, bit 4 peer reset, bit 5 session timeout (the link-down timeout expired), bit 6 switch done, bit 7 switch refused or ``STATUS.table_mismatch`` risen
    * - 0x04C
      - ``IRQ_ENABLE``
      - RW
@@ -2248,7 +2335,7 @@ at epochs`_.
      - ``SWITCH_STATUS``
      - RO
      - 0
-     - bit 0 armed, bit 1 busy, bit 2 done, bit 3 refused, bits 6:4 reason of the last refusal, bits 15:8 switches taken (wrapping). Done and refused describe the last switch decided and clear when the next arm is taken
+     - bit 0 armed, bit 1 busy, bit 2 done, bit 3 refused, bits 7:4 reason of the last refusal, bits 15:8 switches taken (wrapping). Done and refused describe the last switch decided and clear when the next arm is taken
    * - 0x0CC, 0x0D0
      - ``PEER_WORD_LO``, ``_HI``
      - RO
@@ -2284,6 +2371,21 @@ at epochs`_.
      - RW
      - 0
      - bit 0 enable, the home starts requests from the peer (see `Clock, reset and initialization`_)
+   * - 0x0F0
+     - ``TABLE_SUM``
+     - RO
+     - 0
+     - Checksum of the active must-match tables (see `Agreement with the peer`_)
+   * - 0x0F4
+     - ``SHADOW_SUM``
+     - RO
+     - 0
+     - Checksum of the shadow must-match tables
+   * - 0x0F8, 0x0FC
+     - ``PEER_WORD_2``, ``_3``
+     - RO
+     - 0
+     - Last intact control word received from the peer, bits 95:64 and 127:96
    * - 0x080 + 4p
      - ``PARTITION[p]``
      - RW
@@ -2422,10 +2524,10 @@ order and sets ``overflow``: ``REGION`` or ``DECODE``, ``LABEL_READ`` or
      - Bits 15:0 the byte offset of the register
    * - 5
      - ``SCHEDULE``
-     - A schedule mismatch at training, or a refused switch (see `Refusal`_)
-     - ``lc_lctl`` for reasons 0 to 3, ``lc_cfg`` for reasons 4 to 7
-     - Reasons 0 to 3: domain 0 and partition ID 0. Reasons 4 to 7: as ``CFG_WRITE``
-     - Bits 15:0 bits 15:0 of ``SWITCH_EPOCH`` (zero for reason 0), bits 18:16 the reason
+     - A schedule mismatch at training, a refused switch, or tables that differ from the peer's (see `Refusal`_)
+     - ``lc_lctl`` for reasons 0 to 3, 8 and 9, ``lc_cfg`` for reasons 4 to 7
+     - Reasons 4 to 7: as ``CFG_WRITE``. The others: domain 0 and partition ID 0
+     - Bits 15:0 bits 15:0 of ``SWITCH_EPOCH`` (zero for reasons 0 and 8), bits 19:16 the reason
    * - 6
      - ``PORT``
      - A run of stall cycles on R, B, the coherent answers or the snoops
@@ -2439,9 +2541,11 @@ order and sets ``overflow``: ``REGION`` or ``DECODE``, ``LABEL_READ`` or
      - See `Errors and faults`_
      - See `Errors and faults`_
 
-A reason 0 entry is logged once each time ``STATUS.schedule_mismatch`` rises.
+A reason 0 entry is logged once each time ``STATUS.schedule_mismatch`` rises,
+and a reason 8 entry once each time ``STATUS.table_mismatch`` rises.
 Every entry, logged or only counted, increments ``FAULT_COUNT`` and sets
-``IRQ_STATUS.fault``. A switch refused at its epoch (reasons 1 to 3) also sets
+``IRQ_STATUS.fault``. A switch refused at its epoch (reasons 1 to 3 and 9)
+and a rise of ``STATUS.table_mismatch`` (reason 8) also set
 ``IRQ_STATUS.switch_refused``, and a mismatch at training also sets
 ``IRQ_STATUS.schedule_mismatch``. A fault reported by its source in cycle c is
 visible in ``FAULT_STATUS``, ``FAULT_LINE``, ``FAULT_COUNT`` and
