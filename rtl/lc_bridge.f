@@ -59,6 +59,7 @@ rtl/lc_sched_queue.sv
 rtl/lc_sched.sv
 rtl/lc_rply.sv
 rtl/lc_link.sv
+rtl/lc_lctl_sum.sv
 rtl/lc_lctl_switch.sv
 rtl/lc_lctl.sv
 rtl/lc_cfg_stage.sv

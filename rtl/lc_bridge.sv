@@ -143,6 +143,7 @@ module lc_bridge
   lc_time_t time_now;
   logic run_next;
   lc_tables_t tables;
+  lc_tables_t shadow_tables;
   lc_link_state_e link_state;
   logic link_up;
   logic session_reset;
@@ -328,6 +329,8 @@ module lc_bridge
   logic switch_rx;
   logic [CtlWordWidth-1:0] ctl_word;
   logic [CtlWordWidth-1:0] peer_word;
+  logic [TableSumWidth-1:0] table_sum;
+  logic [TableSumWidth-1:0] shadow_sum;
   logic rx_ctl_valid;
   logic rx_ctl_ok;
   logic rx_ctl_bit;
@@ -847,6 +850,8 @@ module lc_bridge
       .rst_ni           (rst_ni),
       .die_id_i         (die_id_i),
       .tables_i         (tables),
+      .shadow_i         (shadow_tables),
+      .home_enable_i    (home_enable),
       .phy_ready_i      (phy_ready_i),
       .phy_deskew_req_o (phy_deskew_req_o),
       .phy_deskew_done_i(phy_deskew_done_i),
@@ -879,6 +884,8 @@ module lc_bridge
       .switch_reason_o  (switch_reason),
       .switch_rx_o      (switch_rx),
       .peer_word_o      (peer_word),
+      .table_sum_o      (table_sum),
+      .shadow_sum_o     (shadow_sum),
       .status_o         (link_status),
       .link_down_count_o(link_down_count),
       .fault_valid_o    (fault_valid[7]),
@@ -905,6 +912,7 @@ module lc_bridge
       .apb_prdata_o     (apb_prdata_o),
       .apb_pslverr_o    (apb_pslverr_o),
       .tables_o         (tables),
+      .shadow_o         (shadow_tables),
       .time_i           (time_now),
       .init_done_i      (init_done),
       .lbl_req_valid_o  (lbl_cfg_valid),
@@ -934,6 +942,8 @@ module lc_bridge
       .switch_reason_i  (switch_reason),
       .switch_rx_i      (switch_rx),
       .peer_word_i      (peer_word),
+      .table_sum_i      (table_sum),
+      .shadow_sum_i     (shadow_sum),
       .group_drained_i  (group_drained),
       .sf_drained_i     (sf_drained),
       .label_swap_o     (label_swap),

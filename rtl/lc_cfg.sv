@@ -42,6 +42,7 @@ module lc_cfg
 
     // Tables and time
     output lc_tables_t tables_o,
+    output lc_tables_t shadow_o,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the epoch is shown, the label port paces itself through its ready
     input  lc_time_t   time_i,
@@ -85,6 +86,8 @@ module lc_cfg
     input  logic [SwitchReasonWidth-1:0] switch_reason_i,
     input  logic                         switch_rx_i,
     input  logic [     CtlWordWidth-1:0] peer_word_i,
+    input  logic [    TableSumWidth-1:0] table_sum_i,
+    input  logic [    TableSumWidth-1:0] shadow_sum_i,
     input  logic [        MaxGroups-1:0] group_drained_i,
     input  logic [          MaxWays-1:0] sf_drained_i,
 
@@ -258,6 +261,8 @@ module lc_cfg
       .switch_reason_i    (switch_reason_q),
       .switch_count_i     (switch_count_q),
       .peer_word_i        (peer_word_i),
+      .table_sum_i        (table_sum_i),
+      .shadow_sum_i       (shadow_sum_i),
       .group_drained_i    (group_drained_i),
       .sf_drained_i       (sf_drained_i),
       .home_enable_i      (home_enable_o),
@@ -530,6 +535,7 @@ module lc_cfg
   always_comb begin
     tables_o = staged;
     tables_o.rx_slot_owner = rx_slot_owner_q;
+    shadow_o = shadow_q;
   end
 
   assign retrain_o = retrain_q;

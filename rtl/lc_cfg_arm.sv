@@ -75,7 +75,7 @@ module lc_cfg_arm
 );
 
   // Arm lead in frames, and the groups and ways of this configuration
-  localparam int unsigned MinLead = 12;
+  localparam int unsigned MinLead = 20;
   localparam int unsigned MaxLead = 32768;
   localparam int unsigned NumGroups = Cfg.num_trackers / Cfg.tracker_group;
   localparam int unsigned NumWays = Cfg.sf_ways;

@@ -156,7 +156,7 @@ module lc_cfg_log
     irq_set[IrqPeerReset] = link_status_i.session != session_q && link_status_i.peer_fresh;
     irq_set[IrqTimeout] = timeout_expired;
     irq_set[IrqSwitchDone] = commit_i;
-    irq_set[IrqSwitchRefused] = switch_refuse_i;
+    irq_set[IrqSwitchRefused] = switch_refuse_i || link_status_i.table_mismatch_rise;
   end
 
   // The timeout is counted from the cycle the link leaves UP, once per

@@ -47,6 +47,10 @@ package lc_cfg_pkg;
   localparam logic [ApbAddrWidth-1:0] OffsetSfDrain = 16'h0E0;
   localparam logic [ApbAddrWidth-1:0] OffsetSfDrained = 16'h0E4;
   localparam logic [ApbAddrWidth-1:0] OffsetHomeCtrl = 16'h0E8;
+  localparam logic [ApbAddrWidth-1:0] OffsetTableSum = 16'h0F0;
+  localparam logic [ApbAddrWidth-1:0] OffsetShadowSum = 16'h0F4;
+  localparam logic [ApbAddrWidth-1:0] OffsetPeerWord2 = 16'h0F8;
+  localparam logic [ApbAddrWidth-1:0] OffsetPeerWord3 = 16'h0FC;
 
   // IRQ_STATUS bits
   localparam int unsigned NumIrqs = 8;

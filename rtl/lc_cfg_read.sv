@@ -10,7 +10,10 @@ module lc_cfg_read
     input logic            [ApbAddrWidth-1:0] paddr_i,
     input logic                               die_id_i,
     input logic                               init_done_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The interrupt pulse of the table check is read by lc_cfg_log
     input lc_link_status_t                    link_status_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic            [  EpochWidth-1:0] epoch_i,
 
     // Tables and the registers of lc_sem
@@ -47,6 +50,8 @@ module lc_cfg_read
     input logic [SwitchReasonWidth-1:0] switch_reason_i,
     input logic [                  7:0] switch_count_i,
     input logic [     CtlWordWidth-1:0] peer_word_i,
+    input logic [    TableSumWidth-1:0] table_sum_i,
+    input logic [    TableSumWidth-1:0] shadow_sum_i,
     input logic [        MaxGroups-1:0] group_drained_i,
     input logic [          MaxWays-1:0] sf_drained_i,
     input logic                         home_enable_i,
@@ -95,6 +100,7 @@ module lc_cfg_read
           read_word_o[4] = link_status_i.rx_locked;
           read_word_o[5] = link_status_i.schedule_mismatch;
           read_word_o[6] = link_status_i.peer_fresh;
+          read_word_o[7] = link_status_i.table_mismatch;
           read_word_o[15:8] = link_status_i.session;
         end
         OffsetCfgLabel: read_word_o[7:0] = active_i.cfg_label;
@@ -129,11 +135,15 @@ module lc_cfg_read
           read_word_o[1] = switch_busy_i;
           read_word_o[2] = switch_done_i;
           read_word_o[3] = switch_refused_i;
-          read_word_o[6:4] = switch_reason_i;
+          read_word_o[7:4] = switch_reason_i;
           read_word_o[15:8] = switch_count_i;
         end
         OffsetPeerWordLo: read_word_o = peer_word_i[31:0];
         OffsetPeerWordHi: read_word_o = peer_word_i[63:32];
+        OffsetPeerWord2: read_word_o = peer_word_i[95:64];
+        OffsetPeerWord3: read_word_o = peer_word_i[127:96];
+        OffsetTableSum: read_word_o = table_sum_i;
+        OffsetShadowSum: read_word_o = shadow_sum_i;
         OffsetTrkDrained: read_word_o[MaxGroups-1:0] = group_drained_i;
         OffsetSfDrained: read_word_o[MaxWays-1:0] = sf_drained_i;
         OffsetHomeCtrl: read_word_o[0] = home_enable_i;

@@ -11,16 +11,18 @@ module lc_lctl
 #(
     parameter lc_cfg_t Cfg = LcDefaultCfg
 ) (
-    input logic clk_i,
+    input logic       clk_i,
     /* verilator lint_off SYNCASYNCNET */
     // The assertions also use the reset, in their disable condition
-    input logic rst_ni,
+    input logic       rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input logic die_id_i,
+    input logic       die_id_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the schedule and the link-down timeout are used here
+    // Only the must-match tables and the link-down timeout are used here
     input lc_tables_t tables_i,
+    input lc_tables_t shadow_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic       home_enable_i,
 
     // PHY control
     input  logic phy_ready_i,
@@ -66,6 +68,8 @@ module lc_lctl
     output logic [SwitchReasonWidth-1:0] switch_reason_o,
     output logic                         switch_rx_o,
     output logic [     CtlWordWidth-1:0] peer_word_o,
+    output logic [    TableSumWidth-1:0] table_sum_o,
+    output logic [    TableSumWidth-1:0] shadow_sum_o,
 
     // Status and SCHEDULE faults to lc_cfg
     output lc_link_status_t        status_o,
@@ -400,6 +404,19 @@ module lc_lctl
 
   assign fail_limit = rx_slot_done_i && !rx_slot_ok_i && (fail_count_q == FailWidth'(FailLimit - 1));
 
+  // A slot index that fails in two frames in a row is taken as a link loss,
+  // because that is what a schedule differing in a few slots looks like
+  logic [MaxSlots-1:0] slot_failed_q;
+  logic                slot_repeat;
+
+  assign slot_repeat = rx_ctl_valid_i && !rx_slot_ok_i && slot_failed_q[rx_ctl_slot_i];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) slot_failed_q <= '0;
+    else if (state_q != LC_LINK_UP) slot_failed_q <= '0;
+    else if (rx_ctl_valid_i) slot_failed_q[rx_ctl_slot_i] <= !rx_slot_ok_i;
+  end
+
   // In UP a received training slot takes the link down only after the first
   // good normal slot, or from the frame after the start epoch on. Die 0
   // still receives die 1's last training slots for two PHY delays after it
@@ -420,7 +437,8 @@ module lc_lctl
         else if (launch_ok) state_d = LC_LINK_UP;
       end
       LC_LINK_UP: begin
-        if (!phy_ready_i || fail_limit || retrain_i || (rx_train_valid_i && rx_armed_q)) begin
+        if (!phy_ready_i || fail_limit || slot_repeat || retrain_i ||
+            (rx_train_valid_i && rx_armed_q)) begin
           state_d = LC_LINK_DOWN;
         end
       end
@@ -495,6 +513,26 @@ module lc_lctl
   // Table switch
   // ---------------------------------------------------------------------------
 
+  logic [TableSumWidth-1:0] active_sum;
+  logic [TableSumWidth-1:0] shadow_sum;
+  logic                     one_die;
+  logic                     tables_differ;
+
+  lc_lctl_sum #(
+      .Cfg(Cfg)
+  ) u_sum (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .active_i    (tables_i),
+      .shadow_i    (shadow_i),
+      .active_sum_o(active_sum),
+      .shadow_sum_o(shadow_sum),
+      .same_o      (one_die)
+  );
+
+  assign table_sum_o  = active_sum;
+  assign shadow_sum_o = shadow_sum;
+
   lc_lctl_switch #(
       .Cfg(Cfg)
   ) u_switch (
@@ -502,9 +540,13 @@ module lc_lctl
       .rst_ni          (rst_ni),
       .time_i          (time_o),
       .link_up_i       (link_up_o),
+      .enabled_i       (home_enable_i),
       .armed_i         (switch_armed_i),
       .switch_epoch_i  (switch_epoch_i),
       .schedule_i      (switch_schedule_i),
+      .active_sum_i    (active_sum),
+      .shadow_sum_i    (shadow_sum),
+      .one_die_i       (one_die),
       .rx_ctl_valid_i  (rx_ctl_valid_i),
       .rx_ctl_ok_i     (rx_ctl_ok_i),
       .rx_ctl_bit_i    (rx_ctl_bit_i),
@@ -516,7 +558,8 @@ module lc_lctl
       .refuse_o        (switch_refuse_o),
       .reason_o        (switch_reason_o),
       .rx_switch_o     (switch_rx_o),
-      .peer_word_o     (peer_word_o)
+      .peer_word_o     (peer_word_o),
+      .tables_differ_o (tables_differ)
   );
 
   // SCHEDULE faults: a mismatch at training, once per rise, or a refused switch
@@ -527,14 +570,36 @@ module lc_lctl
     else mismatch_seen_q <= mismatch_q;
   end
 
+  // Tables that differ from the peer's, once per rise. A refusal in the same
+  // cycle goes first and the rise waits one cycle.
+  logic differ_seen_q;
+  logic differ_waiting_q;
+  logic differ_rise;
+  logic differ_report;
+
+  assign differ_rise   = tables_differ && !differ_seen_q;
+  assign differ_report = (differ_rise || differ_waiting_q) && !switch_refuse_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      differ_seen_q <= 1'b0;
+      differ_waiting_q <= 1'b0;
+    end else begin
+      differ_seen_q <= tables_differ;
+      differ_waiting_q <= (differ_rise || differ_waiting_q) && switch_refuse_o;
+    end
+  end
+
   always_comb begin
-    fault_valid_o = switch_refuse_o || (mismatch_q && !mismatch_seen_q);
+    fault_valid_o = switch_refuse_o || differ_report || (mismatch_q && !mismatch_seen_q);
     fault_o = '0;
     fault_o.kind = LC_FAULT_SCHEDULE;
     fault_o.line[CtlEpochWidth+:SwitchReasonWidth] = SwitchTraining;
     if (switch_refuse_o) begin
       fault_o.line[CtlEpochWidth-1:0] = switch_epoch_i[CtlEpochWidth-1:0];
       fault_o.line[CtlEpochWidth+:SwitchReasonWidth] = switch_reason_o;
+    end else if (differ_report) begin
+      fault_o.line[CtlEpochWidth+:SwitchReasonWidth] = SwitchTablesDiffer;
     end
   end
 
@@ -572,6 +637,8 @@ module lc_lctl
     status_o.rx_locked = rx_locked_i;
     status_o.schedule_mismatch = mismatch_q;
     status_o.peer_fresh = peer_fresh_status_q;
+    status_o.table_mismatch = tables_differ;
+    status_o.table_mismatch_rise = differ_report;
     status_o.session = session_q;
   end
 
@@ -659,6 +726,15 @@ module lc_lctl
       state_q
   ) != LC_LINK_UP) |-> frame_cycle_q == '0)
   else $error("lc_lctl: UP entered off a frame start");
+
+  a_slot_repeat_up :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_repeat && (state_q == LC_LINK_UP) |=> state_q == LC_LINK_DOWN)
+  else $error("lc_lctl: slot failed twice in a row and the link stayed up");
+
+  a_differ_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) differ_report |=> !differ_report)
+  else $error("lc_lctl: table mismatch reported twice for one rise");
 
   a_timeout_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) session_timeout_o |=> !session_timeout_o)

@@ -122,7 +122,7 @@ module lc_link
   logic [     DataWidth-1:0]                tx_data_d;
   logic [     DataWidth-1:0]                tx_data_q;
   logic [     DataWidth-1:0]                tx_beat;
-  logic [SlotIndexWidth+1:0]                tx_ctl_index;
+  logic [SlotIndexWidth+2:0]                tx_ctl_index;
 
   assign tx_enable = (link_state_i != LC_LINK_RESET) && (link_state_i != LC_LINK_DESKEW);
   assign tx_first = time_i.beat == '0;
@@ -131,7 +131,7 @@ module lc_link
 
   // The control bit of a slot goes into beat 0 here, so lc_sched and the
   // replay buffer never see it. Slot 0 is built in the frame before its own.
-  assign tx_ctl_index = {time_i.epoch[1:0] + ((build_slot_i == '0) ? 2'd1 : 2'd0), build_slot_i};
+  assign tx_ctl_index = {time_i.epoch[2:0] + ((build_slot_i == '0) ? 3'd1 : 3'd0), build_slot_i};
 
   always_comb begin
     tx_beat = build_beat_i;

@@ -585,30 +585,39 @@ package lc_pkg;
     logic                    rx_locked;
     logic                    schedule_mismatch;
     logic                    peer_fresh;
+    logic                    table_mismatch;
+    logic                    table_mismatch_rise;
     logic [SessionWidth-1:0] session;
   } lc_link_status_t;
 
-  // Table switch control word, one inverted bit per slot over four frames
-  localparam int unsigned CtlWordWidth = 64;
+  // Table switch control word, one inverted bit per slot over eight frames
+  localparam int unsigned CtlWordWidth = 128;
+  localparam int unsigned CtlPeriodFrames = 8;
   localparam int unsigned CtlEpochWidth = 16;
+  localparam int unsigned TableSumWidth = 32;
 
   typedef struct packed {
+    logic [TableSumWidth-1:0]   active_sum;
+    logic [TableSumWidth-1:0]   shadow_sum;
     logic                       armed;
-    logic [14:0]                reserved;
+    logic                       enabled;
+    logic [13:0]                reserved;
     logic [CtlEpochWidth-1:0]   epoch;
     logic [2*MaxSlots-1:0]      schedule;
   } lc_ctl_word_t;
 
   // Reasons of a SCHEDULE fault
-  localparam int unsigned SwitchReasonWidth = 3;
-  localparam logic [SwitchReasonWidth-1:0] SwitchTraining = 3'd0;
-  localparam logic [SwitchReasonWidth-1:0] SwitchPeerNotArmed = 3'd1;
-  localparam logic [SwitchReasonWidth-1:0] SwitchScheduleDiffers = 3'd2;
-  localparam logic [SwitchReasonWidth-1:0] SwitchNoWord = 3'd3;
-  localparam logic [SwitchReasonWidth-1:0] SwitchArm = 3'd4;
-  localparam logic [SwitchReasonWidth-1:0] SwitchNotDrained = 3'd5;
-  localparam logic [SwitchReasonWidth-1:0] SwitchRecall = 3'd6;
-  localparam logic [SwitchReasonWidth-1:0] SwitchSlots = 3'd7;
+  localparam int unsigned SwitchReasonWidth = 4;
+  localparam logic [SwitchReasonWidth-1:0] SwitchTraining = 4'd0;
+  localparam logic [SwitchReasonWidth-1:0] SwitchPeerNotArmed = 4'd1;
+  localparam logic [SwitchReasonWidth-1:0] SwitchScheduleDiffers = 4'd2;
+  localparam logic [SwitchReasonWidth-1:0] SwitchNoWord = 4'd3;
+  localparam logic [SwitchReasonWidth-1:0] SwitchArm = 4'd4;
+  localparam logic [SwitchReasonWidth-1:0] SwitchNotDrained = 4'd5;
+  localparam logic [SwitchReasonWidth-1:0] SwitchRecall = 4'd6;
+  localparam logic [SwitchReasonWidth-1:0] SwitchSlots = 4'd7;
+  localparam logic [SwitchReasonWidth-1:0] SwitchTablesDiffer = 4'd8;
+  localparam logic [SwitchReasonWidth-1:0] SwitchShadowDiffers = 4'd9;
 
   // Most slots per frame that one domain may hold. Eight replay entries, each
   // held about 70 cycles from slot build to its ack, carry 9 slots per frame

@@ -11,13 +11,13 @@
 # outputs are equal for every input sequence, so are those of lc_bridge.
 
 [gold]
-read_slang gold/rtl/lc_pkg.sv gold/rtl/lc_lctl_switch.sv gold/rtl/lc_lctl.sv --top lc_lctl
+read_slang gold/rtl/lc_pkg.sv gold/rtl/lc_cfg_pkg.sv gold/rtl/lc_lctl_sum.sv gold/rtl/lc_lctl_switch.sv gold/rtl/lc_lctl.sv --top lc_lctl
 prep -top lc_lctl
 memory_map
 opt_clean
 
 [gate]
-read_slang gate/rtl/lc_pkg.sv gate/rtl/lc_lctl_switch.sv gate/rtl/lc_lctl.sv --top lc_lctl
+read_slang gate/rtl/lc_pkg.sv gate/rtl/lc_cfg_pkg.sv gate/rtl/lc_lctl_sum.sv gate/rtl/lc_lctl_switch.sv gate/rtl/lc_lctl.sv --top lc_lctl
 prep -top lc_lctl
 memory_map
 opt_clean
