@@ -49,7 +49,11 @@ agreement: it takes the armed state, switch epoch and shadow schedule from
 ``lc_cfg``, hands ``lc_link`` the control word to send (``ctl_word``), takes
 back the control bit of every received slot (``rx_ctl_*``) and pulses
 ``switch_go`` or ``switch_refuse`` in frame cycle 71 of the frame before the
-epoch, then ``switch_rx`` when the receive schedule must change. The receive
+epoch, then ``switch_rx`` when the receive schedule must change. It also
+takes the shadow tables (``shadow_o`` of ``lc_cfg``) and ``home_enable``, walks
+the must-match tables of both copies for their checksums, and returns the
+checksums and the table check to ``lc_cfg`` for ``TABLE_SUM``, ``SHADOW_SUM``
+and ``STATUS.table_mismatch``. The receive
 schedule is a field of its own, ``tables_o.rx_slot_owner``, which only
 ``lc_link`` reads. ``lc_trk`` leaves groups set in ``tables_o.group_drain``
 out of its pick and reports ``group_drained`` back to ``lc_cfg``.

@@ -81,10 +81,17 @@ Link states
      - The handshake completed and the start epoch begins, or ``phy_ready_i`` falls
    * - ``UP``
      - ``DOWN``
-     - ``phy_ready_i`` falls, 16 slots in a row fail, a good training slot arrives, or ``retrain_i``
+     - ``phy_ready_i`` falls, 16 slots in a row fail, one slot index fails in two frames in a row, a good training slot arrives, or ``retrain_i``
    * - ``DOWN``
      - ``DESKEW``, or ``RESET``
      - Always after one cycle, to ``RESET`` when ``phy_ready_i`` is low
+
+For the rule of one slot index we keep a bit per slot index, written with
+the CRC result each time ``lc_link`` reports a slot of the up link
+(``rx_ctl_valid_i``, with ``rx_ctl_slot_i`` and ``rx_slot_ok_i``). A failed
+slot whose bit is already set ends ``UP``. The bits clear outside ``UP``. We
+use the slot's CRC result rather than ``rx_ctl_ok_i``, because the peer's last
+training slots still arrive early in ``UP`` and pass the CRC.
 
 ``phy_deskew_req_o`` is high in ``DESKEW`` and ``align_search_o`` in
 ``TRAIN``. ``link_up_o`` is high in ``UP``. ``link_down_count_o`` counts the
@@ -177,29 +184,58 @@ Table switch
 ------------
 
 ``lc_lctl_switch`` runs the agreement of the interface specification. It
-samples the word to send (``armed``, ``SWITCH_EPOCH`` bits 15:0 and the shadow
-schedule from ``lc_cfg``) in frame cycle 74 of every frame whose epoch is 3
-modulo 4, just before the first slot of the next period is built, and keeps
-the previous period's word for the comparison. ``lc_link`` puts the bits on
-the wire and reports the control bit of every slot of the up link with its
-CRC result and slot index. We place each bit by the receive epoch, taking the
-epoch back by one for slot 15, which is reported in cycle 1 of the next
-receive frame. A period counts as intact when all its slots were reported
-good while the link stayed up.
+samples the 128-bit word to send in frame cycle 74 of every frame whose epoch
+is 7 modulo 8, just before the first slot of the next period is built, and
+keeps the previous period's word for the comparison. The word always carries
+the active table checksum and ``HOME_CTRL.enable`` (``home_enable_i``), and
+while a switch is armed also ``armed``, ``SWITCH_EPOCH`` bits 15:0, the shadow
+schedule and the shadow checksum. ``lc_link`` puts the bits on the wire and
+reports the control bit of every slot of the up link with its CRC result and
+slot index. We place each bit by the receive epoch, taking the epoch back by
+one for slot 15, which is reported in cycle 1 of the next receive frame. The
+frame within the period is kept as its low two bits and a half bit, so the
+low bits are worked out as they were with four-frame periods. A period counts
+as intact when all its slots were reported good while the link stayed up.
 
-When the peer's last slot of a period arrives we latch the verdict: equal to
-our word of the same period or not, and why not. An age counter in frames
-tells whether the verdict belongs to the last period that ended before the
-decision frame. The decision is registered in frame cycle 70, so
-``switch_go_o`` or ``switch_refuse_o`` is high in frame cycle 71. After a go,
-``switch_rx_o`` pulses in the last cycle of the receive frame whose epoch is
-one before the switch epoch, so the new receive owners apply from slot 0 of
-the peer's frame E.
+When the peer's last slot of a period arrives we latch the verdict: whether
+the switch fields (``armed``, epoch, schedule and shadow checksum) equal
+those of our word of the same period, and if not, the first difference in
+the order of the refusal reasons. In the same cycle an intact period sets or
+clears the table check, which says whether both words were enabled and their
+active checksums differ. An age counter in frames tells whether the verdict
+belongs to the last period that ended before the decision frame. The decision
+is registered in frame cycle 70, so ``switch_go_o`` or ``switch_refuse_o`` is
+high in frame cycle 71. A switch whose shadow must-match tables equal the
+active ones (``same_o`` of the checksum walker) needs only our own armed word,
+not the verdict or the link. After a go, ``switch_rx_o`` pulses in the last
+cycle of the receive frame whose epoch is one before the switch epoch, so the
+new receive owners apply from slot 0 of the peer's frame E.
 
-``fault_o`` carries a ``SCHEDULE`` fault for a refusal and for every rise of
-``schedule_mismatch``. ``run_next_o`` is the next value of ``time_o.run``,
-which ``lc_label`` uses to set up its tag port for a configuration access in
-a held cycle.
+Table checksums
+---------------
+
+``lc_lctl_sum`` walks the 65 register words of the must-match tables
+(``SCHEDULE``, the 16 ``PARTITION`` entries and the three words of each of the
+16 regions) one word per cycle and without end. We build each word with
+``table_read`` of ``lc_cfg_pkg``, so it is exactly what the register reads.
+The first stage registers the active and the shadow word of the walk index,
+and the second runs both through a 32-bit CRC step and compares them. At the
+end of a pass the two sums and the result of the compare are registered, so a
+pass takes 65 cycles and a table change shows in ``table_sum_o`` and
+``shadow_sum_o`` at most two passes and two cycles later. A pass that
+straddles a change gives a sum of neither table, which the next pass
+corrects. The sums reset to zero and ``same_o`` to 0, so no switch counts as
+a one-die switch before the first pass.
+
+The checksums and the table check reach ``lc_cfg`` for ``TABLE_SUM``,
+``SHADOW_SUM`` and ``STATUS.table_mismatch``. ``status_o.table_mismatch_rise``
+pulses with the reason 8 fault and sets ``IRQ_STATUS.switch_refused``.
+
+``fault_o`` carries a ``SCHEDULE`` fault for a refusal, for every rise of
+``schedule_mismatch`` and for every rise of the table check. A rise of the
+table check in the cycle of a refusal is reported one cycle later.
+``run_next_o`` is the next value of ``time_o.run``, which ``lc_label`` uses to
+set up its tag port for a configuration access in a held cycle.
 
 Decisions the specification leaves open
 ----------------------------------------
@@ -221,7 +257,8 @@ Timing
 
 Every output comes from a flop or from flops through a few gates. The widest
 paths are the 32-bit epoch compares and the receive epoch step, each one adder
-or comparator deep.
+or comparator deep, the 65-way word mux of the checksum walker, and its CRC
+step, a tree of at most 64 XOR inputs per bit behind a flop.
 
 Assertions
 ----------
@@ -233,4 +270,9 @@ turn and turn cycle agree with the frame cycle, that an aligned die 1 stays on
 the receive frame, that only the legal state transitions occur and ``DOWN``
 lasts one cycle, that ``UP`` is entered at frame cycle 0, that
 ``session_reset_o`` pulses only in the first cycle of ``UP`` and only with a
-fresh die on either side, and that ``session_timeout_o`` is a single pulse.
+fresh die on either side, that ``session_timeout_o`` is a single pulse, that
+a slot index failing twice in ``UP`` ends ``UP``, and that a rise of the table
+check is reported once. ``lc_lctl_switch`` also checks that the table check
+changes only at a period end and that an unarmed word carries no switch
+fields, and ``lc_lctl_sum`` that its walk stays in range and that equal
+copies give equal sums.

@@ -74,6 +74,12 @@ die against per-page information-flow labels.
   A switch whose region, label or partition changes take a permission on a
   coherent region of this home is refused until a region recall holds that
   region.
+  The dies compare CRC-32 checksums of their schedule, region and partition
+  tables in every control word, report tables that differ as a `SCHEDULE`
+  fault, and refuse a switch whose shadows of these tables differ. A switch
+  of die-own tables only (calendars, trackers, filter ways, bases, labels)
+  is taken by one die alone, and a slot that fails its CRC in two frames in a
+  row takes the link down.
   After reset the home holds the peer's requests until software has written
   the tables and set `HOME_CTRL.enable`.
   Filter ways are handed over in two steps as well, with a drain walk that
@@ -248,8 +254,10 @@ task has an hour, and a task that runs out of time fails.
   effect at once and are meant for the first configuration, and a direct
   write of `SF_WAYS` moves a filter way together with its lines. A CRC error
   that hides the control word from one die only can leave the dies with
-  different tables, which the link then reports as a schedule mismatch at
-  training.
+  different tables. A differing schedule takes the link down and is reported
+  at training, and other differing must-match tables are reported by the
+  table check within 1,600 cycles, but traffic runs on each die's own tables
+  until software mends them with a switch.
 - A cluster that stalls R, B, the coherent answers or the snoops delays the
   responses of every domain, and a memory that drops its ready signals delays
   every domain's home turns, so both break isolation (see the rules in
