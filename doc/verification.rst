@@ -294,7 +294,7 @@ a test that hangs.
    * - ``apb_timing_bringup``
      - APB transfers on both dies held to 16 cycles while die 1, reset alone with the PHY down, comes up after its sweep and takes die 0's frame, at four reset phases
    * - ``switch_directed``
-     - A debugging test of the table switch, not a plan for it. Under traffic in every domain of both dies: a switch armed on die 0 alone (refused with reason 1, ``SCHEDULE`` fault and interrupt, die 1 untouched), an arm too close (PSLVERR, reason 4), slots 0 and 10 moved to domain 3 on both dies, and tracker group 3 moved from domain 1 to domain 2 in two switches with a refused commit while group 4 also changes owner. The link monitor checks every slot's CRC against the model's schedule, which changes in die 0's switch frame, and the traffic must complete without a link down or CRC error
+     - A debugging test of the table switch, not a plan for it. Under traffic in every domain of both dies: a switch armed on die 0 alone with a changed ``SCHEDULE`` shadow (refused with reason 1, ``SCHEDULE`` fault and interrupt, die 1 untouched), an arm too close (PSLVERR, reason 4), slots 0 and 10 moved to domain 3 on both dies, and tracker group 3 moved from domain 1 to domain 2 in two switches with a refused commit while group 4 also changes owner. The link monitor checks every slot's CRC against the model's schedule, which changes in die 0's switch frame, and the traffic must complete without a link down or CRC error
    * - ``switch_traffic``
      - ``SCHEDULE``, ``HOME_CAL`` and ``RSP_CAL`` switched together at an agreed epoch under random traffic in every domain of both dies, with different calendars on the two dies. Every response is checked by the model across the switch. R beats, B and coherent responses and memory requests must follow the old calendars before frame E and the new ones from it at one frame offset, and at least 50 events of each kind must fall after the switch on each die. Each slot that changed owner must carry a request of its new owner after the switch. ``done``, the switch count and ``switch_done`` with ``irq_o`` are read in frame E + 1, and the run ends with no link down, CRC error or fault
    * - ``switch_one_die``
@@ -312,7 +312,7 @@ a test that hangs.
    * - ``regs_shadow``
      - Reset values of the switch, drain and peer word registers and of shadows across the shadow page, then random shadow and direct writes read back from both copies (a shadow write changes only the shadow, a direct write both)
    * - ``faults_all``
-     - Each fault kind provoked at the top level: ``DECODE``, ``REGION``, ``LABEL_READ`` and ``LABEL_WRITE`` at the home die, ``CFG_WRITE``, ``SCHEDULE`` with reasons 4 and 1, ``PORT`` on R and ``SEMAPHORE`` at the home die. Each entry is checked for ``FAULT_STATUS``, ``FAULT_LINE``, ``FAULT_COUNT``, ``IRQ_STATUS`` and ``irq_o`` under ``IRQ_ENABLE``, then two faults in a row for ``overflow``, and one corrupted slot of domain 2 for ``CRC_ERRORS`` and ``REPLAYS`` of that domain only
+     - Each fault kind provoked at the top level: ``DECODE``, ``REGION``, ``LABEL_READ`` and ``LABEL_WRITE`` at the home die, ``CFG_WRITE``, ``SCHEDULE`` with reasons 4 and 1 (the latter with a changed ``SCHEDULE`` shadow on the armed die, since a switch of die-own tables alone is taken), ``PORT`` on R and ``SEMAPHORE`` at the home die. Each entry is checked for ``FAULT_STATUS``, ``FAULT_LINE``, ``FAULT_COUNT``, ``IRQ_STATUS`` and ``irq_o`` under ``IRQ_ENABLE``, then two faults in a row for ``overflow``, and one corrupted slot of domain 2 for ``CRC_ERRORS`` and ``REPLAYS`` of that domain only
    * - ``write_order``
      - In each domain, 32 pairs of a remote write of a line from die 1 and a local write of the same line from die 0 whose AW is accepted 1 to 80 cycles after the remote write's delivery at the home. Most pairs run behind a burst of local writes, and some also behind a stream of remote writes of the same domain, so that the remote write is still waiting at the home when the local one is accepted. Memory must end with the local write applied over the remote one, checked by reading each line back from both dies and by the final memory comparison
    * - ``write_order_remote_after_local``

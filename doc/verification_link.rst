@@ -103,9 +103,9 @@ index, owner and control field.
    * - Exact
      - Direction, slot index in the sender's frame, beat and bit. The next occurrence of the slot is hit
    * - Aimed
-     - Direction, a set of slot indices and a mask and value on the control field (kind, ``seq``, ``ack_seq``, ``ack_valid``, ``nak``), a count, beat and bit. The next matching slots are hit
+     - Direction, a set of slot indices and a mask and value on the control field (kind, ``seq``, ``ack_seq``, ``ack_valid``, ``nak``), a count, beat and bit. The next matching slots are hit, leaving out a slot index hit in the frame before
    * - Random
-     - Direction, a chance per slot (parts per million) and a budget. A hit flips one to three random bits of one random beat
+     - Direction, a chance per slot (parts per million) and a budget. A hit flips one to three random bits of one random beat. A slot index hit in the frame before is left out, because two failures of one slot index in a row take the link down
 
 Checking
 --------
@@ -150,8 +150,10 @@ frame, and checks them against the link format.
      - CRC against an independent implementation of the specified CRC, seeded with slot index and owner (owner 0 for training)
    * - Training
      - ``seq`` and ack fields zero, sync word, slot index, die ID, active schedule, epoch, tail of the payload zero
+   * - Every normal slot sent in UP
+     - The control bit (``ack_valid``, bit 85) is the inverted bit of the control word. The bench never arms a switch, so the word holds only the active table checksum in bits 127:96, which the monitor computes from the die's tables with its own CRC. The bit is checked against it once the tables have been unchanged for three periods, and is 1 in the first six frames of every period
    * - Null
-     - ``seq`` zero, payload zero, ``ack_valid`` set in UP
+     - ``seq`` zero, payload zero
    * - Header
      - Packets packed from beat 0 with header opcodes only, the rest zero
    * - Data
@@ -211,7 +213,7 @@ Tests
      - Reset both dies, half load for 3,000 cycles
      - Both dies UP, session 1 on both, locked, no mismatch, die 1 holds once for at most 79 cycles, frame phase 16 and epochs equal, no CRC error or link down, every packet delivered. Last, no training slot sent in UP
    * - ``link_random_errors``
-     - Full load in all domains, random errors in both directions (2% of slots, 250 per direction) over 60,000 cycles
+     - Full load in all domains, random errors in both directions (2% of slots, 250 per direction) over 60,000 cycles, never on a slot index hit in the frame before
      - Exactly once and in order, CRC error count per die and domain equal to the corrupted slots of that owner, no link down
    * - ``link_error_kinds``
      - Three errors on training slots per direction during bring-up, then three each on null, header and data slots per direction at half load
@@ -223,7 +225,7 @@ Tests
      - Full load, errors aimed at header and data slots with ``seq`` 14, 15 and 0 in both directions
      - Every domain wraps its sequence numbers at least four times on both dies, CRC counts, exactly once and in order
    * - ``link_replay_full``
-     - Domain 2 of die 0 at full load while every domain 2 slot from die 1 is corrupted for 45 slots
+     - Domain 2 of die 0 at full load, one of its header slots corrupted and the domain 2 slot from die 1 that carries the nak for it corrupted too, so that no ack of domain 2 arrives until the replay timeout
      - Null slots sent with eight slots unacknowledged, the design's window-full flag seen, a rewind of domain 2, no fresh slot past the window, nothing lost
    * - ``link_retrain``
      - Full load with offers while down, ``phy_ready`` low on both dies for 300 cycles, later ``retrain_i`` on die 1
@@ -249,6 +251,12 @@ Tests
    * - ``link_rider_nak``
      - Paired runs as in ``link_crc_penalty`` with half of the packets data packets. In ``u_pair`` one bit of the riding packet is flipped in one data slot per domain and direction, 1,200 cycles apart
      - Each corrupted riding packet is delivered once, later than in the error-free run by at most 160 cycles. Every other packet as in ``link_crc_penalty``
+   * - ``link_slot_repeat``
+     - Full load with offers while down, one error on slot 6 from die 0 in each of two consecutive frames
+     - Both errors one frame apart, one link down on each die, the session resumed, every packet delivered exactly once and in order
+   * - ``link_slot_schedule``
+     - Full load with offers while down, slot 10 of die 0's schedule given to domain 3 while the link is up, later the same on die 1
+     - Both dies out of UP within three frames, both in TRAIN with ``schedule_mismatch``, back UP with the same session once the schedules match, one link down each, nothing lost or duplicated, and over 1,000 control bits per die checked against the table checksum
 
 Figures
 -------

@@ -61,6 +61,15 @@ module lc_link_tb_phy
   bit hit_cycles[2][longint unsigned];
   int unsigned hit_count[2][MaxDomains];
 
+  // Last hit of each slot index, as cycle + 1. Aimed and random errors leave
+  // out the slot index hit in the frame before, because a slot index that
+  // fails in two frames in a row takes the link down.
+  longint unsigned slot_hit_cycle[2][MaxSlots];
+
+  function automatic bit hit_allowed(int unsigned dir, int unsigned slot);
+    return slot_hit_cycle[dir][slot] == 0 || cycle + 1 >= slot_hit_cycle[dir][slot] + 120;
+  endfunction
+
   // Lane control, per die
   int unsigned down_left[2];
   bit lanes_up[2];
@@ -136,6 +145,7 @@ module lc_link_tb_phy
       random_errors[dir].budget = 0;
       random_errors[dir].rng = new(dir + 1);
       down_left[dir] = 0;
+      for (int s = 0; s < MaxSlots; s++) slot_hit_cycle[dir][s] = 0;
       hit[dir] = 1'b0;
       for (int d = 0; d < MaxDomains; d++) begin
         hit_count[dir][d] = 0;
@@ -156,6 +166,7 @@ module lc_link_tb_phy
       end
     end
     if (aim[dir].count != 0 && cycle >= aim[dir].after && aim[dir].slot_mask[slot] &&
+        hit_allowed(dir, slot) &&
         (beat0[95:84] & aim[dir].ctrl_mask) == aim[dir].ctrl_value &&
         (!aim[dir].rider || beat0[41:37] != '0)) begin
       aim[dir].count--;
@@ -163,7 +174,8 @@ module lc_link_tb_phy
       flip[aim[dir].bit_index] = 1'b1;
       return 1'b1;
     end
-    if (random_errors[dir].budget != 0 && random_errors[dir].rng.below(
+    if (random_errors[dir].budget != 0 && hit_allowed(dir, slot) &&
+        random_errors[dir].rng.below(
             1_000_000
         ) < random_errors[dir].per_million) begin
       int unsigned bits;
@@ -203,6 +215,7 @@ module lc_link_tb_phy
             h.up = up_i[0] && up_i[1];
             hits.push_back(h);
             hit_cycles[dir][cycle] = 1'b1;
+            slot_hit_cycle[dir][t.slot] = cycle + 1;
             hit_count[dir][h.owner]++;
           end
         end

@@ -284,6 +284,27 @@ package lc_link_tb_pkg;
     endfunction
   endclass
 
+  // CRC-32 of the must-match tables as their registers read: SCHEDULE, the
+  // partitions, then base, limit and attributes of each region
+  function automatic bit [31:0] table_sum(lc_tables_t tables);
+    bit [31:0] words[$];
+    bit [31:0] crc;
+    words.push_back(tables.slot_owner);
+    for (int p = 0; p < MaxPartitions; p++)
+      words.push_back({tables.partition[p].valid, 21'd0, tables.partition[p].domain,
+                       tables.partition[p].label_index});
+    for (int r = 0; r < MaxRegions; r++) begin
+      words.push_back({16'd0, tables.region[r].base_page});
+      words.push_back({16'd0, tables.region[r].limit_page});
+      words.push_back({tables.region[r].valid, 22'd0, tables.region[r].home_die,
+                       tables.region[r].domain_mask, 2'd0, 2'(tables.region[r].cls)});
+    end
+    crc = '1;
+    foreach (words[k])
+      for (int i = 31; i >= 0; i--) crc = {crc[30:0], 1'b0} ^ ((crc[31] ^ words[k][i]) ? 32'h04C1_1DB7 : 32'h0);
+    return crc;
+  endfunction
+
   // Monitor of one die's transmit beats, checked against the link format
   class lc_link_tb_wire;
     int unsigned die;
@@ -303,6 +324,12 @@ package lc_link_tb_pkg;
     int unsigned train_run;
     longint unsigned start_cycle;
     lc_time_t start_time;
+
+    // Table checksum of the control word, and the cycle it or the epoch
+    // last changed
+    bit [31:0] sum;
+    longint unsigned sum_cycle;
+    int unsigned ctl_checked;
 
     // Transmit window per domain, counted since the last session start, the contents of the
     // slots in it and the slot a rewind resends next
@@ -341,6 +368,9 @@ package lc_link_tb_pkg;
       train_run = 0;
       seen_normal = 1'b0;
       checked_slots = 0;
+      sum = '0;
+      sum_cycle = 0;
+      ctl_checked = 0;
       for (int d = 0; d < MaxDomains; d++) begin
         sent[d] = 0;
         acked[d] = 0;
@@ -411,7 +441,10 @@ package lc_link_tb_pkg;
       end
     endfunction
 
-    function void check_train(int unsigned slot, lc_time_t t, lc_tables_t tables, bit die_id);
+    // A training slot is built two slots ahead, so its schedule is not
+    // checked in the three slots after the tables changed
+    function void check_train(int unsigned slot, lc_time_t t, lc_tables_t tables, bit die_id,
+                              bit tables_new);
       bit [595:0] payload;
       lc_train_t train;
       payload = {beats[0][83:0], beats[1], beats[2], beats[3], beats[4]};
@@ -423,7 +456,7 @@ package lc_link_tb_pkg;
         flag($sformatf("training slot %0d carries slot index %0d", slot, train.slot));
       if (train.die_id != die_id)
         flag($sformatf("training slot %0d carries die %0d", slot, train.die_id));
-      if (train.schedule != tables.slot_owner)
+      if (!tables_new && train.schedule != tables.slot_owner)
         flag($sformatf(
              "training slot %0d schedule %h, active %h", slot, train.schedule, tables.slot_owner));
       if (epoch_settle == 0 && train.epoch != t.epoch)
@@ -433,11 +466,24 @@ package lc_link_tb_pkg;
         flag($sformatf("training slot %0d payload tail not zero", slot));
     endfunction
 
-    function void check_normal(ref lc_link_tb_slot_t s);
+    // The link testbench never arms a switch and leaves HOME_CTRL.enable low,
+    // so the word is zero but for the active checksum in bits 127:96, which
+    // is checked once the tables have been stable for three periods
+    function void check_normal(ref lc_link_tb_slot_t s, input lc_time_t t);
       int unsigned d;
+      int unsigned index;
+      bit [127:0] word;
       d = s.owner;
-      if (s.up && !s.ack_valid)
+      word = {sum, 96'd0};
+      index = 16 * (t.epoch % 8) + s.slot;
+      if (s.up && t.epoch % 8 < 6 && !s.ack_valid)
         flag($sformatf("slot %0d of domain %0d without ack_valid", s.slot, d));
+      if (s.up && s.cycle > sum_cycle + 3 * 8 * FrameCycles) begin
+        ctl_checked++;
+        if (s.ack_valid != !word[index])
+          flag($sformatf("slot %0d of epoch %0d: control bit %0d, expected %0d for table sum %h",
+                         s.slot, t.epoch, s.ack_valid, !word[index], sum));
+      end
       case (s.kind)
         LC_SLOT_NULL: begin
           if (s.seq != 0) flag($sformatf("null slot %0d with seq %0d", s.slot, s.seq));
@@ -609,7 +655,10 @@ package lc_link_tb_pkg;
       // The epoch field may lag for two slots after die 1 takes die 0's epoch
       if (epoch_known && start_time.epoch != last_epoch &&
           !(start_time.slot == 0 && start_time.epoch == last_epoch + 1))
+      begin
         epoch_settle = 2;
+        sum_cycle = cycle;
+      end
       else if (epoch_settle != 0) epoch_settle--;
       last_epoch  = start_time.epoch;
       epoch_known = 1'b1;
@@ -622,6 +671,11 @@ package lc_link_tb_pkg;
         if (all_train) stale_train++;
         train_run = all_train ? train_run + 1 : 0;
         return s;
+      end
+
+      if (table_sum(tables) != sum) begin
+        sum = table_sum(tables);
+        sum_cycle = cycle;
       end
 
       s.cycle = start_cycle;
@@ -661,7 +715,7 @@ package lc_link_tb_pkg;
       // and judged by link_bringup.
       if (train) begin
         train_slots++;
-        check_train(s.slot, start_time, tables, die_id);
+        check_train(s.slot, start_time, tables, die_id, cycle < sum_cycle + 15);
         if (all_up && seen_normal) flag($sformatf("training slot %0d sent in UP", s.slot));
         if (all_up && !seen_normal) late_train++;
       end else begin
@@ -669,7 +723,7 @@ package lc_link_tb_pkg;
           flag($sformatf("slot %0d of kind %0d sent in TRAIN", s.slot, s.kind));
         if (all_train) stale_train++;
         apply_acks(start_cycle);
-        check_normal(s);
+        check_normal(s, start_time);
       end
       train_run   = all_train ? train_run + 1 : 0;
       seen_normal = all_up && (seen_normal || !train);

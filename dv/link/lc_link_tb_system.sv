@@ -288,7 +288,7 @@ module lc_link_tb_system
             s.up,
             s.corrupt
         );
-      if (s.checked && !s.corrupt && s.ack_valid && s.kind != LC_SLOT_TRAIN)
+      if (s.checked && !s.corrupt && s.kind != LC_SLOT_TRAIN)
         monitor[1-die].ack_seen(s.owner, s.ack_seq, cycle + Delay);
       if (monitor[die].error != "" && failures == 0)
         fail($sformatf("%s%s at cycle %0d", name, monitor[die].error, cycle));

@@ -521,8 +521,15 @@ module tb_link;
     set_rates(0, 0, 2, 256, 256);
     set_rates(0, 1, 2, 0, 0);
     step(1000);
-    aim_and_wait(1, 45, slots_of(2), 12'h000, 12'h000, 0, 120, 3000, "domain 2");
+    // A slot index may not fail in two frames in a row, so the acks are held
+    // back by losing a slot and the nak that asks for it, as in
+    // link_lost_nak. Die 1 then acknowledges nothing of domain 2 until the
+    // replay timeout, and die 0 fills its window.
+    u_main.u_phy.aim_at(1, 1, slots_of(2), 12'h001, 12'h001, 0, 0);
+    aim_and_wait(0, 1, slots_of(2), KindMask, kind_value(LC_SLOT_HEADER), 1, 120, 3000,
+                 "domain 2 header");
     step(1500);
+    check(u_main.u_phy.aimed_left(1) == 0, "no nak from die 1 to corrupt");
     drain(0);
     check(u_main.monitor[0].nulls_full[2] > 0, "die 0 sent no null slot with its window full");
     check(u_main.window_full_cycles[0][2] > 0, "die 0 never reported domain 2's window full");
@@ -732,6 +739,105 @@ module tb_link;
     end
     $display("figure: %0d training slots checked, mismatch reported by both dies",
              u_main.monitor[0].train_slots + u_main.monitor[1].train_slots);
+  endtask
+
+  // Two errors on slot 6 from die 0 in consecutive frames take the link down
+  // once. It trains again, the session resumes and nothing is lost.
+  task automatic test_slot_repeat();
+    int unsigned session;
+    power_up(0, 4000);
+    session = u_main.status[0].session;
+    u_main.offer_when_down = 1'b1;
+    load(0, 1);
+    step(2000);
+    check(u_main.link_down_count[0] == 0 && u_main.link_down_count[1] == 0,
+          "link down before the errors");
+    u_main.u_phy.flip_bit(0, 6, 1, 7);
+    u_main.u_phy.flip_bit(0, 6, 2, 9);
+    step(400);
+    check(u_main.u_phy.hits.size() == 2, $sformatf(
+          "%0d slots corrupted, expected 2", u_main.u_phy.hits.size()));
+    if (u_main.u_phy.hits.size() == 2)
+      check(u_main.u_phy.hits[1].cycle == u_main.u_phy.hits[0].cycle + FrameCycles, $sformatf(
+            "errors %0d cycles apart, expected one frame",
+            u_main.u_phy.hits[1].cycle - u_main.u_phy.hits[0].cycle));
+    check(u_main.link_down_count[1] == 1, $sformatf(
+          "die 1 counted %0d link downs after slot 6 failed twice, expected 1",
+          u_main.link_down_count[1]));
+    wait_up(0, 6000, "after the repeated slot error");
+    step(2000);
+    drain(0);
+    for (int die = 0; die < 2; die++) begin
+      check(u_main.link_down_count[die] == 1, $sformatf(
+            "die %0d counted %0d link downs, expected 1", die, u_main.link_down_count[die]));
+      check(u_main.session_starts[die] == 1, $sformatf(
+            "die %0d started %0d sessions, expected the first to resume",
+            die,
+            u_main.session_starts[die]
+            ));
+      check(u_main.status[die].session == session, $sformatf(
+            "die %0d session %0d, expected %0d", die, u_main.status[die].session, session));
+    end
+    $display("figure: slot 6 failed in two frames, one link down, %0d packets delivered",
+             delivered_total(0));
+  endtask
+
+  // A schedule that differs in slot 10 only, set on die 0 while the link is
+  // up, takes the link down, training reports the mismatch on both dies, and
+  // the same schedule on die 1 brings the session back
+  task automatic test_slot_schedule();
+    int unsigned session;
+    longint unsigned changed;
+    longint unsigned down_at;
+    power_up(0, 4000);
+    session = u_main.status[0].session;
+    u_main.offer_when_down = 1'b1;
+    load(0, 1);
+    step(2000);
+    u_main.tables[0].slot_owner[10] = 2'd3;
+    u_main.tables[0].rx_slot_owner[10] = 2'd3;
+    changed = u_main.u_phy.cycle;
+    down_at = 0;
+    for (int i = 0; i < 400 && down_at == 0; i++) begin
+      step(1);
+      if (u_main.link_state[0] != LC_LINK_UP && u_main.link_state[1] != LC_LINK_UP)
+        down_at = u_main.u_phy.cycle;
+    end
+    check(down_at != 0, "link still up 400 cycles after the schedules came to differ in slot 10");
+    check(down_at == 0 || down_at - changed <= 3 * FrameCycles, $sformatf(
+          "both dies down %0d cycles after the change, expected at most three frames",
+          down_at - changed));
+    step(3000);
+    for (int die = 0; die < 2; die++) begin
+      check(u_main.link_state[die] == LC_LINK_TRAIN, $sformatf(
+            "die %0d in state %0d with schedules differing in slot 10, expected TRAIN",
+            die,
+            u_main.link_state[die]
+            ));
+      check(u_main.status[die].schedule_mismatch, $sformatf(
+            "die %0d does not report schedule_mismatch", die));
+    end
+    u_main.tables[1].slot_owner[10] = 2'd3;
+    u_main.tables[1].rx_slot_owner[10] = 2'd3;
+    wait_up(0, 6000, "after the schedules were made equal");
+    step(2000);
+    drain(0);
+    for (int die = 0; die < 2; die++) begin
+      check(u_main.link_down_count[die] == 1, $sformatf(
+            "die %0d counted %0d link downs, expected 1", die, u_main.link_down_count[die]));
+      check(u_main.status[die].session == session, $sformatf(
+            "die %0d session %0d, expected %0d", die, u_main.status[die].session, session));
+      check(!u_main.status[die].schedule_mismatch, $sformatf(
+            "die %0d still reports schedule_mismatch", die));
+    end
+    for (int die = 0; die < 2; die++)
+      check(u_main.monitor[die].ctl_checked > 1000, $sformatf(
+            "die %0d: only %0d control bits checked against the table checksum",
+            die,
+            u_main.monitor[die].ctl_checked
+            ));
+    $display("figure: slot 10 differed, both dies down after %0d cycles, %0d packets delivered",
+             down_at - changed, delivered_total(0));
   endtask
 
   // Delivery times of the run with errors (u_pair) against the error-free run (u_main). A
@@ -1027,6 +1133,8 @@ module tb_link;
       "link_isolation": test_isolation();
       "link_rider_errors": test_rider_errors();
       "link_rider_nak": test_rider_nak();
+      "link_slot_repeat": test_slot_repeat();
+      "link_slot_schedule": test_slot_schedule();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     step(2);

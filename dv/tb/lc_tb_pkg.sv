@@ -117,6 +117,10 @@ package lc_tb_pkg;
   localparam bit [15:0] RegSfDrain = 16'h0E0;
   localparam bit [15:0] RegSfDrained = 16'h0E4;
   localparam bit [15:0] RegHomeCtrl = 16'h0E8;
+  localparam bit [15:0] RegTableSum = 16'h0F0;
+  localparam bit [15:0] RegShadowSum = 16'h0F4;
+  localparam bit [15:0] RegPeerWord2 = 16'h0F8;
+  localparam bit [15:0] RegPeerWord3 = 16'h0FC;
   localparam bit [15:0] RegIrqStatus = 16'h048;
   localparam bit [15:0] RegIrqEnable = 16'h04C;
   localparam bit [15:0] RegFaultStatus = 16'h050;
@@ -578,6 +582,25 @@ package lc_tb_pkg;
       return 32'h0;
     endfunction
 
+    // Registers of the tables that must match between the dies
+    static function bit must_match(bit [15:0] addr);
+      if (addr == RegSchedule) return 1'b1;
+      if (addr >= RegPartition && addr < RegPartition + 16'h40) return 1'b1;
+      return addr >= RegRegionBase && addr < RegRegionBase + 16'h100 && addr[3:0] != 4'hC;
+    endfunction
+
+    function bit [31:0] active_value(bit [15:0] addr);
+      if (rw_value.exists(addr)) return rw_value[addr];
+      return 32'h0;
+    endfunction
+
+    // A switch that changes no must-match table is taken by the die alone
+    function bit one_die_switch();
+      for (int a = 0; a < 16'h200; a += 4)
+        if (must_match(16'(a)) && shadow_value(16'(a)) != active_value(16'(a))) return 1'b0;
+      return 1'b1;
+    endfunction
+
     // A switch taken: every shadow becomes active
     function void apply_switch();
       bit [31:0] copy[bit [15:0]];
@@ -793,7 +816,7 @@ package lc_tb_pkg;
 
     static function bit defined_reg(bit [15:0] addr);
       if (addr <= RegReplays + 16'hC) return 1'b1;
-      if (addr >= RegSwitchEpoch && addr <= RegHomeCtrl) return 1'b1;
+      if (addr >= RegSwitchEpoch && addr <= RegPeerWord3) return 1'b1;
       if (addr >= RegShadow && addr < RegShadow + RegShadow) return shadowed(addr - RegShadow);
       if (addr >= RegPartition && addr < RegPartition + 16'h40) return 1'b1;
       if (addr >= RegRegionBase && addr < RegRegionBase + 16'h100) return addr[3:0] != 4'hC;

@@ -801,8 +801,11 @@ package lc_tb_port_tests_pkg;
       read_reg(0, 0, RegLinkDownCount, down_before);
       for (int die = 0; die < 2; die++) switch_write(die, RegFaultStatus, 32'h1, 1'b0, "clear");
 
-      // Armed on die 0 alone: refused there with reason 1 at the epoch
-      switch_at(2'b01, 16, epoch);
+      // Armed on die 0 alone: refused there with reason 1 at the epoch. The
+      // schedule shadow differs, because a switch of die-own tables alone
+      // would be taken.
+      switch_write(0, RegShadow + RegSchedule, 32'h7474_6467, 1'b0, "shadow SCHEDULE of die 0");
+      switch_at(2'b01, 24, epoch);
       expect_switch_status(0, 32'h7F, 32'h18, "die 0 refused, peer not armed");
       expect_switch_status(1, 32'h7F, 32'h00, "die 1 untouched");
       expect_field(0, 0, RegFaultStatus, 32'h71, 32'h51, "SCHEDULE fault logged");
@@ -831,7 +834,7 @@ package lc_tb_port_tests_pkg;
       // Slot 0 is decided in the frame before the switch frame.
       for (int die = 0; die < 2; die++)
         switch_write(die, RegShadow + RegSchedule, 32'h7474_6467, 1'b0, "shadow SCHEDULE");
-      switch_at(2'b11, 20, epoch, RegSchedule, 32'h7474_6467, 2'b11);
+      switch_at(2'b11, 28, epoch, RegSchedule, 32'h7474_6467, 2'b11);
       for (int die = 0; die < 2; die++) begin
         expect_switch_status(die, 32'hFF0F, 32'h0104, "schedule switch done");
         expect_field(0, die, RegSchedule, '1, 32'h7474_6467, "SCHEDULE after the switch");
@@ -842,7 +845,7 @@ package lc_tb_port_tests_pkg;
       // Group 3 from domain 1 to domain 2 on both dies, in two switches
       for (int die = 0; die < 2; die++)
         switch_write(die, RegShadow + RegTrkDrain, 32'h8, 1'b0, "shadow TRK_DRAIN");
-      switch_at(2'b11, 16, epoch);
+      switch_at(2'b11, 24, epoch);
       expect_field(0, 0, RegTrkDrain, '1, 32'h8, "TRK_DRAIN active");
       switch_write(0, RegShadow + RegTrkGroups, 32'hFEA9_5680, 1'b0, "shadow TRK_GROUPS, group 4 too");
       switch_write(0, RegSwitchEpoch, epoch + 30, 1'b0, "SWITCH_EPOCH");
@@ -856,7 +859,7 @@ package lc_tb_port_tests_pkg;
         switch_write(die, RegShadow + RegTrkGroups, 32'hFEA9_5580, 1'b0, "shadow TRK_GROUPS");
         switch_write(die, RegShadow + RegTrkDrain, 32'h0, 1'b0, "shadow TRK_DRAIN cleared");
       end
-      switch_at(2'b11, 16, epoch, RegTrkGroups, 32'hFEA9_5580, 2'b11);
+      switch_at(2'b11, 24, epoch, RegTrkGroups, 32'hFEA9_5580, 2'b11);
       for (int die = 0; die < 2; die++) begin
         expect_field(0, die, RegTrkGroups, '1, 32'hFEA9_5580, "TRK_GROUPS after the handover");
         expect_field(0, die, RegTrkDrain, '1, 32'h0, "TRK_DRAIN after the handover");

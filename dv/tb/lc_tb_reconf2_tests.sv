@@ -142,7 +142,7 @@ package lc_tb_reconf2_tests_pkg;
       longint seen;
       longint boundary;
       sw.epoch_now(now);
-      epoch = now + 14;
+      epoch = now + 22;
       for (int die = 0; die < 2; die++) sw.arm(systems, die, epoch);
       sw.settle_switch(systems, epoch, seen, boundary);
       sw.wait_epoch(epoch + 1, seen);
@@ -226,7 +226,7 @@ package lc_tb_reconf2_tests_pkg;
           continue;
         end
         sw.epoch_now(now);
-        epoch_refused = now + 20;
+        epoch_refused = now + 28;
         read_reg(0, die, RegFaultCount, count_before);
         sw.expect_write(2'b01, die, RegSwitchEpoch, epoch_refused, 1'b0, "SWITCH_EPOCH");
         sw.expect_write(2'b01, die, RegSwitchCtrl, 32'h1, 1'b1, "commit while way 8 holds lines");
@@ -654,7 +654,7 @@ package lc_tb_reconf2_tests_pkg;
         if (kind == 2) begin
           sw.epoch_now(now);
           for (int die = 0; die < 2; die++) begin
-            sw.expect_write(2'b01, die, RegSwitchEpoch, now + 20, 1'b0, "SWITCH_EPOCH");
+            sw.expect_write(2'b01, die, RegSwitchEpoch, now + 28, 1'b0, "SWITCH_EPOCH");
             sw.expect_write(2'b01, die, RegSwitchCtrl, 32'h1, 1'b1, "arm of a region change without a recall");
             sw.expect_status(0, die, 6, switches, "arm without a region recall");
           end
@@ -671,7 +671,7 @@ package lc_tb_reconf2_tests_pkg;
         if (kind == 0) held = issue(0, 1, OpReadShared, line_of(0, Loser, 0, 6000 + 64 * kind + 40), cycle_now + 2);
 
         sw.epoch_now(now);
-        epoch = now + 14;
+        epoch = now + 22;
         for (int die = 0; die < 2; die++) sw.arm(2'b01, die, epoch);
         sw.settle_switch(2'b01, epoch, seen, boundary);
         sw.wait_epoch(epoch + 1, seen);

@@ -7,7 +7,7 @@ package lc_tb_reconf_tests_pkg;
   import lc_tb_sem_pkg::*;
   import lc_tb_sem_tests_pkg::*;
 
-  localparam int MinLead = 12;
+  localparam int MinLead = 20;
   localparam int SwitchDecideCycle = 71;
   localparam int LabelRefreshCycles = 1024;
 
@@ -45,17 +45,24 @@ package lc_tb_reconf_tests_pkg;
     endfunction
 
     // Outcome at frame cycle 71 of E - 1 of a switch armed on a die: -1 when
-    // taken, else the refusal reason. Each die compares the word it sent with
-    // the peer's word, so a peer that is idle or armed for another epoch gives
-    // reason 1 and equal arms with unequal schedules give reason 2.
+    // taken, else the refusal reason. A switch that leaves the must-match
+    // tables as they are is taken alone. Otherwise each die compares the word
+    // it sent with the peer's word, so a peer that is idle or armed for
+    // another epoch gives reason 1, equal arms with unequal schedules give
+    // reason 2, and unequal shadows of the other must-match tables reason 9.
     function int decide(int sys, int die);
       bit [31:0] own_schedule;
       bit [31:0] peer_schedule;
+      if (envs[sys].model.cfg[die].one_die_switch()) return -1;
       own_schedule  = envs[sys].model.cfg[die].shadow_value(RegSchedule);
       peer_schedule = envs[sys].model.cfg[1-die].shadow_value(RegSchedule);
       if (!arms[sys][1-die].armed || arms[sys][1-die].epoch[15:0] != arms[sys][die].epoch[15:0])
         return 1;
       if (own_schedule != peer_schedule) return 2;
+      for (int a = 0; a < 16'h200; a += 4)
+        if (lc_tb_die_cfg::must_match(16'(a)) &&
+            envs[sys].model.cfg[die].shadow_value(16'(a)) != envs[sys].model.cfg[1-die].shadow_value(16'(a)))
+          return 9;
       return -1;
     endfunction
 
@@ -330,7 +337,7 @@ package lc_tb_reconf_tests_pkg;
         expect_field(0, die, RegSchedule, '1, 32'h7464_6464, "active SCHEDULE before the switch");
       end
       epoch_now(now);
-      epoch = now + 16;
+      epoch = now + 24;
       for (int die = 0; die < 2; die++) arm(2'b01, die, epoch);
       for (int die = 0; die < 2; die++)
         expect_field(0, die, RegSwitchStatus, 32'h7, 32'h1, "armed after the arm");
@@ -449,8 +456,8 @@ package lc_tb_reconf_tests_pkg;
         if (round == 2) shadow_write(2'b11, 2'b10, RegSchedule, schedule_b);
         read_regs(2'b01, 2'b11, RegFaultCount, count_before);
         epoch_now(now);
-        epochs[0] = now + 16;
-        epochs[1] = round == 1 ? now + 20 : now + 16;
+        epochs[0] = now + 24;
+        epochs[1] = round == 1 ? now + 28 : now + 24;
         arm(2'b01, 0, epochs[0]);
         if (round > 0) arm(2'b01, 1, epochs[1]);
         for (int die = 0; die < 2; die++)
@@ -558,7 +565,7 @@ package lc_tb_reconf_tests_pkg;
       // First switch: drain group 3
       shadow_write(2'b11, 2'b11, RegTrkDrain, 32'h8);
       epoch_now(now);
-      epoch = now + 14;
+      epoch = now + 22;
       for (int die = 0; die < 2; die++) arm(2'b11, die, epoch);
       settle_switch(2'b11, epoch, seen, boundary);
       wait_epoch(epoch + 1, seen);
@@ -583,7 +590,7 @@ package lc_tb_reconf_tests_pkg;
         read_reg(0, die, RegTrkDrained, value);
         if (value[3]) continue;
         epoch_now(now);
-        epoch_refused = now + 20;
+        epoch_refused = now + 28;
         reason = arm_check(0, die, now, epoch_refused, value[15:0]);
         if (reason != 5) tb_error($sformatf("model gives reason %0d for an undrained commit", reason));
         read_reg(0, die, RegFaultCount, count_before);
@@ -609,7 +616,7 @@ package lc_tb_reconf_tests_pkg;
       if (!done) tb_error("group 3 never drained");
       drained_at = cycle_now;
       epoch_now(now);
-      epoch = now + 14;
+      epoch = now + 22;
       for (int die = 0; die < 2; die++) begin
         if (arm_check(0, die, now, epoch, drained[0][die][15:0]) != -1)
           tb_error("model refuses the drained commit");
@@ -752,11 +759,13 @@ package lc_tb_reconf_tests_pkg;
                    "SCHEDULE reason 4");
       clear_log(2'b01, 2'b11);
 
-      // SCHEDULE reason 1 and the switch_refused interrupt
+      // SCHEDULE reason 1 and the switch_refused interrupt. Die 1's schedule
+      // shadow differs, because a switch of die-own tables alone is taken.
       cfg_write(2'b01, 2'b11, RegIrqEnable, 32'h80);
+      shadow_write(2'b01, 2'b10, RegSchedule, 32'h7474_6464);
       read_reg(0, 1, RegFaultCount, count_before);
       epoch_now(now);
-      epoch = now + 13;
+      epoch = now + 21;
       arm(2'b01, 1, epoch);
       if (decide(0, 1) != 1) tb_error("model takes a switch armed on one die");
       settle_switch(2'b01, epoch, seen, boundary);
@@ -766,6 +775,7 @@ package lc_tb_reconf_tests_pkg;
       if (!envs[0].irq[1]) tb_error("die1: irq_o low with switch_refused enabled");
       if (envs[0].irq[0]) tb_error("die0: irq_o high, nothing pending");
       clear_log(2'b01, 2'b11);
+      shadow_write(2'b01, 2'b10, RegSchedule, 32'h7464_6464);
       cfg_write(2'b01, 2'b11, RegIrqEnable, 32'h1);
 
       // PORT: RREADY held on die 1 behind a read of partition 7 (domain 3)

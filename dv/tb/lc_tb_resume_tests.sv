@@ -521,7 +521,7 @@ package lc_tb_resume_tests_pkg;
       longint seen;
       longint boundary;
       sw.epoch_now(now);
-      epoch = now + 14;
+      epoch = now + 22;
       if (!refused) begin
         for (int die = 0; die < 2; die++) sw.arm(2'b01, die, epoch);
         sw.settle_switch(2'b01, epoch, seen, boundary);
@@ -584,7 +584,7 @@ package lc_tb_resume_tests_pkg;
         begin
           bit [31:0] now;
           sw.epoch_now(now);
-          sw.expect_write(2'b01, 1, RegSwitchEpoch, now + 14, 1'b0, "SWITCH_EPOCH");
+          sw.expect_write(2'b01, 1, RegSwitchEpoch, now + 22, 1'b0, "SWITCH_EPOCH");
           sw.expect_write(2'b01, 1, RegSwitchCtrl, 32'h1, 1'b1, "arm of die 1 with its own region not recalled");
           sw.expect_status(0, 1, 6, switches, "arm of die 1 with its own region not recalled");
           sw.clear_log(2'b01, 2'b10);

@@ -583,7 +583,7 @@ package lc_tb_tests_pkg;
           RegTagDataLo,
           RegTagDataHi,
           RegHomeCtrl,
-          16'h0FC,
+          16'h0EC,
           16'h300,
           16'h800,
           16'h1000,
