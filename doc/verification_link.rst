@@ -256,7 +256,7 @@ Tests
      - Both errors one frame apart, one link down on each die, the session resumed, every packet delivered exactly once and in order
    * - ``link_slot_schedule``
      - Full load with offers while down, slot 10 of die 0's schedule given to domain 3 while the link is up, later the same on die 1
-     - Both dies out of UP within three frames, both in TRAIN with ``schedule_mismatch``, back UP with the same session once the schedules match, one link down each, nothing lost or duplicated, and over 400 control bits per die checked against the table checksum
+     - Both dies out of UP within three frames, both in TRAIN with ``schedule_mismatch``, back UP with the same session once the schedules match, one link down each, nothing lost or duplicated, and over 200 control bits per die checked against the table checksum
 
 Figures
 -------

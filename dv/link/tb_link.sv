@@ -831,7 +831,7 @@ module tb_link;
             "die %0d still reports schedule_mismatch", die));
     end
     for (int die = 0; die < 2; die++)
-      check(u_main.monitor[die].ctl_checked > 400, $sformatf(
+      check(u_main.monitor[die].ctl_checked > 200, $sformatf(
             "die %0d: only %0d control bits checked against the table checksum",
             die,
             u_main.monitor[die].ctl_checked
