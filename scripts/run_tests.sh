@@ -11,7 +11,7 @@ jobs=${JOBS:-4}
 coverage_dir=${COVERAGE_DIR:-}
 
 mkdir -p "$logdir"
-rm -f "$logdir"/*.log "$logdir"/*.status
+rm -f "$logdir"/*.log "$logdir"/*.status "$logdir"/*.cpu
 
 # Tests named in LONG_TESTS start first, in that order, so that no long test
 # is left running alone at the end
@@ -45,6 +45,8 @@ done <"$logdir/order.txt" | xargs -P "$jobs" -L 1 bash -c '
   fi
   SIM_TIMEOUT=3600 '"$here"'/sim.sh "$name" '"$logdir"'/$name.log '"$binary"' "$@" "${coverage[@]}"
   echo $? >'"$logdir"'/$name.status
+  # User and system time of the run, the second line of times
+  times >'"$logdir"'/$name.cpu
 '
 
 passed=0
@@ -84,6 +86,20 @@ while read -r name _; do
     failed=$((failed + 1))
   fi
 done <"$list"
+
+# CPU seconds per test, slowest first, and the list's total
+for file in "$logdir"/*.cpu; do
+  [ -e "$file" ] || continue
+  read -r user sys < <(sed -n 2p "$file")
+  echo "$(basename "$file" .cpu) $user $sys"
+done | awk '
+  function seconds(text, parts) {
+    split(text, parts, /[ms]/)
+    return parts[1] * 60 + parts[2]
+  }
+  { total = seconds($2) + seconds($3); sum += total; printf "%10.1f %s\n", total, $1 }
+  END { printf "%10.1f total\n", sum }' | sort -rn >"$logdir/cpu.txt"
+echo "CPU time of the list: $(awk '$2 == "total" { printf "%.1f", $1 / 60 }' "$logdir/cpu.txt") minutes (per test in $logdir/cpu.txt)"
 
 echo "known issues failing as listed: $known_failed"
 echo "tests: $passed passed, $failed failed"
