@@ -164,6 +164,23 @@ before its clock gating and the shorter directed tests. This is still over
 the half-hour aim on 8 cores, and the same work on a 2-core machine would
 take over two hours (see the known issues).
 
+Each run of a test list writes the CPU time (user and system) of every test
+to `cpu.txt` in its log folder, slowest first, and prints the list's total.
+Profiles with `perf` show that the test time goes into the RTL itself. In a
+`coh_random` run on the top-level coverage build, 87% of the samples fall in
+the design's sequential and combinational code and about 1% in the testbench
+classes. In an `sf_random_3` run, 87% fall in the combinational logic of
+`lc_sf`, which Verilator evaluates four times a cycle there, at both clock
+edges and at the bench's two stimulus steps. The clock generator is a delay
+loop that wakes that logic at the edges as well, so a stimulus loop that did
+not wait on the edge would save nothing. On the shared 8-core machine with
+`JOBS=3` and a load average of 40 to 60, the top-level coverage build of
+`test-top` took 15 CPU minutes (9 user, 6 system) and the snoop filter
+coverage build of `test-sf` 3.1. The snoop filter build at `-O2` took 37%
+more CPU than at `-O1` and ran `sf_busy_full` 7% faster, so the builds stay
+at `-O1`. Each figure comes from a single run on a loaded machine, and the
+whole of `make ci` has not been run again since the 57-minute run above.
+
 `make model` checks the cross-die protocol model of one domain (two dies, one
 home, the per-domain ordered link with slot loss in both directions and
 go-back-N replay) in five configurations (base, two filter ways, page-tag
