@@ -112,21 +112,26 @@ module lc_sf_tb_bench
     fail($sformatf("%s cycle %0d: %s", name, cycle, what));
   endtask
 
+  // The name is formatted only for a mismatch, because the table is checked
+  // entry by entry every cycle
+  function automatic string entry_name(int d, int e);
+    return $sformatf("entry d%0d htn %0d", d, e);
+  endfunction
+
   // Entry table against the model
   task automatic check_entries();
     for (int d = 0; d < MaxDomains; d++) begin
       for (int e = 0; e < Entries; e++) begin
         lc_sf_entry_t m = model.entry[d][e];
         lc_sf_entry_t r = entries[d][e];
-        string where = $sformatf("entry d%0d htn %0d", d, e);
-        if (r.valid !== m.valid) mismatch($sformatf("%s valid %0d, model %0d", where, r.valid, m.valid));
+        if (r.valid !== m.valid) mismatch($sformatf("%s valid %0d, model %0d", entry_name(d, e), r.valid, m.valid));
         if (!m.valid) continue;
         if (r.line !== m.line || r.kind !== m.kind)
-          mismatch($sformatf("%s line %h kind %s, model line %h kind %s", where, r.line, r.kind.name(), m.line,
+          mismatch($sformatf("%s line %h kind %s, model line %h kind %s", entry_name(d, e), r.line, r.kind.name(), m.line,
                              m.kind.name()));
         if ({r.back_inv_wait, r.back_inv_next, r.back_inv_probe} !==
             {m.back_inv_wait, m.back_inv_next, m.back_inv_probe})
-          mismatch($sformatf("%s back-invalidation wait/next/probe %b%b%b, model %b%b%b", where, r.back_inv_wait,
+          mismatch($sformatf("%s back-invalidation wait/next/probe %b%b%b, model %b%b%b", entry_name(d, e), r.back_inv_wait,
                              r.back_inv_next, r.back_inv_probe, m.back_inv_wait, m.back_inv_next,
                              m.back_inv_probe));
         if ({r.in_pipe, r.local_snoop, r.peer_snoop, r.write_needed, r.write_busy, r.rsp_pending,
@@ -135,35 +140,42 @@ module lc_sf_tb_bench
              m.snoop_shared, m.answer_buffer})
           mismatch($sformatf(
                    "%s flags in_pipe/local/peer/wneed/wbusy/rsp/shared/buffer %b%b%b%b%b%b%b%b, model %b%b%b%b%b%b%b%b",
-                   where, r.in_pipe, r.local_snoop, r.peer_snoop, r.write_needed, r.write_busy, r.rsp_pending,
+                   entry_name(d, e), r.in_pipe, r.local_snoop, r.peer_snoop, r.write_needed, r.write_busy, r.rsp_pending,
                    r.snoop_shared, r.answer_buffer, m.in_pipe, m.local_snoop, m.peer_snoop, m.write_needed,
                    m.write_busy, m.rsp_pending, m.snoop_shared, m.answer_buffer));
         if (m.kind == LC_SF_KIND_BACK_INV) continue;
         if (r.op !== m.op || r.source !== m.source || r.recovery !== m.recovery)
-          mismatch($sformatf("%s op %s source %s recovery %b, model %s %s %b", where, r.op.name(),
+          mismatch($sformatf("%s op %s source %s recovery %b, model %s %s %b", entry_name(d, e), r.op.name(),
                              r.source.name(), r.recovery, m.op.name(), m.source.name(), m.recovery));
         if (!m.in_pipe && has_label(m.op) && r.denied !== m.denied)
-          mismatch($sformatf("%s denied %b, model %b", where, r.denied, m.denied));
+          mismatch($sformatf("%s denied %b, model %b", entry_name(d, e), r.denied, m.denied));
         if (!m.in_pipe && is_read(m.op) && r.writable !== m.writable)
-          mismatch($sformatf("%s writable %b, model %b", where, r.writable, m.writable));
+          mismatch($sformatf("%s writable %b, model %b", entry_name(d, e), r.writable, m.writable));
       end
     end
   endtask
 
+  function automatic string request_name();
+    return in.req_valid ? op_name(in.req) : "";
+  endfunction
+
+  function automatic string act_name(lc_sf_act_t m);
+    return $sformatf("act of %s %s d%0d line %h htn %0d", m.source.name(), m.op.name(), m.domain, m.line, m.htn);
+  endfunction
+
   // Outputs of this cycle against the model
   task automatic check_outputs();
-    string op = in.req_valid ? op_name(in.req) : "";
     if (!in.req_valid && start.started !== 1'b0) mismatch("start_o.started without a request");
     if (exp.start_check) begin
       if (start.started !== exp.started)
-        mismatch($sformatf("%s started %b, model %b (busy %b full %b, model %b %b)", op, start.started,
+        mismatch($sformatf("%s started %b, model %b (busy %b full %b, model %b %b)", request_name(), start.started,
                            exp.started, start.busy, start.full, exp.busy, exp.full));
       if (exp.busy_care && start.busy !== exp.busy)
-        mismatch($sformatf("%s busy %b, model %b", op, start.busy, exp.busy));
+        mismatch($sformatf("%s busy %b, model %b", request_name(), start.busy, exp.busy));
       if (exp.full_care && start.full !== exp.full)
-        mismatch($sformatf("%s full %b, model %b", op, start.full, exp.full));
+        mismatch($sformatf("%s full %b, model %b", request_name(), start.full, exp.full));
       if (exp.htn_care && start.htn !== exp.htn)
-        mismatch($sformatf("%s htn %0d, model %0d", op, start.htn, exp.htn));
+        mismatch($sformatf("%s htn %0d, model %0d", request_name(), start.htn, exp.htn));
     end
     if (cancel_valid !== exp.cancel_valid)
       mismatch($sformatf("cancel_valid %b, model %b", cancel_valid, exp.cancel_valid));
@@ -179,31 +191,29 @@ module lc_sf_tb_bench
     if (exp.act_valid) begin
       lc_sf_act_t a = act;
       lc_sf_act_t m = exp.act;
-      string what = $sformatf("act of %s %s d%0d line %h htn %0d", m.source.name(), m.op.name(), m.domain,
-                              m.line, m.htn);
       if ({a.domain, a.op, a.source, a.line, a.htn, a.id} !== {m.domain, m.op, m.source, m.line, m.htn, m.id})
-        mismatch($sformatf("%s: operation fields %p", what, a));
+        mismatch($sformatf("%s: operation fields %p", act_name(m), a));
       if ({a.denied, a.recovery, a.untracked} !== {m.denied, m.recovery, m.untracked})
-        mismatch($sformatf("%s: denied/recovery/untracked %b%b%b, model %b%b%b", what, a.denied, a.recovery,
+        mismatch($sformatf("%s: denied/recovery/untracked %b%b%b, model %b%b%b", act_name(m), a.denied, a.recovery,
                            a.untracked, m.denied, m.recovery, m.untracked));
       if (exp.old_care && a.filter_old !== m.filter_old)
-        mismatch($sformatf("%s: filter_old %s, model %s", what, a.filter_old.name(), m.filter_old.name()));
+        mismatch($sformatf("%s: filter_old %s, model %s", act_name(m), a.filter_old.name(), m.filter_old.name()));
       if (exp.write_care && a.filter_write !== m.filter_write)
-        mismatch($sformatf("%s: filter_write %b, model %b", what, a.filter_write, m.filter_write));
+        mismatch($sformatf("%s: filter_write %b, model %b", act_name(m), a.filter_write, m.filter_write));
       if (exp.new_care && a.filter_new !== m.filter_new)
-        mismatch($sformatf("%s: filter_new %s, model %s", what, a.filter_new.name(), m.filter_new.name()));
+        mismatch($sformatf("%s: filter_new %s, model %s", act_name(m), a.filter_new.name(), m.filter_new.name()));
       if (a.snoop_local !== m.snoop_local || a.snoop_peer !== m.snoop_peer)
-        mismatch($sformatf("%s: snoops local %s peer %s, model %s %s", what, a.snoop_local.name(),
+        mismatch($sformatf("%s: snoops local %s peer %s, model %s %s", act_name(m), a.snoop_local.name(),
                            a.snoop_peer.name(), m.snoop_local.name(), m.snoop_peer.name()));
       if ({a.mem_data, a.mem_write} !== {m.mem_data, m.mem_write})
-        mismatch($sformatf("%s: mem_data/mem_write %b%b, model %b%b", what, a.mem_data, a.mem_write,
+        mismatch($sformatf("%s: mem_data/mem_write %b%b, model %b%b", act_name(m), a.mem_data, a.mem_write,
                            m.mem_data, m.mem_write));
       if (a.grant !== m.grant)
-        mismatch($sformatf("%s: grant %s, model %s", what, a.grant.name(), m.grant.name()));
-      if (a.victim !== m.victim) mismatch($sformatf("%s: victim %b, model %b", what, a.victim, m.victim));
+        mismatch($sformatf("%s: grant %s, model %s", act_name(m), a.grant.name(), m.grant.name()));
+      if (a.victim !== m.victim) mismatch($sformatf("%s: victim %b, model %b", act_name(m), a.victim, m.victim));
       if (exp.victim_care && {a.victim_line, a.victim_htn, a.victim_snoop} !==
           {m.victim_line, m.victim_htn, m.victim_snoop})
-        mismatch($sformatf("%s: victim line %h htn %0d snoop %s, model %h %0d %s", what, a.victim_line,
+        mismatch($sformatf("%s: victim line %h htn %0d snoop %s, model %h %0d %s", act_name(m), a.victim_line,
                            a.victim_htn, a.victim_snoop.name(), m.victim_line, m.victim_htn,
                            m.victim_snoop.name()));
     end
