@@ -178,8 +178,15 @@ not wait on the edge would save nothing. On the shared 8-core machine with
 `test-top` took 15 CPU minutes (9 user, 6 system) and the snoop filter
 coverage build of `test-sf` 3.1. The snoop filter build at `-O2` took 37%
 more CPU than at `-O1` and ran `sf_busy_full` 7% faster, so the builds stay
-at `-O1`. Each figure comes from a single run on a loaded machine, and the
-whole of `make ci` has not been run again since the 57-minute run above.
+at `-O1`. The snoop filter bench now formats the names in its mismatch
+messages only for a mismatch, which took a 20,000-cycle `sf_random_1` run
+from 54.1 to 50.1 CPU seconds and `sf_busy_full` from 11.3 to 11.1, with the
+same log apart from the run times. Single runs of `realign_local`,
+`coh_random` and `bringup` on the top-level coverage build took 169, 37 and
+12 user CPU seconds. Each figure comes from a single run on a loaded
+machine, where memory pressure added system time of up to a minute and a
+half to some runs, and the whole of `make ci` has not been run again since
+the 57-minute run above.
 
 `make model` checks the cross-die protocol model of one domain (two dies, one
 home, the per-domain ordered link with slot loss in both directions and
