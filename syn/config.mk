@@ -3,17 +3,63 @@
 SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 REPO_DIR := $(abspath $(SYN_DIR)..)
 
-export DESIGN_NAME = lc_bridge
-export DESIGN_NICKNAME = lc_bridge
+# Unit to run, lc_bridge for the whole design
+UNIT ?= lc_bridge
+
+# Flow variants
+# split: one unit of the bottom-up synthesis, its child units left as black boxes
+# base: lc_bridge joined from the split netlists, for timing of the whole design
+# pnr: one unit laid out on its own, child units included
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
 export PLATFORM = asap7
 
+# Child units of each split run
+SPLIT_UNITS = lc_home_coh_hold lc_sf lc_bridge lc_home_coh lc_home lc_trk lc_port
+SPLIT_CHILDREN_lc_bridge = lc_home lc_trk lc_port
+SPLIT_CHILDREN_lc_home = lc_home_coh
+SPLIT_CHILDREN_lc_home_coh = lc_home_coh_hold lc_sf
+
+# Instance path of each unit in lc_bridge
+UNIT_PATH_lc_home = u_home
+UNIT_PATH_lc_home_coh = u_home/u_coh
+UNIT_PATH_lc_home_coh_hold = u_home/u_coh/u_hold
+UNIT_PATH_lc_sf = u_home/u_coh/u_sf
+UNIT_PATH_lc_trk = u_trk
+UNIT_PATH_lc_port = u_port
+UNIT_PATHS = $(foreach unit,$(filter-out lc_bridge,$(SPLIT_UNITS)),$(unit) $(UNIT_PATH_$(unit)))
+
+# Parameters that lc_bridge sets apart from a unit's defaults. The type
+# parameters all default to the lc_pkg types, which lc_bridge passes on.
+TOP_PARAMS_lc_sf = EventPorts 9
+TOP_PARAMS_lc_sched = NumProducers 3
+TOP_PARAMS_lc_cfg = NumFaultSources 9
+export VERILOG_TOP_PARAMS = $(TOP_PARAMS_$(UNIT))
+
 export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(shell grep -v '^[-+]' $(REPO_DIR)/rtl/lc_bridge.f))
+ifeq ($(FLOW_VARIANT),pnr)
+export VERILOG_FILES += $(wildcard $(SYN_DIR)units/*.sv)
+endif
 export SDC_FILE = $(SYN_DIR)constraint.sdc
+export LAYOUT_TIMING = $(if $(filter pnr,$(FLOW_VARIANT)),1,0)
+
+ifeq ($(FLOW_VARIANT),split)
+export UNIT_BLACKBOXES = $(SPLIT_CHILDREN_$(UNIT))
+ifneq ($(UNIT_BLACKBOXES),)
+export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)unit_blackboxes.tcl
+endif
+endif
+
+ifeq ($(or $(FLOW_VARIANT),base)-$(UNIT),base-lc_bridge)
+SPLIT_RESULTS = $(WORK_HOME)/results/$(PLATFORM)
+export SYNTH_NETLIST_FILES = $(foreach unit,$(SPLIT_UNITS),$(SPLIT_RESULTS)/$(unit)/split/1_2_yosys.v)
+export UNIT_PATHS
+endif
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
-# ABC stalls on the flattened design, so every module of more than
+# ABC stalls on large flattened units, so every module of more than
 # SYNTH_MINIMUM_KEEP_SIZE NAND2 equivalents is kept and mapped on its own
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 2000
@@ -37,3 +83,8 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # Yosys maps the adders itself
 export ADDER_MAP_FILE =
+
+# Layout
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY_LB_ADDON = 0.10
+export TNS_END_PERCENT = 100

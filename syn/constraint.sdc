@@ -23,8 +23,11 @@ set_output_delay -clock clk_i -min $output_min [all_outputs]
 # Exceptions
 # Until CTS builds the reset tree, rst_ni drives every flop through one
 # unbuffered net, so its recovery and removal checks mean nothing yet. We
-# exclude it here and time the reset tree after CTS.
-set_false_path -from [get_ports rst_ni]
+# exclude it from the synthesis timing only. The layout runs (LAYOUT_TIMING
+# set by syn/config.mk) time the buffered reset tree like any other input.
+if { ![info exists ::env(LAYOUT_TIMING)] || !$::env(LAYOUT_TIMING) } {
+  set_false_path -from [get_ports rst_ni]
+}
 
 # die_id_i is a strap that must stay stable while the die is out of reset.
 set_false_path -from [get_ports die_id_i]

@@ -81,6 +81,82 @@ proc path_table { channel min_max scene count } {
   }
 }
 
+# Size and worst setup slack of each split unit, by instance path. An
+# instance belongs to the unit with the longest path that it lies under, and
+# what lies under none belongs to the top.
+if { [info exists ::env(UNIT_PATHS)] && [llength $::env(UNIT_PATHS)] > 0 } {
+  set units [list $::env(DESIGN_NAME) ""]
+  foreach { unit path } $::env(UNIT_PATHS) {
+    lappend units $unit "$path/"
+  }
+
+  proc unit_of { name } {
+    upvar units units
+    set best [lindex $units 0]
+    set best_length 0
+    foreach { unit prefix } $units {
+      set length [string length $prefix]
+      if { $length > $best_length && [string equal -length $length $prefix $name] } {
+        set best $unit
+        set best_length $length
+      }
+    }
+    return $best
+  }
+
+  foreach { unit prefix } $units {
+    foreach key { cells flops macros cell_area macro_area } {
+      dict set unit_figures $unit $key 0
+    }
+    dict set unit_figures $unit wns ""
+  }
+  foreach inst [$block getInsts] {
+    set unit [unit_of [$inst getName]]
+    set master [$inst getMaster]
+    set area [expr { [$master getWidth] * [$master getHeight] / ($dbu * $dbu) }]
+    dict incr unit_figures $unit cells
+    if { [$master isBlock] } {
+      dict incr unit_figures $unit macros
+      dict set unit_figures $unit macro_area [expr { [dict get $unit_figures $unit macro_area] + $area }]
+    } else {
+      dict set unit_figures $unit cell_area [expr { [dict get $unit_figures $unit cell_area] + $area }]
+    }
+  }
+  foreach register [all_registers -cells -edge_triggered] {
+    set unit [unit_of [get_full_name $register]]
+    dict incr unit_figures $unit flops
+  }
+  foreach path_end [find_timing_paths -path_delay max -scenes WC -group_path_count 10000000 \
+      -endpoint_path_count 1] {
+    set pin [$path_end pin]
+    if { [$pin is_top_level_port] } {
+      set unit [lindex $units 0]
+    } else {
+      set unit [unit_of [get_full_name [$pin instance]]]
+    }
+    set slack [$path_end slack]
+    set worst [dict get $unit_figures $unit wns]
+    if { $worst == "" || $slack < $worst } {
+      dict set unit_figures $unit wns $slack
+    }
+  }
+
+  emit $summary "\nunits"
+  emit $summary "unit cells flops macros stdcell_area_um2 macro_area_um2 setup_WC_wns_ps"
+  foreach { unit prefix } $units {
+    set figures [dict get $unit_figures $unit]
+    set wns [dict get $figures wns]
+    if { $wns != "" } {
+      set wns [format %.1f [expr { $wns * 1e12 }]]
+    } else {
+      set wns none
+    }
+    emit $summary [format "%s %d %d %d %.1f %.1f %s" $unit [dict get $figures cells] \
+      [expr { [dict get $figures flops] - [dict get $figures macros] }] \
+      [dict get $figures macros] [dict get $figures cell_area] [dict get $figures macro_area] $wns]
+  }
+}
+
 emit $summary "\nsetup_paths WC"
 path_table $summary max WC 50
 emit $summary "\nhold_paths BC"

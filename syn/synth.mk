@@ -1,17 +1,35 @@
 # Synthesis and RAM mapping targets, included by the top Makefile
 
+empty :=
+space := $(empty) $(empty)
+comma := ,
+
 SYN_BUILD = $(abspath $(BUILD)/syn)
 SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_BUILD)
+SYN_RESULTS = $(SYN_BUILD)/results/asap7
 
-.PHONY: synth ram-equiv
+# Units of the split synthesis, longest first, and each unit's children
+SYN_UNITS := $(shell sed -n 's/^SPLIT_UNITS = //p' syn/config.mk)
+SYN_CHILDREN = $(shell sed -n 's/^SPLIT_CHILDREN_$(1) = //p' syn/config.mk)
+SYN_JOBS ?= 3
+
+.PHONY: synth synth-units ram-equiv
 
 # yosys-abc hangs when TMPDIR is a long path, so every flow step gets /tmp
-synth:
+synth-unit-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point to the OpenROAD flow"; exit 1; }
-	TMPDIR=/tmp $(SYN_FLOW) synth
-	TMPDIR=/tmp $(SYN_FLOW) run RUN_SCRIPT=$(abspath syn/report_timing.tcl) \
-		RUN_LOG_NAME_STEM=1_4_timing
+	TMPDIR=/tmp $(SYN_FLOW) UNIT=$* FLOW_VARIANT=split $(SYN_RESULTS)/$*/split/1_2_yosys.v
+
+synth-units:
+	$(MAKE) --no-print-directory -j$(SYN_JOBS) $(addprefix synth-unit-,$(SYN_UNITS))
+
+synth: synth-units
+	python3 syn/check_join.py $(SYN_RESULTS) lc_bridge \
+		$(foreach unit,$(SYN_UNITS),$(unit):$(subst $(space),$(comma),$(call SYN_CHILDREN,$(unit))))
+	TMPDIR=/tmp $(SYN_FLOW) UNIT=lc_bridge FLOW_VARIANT=base synth
+	TMPDIR=/tmp $(SYN_FLOW) UNIT=lc_bridge FLOW_VARIANT=base run \
+		RUN_SCRIPT=$(abspath syn/report_timing.tcl) RUN_LOG_NAME_STEM=1_4_timing
 
 # Mapped RAM wrappers against the behavioral ones
 SYN_EQUIV = $(SYN_BUILD)/equiv
@@ -29,3 +47,64 @@ $(SYN_EQUIV)/obj/Vtb_ram_equiv: $(SYN_EQUIV_SOURCES) \
 
 ram-equiv: $(SYN_EQUIV)/obj/Vtb_ram_equiv
 	$< +verilator+rand+reset+2
+
+# Unit layouts, outside CI
+PNR_UNITS ?= lc_link lc_lctl lc_home_recall lc_rply lc_sem lc_cfg lc_sched lc_label lc_port lc_trk
+PNR_JOBS ?= 1
+
+.PHONY: pnr
+
+pnr-unit-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point to the OpenROAD flow"; exit 1; }
+	TMPDIR=/tmp $(SYN_FLOW) UNIT=$* FLOW_VARIANT=pnr $(SYN_BUILD)/logs/asap7/$*/pnr/6_report.log
+	TMPDIR=/tmp $(SYN_FLOW) UNIT=$* FLOW_VARIANT=pnr run \
+		RUN_SCRIPT=$(abspath syn/report_layout.tcl) RUN_LOG_NAME_STEM=6_layout_check
+	python3 syn/check_layout.py $(SYN_BUILD)/reports/asap7/$*/pnr
+
+pnr:
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-unit-,$(PNR_UNITS))
+
+# Reset X check of synthesized netlists, outside CI
+# lc_bridge checks the joined netlist, any other split unit its own netlist
+# with those of the units below it.
+XCHECK_UNITS ?= lc_bridge
+SYN_BELOW = $(foreach child,$(call SYN_CHILDREN,$(1)),$(child) $(call SYN_BELOW,$(child)))
+XCHECK_NETLISTS = $(if $(filter lc_bridge,$(1)),$(SYN_RESULTS)/lc_bridge/base/1_2_yosys.v,\
+	$(foreach unit,$(1) $(call SYN_BELOW,$(1)),$(SYN_RESULTS)/$(unit)/split/1_2_yosys.v))
+SIM_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v $(wildcard syn/models/*.sv)
+
+.PHONY: netlist-xcheck
+
+xcheck-unit-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point to the OpenROAD flow"; exit 1; }
+	mkdir -p $(SYN_BUILD)/xcheck/$*
+	python3 syn/xcheck.py $(firstword $(call XCHECK_NETLISTS,$*)) $* $(SYN_BUILD)/xcheck/$*/tb_xcheck.v
+	iverilog -g2012 -o $(SYN_BUILD)/xcheck/$*/sim -s tb_xcheck $(SYN_BUILD)/xcheck/$*/tb_xcheck.v \
+		$(call XCHECK_NETLISTS,$*) $(SIM_CELLS)
+	vvp -n $(SYN_BUILD)/xcheck/$*/sim > $(SYN_BUILD)/xcheck/$*/sim.log; \
+		status=$$?; tail -n 30 $(SYN_BUILD)/xcheck/$*/sim.log; test $$status -eq 0
+	grep -q '^TEST PASSED xcheck $*' $(SYN_BUILD)/xcheck/$*/sim.log
+
+netlist-xcheck:
+	$(MAKE) --no-print-directory -k $(addprefix xcheck-unit-,$(XCHECK_UNITS))
+
+# One top-level test on the joined netlist of the whole design, outside CI
+NETLIST_TEST ?= coh_netlist_smoke
+NETLIST_BUILD = $(SYN_BUILD)/netlist_test
+NETLIST_SOURCES = $(shell grep '_pkg\.sv$$' $(RTL_F)) $(SYN_RESULTS)/lc_bridge/base/1_2_yosys.v \
+	$(SIM_CELLS) $(shell grep -v '^[-+]' $(TB_F))
+
+.PHONY: netlist-test
+
+$(NETLIST_BUILD)/obj/Vtb_top: $(NETLIST_SOURCES)
+	mkdir -p $(NETLIST_BUILD)/obj
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Wno-SPECIFYIGN $(NETLIST_SOURCES) \
+		--top-module tb_top -Mdir $(NETLIST_BUILD)/obj
+
+netlist-test: $(NETLIST_BUILD)/obj/Vtb_top
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point to the OpenROAD flow"; exit 1; }
+	scripts/sim.sh $(NETLIST_TEST) $(NETLIST_BUILD)/$(NETLIST_TEST).log $< \
+		$$(grep "^$(NETLIST_TEST) " dv/tb/tests.txt | cut -d' ' -f2-); \
+		tail -n 5 $(NETLIST_BUILD)/$(NETLIST_TEST).log
+	grep -q '^TEST PASSED $(NETLIST_TEST)' $(NETLIST_BUILD)/$(NETLIST_TEST).log
