@@ -27,12 +27,17 @@ def ports(body):
 
 
 def main():
-    if len(sys.argv) < 4:
-        sys.exit("usage: check_join.py RESULTS_DIR TOP UNIT:CHILD,CHILD ...")
-    results = Path(sys.argv[1])
-    top = sys.argv[2]
+    arguments = sys.argv[1:]
+    stubs = set()
+    while arguments and arguments[0] == "--stub":
+        stubs.add(arguments[1])
+        arguments = arguments[2:]
+    if len(arguments) < 3:
+        sys.exit("usage: check_join.py [--stub UNIT]... RESULTS_DIR TOP UNIT:CHILD,CHILD ...")
+    results = Path(arguments[0])
+    top = arguments[1]
     children = {}
-    for item in sys.argv[3:]:
+    for item in arguments[2:]:
         unit, _, names = item.partition(":")
         children[unit] = [name for name in names.split(",") if name]
 
@@ -40,6 +45,11 @@ def main():
     owner = {}
     errors = []
     for unit in children:
+        if unit in stubs:
+            if children[unit]:
+                errors.append(f"{unit}: only a unit without child units can be left empty")
+            print(f"{unit}: left empty")
+            continue
         path = results / unit / "split" / "1_2_yosys.v"
         if not path.is_file():
             errors.append(f"{unit}: no netlist at {path}")
@@ -62,15 +72,17 @@ def main():
         text = "\n".join(netlists[unit].values())
         for child in names:
             reached.add(child)
-            if child not in netlists:
-                errors.append(f"{unit}: child {child} has no split run")
-                continue
             if child not in boxes:
                 errors.append(f"{unit}: no port list for black box {child}")
                 continue
             instances = re.findall(rf"^\s*\\?{re.escape(child)}\s+(\S+)\s*\(", text, re.M)
             if len(instances) != 1:
                 errors.append(f"{unit}: {len(instances)} instances of {child}, expected one")
+            if child in stubs:
+                continue
+            if child not in netlists:
+                errors.append(f"{unit}: child {child} has no split run")
+                continue
             expected = ports(boxes[child])
             actual = ports(netlists[child][child])
             for name in sorted(set(expected) | set(actual)):

@@ -8,7 +8,9 @@ UNIT ?= lc_bridge
 
 # Flow variants
 # split: one unit of the bottom-up synthesis, its child units left as black boxes
+# unit: one split unit timed alone
 # base: lc_bridge joined from the split netlists, for timing of the whole design
+# partial: the same with some units left empty
 # pnr: one unit laid out on its own, child units included
 export DESIGN_NAME = $(UNIT)
 export DESIGN_NICKNAME = $(UNIT)
@@ -48,6 +50,24 @@ export UNIT_BLACKBOXES = $(SPLIT_CHILDREN_$(UNIT))
 ifneq ($(UNIT_BLACKBOXES),)
 export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)unit_blackboxes.tcl
 endif
+endif
+
+# unit: one split netlist timed alone, its child units as empty modules
+ifeq ($(FLOW_VARIANT),unit)
+SPLIT_RESULTS = $(WORK_HOME)/results/$(PLATFORM)/$(UNIT)/split
+export SYNTH_NETLIST_FILES = $(SPLIT_RESULTS)/1_2_yosys.v \
+	$(if $(SPLIT_CHILDREN_$(UNIT)),$(SPLIT_RESULTS)/1_1_unit_ports.v)
+endif
+
+# partial: like base, with the units in STUB_UNITS left empty. The port
+# lists of every parent come last, and only their modules that no unit
+# netlist defines are used.
+ifeq ($(FLOW_VARIANT)-$(UNIT),partial-lc_bridge)
+SPLIT_RESULTS = $(WORK_HOME)/results/$(PLATFORM)
+export SYNTH_NETLIST_FILES = \
+	$(foreach unit,$(filter-out $(STUB_UNITS),$(SPLIT_UNITS)),$(SPLIT_RESULTS)/$(unit)/split/1_2_yosys.v) \
+	$(foreach unit,$(SPLIT_UNITS),$(if $(SPLIT_CHILDREN_$(unit)),$(SPLIT_RESULTS)/$(unit)/split/1_1_unit_ports.v))
+export UNIT_PATHS
 endif
 
 ifeq ($(or $(FLOW_VARIANT),base)-$(UNIT),base-lc_bridge)

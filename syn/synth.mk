@@ -14,12 +14,15 @@ SYN_UNITS := $(shell sed -n 's/^SPLIT_UNITS = //p' syn/config.mk)
 SYN_CHILDREN = $(shell sed -n 's/^SPLIT_CHILDREN_$(1) = //p' syn/config.mk)
 SYN_JOBS ?= 3
 
-.PHONY: synth synth-units ram-equiv
+.PHONY: synth synth-units synth-partial ram-equiv
 
 # yosys-abc hangs when TMPDIR is a long path, so every flow step gets /tmp
 synth-unit-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point to the OpenROAD flow"; exit 1; }
 	TMPDIR=/tmp $(SYN_FLOW) UNIT=$* FLOW_VARIANT=split $(SYN_RESULTS)/$*/split/1_2_yosys.v
+	TMPDIR=/tmp $(SYN_FLOW) UNIT=$* FLOW_VARIANT=unit synth
+	TMPDIR=/tmp $(SYN_FLOW) UNIT=$* FLOW_VARIANT=unit run \
+		RUN_SCRIPT=$(abspath syn/report_timing.tcl) RUN_LOG_NAME_STEM=1_4_timing
 
 synth-units:
 	$(MAKE) --no-print-directory -j$(SYN_JOBS) $(addprefix synth-unit-,$(SYN_UNITS))
@@ -29,6 +32,17 @@ synth: synth-units
 		$(foreach unit,$(SYN_UNITS),$(unit):$(subst $(space),$(comma),$(call SYN_CHILDREN,$(unit))))
 	TMPDIR=/tmp $(SYN_FLOW) UNIT=lc_bridge FLOW_VARIANT=base synth
 	TMPDIR=/tmp $(SYN_FLOW) UNIT=lc_bridge FLOW_VARIANT=base run \
+		RUN_SCRIPT=$(abspath syn/report_timing.tcl) RUN_LOG_NAME_STEM=1_4_timing
+	python3 syn/unit_table.py $(SYN_BUILD)/reports/asap7 $(SYN_UNITS) | tee $(SYN_BUILD)/reports/unit_table.txt
+
+# Timing of the joined design with the units in STUB_UNITS left empty, for
+# when a unit has not finished. Paths into and out of those units are lost.
+synth-partial:
+	@test -n "$(STUB_UNITS)" || { echo "STUB_UNITS must name the units to leave empty"; exit 1; }
+	python3 syn/check_join.py $(foreach unit,$(STUB_UNITS),--stub $(unit)) $(SYN_RESULTS) lc_bridge \
+		$(foreach unit,$(SYN_UNITS),$(unit):$(subst $(space),$(comma),$(call SYN_CHILDREN,$(unit))))
+	TMPDIR=/tmp $(SYN_FLOW) UNIT=lc_bridge FLOW_VARIANT=partial STUB_UNITS="$(STUB_UNITS)" synth
+	TMPDIR=/tmp $(SYN_FLOW) UNIT=lc_bridge FLOW_VARIANT=partial STUB_UNITS="$(STUB_UNITS)" run \
 		RUN_SCRIPT=$(abspath syn/report_timing.tcl) RUN_LOG_NAME_STEM=1_4_timing
 
 # Mapped RAM wrappers against the behavioral ones
