@@ -1393,8 +1393,52 @@ package lc_tb_coh_tests_pkg;
       coh_quiet(2'b01, "latency reads");
     endtask
 
+    // Test: bring-up, then from each die a non-coherent write and read and a
+    // coherent read-shared and write-back to the other die's memory. It is
+    // short enough to run on the synthesized netlist.
+    task test_netlist_smoke();
+      lc_tb_txn list[$];
+      lc_tb_coh_step s;
+      lc_tb_coh_entry e;
+      coh_start(2'b01);
+      for (int die = 0; die < 2; die++) begin
+        bit [15:0] page;
+        string what;
+        page = (die == 0 ? PagesHome1 : PagesHome0) + 16'h30;
+
+        // Non-coherent write, then a read of the same line
+        for (int write = 1; write >= 0; write--) begin
+          list.delete();
+          list.push_back(make_txn(0, die, 1'(write), window_addr(0, die, page, 0), 4, 3'd4,
+                                  BurstIncr, 4'd0));
+          foreach (list[i]) envs[0].push(list[i]);
+          wait_txns(list, 20000, $sformatf("die%0d non-coherent %s", die, write ? "write" : "read"));
+          foreach (list[i])
+            if (list[i].resp != RespOkay)
+              tb_error($sformatf("%s answered %s", list[i].describe(), resp_name(list[i].resp)));
+        end
+
+        // Coherent read-shared of a line homed on the other die, then a
+        // write-back of a modified line, read back from both dies
+        what = $sformatf("die%0d read-shared from home die%0d", die, 1 - die);
+        e = fresh(0, 0, 1 - die);
+        run_op(0, die, OpReadShared, e, s);
+        expect_grant(s, RespOkay, LC_MESI_S, 1, what);
+        expect_state(0, 1 - die, e, LC_MESI_I, what);
+        what = $sformatf("die%0d write-back to home die%0d", die, 1 - die);
+        e = fresh(0, 0, 1 - die);
+        make_state(0, die, e, LC_MESI_M);
+        run_op(0, die, OpWriteBack, e, s);
+        expect_grant(s, RespOkay, LC_MESI_I, 0, what);
+        run_op(0, 1 - die, OpReadShared, e, s);
+        run_op(0, die, OpReadShared, e, s);
+      end
+      coh_quiet(2'b01, "netlist smoke");
+    endtask
+
     task run_coh(string test_name);
       case (test_name)
+        "coh_netlist_smoke": test_netlist_smoke();
         "coh_basic_read_shared": test_basic(OpReadShared);
         "coh_basic_read_unique": test_basic(OpReadUnique);
         "coh_basic_clean_unique": test_basic(OpCleanUnique);
