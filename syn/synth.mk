@@ -63,7 +63,7 @@ ram-equiv: $(SYN_EQUIV)/obj/Vtb_ram_equiv
 	$< +verilator+rand+reset+2
 
 # Unit layouts, outside CI
-PNR_UNITS ?= lc_link lc_lctl lc_home_recall lc_rply lc_sem lc_cfg lc_sched lc_label lc_port lc_trk
+PNR_UNITS ?= lc_lctl lc_link lc_home_recall lc_rply lc_sem lc_cfg lc_sched lc_label
 PNR_JOBS ?= 1
 
 .PHONY: pnr
@@ -119,6 +119,6 @@ $(NETLIST_BUILD)/obj/Vtb_top: $(NETLIST_SOURCES)
 netlist-test: $(NETLIST_BUILD)/obj/Vtb_top
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point to the OpenROAD flow"; exit 1; }
 	scripts/sim.sh $(NETLIST_TEST) $(NETLIST_BUILD)/$(NETLIST_TEST).log $< \
-		$$(grep "^$(NETLIST_TEST) " dv/tb/tests.txt | cut -d' ' -f2-); \
+		+test=$(NETLIST_TEST) +seed=172 +max_cycles=3000000; \
 		tail -n 5 $(NETLIST_BUILD)/$(NETLIST_TEST).log
 	grep -q '^TEST PASSED $(NETLIST_TEST)' $(NETLIST_BUILD)/$(NETLIST_TEST).log

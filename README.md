@@ -102,7 +102,10 @@ command is `make ci`, which `.ci/run` calls.
 | `make formal` | SymbiYosys noninterference and safety proofs on two copies of `lc_sched`, `lc_rply` and `lc_trk` at 2 domains, 4 slots and 4 trackers, and the same properties as SVA in Verilator |
 | `make coverage` | Line and branch coverage of the RTL (Verilator `--coverage-line`) merged over the last runs of the three test lists, against 90% each |
 | `make model` | The Murphi models of the coherence protocol (`dv/murphi`, needs the `rumur` package), outside CI |
-| `make synth` | Synthesis and timing of the full-size design with the OpenROAD flow on ASAP7 (`FLOW_HOME` set), outside CI |
+| `make synth` | Bottom-up synthesis of the full-size design with the OpenROAD flow on ASAP7 (`FLOW_HOME` set): the large units side by side, then the top, then timing of the joined netlist at both corners and a table of units, outside CI |
+| `make pnr` | Layout of each unit in `PNR_UNITS` with the OpenROAD flow, each checked for unrouted nets, router DRC violations and negative setup or hold slack at 533 MHz, outside CI |
+| `make netlist-xcheck` | A synthesized netlist (`XCHECK_UNITS`, the joined design by default) started from X in Icarus must leave reset with every control output known, outside CI |
+| `make netlist-test` | The top-level test `coh_netlist_smoke` on the joined netlist in Verilator, outside CI |
 | `make ram-equiv` | The macro-mapped RAM wrappers against the behavioral ones, outside CI |
 
 The test plans are `doc/verification.rst` (top level),
@@ -216,7 +219,8 @@ are now balanced trees (see the known issues and `doc/synthesis.rst`).
 | Area | | 44,372 um2 of standard cells, 51,596 um2 of macros |
 
 `doc/synthesis.rst` gives the macro mapping, the failing paths and the runs
-before this one. Layout has not been run, and there is no layout target yet.
+before this one, and how the bottom-up synthesis, the unit layouts and
+the netlist checks are run.
 
 `make formal` proves, at 2 domains, 4 slots and 4 trackers, that domain 0's
 outputs of two copies of `lc_sched` with `lc_rply` are equal when only domain 1's
