@@ -14,46 +14,117 @@ Running synthesis
 
 The targets are in ``syn/synth.mk``, which the top ``Makefile`` includes.
 ``FLOW_HOME`` must point to the ``flow`` directory of an ORFS installation.
+None of them runs in CI.
 
 .. code-block:: text
 
-   make synth        # ORFS synthesis, then timing of the netlist
-   make ram-equiv    # mapped RAM wrappers against the behavioral ones
+   make synth            # split synthesis, join, timing of the whole netlist
+   make pnr              # unit layouts and their checks
+   make netlist-xcheck   # reset X check of a synthesized netlist
+   make netlist-test     # one top-level test on the joined netlist
+   make ram-equiv        # mapped RAM wrappers against the behavioral ones
 
-``make synth`` runs the flow's own ``synth`` target with ``syn/config.mk`` as
-the design configuration and ``build/syn`` as ``WORK_HOME``, so nothing is
-written into the repository or the flow. It then runs
-``syn/report_timing.tcl`` in OpenROAD on the synthesized netlist. Every step
-gets ``TMPDIR=/tmp``, because ABC hangs when the temporary path is long. A
-full run of the design without the coherent units takes about 20 to 30
-minutes, most of it in ABC, and yosys peaks at about 1.2 GB. The coherent
-design has not finished yet (see the results). The flow only reruns yosys when the RTL, a library or a
-mapping file has changed.
+The flow works in ``build/syn`` (its ``WORK_HOME``), so nothing is written
+into the repository or the flow. Every step gets ``TMPDIR=/tmp``, because ABC
+hangs when the temporary path is long. The flow only reruns yosys when the
+RTL, a library or a mapping file has changed.
+
+The coherent design is too large for one yosys run. ABC never got through
+``lc_home_coh_hold`` inside the whole design, and the coarse passes alone took
+up to 90 minutes on a loaded machine. ``make synth`` therefore synthesizes the
+design bottom-up. Each large unit is a design of its own, with the unit as
+``DESIGN_NAME`` and otherwise the same configuration, and the runs go side by
+side (``SYN_JOBS``, 3 by default, each one yosys process).
+
+.. list-table:: Split units
+   :header-rows: 1
+
+   * - Unit
+     - Instance
+     - Units left as black boxes
+   * - ``lc_bridge``
+     - top
+     - ``lc_home``, ``lc_trk``, ``lc_port``
+   * - ``lc_home``
+     - ``u_home``
+     - ``lc_home_coh``
+   * - ``lc_home_coh``
+     - ``u_home.u_coh``
+     - ``lc_home_coh_hold``, ``lc_sf``
+   * - ``lc_home_coh_hold``
+     - ``u_home.u_coh.u_hold``
+     -
+   * - ``lc_sf``
+     - ``u_home.u_coh.u_sf``
+     -
+   * - ``lc_trk``
+     - ``u_trk``
+     -
+   * - ``lc_port``
+     - ``u_port``
+     -
+
+The smaller units (``lc_cfg``, ``lc_sched``, ``lc_label``, ``lc_sem``,
+``lc_link``, ``lc_lctl``, ``lc_rply`` and ``lc_home_recall``) stay in the
+run of ``lc_bridge``. ``syn/config.mk`` selects the unit with the make
+variable ``UNIT`` and the kind of run with ``FLOW_VARIANT`` (``split`` for a
+unit of the bottom-up synthesis, ``base`` for the joined design, ``pnr`` for a
+layout). There is one configuration and one SDC for every run.
+
+A unit synthesized alone gets its own default parameters, so they must be the
+ones ``lc_bridge`` gives it. Every type parameter defaults to the ``lc_pkg``
+type that ``lc_bridge`` passes on, and ``Cfg`` defaults to ``LcDefaultCfg``.
+Three units get a plain parameter that differs, and the configuration sets it
+with ``VERILOG_TOP_PARAMS``: ``lc_sf`` (``EventPorts`` 9 instead of 4),
+``lc_sched`` (``NumProducers`` 3 instead of 2) and ``lc_cfg``
+(``NumFaultSources`` 9 instead of 2). Only ``lc_sf`` is a split unit, and the
+other two matter for their layouts. No wrapper is needed.
+
+The parent runs cannot use the flow's ``SYNTH_BLACKBOXES``, because slang
+refuses to black-box a module with type parameters. Each parent elaborates
+its whole subtree instead, and ``syn/unit_blackboxes.tcl`` (run by the flow
+as ``SYNTH_CANONICALIZE_TCL``) then empties every child unit, gives it its
+source name in place of slang's ``lc_home$lc_bridge.u_home`` and writes its
+ports to ``1_1_unit_ports.v``. Slang names every other module after its
+instance path below the run's top, so no module name appears in two unit
+netlists.
+
+When every unit has finished, ``syn/check_join.py`` checks the netlists
+before they are joined. Each child unit must be instantiated exactly once by
+its parent, its ports (names, directions and widths) must equal those its
+parent saw, every unit must be reached from ``lc_bridge``, and no module may
+be defined twice. The flow then runs ``lc_bridge`` with the unit netlists as
+``SYNTH_NETLIST_FILES``, so the floorplan and timing see the whole design,
+and ``syn/report_timing.tcl`` times it, setup at WC and hold at BC. It also
+gives the size and worst setup slack of each unit, where an instance or
+endpoint belongs to the unit with the longest instance path above it.
 
 .. list-table:: Outputs under ``build/syn``
    :header-rows: 1
 
    * - File
      - Contents
+   * - ``results/asap7/<unit>/split/1_2_yosys.v``
+     - Netlist of one unit, its child units left out
+   * - ``reports/asap7/<unit>/split/synth_stat.txt``
+     - Cell and macro counts and areas of one unit from yosys
    * - ``results/asap7/lc_bridge/base/1_2_yosys.v``
-     - Synthesized netlist
-   * - ``reports/asap7/lc_bridge/base/synth_stat.txt``
-     - Cell and macro counts and areas from yosys
+     - Joined netlist of the whole design
    * - ``reports/asap7/lc_bridge/base/synth_summary.txt``
-     - Size, slack per corner, the 50 worst setup and 20 worst hold paths with their logic depth, failing endpoints grouped by register
+     - Size, slack per corner, the table of units, the 50 worst setup and 20 worst hold paths with their logic depth, failing endpoints grouped by register
    * - ``reports/asap7/lc_bridge/base/synth_setup_wc.rpt``
      - Full report of the 10 worst setup paths at WC
    * - ``reports/asap7/lc_bridge/base/synth_hold_bc.rpt``
      - Full report of the 10 worst hold paths at BC
-   * - ``logs/asap7/lc_bridge/base/``
+   * - ``logs/asap7/<unit>/<variant>/``
      - Yosys and OpenROAD logs
 
-The synthesis is hierarchical (``SYNTH_HIERARCHICAL = 1``). After the coarse
-pass yosys keeps every module whose estimated size is above
+Every run is hierarchical (``SYNTH_HIERARCHICAL = 1``). After the coarse pass
+yosys keeps every module whose estimated size is above
 ``SYNTH_MINIMUM_KEEP_SIZE`` (2,000 NAND2 equivalents) and flattens the smaller
-ones into their parents, so ABC maps each kept module on its own. We need this
-because ABC does not finish on the flattened coherent design (see the
-results).
+ones into their parents, so ABC maps each kept module on its own. The flow's
+``keep_hierarchy`` needs a cost on every black box, so the child units get a
+nominal one.
 
 The configuration sets ``CORNER = WC`` for mapping and ``CORNERS = WC BC`` for
 timing. ``ADDER_MAP_FILE`` is empty, so yosys keeps its own adder mapping.
@@ -64,6 +135,10 @@ Constraints
 
 ``syn/constraint.sdc`` holds one clock, ``clk_i``, which times every port.
 The neighbouring blocks are assumed to launch from and capture into flops.
+Every port but the clock gets a minimum and a maximum delay. A unit run alone
+gets the same budgets on its own ports, which is pessimistic for a unit
+whose ports meet another unit's flops and optimistic for one whose ports go
+through logic on both sides.
 
 .. list-table::
    :header-rows: 1
@@ -86,12 +161,88 @@ The neighbouring blocks are assumed to launch from and capture into flops.
    * - Output delay, min
      - 0 ps
      - The receiver checks its own hold
-   * - False path from ``rst_ni``
+   * - False path from ``rst_ni``, synthesis runs only
      -
-     - Before CTS the reset is one unbuffered net to every flop, so its recovery and removal checks mean nothing yet. The reset tree is timed after CTS.
+     - Before CTS the reset is one unbuffered net to every flop, so its recovery and removal checks mean nothing yet. The layouts (``LAYOUT_TIMING = 1``) time the buffered reset tree like any other input.
    * - False path from ``die_id_i``
      -
      - A strap, stable while the die is out of reset
+
+Layout
+------
+
+``make pnr`` lays out one unit at a time with the stock flow, because the
+whole design is far larger than the 40,000 cells or so that the flow places
+and routes in reasonable time. Each unit in ``PNR_UNITS`` is a design of its
+own (``FLOW_VARIANT = pnr``), synthesized with its child units included and
+taken through floorplan, placement, CTS, routing and the final report. The
+runs go one at a time by default (``PNR_JOBS``). The core is sized for 40%
+utilization (``CORE_UTILIZATION``), and the flow places the macros with their
+2 um halo.
+
+.. list-table:: Layout units
+   :header-rows: 1
+
+   * - Unit
+     - Size
+     - Configuration
+   * - ``lc_lctl``, ``lc_link``, ``lc_home_recall``, ``lc_rply``, ``lc_sem``, ``lc_cfg``, ``lc_sched``, ``lc_label``
+     - Full
+     - ``LcDefaultCfg``, with ``NumFaultSources`` 9 for ``lc_cfg`` and ``NumProducers`` 3 for ``lc_sched`` as in ``lc_bridge``
+   * - ``lc_port``, ``lc_trk``
+     - None
+     - Not laid out, see below
+   * - ``lc_home`` with ``lc_home_coh``, ``lc_home_coh_hold`` and ``lc_sf``
+     - None
+     - Not laid out
+
+The coherent home is far too large for one layout, and a smaller
+configuration struct would not help much. The 256 transaction IDs of
+``lc_home_coh_hold`` and the 128 remote IDs of ``lc_home_coh`` are sized by
+``TrackerWidth`` in ``lc_pkg``, not by ``Cfg``. Only the snoop filter
+(``sf_sets``, ``sf_ways``) and the tracker count scale with the struct. A
+reduced layout of these units needs either a small top with its own struct
+(for ``lc_sf``) or its own ``lc_home_coh_hold`` layout, and neither has been
+written. ``lc_port`` and ``lc_trk`` each hold more than 20,000 flop bits in a
+generic yosys count, well past what the machine lays out at full size. Their
+reduced tops (fewer trackers through ``num_trackers``) have not been written
+either, so they are not in ``PNR_UNITS``.
+
+``syn/report_layout.tcl`` then loads the final database with the parasitics
+that the final report extracted and writes ``6_layout_check.rpt``: the clock
+period, the number of signal nets and of those without a routed wire, and the
+worst setup slack at WC and hold slack at BC with the failing endpoints.
+``syn/check_layout.py`` reads that report and the router's DRC report
+(``5_route_drc.rpt``). It fails when a report or a section is missing or a
+line cannot be parsed, and when the clock is not 1,876 ps, a net is
+unrouted, the router left a DRC violation, or a setup or hold slack is
+negative. A failing path is listed with its start and end point, so that it
+can be fixed in the RTL. The clock is never relaxed.
+
+Netlist checks
+--------------
+
+Two simulations check the synthesized netlist itself. Both use the
+platform's Verilog models of the RVT cells (with ``empty.v`` for the physical
+cells) and the RAM models of ``syn/models``.
+
+``make netlist-xcheck`` starts a netlist from ``X`` in Icarus, with no initial
+values anywhere. ``syn/xcheck.py`` writes a testbench for the netlist's top
+module that holds every input but the clock at 0, keeps ``rst_ni`` low for 8
+cycles and then runs 32 cycles out of reset. Every control output (a port
+whose name contains ``valid``, ``ready``, ``irq``, ``err``, ``fault``,
+``slverr``, ``deskew_req`` or ``can_accept``) must be free of ``X`` at the end
+of reset and in every cycle after it. ``XCHECK_UNITS`` selects the netlists.
+``lc_bridge``, the default, is the joined netlist of the whole design, and any
+other split unit is simulated from its own netlist and those of the units
+below it.
+
+``make netlist-test`` builds the top-level testbench of ``dv/tb`` with
+Verilator, with the joined netlist in place of the RTL (only the packages are
+read from ``rtl``), and runs one test, ``coh_netlist_smoke`` by default
+(``NETLIST_TEST``). That test brings both dies up and then, from each die, makes
+a non-coherent write and read and a coherent read-shared and write-back to the
+other die's memory. It is not in the regular test list yet.
 
 RAM mapping
 -----------
@@ -321,6 +472,21 @@ checked cycles and on fewer than 500 same-address reads.
 
 Results
 -------
+
+Bottom-up run
+~~~~~~~~~~~~~
+
+The first ``make synth`` of the split design, on the RTL of commit
+``393f793``, ran on a machine shared with seven other jobs (load average 25 to
+37 on 8 cores, memory nearly full), so its units got about a quarter of a core
+each. A plain ``make synth`` of the same RTL, started 14 minutes earlier, was
+killed by the kernel's out-of-memory killer after 21 minutes, while ABC
+worked on ``lc_home_coh_hold``.
+
+RESULTS_PLACEHOLDER
+
+Earlier runs
+~~~~~~~~~~~~
 
 The last run of ``make synth`` that finished covers the full-size design with
 semaphores and live reconfiguration, before the coherent home, the coherent
