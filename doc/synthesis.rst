@@ -483,7 +483,36 @@ each. A plain ``make synth`` of the same RTL, started 14 minutes earlier, was
 killed by the kernel's out-of-memory killer after 21 minutes, while ABC
 worked on ``lc_home_coh_hold``.
 
-RESULTS_PLACEHOLDER
+Under that load no unit finished in time for these notes, so the run gives
+no cell counts, areas or slack figures yet. The table gives how far each unit
+got. Times are wall-clock times from the start of the run at 23:19.
+
+.. list-table:: Units of the first split run
+   :header-rows: 1
+
+   * - Unit
+     - Progress
+   * - ``lc_home_coh_hold``
+     - Elaborated in 6 s and through every yosys pass in about 3 minutes. ABC
+       then worked on the module for 24 minutes (5 minutes of CPU time) and was
+       stopped to free a slot for the layouts. This unit is being reworked.
+   * - ``lc_sf``
+     - Through both coarse passes and the flattening in about 70 minutes. ABC
+       had mapped the RAM wrappers, ``lc_sf`` and was on ``lc_sf_filter`` at
+       72 minutes.
+   * - ``lc_bridge``
+     - The first attempt stopped at once, because ``keep_hierarchy`` wanted a
+       cost on the black boxes. The second, started at 23:22, reached ABC
+       after about 25 minutes and had mapped 28 modules up to ``lc_sem`` at
+       72 minutes.
+   * - ``lc_home``, ``lc_home_coh``, ``lc_trk``, ``lc_port``
+     - Queued behind the others, because at most three flow processes ran at
+       a time.
+
+The join and the timing of the whole design have therefore not run. The
+mechanics of the join were tried on a small case only: a black box made by
+``syn/unit_blackboxes.tcl`` keeps its ports, and OpenROAD links a parent with
+an empty module in place of a child unit.
 
 Earlier runs
 ~~~~~~~~~~~~
