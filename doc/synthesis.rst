@@ -510,9 +510,27 @@ got. Times are wall-clock times from the start of the run at 23:19.
        a time.
 
 The join and the timing of the whole design have therefore not run. The
-mechanics of the join were tried on a small case only: a black box made by
-``syn/unit_blackboxes.tcl`` keeps its ports, and OpenROAD links a parent with
-an empty module in place of a child unit.
+black boxes were checked on the elaborated ``lc_bridge``, where the three
+child units keep their ports under their source names, and OpenROAD links a
+parent with an empty module in place of a child unit, which the unit timing
+and ``make synth-partial`` rely on. ``syn/check_join.py`` and the table of
+units have not run on real netlists.
+
+The first layout, ``lc_lctl`` (4,094 cells after synthesis), had reached the
+placement of its pins after 45 minutes when these notes were written, so no
+unit has been routed and ``syn/check_layout.py`` has not judged a finished
+layout. We ran ``syn/report_layout.tcl`` by hand on its placed database, with
+placement parasitics and no clock tree. It gave +354.9 ps of setup slack at
+WC and +38.0 ps of hold slack at BC, and ``syn/check_layout.py`` failed on it
+as it should, because no net was routed yet.
+
+``make netlist-xcheck`` has not run on a split unit. The same steps, run by
+hand on the synthesized netlist of the ``lc_lctl`` layout, pass: its three
+control outputs (``fault_valid_o``, ``fault_o`` and ``phy_deskew_req_o``) are
+known at the end of reset and in the 32 cycles after it. A copy of the
+testbench that also checks before the first clock edge fails on all three, so
+the check can fail. ``make netlist-test`` has not run, because there is no
+joined netlist, and the new test has not run on the RTL yet either.
 
 Earlier runs
 ~~~~~~~~~~~~
