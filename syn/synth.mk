@@ -111,6 +111,9 @@ NETLIST_SOURCES = $(shell grep '_pkg\.sv$$' $(RTL_F)) $(SYN_RESULTS)/lc_bridge/b
 
 .PHONY: netlist-test
 
+$(SYN_RESULTS)/lc_bridge/base/1_2_yosys.v:
+	@echo "There is no joined netlist of lc_bridge, make synth must finish first"; exit 1
+
 $(NETLIST_BUILD)/obj/Vtb_top: $(NETLIST_SOURCES)
 	mkdir -p $(NETLIST_BUILD)/obj
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Wno-SPECIFYIGN $(NETLIST_SOURCES) \
