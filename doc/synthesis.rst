@@ -483,31 +483,52 @@ each. A plain ``make synth`` of the same RTL, started 14 minutes earlier, was
 killed by the kernel's out-of-memory killer after 21 minutes, while ABC
 worked on ``lc_home_coh_hold``.
 
-Under that load no unit finished in time for these notes, so the run gives
-no cell counts, areas or slack figures yet. The table gives how far each unit
-got. Times are wall-clock times from the start of the run at 23:19.
+Under that load only the run of ``lc_bridge`` got through yosys, and its
+netlist was lost (see below), so there are no slack figures yet. The table
+gives how far each unit got, in wall-clock time from the start at 23:19.
 
 .. list-table:: Units of the first split run
    :header-rows: 1
 
    * - Unit
      - Progress
+   * - ``lc_bridge`` (top, without ``lc_home``, ``lc_trk`` and ``lc_port``)
+     - The first attempt stopped at once, because ``keep_hierarchy`` wanted a
+       cost on the black boxes. The second, started at 23:22, reached ABC
+       after about 25 minutes and finished after 95 minutes. ABC spent about
+       25 minutes on ``lc_sem`` alone. A helper script that was to start the
+       unit timing stopped the make process while it was still finishing the
+       target, so make deleted the fresh netlist and the unit was started
+       again. Only its yosys statistics were kept.
+   * - ``lc_sf``
+     - Through both coarse passes and the flattening in about 70 minutes. ABC
+       had mapped the RAM wrappers, ``lc_sf`` and ``lc_sf_filter`` and had
+       been on ``lc_sf_hold`` for 20 minutes at 100 minutes.
    * - ``lc_home_coh_hold``
      - Elaborated in 6 s and through every yosys pass in about 3 minutes. ABC
        then worked on the module for 24 minutes (5 minutes of CPU time) and was
        stopped to free a slot for the layouts. This unit is being reworked.
-   * - ``lc_sf``
-     - Through both coarse passes and the flattening in about 70 minutes. ABC
-       had mapped the RAM wrappers, ``lc_sf`` and was on ``lc_sf_filter`` at
-       72 minutes.
-   * - ``lc_bridge``
-     - The first attempt stopped at once, because ``keep_hierarchy`` wanted a
-       cost on the black boxes. The second, started at 23:22, reached ABC
-       after about 25 minutes and had mapped 28 modules up to ``lc_sem`` at
-       72 minutes.
    * - ``lc_home``, ``lc_home_coh``, ``lc_trk``, ``lc_port``
      - Queued behind the others, because at most three flow processes ran at
        a time.
+
+.. list-table:: ``lc_bridge`` top run, yosys statistics (liberty areas)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells, macros and the three unit black boxes included
+     - 173,073
+   * - Flops
+     - 13,202
+   * - Macros
+     - 63 (36 in ``lc_label``, 26 in ``lc_sched``, 1 in ``lc_rply``)
+   * - Standard cell area
+     - 20,368.6 um2
+   * - Macro area
+     - 26,895.9 um2
+   * - Largest kept modules
+     - ``lc_sem`` 58,827 cells, ``lc_cfg`` 24,254, ``lc_sched`` 13,589, ``lc_link`` 9,593
 
 The join and the timing of the whole design have therefore not run. The
 black boxes were checked on the elaborated ``lc_bridge``, where the three
