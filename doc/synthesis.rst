@@ -242,7 +242,8 @@ Verilator, with the joined netlist in place of the RTL (only the packages are
 read from ``rtl``), and runs one test, ``coh_netlist_smoke`` by default
 (``NETLIST_TEST``). That test brings both dies up and then, from each die, makes
 a non-coherent write and read and a coherent read-shared and write-back to the
-other die's memory. It is not in the regular test list yet.
+other die's memory. It is in the regular test list as well, so it also runs
+on the RTL, where it passes from a random and from a zero initial state.
 
 RAM mapping
 -----------
@@ -551,7 +552,7 @@ control outputs (``fault_valid_o``, ``fault_o`` and ``phy_deskew_req_o``) are
 known at the end of reset and in the 32 cycles after it. A copy of the
 testbench that also checks before the first clock edge fails on all three, so
 the check can fail. ``make netlist-test`` has not run, because there is no
-joined netlist, and the new test has not run on the RTL yet either.
+joined netlist.
 
 Earlier runs
 ~~~~~~~~~~~~
