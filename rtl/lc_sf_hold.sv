@@ -76,26 +76,62 @@ module lc_sf_hold
   end
 
   // Release before hold
-  always_comb begin
-    holds_d = holds_q;
-    for (int p = 0; p < HoldPorts; p++) begin
-      if (release_valid_i[p]) holds_d[release_slot_i[p]].valid = 1'b0;
-    end
-    for (int p = 0; p < HoldPorts; p++) begin
-      if (hold_valid_i[p]) begin
-        holds_d[hold_i[p].slot].valid  = 1'b1;
-        holds_d[hold_i[p].slot].domain = hold_i[p].domain;
-        holds_d[hold_i[p].slot].line   = hold_i[p].line;
+  //
+  // Every slot decodes the ports that address it. Writing holds_d at the
+  // ports' slot numbers would build a multiplexer over all slots per port.
+  for (genvar h = 0; h < HoldSlots; h++) begin : g_slot
+    hold_entry_t slot_d;
+
+    always_comb begin
+      slot_d = holds_q[h];
+      for (int p = 0; p < HoldPorts; p++) begin
+        if (release_valid_i[p] && release_slot_i[p] == hold_slot_t'(h)) slot_d.valid = 1'b0;
+      end
+      for (int p = 0; p < HoldPorts; p++) begin
+        if (hold_valid_i[p] && hold_i[p].slot == hold_slot_t'(h)) begin
+          slot_d.valid  = 1'b1;
+          slot_d.domain = hold_i[p].domain;
+          slot_d.line   = hold_i[p].line;
+        end
       end
     end
+
+    assign holds_d[h] = slot_d;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      holds_q <= '0;
-    end else begin
-      holds_q <= holds_d;
+  // Storage by holder: the peer tracker numbers, the local write lines and
+  // the orphan places of each domain
+  localparam int unsigned LocalHolds = MaxDomains * SfLocalHolds;
+  localparam int unsigned TrackerHolds = HoldSlots - LocalHolds - MaxDomains * SfOrphanHolds;
+  localparam int unsigned HoldGroups = 2 + MaxDomains;
+
+  function automatic int unsigned group_base(int unsigned group);
+    if (group == 0) return 0;
+    if (group == 1) return TrackerHolds;
+    return TrackerHolds + LocalHolds + (group - 2) * SfOrphanHolds;
+  endfunction
+
+  function automatic int unsigned group_size(int unsigned group);
+    if (group == 0) return TrackerHolds;
+    if (group == 1) return LocalHolds;
+    return SfOrphanHolds;
+  endfunction
+
+  for (genvar g = 0; g < HoldGroups; g++) begin : g_group
+    localparam int unsigned Base = group_base(g);
+    localparam int unsigned Size = group_size(g);
+
+    hold_entry_t [Size-1:0] group_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        group_q <= '0;
+      end else begin
+        group_q <= holds_d[Base+:Size];
+      end
     end
+
+    assign holds_q[Base+:Size] = group_q;
   end
 
 `ifndef SYNTHESIS
@@ -112,6 +148,10 @@ module lc_sf_hold
         release_valid_i[p] |-> holds_q[release_slot_i[p]].valid)
     else $error("lc_sf_hold: release of a free slot");
   end
+
+  a_groups_fit :
+  assert property (@(posedge clk_i) HoldSlots > LocalHolds + MaxDomains * SfOrphanHolds)
+  else $error("lc_sf_hold: no hold slots left for the peer trackers");
 
   a_slots_fit :
   assert property (@(posedge clk_i) HoldSlots <= (1 << HoldSlotWidth))

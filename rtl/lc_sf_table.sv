@@ -128,13 +128,34 @@ module lc_sf_table
   assign fields_o = fields;
 
   // Line search in one domain
-  function automatic logic [Entries-1:0] entry_matches(input entry_t [Entries-1:0] entries,
-                                                       input line_offset_t line);
+  //
+  // Every entry of every domain is compared and the domain only qualifies the
+  // hits. Selecting the domain's table first would cost a multiplexer over the
+  // whole 2,880-bit table for every search.
+  function automatic logic [Entries-1:0] entry_matches(
+      input entry_t [Domains-1:0][Entries-1:0] entries, input domain_t domain,
+      input line_offset_t line);
     logic [Entries-1:0] found;
-    for (int e = 0; e < Entries; e++) begin
-      found[e] = entries[e].valid && (entries[e].line == line);
+    found = '0;
+    for (int d = 0; d < Domains; d++) begin
+      for (int e = 0; e < Entries; e++) begin
+        if (domain == domain_t'(d) && entries[d][e].valid && entries[d][e].line == line) begin
+          found[e] = 1'b1;
+        end
+      end
     end
     return found;
+  endfunction
+
+  // One domain's bit of every entry
+  function automatic logic [Entries-1:0] domain_bits(input logic [Domains-1:0][Entries-1:0] bits,
+                                                     input domain_t domain);
+    logic [Entries-1:0] picked;
+    picked = '0;
+    for (int d = 0; d < Domains; d++) begin
+      if (domain == domain_t'(d)) picked = picked | bits[d];
+    end
+    return picked;
   endfunction
 
   // Free entries
@@ -152,8 +173,8 @@ module lc_sf_table
   logic [Entries-1:0] lookup_entries;
   logic [Entries-1:0] lookup_free;
 
-  assign lookup_entries = entry_matches(table_q[lookup_domain_i], lookup_line_i);
-  assign lookup_free = free[lookup_domain_i];
+  assign lookup_entries = entry_matches(table_q, lookup_domain_i, lookup_line_i);
+  assign lookup_free = domain_bits(free, lookup_domain_i);
   assign lookup_entry_hit_o = |lookup_entries;
   // Held write-backs and evicts
   logic victim_hold_hit;
@@ -231,7 +252,7 @@ module lc_sf_table
 
   assign victim_alloc_bypass = alloc_i && (lookup_domain_i == victim_domain_i) &&
       (alloc_entry_i.line == victim_line_i);
-  assign victim_entries = entry_matches(table_q[victim_domain_i], victim_line_i);
+  assign victim_entries = entry_matches(table_q, victim_domain_i, victim_line_i);
   assign victim_entry_hit = |victim_entries;
   assign victim_busy_o = victim_entry_hit || victim_hold_hit || victim_alloc_bypass;
 
@@ -239,17 +260,22 @@ module lc_sf_table
   // behind that read, under its entry, instead of cancelling the new read.
   // An entry that closes in this cycle is left out, because the close would
   // clear the mark.
+  logic [Domains-1:0][Entries-1:0] behind_ok_all;
   logic [Entries-1:0] behind_ok;
 
   always_comb begin
-    for (int e = 0; e < Entries; e++) begin
-      behind_ok[e] = table_q[victim_domain_i][e].kind == LC_SF_KIND_PEER_READ &&
-          !table_q[victim_domain_i][e].in_pipe && !table_q[victim_domain_i][e].back_inv_wait &&
-          !table_q[victim_domain_i][e].back_inv_next &&
-          (table_q[victim_domain_i][e].rsp_pending || table_q[victim_domain_i][e].local_snoop ||
-           table_q[victim_domain_i][e].write_needed || table_q[victim_domain_i][e].write_busy);
+    for (int d = 0; d < Domains; d++) begin
+      for (int e = 0; e < Entries; e++) begin
+        behind_ok_all[d][e] = table_q[d][e].kind == LC_SF_KIND_PEER_READ &&
+            !table_q[d][e].in_pipe && !table_q[d][e].back_inv_wait &&
+            !table_q[d][e].back_inv_next &&
+            (table_q[d][e].rsp_pending || table_q[d][e].local_snoop ||
+             table_q[d][e].write_needed || table_q[d][e].write_busy);
+      end
     end
   end
+
+  assign behind_ok = domain_bits(behind_ok_all, victim_domain_i);
 
   assign victim_behind_o = |(victim_entries & behind_ok) && !victim_hold_hit &&
       !victim_alloc_bypass;
@@ -259,12 +285,15 @@ module lc_sf_table
   logic victim_match_found;
   htn_t victim_free_htn;
   htn_t victim_match_htn;
+  logic [Entries-1:0] victim_free_entries;
+
+  assign victim_free_entries = domain_bits(free, victim_domain_i);
 
   lc_trk_pick #(
       .Width  (Entries),
       .Highest(1'b1)
   ) u_victim_pick (
-      .request_i(free[victim_domain_i]),
+      .request_i(victim_free_entries),
       .valid_o  (victim_found),
       .index_o  (victim_free_htn)
   );
@@ -320,7 +349,7 @@ module lc_sf_table
     logic entry_hit;
     htn_t htn;
 
-    assign entries = entry_matches(table_q[query_domain_i[q]], query_line_i[q]);
+    assign entries = entry_matches(table_q, query_domain_i[q], query_line_i[q]);
 
     lc_trk_pick #(
         .Width(Entries)
@@ -494,16 +523,19 @@ module lc_sf_table
 
       assign table_d[d][e] = entry_d;
     end
-  end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int d = 0; d < Domains; d++) begin
-        for (int e = 0; e < Entries; e++) table_q[d][e] <= '0;
+    // Each domain's table is its own array
+    entry_t [Entries-1:0] domain_table_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        domain_table_q <= '0;
+      end else begin
+        domain_table_q <= table_d[d];
       end
-    end else begin
-      table_q <= table_d;
     end
+
+    assign table_q[d] = domain_table_q;
   end
 
   // Answer buffer count per domain
