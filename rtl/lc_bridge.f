@@ -18,6 +18,8 @@ rtl/lc_sf_sweep.sv
 rtl/lc_sf_issue.sv
 rtl/lc_sf_drain.sv
 rtl/lc_sf.sv
+rtl/lc_port_stage.sv
+rtl/lc_port_stall.sv
 rtl/lc_port_classify.sv
 rtl/lc_port_coh.sv
 rtl/lc_port_snp.sv

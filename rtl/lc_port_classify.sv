@@ -74,27 +74,31 @@ module lc_port_classify
   } match_t;
 
   // Request capture
-  logic     request_valid_q;
+  request_t request_d;
   request_t request_q;
+  logic     request_valid_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      request_valid_q <= 1'b0;
-      request_q       <= '0;
-    end else begin
-      request_valid_q <= valid_i;
-      if (valid_i) begin
-        request_q.domain <= domain_i;
-        request_q.id     <= id_i;
-        request_q.addr   <= addr_i;
-        request_q.len    <= len_i;
-        request_q.size   <= size_i;
-        request_q.burst  <= burst_i;
-        request_q.prot   <= prot_i;
-        request_q.pid    <= pid_i;
-      end
-    end
+  always_comb begin
+    request_d.domain = domain_i;
+    request_d.id     = id_i;
+    request_d.addr   = addr_i;
+    request_d.len    = len_i;
+    request_d.size   = size_i;
+    request_d.burst  = burst_i;
+    request_d.prot   = prot_i;
+    request_d.pid    = pid_i;
   end
+
+  lc_port_stage #(
+      .data_t(request_t)
+  ) u_request_stage (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(valid_i),
+      .data_i (request_d),
+      .valid_o(request_valid_q),
+      .data_o (request_q)
+  );
 
   // Region compare and first beats
   match_t match_d;
@@ -133,15 +137,16 @@ module lc_port_classify
     match_d.plan = plan_beats(request_q.addr[PageAddrWidth-1:0], request_q.len, match_d.walk);
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      match_valid_q <= 1'b0;
-      match_q       <= '0;
-    end else begin
-      match_valid_q <= request_valid_q;
-      if (request_valid_q) match_q <= match_d;
-    end
-  end
+  lc_port_stage #(
+      .data_t(match_t)
+  ) u_match_stage (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(request_valid_q),
+      .data_i (match_d),
+      .valid_o(match_valid_q),
+      .data_o (match_q)
+  );
 
   // Priority pick and response
   logic [NumRegions-1:0] select;

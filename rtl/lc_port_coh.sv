@@ -135,24 +135,28 @@ module lc_port_coh
   assign accept = coh_req_valid_i && coh_req_ready_o;
 
   // Request capture
-  logic request_valid_q;
+  request_t request_d;
   request_t request_q;
+  logic request_valid_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      request_valid_q <= 1'b0;
-      request_q       <= '0;
-    end else begin
-      request_valid_q <= accept;
-      if (accept) begin
-        request_q.op     <= coh_req_i.op;
-        request_q.tag    <= coh_req_i.tag;
-        request_q.addr   <= coh_req_i.addr;
-        request_q.pid    <= coh_req_i.pid;
-        request_q.domain <= request_domain_now;
-      end
-    end
+  always_comb begin
+    request_d.op     = coh_req_i.op;
+    request_d.tag    = coh_req_i.tag;
+    request_d.addr   = coh_req_i.addr;
+    request_d.pid    = coh_req_i.pid;
+    request_d.domain = request_domain_now;
   end
+
+  lc_port_stage #(
+      .data_t(request_t)
+  ) u_request_stage (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(accept),
+      .data_i (request_d),
+      .valid_o(request_valid_q),
+      .data_o (request_q)
+  );
 
   // Region compare
   match_t match_d;
@@ -181,15 +185,16 @@ module lc_port_coh
     match_d.remote = regions.remote[NumRegions-1:0];
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      match_valid_q <= 1'b0;
-      match_q       <= '0;
-    end else begin
-      match_valid_q <= request_valid_q;
-      if (request_valid_q) match_q <= match_d;
-    end
-  end
+  lc_port_stage #(
+      .data_t(match_t)
+  ) u_match_stage (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(request_valid_q),
+      .data_i (match_d),
+      .valid_o(match_valid_q),
+      .data_o (match_q)
+  );
 
   // Priority pick and the port's answer
   logic [NumRegions-1:0] select;
@@ -597,28 +602,23 @@ module lc_port_coh
   end
 
   // One fault per run of stall cycles
-  logic stall;
-  logic stall_q;
-
-  assign stall = coh_rsp_valid_o && !coh_rsp_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stall_q       <= 1'b0;
-      fault_valid_o <= 1'b0;
-      fault_o       <= '0;
-    end else begin
-      stall_q        <= stall;
-      fault_valid_o  <= stall && !stall_q;
-      fault_o.kind   <= LC_FAULT_PORT;
-      fault_o.domain <= rsp_domain_q;
-      fault_o.pid    <= rsp_pid_q;
-      fault_o.line   <= rsp_line_q;
-    end
-  end
+  lc_port_stall u_stall (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (coh_rsp_valid_o),
+      .ready_i      (coh_rsp_ready_i),
+      .domain_i     (rsp_domain_q),
+      .pid_i        (rsp_pid_q),
+      .line_i       (rsp_line_q),
+      .fault_valid_o(fault_valid_o),
+      .fault_o      (fault_o)
+  );
 
 `ifndef SYNTHESIS
+  logic stall;
   logic stall_seen_q;
+
+  assign stall = coh_rsp_valid_o && !coh_rsp_ready_i;
 
   // After a stall the held answer leaves late, so the turn check stops
   always_ff @(posedge clk_i or negedge rst_ni) begin

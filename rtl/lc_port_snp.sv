@@ -434,25 +434,17 @@ module lc_port_snp
   end
 
   // One fault per run of stall cycles, naming the held snoop
-  logic stall;
-  logic stall_q;
-
-  assign stall = coh_snp_valid_o && !coh_snp_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stall_q       <= 1'b0;
-      fault_valid_o <= 1'b0;
-      fault_o       <= '0;
-    end else begin
-      stall_q        <= stall;
-      fault_valid_o  <= stall && !stall_q;
-      fault_o.kind   <= LC_FAULT_PORT;
-      fault_o.domain <= coh_snp_o.domain;
-      fault_o.pid    <= '0;
-      fault_o.line   <= coh_snp_o.addr[WindowOffsetWidth-1-:LineOffsetWidth];
-    end
-  end
+  lc_port_stall u_stall (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (coh_snp_valid_o),
+      .ready_i      (coh_snp_ready_i),
+      .domain_i     (coh_snp_o.domain),
+      .pid_i        ('0),
+      .line_i       (coh_snp_o.addr[WindowOffsetWidth-1-:LineOffsetWidth]),
+      .fault_valid_o(fault_valid_o),
+      .fault_o      (fault_o)
+  );
 
   // Dirty lines, by domain and entry, one RAM for each source so that a home
   // answer and a link answer never need the same read port

@@ -31,6 +31,10 @@ of another.
      - Coherent request classification, the port's own answers, local write-backs, the queue to ``lc_trk``, the coherent response register and stall reports
    * - ``lc_port_snp``
      - Snoop queues of the local home and the link, snoop entries, answers to ``lc_home`` and link answers to ``lc_trk``
+   * - ``lc_port_stage``
+     - Valid and data register loaded on a valid input, the request and match stages of both classifiers
+   * - ``lc_port_stall``
+     - One ``PORT`` fault per run of stall cycles, for the coherent response and the snoop to the cluster
    * - ``lc_port_pkg``
      - Internal records, the burst walking functions and the region compare that both classifiers use
 

@@ -5,13 +5,13 @@
 # outputs are equal for every input sequence, so are those of lc_bridge.
 
 [gold]
-read_slang gold/rtl/lc_pkg.sv gold/rtl/lc_region_pkg.sv gold/rtl/lc_port_pkg.sv gold/rtl/lc_port_coh.sv --top lc_port_coh
+read_slang gold/rtl/lc_pkg.sv gold/rtl/lc_region_pkg.sv gold/rtl/lc_port_pkg.sv gold/rtl/lc_port_stage.sv gold/rtl/lc_port_stall.sv gold/rtl/lc_port_coh.sv --top lc_port_coh
 prep -top lc_port_coh
 memory_map
 opt_clean
 
 [gate]
-read_slang gate/rtl/lc_pkg.sv gate/rtl/lc_region_pkg.sv gate/rtl/lc_port_pkg.sv gate/rtl/lc_port_coh.sv --top lc_port_coh
+read_slang gate/rtl/lc_pkg.sv gate/rtl/lc_region_pkg.sv gate/rtl/lc_port_pkg.sv gate/rtl/lc_port_stage.sv gate/rtl/lc_port_stall.sv gate/rtl/lc_port_coh.sv --top lc_port_coh
 prep -top lc_port_coh
 memory_map
 opt_clean
