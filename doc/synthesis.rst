@@ -180,7 +180,7 @@ on.
      - 1 x 8
      - 8
    * - Inbound line buffer
-     - ``u_trk.u_inbound_buffer``
+     - ``u_trk.u_respond.u_inbound_buffer``
      - 128 x 512
      - ``fakeregfile_128x64``
      - 1 x 8

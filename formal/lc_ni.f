@@ -13,6 +13,8 @@ rtl/lc_trk_keep.sv
 rtl/lc_trk_alloc.sv
 rtl/lc_trk_capture.sv
 rtl/lc_trk_coh_rsp.sv
+rtl/lc_trk_state.sv
+rtl/lc_trk_respond.sv
 rtl/lc_trk.sv
 formal/lc_fv_pkg.sv
 formal/lc_ni_tx.sv

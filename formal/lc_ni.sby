@@ -28,8 +28,8 @@ timeout 3600
 prove: abc pdr
 
 [script]
-ni_trk: read_slang -D FORMAL -D LC_FV_B_IDLE -D LC_FV_START=15 -D LC_FV_RX_OFFSET=12 lc_pkg.sv lc_ram_pkg.sv lc_ram_1rw.sv lc_ram_1r1w.sv fakeram7_128x64.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeram7_256x32.sv fakeram7_256x34.sv fakeram7_64x21.sv fakeram7_64x25.sv fakeram7_64x256.sv fakeram7_64x28.sv fakeram_256x128.sv fakeram_256x64.sv fakeram_32x46.sv fakeram_512x8.sv fakeregfile_128x64.sv fakeregfile_32x46.sv fakeregfile_64x64.sv lc_sched_queue.sv lc_sched.sv lc_rply.sv lc_trk_pick.sv lc_trk_list.sv lc_trk_answer.sv lc_trk_dispatch.sv lc_trk_keep.sv lc_trk_alloc.sv lc_trk_capture.sv lc_trk_coh_rsp.sv lc_trk.sv lc_fv_pkg.sv lc_ni_tx.sv lc_ni_trk.sv lc_ni_harness.sv --top lc_ni_harness
-~ni_trk: read_slang -D FORMAL -D LC_FV_START=15 -D LC_FV_RX_OFFSET=12 lc_pkg.sv lc_ram_pkg.sv lc_ram_1rw.sv lc_ram_1r1w.sv fakeram7_128x64.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeram7_256x32.sv fakeram7_256x34.sv fakeram7_64x21.sv fakeram7_64x25.sv fakeram7_64x256.sv fakeram7_64x28.sv fakeram_256x128.sv fakeram_256x64.sv fakeram_32x46.sv fakeram_512x8.sv fakeregfile_128x64.sv fakeregfile_32x46.sv fakeregfile_64x64.sv lc_sched_queue.sv lc_sched.sv lc_rply.sv lc_trk_pick.sv lc_trk_list.sv lc_trk_answer.sv lc_trk_dispatch.sv lc_trk_keep.sv lc_trk_alloc.sv lc_trk_capture.sv lc_trk_coh_rsp.sv lc_trk.sv lc_fv_pkg.sv lc_ni_tx.sv lc_ni_trk.sv lc_ni_harness.sv --top lc_ni_harness
+ni_trk: read_slang -D FORMAL -D LC_FV_B_IDLE -D LC_FV_START=15 -D LC_FV_RX_OFFSET=12 lc_pkg.sv lc_ram_pkg.sv lc_ram_1rw.sv lc_ram_1r1w.sv fakeram7_128x64.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeram7_256x32.sv fakeram7_256x34.sv fakeram7_64x21.sv fakeram7_64x25.sv fakeram7_64x256.sv fakeram7_64x28.sv fakeram_256x128.sv fakeram_256x64.sv fakeram_32x46.sv fakeram_512x8.sv fakeregfile_128x64.sv fakeregfile_32x46.sv fakeregfile_64x64.sv lc_sched_queue.sv lc_sched.sv lc_rply.sv lc_trk_pick.sv lc_trk_list.sv lc_trk_answer.sv lc_trk_dispatch.sv lc_trk_keep.sv lc_trk_alloc.sv lc_trk_capture.sv lc_trk_coh_rsp.sv lc_trk_state.sv lc_trk_respond.sv lc_trk.sv lc_fv_pkg.sv lc_ni_tx.sv lc_ni_trk.sv lc_ni_harness.sv --top lc_ni_harness
+~ni_trk: read_slang -D FORMAL -D LC_FV_START=15 -D LC_FV_RX_OFFSET=12 lc_pkg.sv lc_ram_pkg.sv lc_ram_1rw.sv lc_ram_1r1w.sv fakeram7_128x64.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeram7_256x32.sv fakeram7_256x34.sv fakeram7_64x21.sv fakeram7_64x25.sv fakeram7_64x256.sv fakeram7_64x28.sv fakeram_256x128.sv fakeram_256x64.sv fakeram_32x46.sv fakeram_512x8.sv fakeregfile_128x64.sv fakeregfile_32x46.sv fakeregfile_64x64.sv lc_sched_queue.sv lc_sched.sv lc_rply.sv lc_trk_pick.sv lc_trk_list.sv lc_trk_answer.sv lc_trk_dispatch.sv lc_trk_keep.sv lc_trk_alloc.sv lc_trk_capture.sv lc_trk_coh_rsp.sv lc_trk_state.sv lc_trk_respond.sv lc_trk.sv lc_fv_pkg.sv lc_ni_tx.sv lc_ni_trk.sv lc_ni_harness.sv --top lc_ni_harness
 prep -top lc_ni_harness
 ni_tx: chformal -remove c:u_trk.* c:u_tx.*a_sched_* c:u_tx.*a_rply_* c:u_tx.c_*
 ni_trk: chformal -remove c:u_tx.* c:u_trk.*a_trk_* c:u_trk.c_*
@@ -81,6 +81,8 @@ rtl/lc_trk_keep.sv
 rtl/lc_trk_alloc.sv
 rtl/lc_trk_capture.sv
 rtl/lc_trk_coh_rsp.sv
+rtl/lc_trk_state.sv
+rtl/lc_trk_respond.sv
 rtl/lc_trk.sv
 formal/lc_fv_pkg.sv
 formal/lc_ni_tx.sv

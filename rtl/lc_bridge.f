@@ -35,6 +35,8 @@ rtl/lc_trk_dispatch.sv
 rtl/lc_trk_alloc.sv
 rtl/lc_trk_capture.sv
 rtl/lc_trk_coh_rsp.sv
+rtl/lc_trk_state.sv
+rtl/lc_trk_respond.sv
 rtl/lc_trk.sv
 rtl/lc_sem_tx.sv
 rtl/lc_sem.sv

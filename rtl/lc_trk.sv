@@ -132,26 +132,13 @@ module lc_trk
   localparam int unsigned DomainListWidth = (NumDomains > 1) ? $clog2(NumDomains) : 1;
 
   localparam logic [TurnCycleWidth-1:0] LastCycle = TurnCycleWidth'(Cfg.turn_cycles - 1);
-  localparam logic [TurnCycleWidth-1:0] SelectCycle = TurnCycleWidth'(Cfg.turn_cycles - 2);
   localparam logic [TurnIndexWidth-1:0] LastTurn = TurnIndexWidth'(NumTurns - 1);
 
   typedef logic [IndexWidth-1:0] index_t;
   typedef logic [PairListWidth-1:0] pair_list_t;
   typedef logic [DomainListWidth-1:0] domain_list_t;
 
-  typedef enum logic [3:0] {
-    TRK_FREE,
-    TRK_QUEUED,
-    TRK_HOME,
-    TRK_PEER,
-    TRK_LANDING,
-    TRK_DONE,
-    TRK_QUARANTINE,
-    TRK_PORT,
-    TRK_RESEND
-  } trk_state_e;
-
-  // Dispatch lists are (domain, remote) and order lists (domain, write)
+  // Dispatch lists are (domain, remote)
   function automatic pair_list_t pair_list(domain_t domain, logic second);
     return pair_list_t'({domain, second});
   endfunction
@@ -160,23 +147,10 @@ module lc_trk
     return int'(domain) < int'(NumDomains);
   endfunction
 
-  function automatic lc_resp_e worst_resp(lc_resp_e a, lc_resp_e b);
-    return (a > b) ? a : b;
-  endfunction
-
   // Rotation position
   logic [TurnIndexWidth-1:0] turn_next;
-  domain_t own_domain;
-  logic own_active;
-  logic select_cycle;
-  logic present_cycle;
 
   assign turn_next = (time_i.turn == LastTurn) ? '0 : time_i.turn + 1'b1;
-
-  assign own_domain = domain_t'(time_i.turn_cycle);
-  assign own_active = time_i.run && domain_live(own_domain);
-  assign select_cycle = time_i.run && (time_i.turn_cycle == SelectCycle);
-  assign present_cycle = time_i.run && (time_i.turn_cycle == LastCycle);
 
   // Tracker ownership
   domain_t [NumTrackers-1:0] tracker_domain;
@@ -186,12 +160,15 @@ module lc_trk
   end
 
   // Tracker state and request fields
-  trk_state_e state_q[NumTrackers];
-  trk_state_e state_d[NumTrackers];
+  logic [NumTrackers-1:0] tracker_free;
+  logic [NumTrackers-1:0] tracker_queued;
+  logic [NumTrackers-1:0] tracker_home;
+  logic [NumTrackers-1:0] tracker_peer;
+  logic [NumTrackers-1:0] tracker_landing;
+  logic [NumTrackers-1:0] tracker_done;
+  logic [NumTrackers-1:0] tracker_resend;
   lc_resp_e resp_q[NumTrackers];
-  lc_resp_e resp_d[NumTrackers];
   logic [NumTrackers-1:0] quarantine_q;
-  logic [NumTrackers-1:0] quarantine_d;
   logic [NumTrackers-1:0] write_q;
   logic [NumTrackers-1:0] last_q;
   logic [NumTrackers-1:0] sem_q;
@@ -204,25 +181,18 @@ module lc_trk
   logic [NumTrackers-1:0] coh_q;
   logic [NumTrackers-1:0] coh_local_q;
   logic [NumTrackers-1:0] coh_has_data_q;
-  logic [NumTrackers-1:0] coh_has_data_d;
   lc_coh_op_e coh_op_q[NumTrackers];
   logic [CohTagWidth-1:0] coh_tag_q[NumTrackers];
   lc_mesi_e coh_state_q[NumTrackers];
-  lc_mesi_e coh_state_d[NumTrackers];
 
   // List outputs
   logic [PairLists-1:0] dispatch_nonempty;
   index_t [PairLists-1:0] dispatch_head;
-  logic [PairLists-1:0] order_nonempty;
-  index_t [PairLists-1:0] order_head;
-  logic [NumDomains-1:0] burst_nonempty;
-  index_t [NumDomains-1:0] burst_head;
 
   // ---------------------------------------------------------------------------
   // Allocation
   // ---------------------------------------------------------------------------
 
-  logic [NumTrackers-1:0] tracker_free;
   logic alloc;
   domain_t alloc_domain;
   index_t alloc_index;
@@ -238,10 +208,6 @@ module lc_trk
   line_data_t alloc_data;
   lc_sem_op_e alloc_sem_op;
   logic coh_answer;
-
-  always_comb begin
-    for (int t = 0; t < NumTrackers; t++) tracker_free[t] = state_q[t] == TRK_FREE;
-  end
 
   lc_trk_alloc #(
       .Cfg           (Cfg),
@@ -334,7 +300,7 @@ module lc_trk
   // sends its WR, because the home pairs them by tracker number
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
-      peer_wait[t] = (state_q[t] == TRK_PEER) || quarantine_q[t];
+      peer_wait[t] = tracker_peer[t] || quarantine_q[t];
     end
   end
 
@@ -364,14 +330,28 @@ module lc_trk
   assign written_valid = rx_valid_i && !session_reset_i &&
       rx_pkt_i.pkt.opcode == LC_OP_ANSWER_WRITTEN;
 
-  // Domains with coherent requests to the peer that have no response yet
+  // Domains with coherent requests to the peer that have no response yet.
+  // Each domain reduces its own trackers, because setting peer_busy at
+  // tracker_domain[t] in a loop chains one multiplexer per tracker.
+  logic [NumTrackers-1:0] tracker_peer_busy;
+
   always_comb begin
-    peer_busy = '0;
     for (int t = 0; t < NumTrackers; t++) begin
-      if (coh_q[t] && !coh_local_q[t] &&
-          state_q[t] inside {TRK_QUEUED, TRK_PEER, TRK_RESEND, TRK_LANDING})
-        peer_busy[tracker_domain[t]] = 1'b1;
+      tracker_peer_busy[t] = coh_q[t] && !coh_local_q[t] &&
+          (tracker_queued[t] || tracker_peer[t] || tracker_resend[t] || tracker_landing[t]);
     end
+  end
+
+  for (genvar d = 0; d < MaxDomains; d++) begin : g_peer_busy
+    logic [NumTrackers-1:0] busy;
+
+    always_comb begin
+      for (int t = 0; t < NumTrackers; t++) begin
+        busy[t] = tracker_peer_busy[t] && tracker_domain[t] == domain_t'(d);
+      end
+    end
+
+    assign peer_busy[d] = |busy;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -443,7 +423,7 @@ module lc_trk
 
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
-      resend_request[t] = (state_q[t] == TRK_RESEND) && (tracker_domain[t] == resend_domain);
+      resend_request[t] = tracker_resend[t] && (tracker_domain[t] == resend_domain);
     end
   end
 
@@ -537,8 +517,6 @@ module lc_trk
   // ---------------------------------------------------------------------------
 
   // Response matching and the inbound buffer write port
-  logic [NumTrackers-1:0] home_wait;
-  logic [NumTrackers-1:0] at_peer;
   logic [NumTrackers-1:0] tracker_release;
   logic local_hit;
   index_t local_index;
@@ -562,8 +540,6 @@ module lc_trk
 
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
-      home_wait[t] = state_q[t] == TRK_HOME;
-      at_peer[t] = state_q[t] == TRK_PEER;
       tracker_release[t] = coh_op_q[t] inside {LC_COH_WRITE_BACK, LC_COH_EVICT};
     end
   end
@@ -579,8 +555,8 @@ module lc_trk
       .time_i          (time_i),
       .session_reset_i (session_reset_i),
       .tracker_domain_i(tracker_domain),
-      .home_wait_i     (home_wait),
-      .at_peer_i       (at_peer),
+      .home_wait_i     (tracker_home),
+      .at_peer_i       (tracker_peer),
       .quarantine_i    (quarantine_q),
       .write_i         (write_q),
       .sem_i           (sem_q),
@@ -612,183 +588,71 @@ module lc_trk
       .inbound_wdata_o (inbound_wdata)
   );
 
-  function automatic lc_mesi_e granted_state(lc_grant_e grant);
-    unique case (grant)
-      LC_GRANT_S: return LC_MESI_S;
-      LC_GRANT_E, LC_GRANT_UNIQUE: return LC_MESI_E;
-      default: return LC_MESI_I;
-    endcase
-  endfunction
-
-
-  // Write retirement, in the domain's own rotation cycle
-  lc_resp_e [NumDomains-1:0] burst_resp_q;
-  pair_list_t retire_list;
-  index_t retire_head;
+  // Read lines and write completions
+  domain_t select_domain_q;
   logic retire;
+  index_t retire_head;
   logic retire_last;
   lc_resp_e retire_worst;
-
-  assign retire_list = pair_list(own_domain, 1'b1);
-  assign retire_head = order_head[retire_list];
-  assign retire = own_active && order_nonempty[retire_list] && (state_q[retire_head] == TRK_DONE);
-  assign retire_last = last_q[retire_head];
-  assign retire_worst = worst_resp(burst_resp_q[domain_list_t'(own_domain)], resp_q[retire_head]);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      burst_resp_q <= {NumDomains{LC_RESP_OKAY}};
-    end else if (retire) begin
-      burst_resp_q[domain_list_t'(own_domain)] <= retire_last ? LC_RESP_OKAY : retire_worst;
-    end
-  end
-
-  // Response selection two cycles before the response turn, presentation in
-  // the cycle before it. A response is selected only when the port has room
-  // for it, otherwise it stays DONE at the head of its list and is tried
-  // again in the domain's next response turn.
-  domain_t select_domain_q;
-  logic select_active;
-  pair_list_t read_list;
-  index_t read_head;
   logic read_pick;
-  index_t burst_pick_head;
+  index_t read_head;
   logic burst_pick;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) select_domain_q <= '0;
-    else select_domain_q <= tables_i.rsp_owner[turn_next];
-  end
-
-  assign select_active = select_cycle && domain_live(select_domain_q);
-  assign read_list = pair_list(select_domain_q, 1'b0);
-  assign read_head = order_head[read_list];
-  assign read_pick = select_active && rd_rsp_room_i && order_nonempty[read_list] &&
-      (state_q[read_head] == TRK_DONE);
-  assign burst_pick_head = burst_head[domain_list_t'(select_domain_q)];
-  assign burst_pick = select_active && wr_rsp_room_i &&
-      burst_nonempty[domain_list_t'(select_domain_q)];
-
+  index_t burst_pick_head;
   line_data_t inbound_rdata;
-  logic rd_sel_q;
-  index_t rd_index_q;
-  domain_t rd_domain_q;
-  lc_resp_e rd_resp_q;
-  logic [AxiIdWidth-1:0] rd_axi_id_q;
-  line_offset_t rd_line_q;
-  part_id_t rd_pid_q;
-  logic rd_last_q;
-  logic [2:0] rd_beats_q;
-  logic [3:0][1:0] rd_lane_q;
-  logic rd_sem_q;
-  logic rd_granted_q;
-  logic wr_sel_q;
-  domain_t wr_domain_q;
-  lc_resp_e wr_resp_q;
-  logic [AxiIdWidth-1:0] wr_axi_id_q;
-  line_offset_t wr_line_q;
-  part_id_t wr_pid_q;
-
-  // Coherent line read, lc_trk_coh_rsp
   logic coh_read;
   index_t coh_choice_index;
 
-  // Read data, by tracker. A picked line is read again while run is low.
-  lc_ram_1r1w #(
-      .Depth(NumTrackers),
-      .Width(LineWidth)
-  ) u_inbound_buffer (
-      .clk_i  (clk_i),
-      .we_i   (inbound_we),
-      .waddr_i(inbound_waddr),
-      .wdata_i(inbound_wdata),
-      .re_i   (read_pick || coh_read || (rd_sel_q && !time_i.run)),
-      .raddr_i(coh_read ? coh_choice_index : (read_pick ? read_head : rd_index_q)),
-      .rdata_o(inbound_rdata)
+  lc_trk_respond #(
+      .Cfg       (Cfg),
+      .line_rsp_t(line_rsp_t)
+  ) u_respond (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .time_i            (time_i),
+      .tables_i          (tables_i),
+      .alloc_i           (alloc),
+      .alloc_coh_i       (alloc_coh),
+      .alloc_domain_i    (alloc_domain),
+      .alloc_index_i     (alloc_index),
+      .req_write_i       (req_i.write),
+      .done_i            (tracker_done),
+      .resp_i            (resp_q),
+      .last_i            (last_q),
+      .sem_i             (sem_q),
+      .granted_i         (granted_q),
+      .axi_id_i          (axi_id_q),
+      .beats_i           (beats_q),
+      .lane_i            (lane_q),
+      .line_i            (tracker_line),
+      .pid_i             (tracker_pid),
+      .inbound_we_i      (inbound_we),
+      .inbound_waddr_i   (inbound_waddr),
+      .inbound_wdata_i   (inbound_wdata),
+      .coh_read_i        (coh_read),
+      .coh_choice_index_i(coh_choice_index),
+      .inbound_rdata_o   (inbound_rdata),
+      .select_domain_o   (select_domain_q),
+      .retire_o          (retire),
+      .retire_head_o     (retire_head),
+      .retire_last_o     (retire_last),
+      .retire_worst_o    (retire_worst),
+      .read_pick_o       (read_pick),
+      .read_head_o       (read_head),
+      .burst_pick_o      (burst_pick),
+      .burst_pick_head_o (burst_pick_head),
+      .rd_rsp_valid_o    (rd_rsp_valid_o),
+      .rd_rsp_o          (rd_rsp_o),
+      .rd_rsp_room_i     (rd_rsp_room_i),
+      .wr_rsp_valid_o    (wr_rsp_valid_o),
+      .wr_rsp_o          (wr_rsp_o),
+      .wr_rsp_room_i     (wr_rsp_room_i)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_sel_q <= 1'b0;
-      rd_domain_q <= '0;
-      rd_resp_q <= LC_RESP_OKAY;
-      wr_sel_q <= 1'b0;
-      wr_domain_q <= '0;
-      wr_resp_q <= LC_RESP_OKAY;
-    end else begin
-      if (read_pick) begin
-        rd_sel_q <= 1'b1;
-        rd_domain_q <= select_domain_q;
-        rd_resp_q <= resp_q[read_head];
-      end else if (present_cycle) begin
-        rd_sel_q <= 1'b0;
-      end
-      if (burst_pick) begin
-        wr_sel_q <= 1'b1;
-        wr_domain_q <= select_domain_q;
-        wr_resp_q <= resp_q[burst_pick_head];
-      end else if (present_cycle) begin
-        wr_sel_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (read_pick) begin
-      rd_index_q  <= read_head;
-      rd_axi_id_q <= axi_id_q[read_head];
-      rd_line_q   <= tracker_line[read_head];
-      rd_pid_q    <= tracker_pid[read_head];
-      rd_last_q   <= last_q[read_head];
-      rd_beats_q  <= beats_q[read_head];
-      rd_lane_q   <= lane_q[read_head];
-      rd_sem_q    <= sem_q[read_head];
-      rd_granted_q <= granted_q[read_head];
-    end
-    if (burst_pick) begin
-      wr_axi_id_q <= axi_id_q[burst_pick_head];
-      wr_line_q   <= tracker_line[burst_pick_head];
-      wr_pid_q    <= tracker_pid[burst_pick_head];
-    end
-  end
-
-  assign rd_rsp_valid_o = rd_sel_q && present_cycle;
-  assign wr_rsp_valid_o = wr_sel_q && present_cycle;
-
-  // Every line that is not OKAY goes back with zero data
-  always_comb begin
-    rd_rsp_o = '0;
-    rd_rsp_o.domain = rd_domain_q;
-    rd_rsp_o.axi_id = rd_axi_id_q;
-    rd_rsp_o.line = rd_line_q;
-    rd_rsp_o.pid = rd_pid_q;
-    rd_rsp_o.resp = rd_resp_q;
-    rd_rsp_o.burst_last = rd_last_q;
-    rd_rsp_o.beats = rd_beats_q;
-    rd_rsp_o.lane = rd_lane_q;
-    if (rd_resp_q == LC_RESP_OKAY) begin
-      rd_rsp_o.data = rd_sem_q ? LineWidth'(rd_granted_q) : inbound_rdata;
-    end
-
-    wr_rsp_o = '0;
-    wr_rsp_o.domain = wr_domain_q;
-    wr_rsp_o.axi_id = wr_axi_id_q;
-    wr_rsp_o.line = wr_line_q;
-    wr_rsp_o.pid = wr_pid_q;
-    wr_rsp_o.resp = wr_resp_q;
-    wr_rsp_o.burst_last = 1'b1;
-  end
-
   // Coherent responses and snoops from the peer
-  logic [NumTrackers-1:0] tracker_done;
-  logic coh_take;
+  logic   coh_take;
   index_t coh_index;
-  logic port_valid;
+  logic   port_valid;
   index_t port_index;
-
-  always_comb begin
-    for (int t = 0; t < NumTrackers; t++) tracker_done[t] = state_q[t] == TRK_DONE;
-  end
 
   lc_trk_coh_rsp #(
       .Cfg           (Cfg),
@@ -840,122 +704,67 @@ module lc_trk
   // Tracker state
   // ---------------------------------------------------------------------------
 
-  always_comb begin
-    for (int t = 0; t < NumTrackers; t++) begin
-      trk_state_e freed;
-      logic late_t;
-
-      late_t = rx_late && (rx_index == index_t'(t));
-      quarantine_d[t] = quarantine_q[t] && !session_reset_i && !late_t;
-      freed = quarantine_d[t] ? TRK_QUARANTINE : TRK_FREE;
-      state_d[t] = state_q[t];
-      resp_d[t] = resp_q[t];
-      coh_state_d[t] = coh_state_q[t];
-      coh_has_data_d[t] = coh_has_data_q[t];
-
-      unique case (state_q[t])
-        TRK_FREE: begin
-          if (alloc && (alloc_index == index_t'(t))) begin
-            state_d[t] = alloc_ok ? TRK_QUEUED : TRK_DONE;
-            resp_d[t] = alloc_err;
-            coh_state_d[t] = LC_MESI_I;
-            coh_has_data_d[t] = 1'b0;
-          end
-        end
-        TRK_QUEUED: begin
-          if (home_xfer && (home_tracker == index_t'(t))) begin
-            state_d[t] = TRK_HOME;
-          end else if (tx_first && (tx_tracker == index_t'(t))) begin
-            state_d[t] = TRK_PEER;
-          end
-        end
-        TRK_HOME: begin
-          if (local_hit && (local_index == index_t'(t))) begin
-            state_d[t] = TRK_LANDING;
-            resp_d[t]  = home_rsp_i.resp;
-            if (home_rsp_i.coh && home_rsp_i.resp == LC_RESP_OKAY) begin
-              coh_state_d[t] = home_rsp_i.state;
-              coh_has_data_d[t] = home_rsp_i.has_data;
-            end
-          end else if (sem_hit && (sem_index == index_t'(t))) begin
-            state_d[t] = TRK_LANDING;
-            resp_d[t]  = sem_rsp_i.resp;
-          end
-        end
-        TRK_PEER: begin
-          if (session_reset_i && peer_fresh_i && coh_q[t] &&
-              (coh_op_q[t] inside {LC_COH_WRITE_BACK, LC_COH_EVICT})) begin
-            state_d[t] = TRK_RESEND;
-          end else if (session_reset_i) begin
-            state_d[t] = TRK_DONE;
-            resp_d[t]  = LC_RESP_SLVERR;
-          end else if (session_timeout_i && !coh_q[t] && !sem_q[t]) begin
-            state_d[t] = TRK_DONE;
-            resp_d[t] = LC_RESP_SLVERR;
-            quarantine_d[t] = 1'b1;
-          end else if (rx_hit && (rx_index == index_t'(t))) begin
-            state_d[t] = TRK_LANDING;
-            resp_d[t]  = rx_body.resp;
-          end else if (rx_grant_hit && (rx_index == index_t'(t))) begin
-            state_d[t] = TRK_LANDING;
-            resp_d[t]  = grant_body.resp;
-            if (grant_body.resp == LC_RESP_OKAY) coh_state_d[t] = granted_state(grant_body.grant);
-            coh_has_data_d[t] = rx_grant_data;
-          end
-          for (int r = 0; r < ReturnedTrackers; r++) begin
-            if (returned_hit[r] && (returned_index[r] == index_t'(t))) begin
-              state_d[t] = TRK_LANDING;
-              resp_d[t]  = LC_RESP_OKAY;
-            end
-          end
-        end
-        TRK_LANDING: begin
-          state_d[t] = TRK_DONE;
-        end
-        TRK_DONE: begin
-          if (retire && (retire_head == index_t'(t))) begin
-            if (retire_last) resp_d[t] = retire_worst;
-            else state_d[t] = freed;
-          end
-          if ((read_pick && (read_head == index_t'(t))) ||
-              (burst_pick && (burst_pick_head == index_t'(t)))) begin
-            state_d[t] = freed;
-          end
-          if (coh_take && (coh_index == index_t'(t))) state_d[t] = TRK_PORT;
-        end
-        TRK_PORT: begin
-          if (coh_delivered_i && port_valid && (port_index == index_t'(t))) state_d[t] = freed;
-        end
-        TRK_QUARANTINE: begin
-          if (!quarantine_d[t]) state_d[t] = TRK_FREE;
-        end
-        TRK_RESEND: begin
-          if (tx_first && (tx_tracker == index_t'(t))) state_d[t] = TRK_PEER;
-        end
-        default: begin
-          state_d[t] = TRK_FREE;
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int t = 0; t < NumTrackers; t++) begin
-        state_q[t] <= TRK_FREE;
-        resp_q[t] <= LC_RESP_OKAY;
-        coh_state_q[t] <= LC_MESI_I;
-      end
-      quarantine_q   <= '0;
-      coh_has_data_q <= '0;
-    end else begin
-      state_q <= state_d;
-      resp_q <= resp_d;
-      quarantine_q <= quarantine_d;
-      coh_state_q <= coh_state_d;
-      coh_has_data_q <= coh_has_data_d;
-    end
-  end
+  lc_trk_state #(
+      .Cfg       (Cfg),
+      .home_rsp_t(home_rsp_t),
+      .sem_rsp_t (sem_rsp_t)
+  ) u_state (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .session_reset_i  (session_reset_i),
+      .session_timeout_i(session_timeout_i),
+      .peer_fresh_i     (peer_fresh_i),
+      .coh_i            (coh_q),
+      .coh_op_i         (coh_op_q),
+      .sem_i            (sem_q),
+      .alloc_i          (alloc),
+      .alloc_index_i    (alloc_index),
+      .alloc_ok_i       (alloc_ok),
+      .alloc_err_i      (alloc_err),
+      .home_xfer_i      (home_xfer),
+      .home_tracker_i   (home_tracker),
+      .tx_first_i       (tx_first),
+      .tx_tracker_i     (tx_tracker),
+      .local_hit_i      (local_hit),
+      .local_index_i    (local_index),
+      .home_rsp_i       (home_rsp_i),
+      .sem_rsp_i        (sem_rsp_i),
+      .rx_body_i        (rx_body),
+      .grant_body_i     (grant_body),
+      .sem_hit_i        (sem_hit),
+      .sem_index_i      (sem_index),
+      .rx_index_i       (rx_index),
+      .rx_hit_i         (rx_hit),
+      .rx_late_i        (rx_late),
+      .rx_grant_hit_i   (rx_grant_hit),
+      .rx_grant_data_i  (rx_grant_data),
+      .returned_hit_i   (returned_hit),
+      .returned_index_i (returned_index),
+      .retire_i         (retire),
+      .retire_head_i    (retire_head),
+      .retire_last_i    (retire_last),
+      .retire_worst_i   (retire_worst),
+      .read_pick_i      (read_pick),
+      .read_head_i      (read_head),
+      .burst_pick_i     (burst_pick),
+      .burst_pick_head_i(burst_pick_head),
+      .coh_take_i       (coh_take),
+      .coh_index_i      (coh_index),
+      .coh_delivered_i  (coh_delivered_i),
+      .port_valid_i     (port_valid),
+      .port_index_i     (port_index),
+      .free_o           (tracker_free),
+      .queued_o         (tracker_queued),
+      .home_o           (tracker_home),
+      .peer_o           (tracker_peer),
+      .landing_o        (tracker_landing),
+      .done_o           (tracker_done),
+      .resend_o         (tracker_resend),
+      .quarantine_o     (quarantine_q),
+      .resp_o           (resp_q),
+      .coh_state_o      (coh_state_q),
+      .coh_has_data_o   (coh_has_data_q)
+  );
 
   // ---------------------------------------------------------------------------
   // Lists
@@ -978,40 +787,6 @@ module lc_trk
       .head_o      (dispatch_head)
   );
 
-  // Response order, per domain and direction
-  lc_trk_list #(
-      .NumLists  (PairLists),
-      .NumEntries(NumTrackers),
-      .NumPops   (2)
-  ) u_order_list (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(alloc && !alloc_coh),
-      .push_list_i (pair_list(alloc_domain, req_i.write)),
-      .push_entry_i(alloc_index),
-      .pop_valid_i ({retire, read_pick}),
-      .pop_list_i  ({retire_list, read_list}),
-      .nonempty_o  (order_nonempty),
-      .head_o      (order_head)
-  );
-
-  // Retired last lines of write bursts waiting for their B turn
-  lc_trk_list #(
-      .NumLists  (NumDomains),
-      .NumEntries(NumTrackers),
-      .NumPops   (1)
-  ) u_burst_list (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(retire && retire_last),
-      .push_list_i (domain_list_t'(own_domain)),
-      .push_entry_i(retire_head),
-      .pop_valid_i (burst_pick),
-      .pop_list_i  (domain_list_t'(select_domain_q)),
-      .nonempty_o  (burst_nonempty),
-      .head_o      (burst_head)
-  );
-
 `ifndef SYNTHESIS
   // The checks sample rst_ni synchronously to disable themselves
   // verilator lint_off SYNCASYNCNET
@@ -1019,19 +794,19 @@ module lc_trk
   // Allocation
   a_alloc_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      alloc |-> state_q[alloc_index] == TRK_FREE && !quarantine_q[alloc_index] &&
+      alloc |-> tracker_free[alloc_index] && !quarantine_q[alloc_index] &&
           tracker_domain[alloc_index] == alloc_domain)
   else $error("lc_trk: tracker allocated while busy or owned by another domain");
 
   // One request outstanding per tracker
   a_home_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      home_xfer |-> state_q[home_tracker] == TRK_QUEUED)
+      home_xfer |-> tracker_queued[home_tracker])
   else $error("lc_trk: local request from a tracker that is not queued");
 
   a_tx_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      tx_first |-> state_q[tx_tracker] == (tx_resend ? TRK_RESEND : TRK_QUEUED))
+      tx_first |-> (tx_resend ? tracker_resend[tx_tracker] : tracker_queued[tx_tracker]))
   else $error("lc_trk: request to the peer from a tracker that is not queued");
 
   a_coh_delivered_known :
@@ -1043,19 +818,6 @@ module lc_trk
       coh_rsp_valid_o |-> time_i.run && time_i.turn_cycle == LastCycle &&
           tables_i.rsp_owner[turn_next] == coh_rsp_o.domain)
   else $error("lc_trk: coherent response outside the cycle before its response turn");
-
-  // Responses only before the domain's response turn
-  a_rd_rsp_turn :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_rsp_valid_o |-> time_i.run && time_i.turn_cycle == LastCycle &&
-          tables_i.rsp_owner[turn_next] == rd_rsp_o.domain)
-  else $error("lc_trk: read line outside the cycle before its response turn");
-
-  a_wr_rsp_turn :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_rsp_valid_o |-> time_i.run && time_i.turn_cycle == LastCycle &&
-          tables_i.rsp_owner[turn_next] == wr_rsp_o.domain)
-  else $error("lc_trk: write completion outside the cycle before its response turn");
 
   // Nothing lost or reordered while responses wait for room: each domain's
   // reads and bursts are numbered at allocation, and the selections must
@@ -1107,26 +869,14 @@ module lc_trk
       burst_pick |-> serial_q[burst_pick_head] == burst_sent_q[domain_list_t'(select_domain_q)])
   else $error("lc_trk: write completion selected out of burst order");
 
-  // Tracker state
-  for (genvar t = 0; t < NumTrackers; t++) begin : g_state_check
-    a_state_legal :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        state_q[t] inside {TRK_FREE, TRK_QUEUED, TRK_HOME, TRK_PEER, TRK_LANDING, TRK_DONE,
-                           TRK_QUARANTINE, TRK_PORT, TRK_RESEND})
-    else $error("lc_trk: illegal tracker state");
-
-    // A read waiting for room keeps its tracker until it is selected
+  // A read waiting for room keeps its tracker until it is selected
+  for (genvar t = 0; t < NumTrackers; t++) begin : g_read_check
     a_read_kept :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        state_q[t] == TRK_DONE && !write_q[t] && !coh_q[t] &&
+        tracker_done[t] && !write_q[t] && !coh_q[t] &&
             !(read_pick && read_head == index_t'(t)) |=>
-            state_q[t] == TRK_DONE)
+            tracker_done[t])
     else $error("lc_trk: read line released without being selected");
-
-    a_quarantine_done :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        quarantine_q[t] |-> state_q[t] inside {TRK_DONE, TRK_QUARANTINE})
-    else $error("lc_trk: quarantined tracker still in use");
   end
 
   // verilator lint_on SYNCASYNCNET

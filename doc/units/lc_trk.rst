@@ -10,9 +10,11 @@ and direction has been answered. Trackers are numbered 0 to
 ``Cfg.num_trackers - 1`` and the tracker number is the ID that the home and
 the peer see, so a number is never in use twice.
 
-The unit is built from the modules below. ``lc_trk`` keeps the tracker
-state and the request fields and passes the other modules flags per tracker
-(free, waiting on the home, at the peer, done) instead of the state itself.
+The unit is built from the modules below. ``lc_trk`` keeps the request
+fields and connects the others. The tracker states live in ``lc_trk_state``,
+which gives the other modules one flag per tracker and state (free, queued,
+waiting on the home, at the peer, landing, done, resend) instead of the state
+itself.
 
 .. list-table::
    :header-rows: 1
@@ -20,7 +22,11 @@ state and the request fields and passes the other modules flags per tracker
    * - Module
      - Contents
    * - ``lc_trk``
-     - Tracker state, request fields, lists, write retirement, read and B selection and presentation, inbound buffer, resend pick
+     - Request fields, dispatch lists, busy domains towards the peer, resend pick
+   * - ``lc_trk_state``
+     - Tracker states, response codes, quarantine and the granted coherent state
+   * - ``lc_trk_respond``
+     - Order and burst lists, write retirement, read and B selection and presentation, inbound buffer
    * - ``lc_trk_alloc``
      - Free tracker picks, ``req_ready_o``, ``req_spare_o``, drained groups, and the allocation fields of a line or coherent request
    * - ``lc_trk_capture``
@@ -55,6 +61,10 @@ register that the contract does not name.
      - The choice is made in turn cycle 1 for ``select_domain_i``, with an inbound buffer read (``coh_read_o``) whose data is taken in the next cycle. ``coh_take_o`` is asserted in turn cycle 3 when the port takes the offer, and ``port_valid_o`` and ``port_index_o`` name the tracker the port holds from the next cycle until ``coh_delivered_i``. Snoops pass through in the cycle they are delivered.
    * - ``lc_trk_dispatch``
      - Takes the dispatch list heads and the resend pick in turn cycle d - 1, and ``home_xfer_o`` and ``tx_first_o`` pop the lists and move the tracker state in turn cycle d.
+   * - ``lc_trk_state``
+     - Every event moves its tracker at the next clock edge. The state flags, ``resp_o``, ``coh_state_o`` and ``coh_has_data_o`` come straight from flops.
+   * - ``lc_trk_respond``
+     - ``retire_o`` is combinational in turn cycle d for domain d. ``read_pick_o`` and ``burst_pick_o`` are combinational in the selection cycle, and the responses are registered and presented in the next cycle. The inbound buffer is read at ``coh_choice_index_i`` whenever ``coh_read_i`` is high, and its data comes out in the next cycle.
    * - ``lc_trk_answer``
      - An answer is stored in the cycle it arrives. ``ready_o``, ``head_o`` and ``index_o`` are combinational from the stored pools, and an entry is freed in the cycle its packet is transferred.
 
