@@ -566,8 +566,8 @@ times its width.
      - 16,494
 
 No single multiplexer of these units has more than 12,544 input bits. The
-line searches of ``lc_sf_table`` still select a whole 2,880-bit domain table
-each (four such selects in ``lc_sf``), and ``lc_home_coh`` reads a 22-bit
+line searches of ``lc_sf_table`` then selected a whole 2,880-bit domain table
+each (four such selects in ``lc_sf``, since changed, see `Unit sizes`_), and ``lc_home_coh`` reads a 22-bit
 line out of ``fields_o`` through ten 256-to-1 selects. The other units show
 no multiplexer of that kind, so they were left as they are. ``lc_home`` as a
 whole was not run to the end.
@@ -579,6 +579,162 @@ without the hold flops and with the merged transmit queues gave +52.4 ps
 (260,554 cells, 37,704 flops, 156 macros). Semaphores added a third transmit
 producer and live reconfiguration added the staged tables, which together
 give the paths below.
+
+Unit sizes
+~~~~~~~~~~
+
+To find what keeps the coherent design from finishing, we sized every unit
+of ``lc_bridge`` on its own with generic yosys. Each run elaborates the whole
+design with ``SYNTHESIS`` defined, the RAM macros as black boxes and the
+hierarchy kept, so the unit has exactly the parameters that ``lc_bridge``
+gives it, and then runs the coarse synthesis on that unit alone. For
+``lc_sf`` the commands are:
+
+.. code-block:: text
+
+   read_verilog -sv -lib syn/models/*.sv
+   read_slang -DSYNTHESIS -f rtl/lc_bridge.f --top lc_bridge --keep-hierarchy
+   hierarchy -top \lc_sf$lc_bridge.u_home.u_coh.u_sf
+   synth -run begin:fine
+   stat
+   flatten
+   ltp -noff
+
+These are generic yosys counts, not gates. A cell is a word-level cell after
+the coarse pass (``$mux``, ``$eq``, ``$adff`` and so on), which can stand for
+anything from one gate to a wide multiplexer, so the counts cannot be compared
+with the ORFS figures above. The flops add the bits of every flop cell and of
+every memory that is built from flops, those inside the RAM wrappers
+included. A flop array is one register, or one memory outside a RAM wrapper,
+of more than 2,048 bits. Every run had 20 minutes, with up to three runs side
+by side on a machine loaded with other builds (load average 35 to 45 on 8
+cores). The runs are of commit ``393f793``, before the changes described
+below.
+
+.. list-table:: Units of ``lc_bridge``, generic yosys cells after ``synth -run begin:fine``
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Flop arrays over 2,048 bits
+   * - ``lc_port``
+     - 6,602
+     - 20,958
+     - None
+   * - ``lc_trk``
+     - 34,227
+     - 26,721
+     - ``u_dispatch`` line numbers, 2,816
+   * - ``lc_home``
+     - Not finished in 20 minutes
+     -
+     -
+   * - ``lc_home_coh`` with ``lc_sf``
+     - Not finished in 20 minutes
+     -
+     -
+   * - ``lc_sf``
+     - 93,294
+     - 21,839
+     - Home transaction tables, 11,520. Held write-backs and evicts, 7,800
+   * - ``lc_sem``
+     - 2,452
+     - 4,025
+     - None
+   * - ``lc_label``
+     - 975
+     - 770
+     - None
+   * - ``lc_cfg``
+     - 4,335
+     - 5,016
+     - None
+   * - ``lc_rply``
+     - 297
+     - 117
+     - None
+   * - ``lc_sched``
+     - 1,121
+     - 708
+     - None
+   * - ``lc_link``
+     - Not finished in 20 minutes
+     -
+     -
+   * - ``lc_lctl``
+     - Not run
+     -
+     -
+   * - ``lc_home_recall``
+     - Not run
+     -
+     -
+
+``lc_link`` ran out of time under this load, in which even ``lc_sched`` took
+17 minutes. ``lc_lctl`` and ``lc_home_recall``
+were stopped before their turn came.
+
+Two units stood out. ``lc_sf`` has three times the cells of ``lc_trk``, and
+``lc_sf_hold`` alone holds four multiplexers of 15,600 input bits, one for
+each write of a hold or release port into the array of 312 slots. The line
+searches of ``lc_sf_table`` each selected a whole 2,880-bit domain table
+before comparing. In ``lc_trk`` the longest path was 258 cells deep, a chain
+through all 128 trackers that set the busy bit of ``tracker_domain[t]`` for
+each tracker in turn. Both ``lc_home`` and ``lc_home_coh`` were still in the
+coarse pass when their 20 minutes ran out.
+
+We changed these, each without changing any cycle:
+
+* The line searches of ``lc_sf_table`` compare every entry of every domain and
+  let the domain only qualify the hits.
+* Every slot of ``lc_sf_hold`` decodes the hold and release ports that address
+  it, the way the table entries already did.
+* ``lc_trk`` reduces the busy trackers of each domain with an OR tree.
+
+With these, every array of more than 4,096 bits outside a RAM wrapper was in
+the snoop filter. Both stay in flops, because all entries are compared in the
+same cycle by the stage 0, stage 1 and query searches, and a RAM would turn
+each search into a walk over many cycles. We store them as the arrays below,
+one per domain or holder, which changes no logic.
+
+.. list-table:: Flop arrays over 2,048 bits outside a RAM wrapper
+   :header-rows: 1
+
+   * - Array
+     - Bits
+     - Reason it is in flops
+   * - ``lc_sf_table``, one per domain (``g_domain[d].domain_table_q``)
+     - 4 x 2,880
+     - Every entry is compared on each line search and decodes its own events
+   * - ``lc_sf_hold``, peer tracker holds (``g_group[0].group_q``)
+     - 3,200
+     - Every slot is compared on each line search
+   * - ``lc_trk_dispatch``, line numbers of the trackers (``line_q``)
+     - 2,816
+     - Read at five tracker numbers in one cycle (local and peer dispatch, read and B selection, coherent response), more ports than a RAM has
+
+The local write line holds (400 bits) and the orphan holds of each domain
+(1,050 bits) are also separate arrays of ``lc_sf_hold``.
+
+We tried to check the new ``lc_sf_hold`` against commit ``393f793`` with the
+miter method above, with its storage written as one array so that the flops of
+old and new have the same names. ``expose -evert-dff`` left some flops of the
+new module uncut, so we paired the flops and outputs of the two modules with
+``equiv_make`` instead and proved the 26,446 pairs one by one with
+``equiv_simple``. Every pair was proven, so from reset the new module behaves
+exactly as the old one for every input. The check took 26 minutes, and the
+same check of ``lc_sf_table`` was not run for lack of time. The new line
+searches, the split of the storage into per-domain and per-holder arrays, the
+stage and stall modules of ``lc_port``, the split of ``lc_trk`` and its busy
+reduction were therefore only simulated, with the snoop filter testbench and
+top-level tests. Every test of ``dv/sf/tests.txt`` that finished passed (19 of
+27, the others were still running). Of the top-level tests, ``coh_random``,
+``coh_random_errors``, ``coh_random_stall``, ``coh_random_state2``,
+``coh_filter_back_to_back``, ``coh_filter_evict_vs_upgrade``,
+``handover_ways``, ``noncoh_random`` and ``coh_basic_read_shared_stall``
+passed. The rest of the top-level list, the directed checks and the mutant
+rows were not run on these changes.
 
 Failing paths
 -------------
