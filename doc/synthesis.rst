@@ -728,11 +728,10 @@ same check of ``lc_sf_table`` was not run for lack of time. The new line
 searches, the split of the storage into per-domain and per-holder arrays, the
 stage and stall modules of ``lc_port``, the split of ``lc_trk`` and its busy
 reduction were therefore only simulated, with the snoop filter testbench and
-top-level tests. Of ``dv/sf/tests.txt``, 26 of the 27 tests passed and the
-last was still running. The top-level tests ``coh_filter_back_to_back``,
-``coh_filter_evict_vs_upgrade``, ``handover_ways``,
-``handover_ways_isolation``, every ``coh_random`` test of the list (10 of
-them), ``noncoh_random``, ``noncoh_random_state2`` and
+top-level tests. Every test of ``dv/sf/tests.txt`` passed. The top-level tests
+``coh_filter_back_to_back``, ``coh_filter_evict_vs_upgrade``,
+``handover_ways``, ``handover_ways_isolation``, every ``coh_random`` test of
+the list (10 of them), ``noncoh_random``, ``noncoh_random_state2`` and
 ``coh_basic_read_shared_stall`` all passed. The rest of the top-level list,
 the directed checks and the mutant rows were not run on these changes.
 
