@@ -18,6 +18,8 @@ rtl/lc_sf_sweep.sv
 rtl/lc_sf_issue.sv
 rtl/lc_sf_drain.sv
 rtl/lc_sf.sv
+rtl/lc_port_stage.sv
+rtl/lc_port_stall.sv
 rtl/lc_port_classify.sv
 rtl/lc_port_coh.sv
 rtl/lc_port_snp.sv
@@ -33,6 +35,8 @@ rtl/lc_trk_dispatch.sv
 rtl/lc_trk_alloc.sv
 rtl/lc_trk_capture.sv
 rtl/lc_trk_coh_rsp.sv
+rtl/lc_trk_state.sv
+rtl/lc_trk_respond.sv
 rtl/lc_trk.sv
 rtl/lc_sem_tx.sv
 rtl/lc_sem.sv
