@@ -66,5 +66,6 @@ rtl/lc_cfg_arm.sv
 rtl/lc_cfg_revoke.sv
 rtl/lc_cfg_log.sv
 rtl/lc_cfg_read.sv
+rtl/lc_cfg_regs.sv
 rtl/lc_cfg.sv
 rtl/lc_bridge.sv

@@ -301,26 +301,6 @@ module lc_cfg
     end
   end
 
-  // A tag write of a word with a coherent page homed here reads the old word
-  // instead, and the recall writes the new one when it ends. The flag is
-  // registered, because TAG_INDEX and the regions change only by earlier
-  // transfers.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tag_word_coherent_q <= 1'b0;
-    end else begin
-      tag_word_coherent_q <= 1'b0;
-      for (int r = 0; r < Cfg.region_entries; r++) begin
-        if (tables_q.region[r].valid && tables_q.region[r].cls == LC_CLASS_COHERENT &&
-            tables_q.region[r].home_die == die_id_i &&
-            tables_q.region[r].base_page <= {tag_index_q, 3'b111} &&
-            tables_q.region[r].limit_page >= {tag_index_q, 3'b000}) begin
-          tag_word_coherent_q <= 1'b1;
-        end
-      end
-    end
-  end
-
   assign tag_refused = write_allowed && tag_cmd_write &&
       (recall_busy_i || (tag_word_coherent_q && (armed_q || staging || region_busy_i)));
   assign recall_read = label_done && lbl_req_q.op == LC_LBL_TAG_READ && tag_cmd_write;
@@ -428,88 +408,39 @@ module lc_cfg
   assign apb_pslverr_o = pslverr_q;
 
   // Tables and plain registers
-  assign fault_clear   = reg_write && addr_q == OffsetFaultStatus && wdata_q[0];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tables_q <= TablesReset;
-      shadow_q <= TablesReset;
-      irq_enable_q <= '0;
-      tag_index_q <= '0;
-      tag_data_q <= '0;
-      retrain_q <= 1'b0;
-    end else begin
-      retrain_q <= reg_write && addr_q == OffsetCtrl && wdata_q[0];
-
-      if (label_done && lbl_req_q.op == LC_LBL_TAG_READ && !tag_cmd_write) begin
-        tag_data_q <= lbl_rsp_rdata_i;
-      end
-
-      // A partition entry and its label copy change together. A direct write
-      // changes the shadow too, so the next switch keeps it.
-      if (label_done && write_decode.is_partition) begin
-        shadow_q.partition[write_decode.entry] <= '{
-            valid: wdata_q[31],
-            domain: wdata_q[9:8],
-            label_index: wdata_q[7:0]
-        };
-        if (!write_shadow) begin
-          tables_q.partition[write_decode.entry] <= '{
-              valid: wdata_q[31],
-              domain: wdata_q[9:8],
-              label_index: wdata_q[7:0]
-          };
-        end
-      end
-
-      if (reg_write && write_shadow) begin
-        shadow_q <= table_write(Cfg, shadow_q, write_base, wdata_q);
-      end else if (reg_write && shadowed(Cfg, addr_q)) begin
-        tables_q <= table_write(Cfg, tables_q, addr_q, wdata_q);
-        shadow_q <= table_write(Cfg, shadow_q, addr_q, wdata_q);
-      end else if (reg_write) begin
-        unique case (addr_q)
-          OffsetCfgLabel: tables_q.cfg_label <= wdata_q[7:0];
-          OffsetReplayTimeout: tables_q.replay_timeout <= wdata_q[15:0];
-          OffsetLinkdownTimeout: tables_q.linkdown_timeout <= wdata_q[23:0];
-          OffsetIrqEnable: irq_enable_q <= wdata_q[NumIrqs-1:0];
-          OffsetTagIndex: tag_index_q <= wdata_q[TagWordIndexWidth-1:0];
-          OffsetTagDataLo: tag_data_q[31:0] <= wdata_q;
-          OffsetTagDataHi: tag_data_q[63:32] <= wdata_q;
-          default: ;
-        endcase
-      end
-
-      // The shadow becomes the active copy at the end of a switch frame
-      if (commit) begin
-        tables_q.slot_owner <= shadow_q.slot_owner;
-        tables_q.home_owner <= shadow_q.home_owner;
-        tables_q.rsp_owner <= shadow_q.rsp_owner;
-        tables_q.group_owner <= shadow_q.group_owner;
-        tables_q.group_drain <= shadow_q.group_drain;
-        tables_q.sf_way_owner <= shadow_q.sf_way_owner;
-        tables_q.sf_way_drain <= shadow_q.sf_way_drain;
-        tables_q.region <= shadow_q.region;
-        tables_q.partition <= shadow_q.partition;
-        tables_q.window_base <= shadow_q.window_base;
-        tables_q.mem_base <= shadow_q.mem_base;
-      end
-    end
-  end
-
-  // Receive schedule. It follows the transmit schedule while the link is not
-  // up, and switches when the peer's frame of the switch epoch arrives.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rx_slot_owner_q <= TablesReset.rx_slot_owner;
-    end else if (link_status_i.state != LC_LINK_UP) begin
-      rx_slot_owner_q <= staged.slot_owner;
-    end else if (switch_rx_i) begin
-      rx_slot_owner_q <= shadow_q.slot_owner;
-    end else if (reg_write && addr_q == OffsetSchedule) begin
-      rx_slot_owner_q <= wdata_q;
-    end
-  end
+  lc_cfg_regs #(
+      .Cfg(Cfg)
+  ) u_regs (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .die_id_i           (die_id_i),
+      .reg_write_i        (reg_write),
+      .label_done_i       (label_done),
+      .label_op_i         (lbl_req_q.op),
+      .tag_cmd_write_i    (tag_cmd_write),
+      .decode_i           (write_decode),
+      .write_shadow_i     (write_shadow),
+      .write_base_i       (write_base),
+      .addr_i             (addr_q),
+      .wdata_i            (wdata_q),
+      .label_rdata_i      (lbl_rsp_rdata_i),
+      .commit_i           (commit),
+      .link_up_i          (link_status_i.state == LC_LINK_UP),
+      .switch_rx_i        (switch_rx_i),
+      .staged_slot_owner_i(staged.slot_owner),
+      .active_o           (tables_q),
+      .shadow_o           (shadow_q),
+      .rx_slot_owner_o    (rx_slot_owner_q),
+      .part_label_o       (part_label_q),
+      .shadow_part_label_o(shadow_part_label_q),
+      .irq_enable_o       (irq_enable_q),
+      .tag_index_o        (tag_index_q),
+      .tag_data_o         (tag_data_q),
+      .tag_word_coherent_o(tag_word_coherent_q),
+      .retrain_o          (retrain_q),
+      .coh_recovery_o     (coh_recovery_o),
+      .home_enable_o      (home_enable_o)
+  );
 
   lc_cfg_stage #(
       .Cfg(Cfg)
@@ -612,54 +543,11 @@ module lc_cfg
       .busy_o(revoke_busy)
   );
 
-  // Recovery done, a pulse per domain
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) coh_recovery_o <= '0;
-    else if (reg_write && addr_q == OffsetCohRecovery) coh_recovery_o <= wdata_q[MaxDomains-1:0];
-    else coh_recovery_o <= '0;
-  end
-
-  // Home enable
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) home_enable_o <= 1'b0;
-    else if (reg_write && addr_q == OffsetHomeCtrl) home_enable_o <= wdata_q[0];
-  end
-
   assign switch_armed_o = armed_q;
   assign switch_epoch_o = switch_epoch_q;
   assign switch_schedule_o = shadow_q.slot_owner;
 
-  // Partition labels, for the semaphore checks. The shadow copy follows the
-  // shadow partitions and the shadow label table, whose entry a label read
-  // returns in bits 63:32.
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      part_label_q <= '0;
-      shadow_part_label_q <= '0;
-    end else if (label_done && write_decode.is_partition) begin
-      shadow_part_label_q[write_decode.entry] <= lbl_rsp_rdata_i[63:32];
-      if (!write_shadow) part_label_q[write_decode.entry] <= lbl_rsp_rdata_i[31:0];
-    end else if (label_done && lbl_req_q.op == LC_LBL_LABEL_WRITE) begin
-      for (int p = 0; p < MaxPartitions; p++) begin
-        if (tables_q.partition[p].label_index == write_decode.label_index) begin
-          part_label_q[p] <= wdata_q;
-        end
-        if (shadow_q.partition[p].label_index == write_decode.label_index) begin
-          shadow_part_label_q[p] <= wdata_q;
-        end
-      end
-    end else if (label_done && lbl_req_q.op == LC_LBL_SHADOW_WRITE) begin
-      for (int p = 0; p < MaxPartitions; p++) begin
-        if (shadow_q.partition[p].label_index == write_decode.label_index) begin
-          shadow_part_label_q[p] <= wdata_q;
-        end
-      end
-    end else if (commit) begin
-      part_label_q <= shadow_part_label_q;
-    end
-  end
-
+  // Partition labels, for the semaphore checks
   assign part_label_o = frame_new ? shadow_part_label_q : part_label_q;
 
   // The label banks change over at the frame end before the new tables
@@ -693,7 +581,8 @@ module lc_cfg
 
   logic [NumIrqs-1:0] irq_clear;
 
-  assign irq_clear = reg_write && addr_q == OffsetIrqStatus ? wdata_q[NumIrqs-1:0] : '0;
+  assign fault_clear = reg_write && addr_q == OffsetFaultStatus && wdata_q[0];
+  assign irq_clear   = reg_write && addr_q == OffsetIrqStatus ? wdata_q[NumIrqs-1:0] : '0;
 
   lc_cfg_log #(
       .Cfg       (Cfg),

@@ -18,8 +18,11 @@ The unit is split into modules that each own one job.
    * - Module
      - Contents
    * - ``lc_cfg``
-     - APB transfer control, the label port, the active and shadow tables, the
-       partition label copies, the tag recall start and the receive schedule
+     - APB transfer control, the label port, the tag recall start and the
+       fault sources
+   * - ``lc_cfg_regs``
+     - The active and shadow tables, the plain registers, the partition label
+       copies, the receive schedule, ``HOME_CTRL`` and ``COH_RECOVERY``
    * - ``lc_cfg_read``
      - The read view, decoded from the setup address, combinational
    * - ``lc_cfg_arm``
