@@ -55,10 +55,38 @@ and as the peer's trackers fill, its own can-accept flags fall in the domains
 concerned. Holding needs no room beyond what the home already has, because
 each request from the peer is stored in the home entry of its tracker number
 and each orphaned write-back in a place of its own (see `Sessions and
-resets`_), so the receiver still never pushes back. Requests from the local
-cluster are not held. They use the same tables, and software must not issue
-them before the tables are written. Clearing the bit again holds the peer's
-requests that have not started yet, while those already started finish.
+resets`_), so the receiver still never pushes back. Clearing the bit again
+holds the peer's requests that have not started yet, while those already
+started finish.
+
+While the bit is 0 the home holds the reads and writes of the local cluster
+as well, plain and coherent, in its local queues and in arrival order. Local
+write-backs and evicts are not held, because a line that a held peer request
+has dirty cannot be dirty in the local cluster too. Once the bit is set, a
+local read of a domain starts only after every peer write and write-back of
+that domain that arrived while the bit was 0 has had its memory B response.
+A held peer write is therefore never overtaken by a local access to its
+line, whether the line is coherent or not. Local writes already keep their
+arrival order with the peer's writes of their domain. The wait depends only
+on the bit and on the domain's own requests, so it keeps isolation. A new
+session ends it, because the home then drops the peer's plain writes that
+have not started, and a peer write-back keeps its line blocked in the snoop
+filter until it is written.
+
+For example, die 1 holds line X modified and writes it back just before die 0
+resets. In the new session die 1 sends the write-back again, and die 0's home
+holds it. Die 0's cluster then reads X. The read waits in the home until
+software on die 0 has set the bit and the write-back has been written to
+memory, and it returns the written data.
+
+The first write that sets ``HOME_CTRL.enable`` also sets
+``HOME_CTRL.locked``, which only a reset of the die clears. From then on a
+direct write of a shadowed table (see `Shadowed tables`_) is refused. Tables
+then change only through their shadows and a switch, so every change that
+takes a permission away meets the revoke check of the arm. Without the lock,
+software could clear ``enable``, write an active label directly and set
+``enable`` again, and the revocation would skip the recall. Clearing
+``enable`` does not clear ``locked``.
 
 Nothing in the bridge relies on initial values. All control state is reset.
 RAM contents other than the tag store and the label table are undefined after
@@ -848,7 +876,11 @@ the home sees the answer once.
 
 The reset die's home holds the resent write-backs and evicts, the orphaned
 write-backs and any new requests of the survivor until software on the reset
-die sets ``HOME_CTRL.enable`` (see `Clock, reset and initialization`_). A port
+die sets ``HOME_CTRL.enable`` (see `Clock, reset and initialization`_). It
+holds the reads and writes of its own cluster too, and its cluster's reads
+then wait for the survivor's writes and write-backs that arrived before the
+bit was set, so a read of a line whose write-back was resent returns the
+written data. A port
 sends at most 42 orphaned write-backs per domain after one home die reset,
 one for each of the two kept snoop-shared answers, one for each of the 32
 snoops that can be outstanding at it per domain (``PeerSnoopLimit``) and one
@@ -907,6 +939,9 @@ With ``Cp``, ``Ip`` the page's label and ``Cr``, ``Ir`` the requester's label, a
 * a read is allowed when ``Cp <= Cr`` and ``Ir <= Ip``,
 * a write is allowed when ``Cr <= Cp`` and ``Ip <= Ir``,
 * a request whose partition entry is invalid at the home is denied.
+
+The home also denies a read or write that its own region and partition
+tables refuse, in the same way (see `Tables that disagree`_).
 
 A denied read is still issued to memory. Its data is replaced by zeros and its
 response is SLVERR. A denied write is issued with every strobe low and
@@ -1714,9 +1749,17 @@ the same layout and reset value. Reads of a shadow register return the shadow.
      - Control and status
 
 A write to the active register of a shadowed table (a direct write) changes the
-active copy and the shadow together, in the cycle the APB transfer completes,
-as before. Direct writes are meant for the first configuration after reset,
-before traffic starts. A write to a shadow register changes only the shadow.
+active copy and the shadow together, in the cycle the APB transfer completes.
+Direct writes are for the first configuration after reset, before traffic
+starts. The first write that sets ``HOME_CTRL.enable`` locks them until the
+next reset of the die (``HOME_CTRL.locked``). A direct write after that
+returns PSLVERR, changes nothing and logs a ``CFG_WRITE`` fault with the
+register's offset, also when ``enable`` has been cleared again. The lock
+covers the active register of every shadowed table in the table above,
+``LABEL[i]`` included. Shadow writes, the registers without a shadow and page
+tag writes are not locked, and a tag write of a coherent word still recalls
+(see `Page tag recall`_). A write to a shadow register changes only the
+shadow.
 While a switch is armed or busy (``SWITCH_STATUS.armed`` or ``busy``), a write
 of ``SWITCH_EPOCH`` or a direct or shadow write of a shadowed register returns
 PSLVERR and changes nothing.
@@ -2096,9 +2139,89 @@ label change until the next switch, or until no label entry differs any more.
 A page tag write that names an entry for the first time since reset, while
 that entry differs between the two tables, does the same to every partition.
 
-The check covers regions homed on this die only. A partition change on the die
-that requests a region homed on the peer is not checked, and software must
-recall the region at its home before such a switch.
+The check covers regions homed on this die only. A partition change on a die
+that requests a coherent region homed on the peer is caught at the home. The
+partition tables must be equal on the two dies (see `Agreement with the
+peer`_), so the home's check sees the same change and refuses the home's arm
+with reason 6 unless a region recall holds the region. The home's control
+word is then not armed, and the requesting die refuses the switch with
+reason 1 in frame cycle 71 of frame E - 1. Neither die switches.
+
+For example, partition p of domain 1 holds a modified line of coherent region
+R, which is homed on the peer, and software moves p to domain 2 on both dies.
+The peer refuses its arm with reason 6, this die refuses the switch with
+reason 1, and the line stays where it is. Once a region recall on the peer
+has taken this die's copies of R's lines and holds R, both arms are taken and
+the switch goes through.
+
+A partition whose domain changes must have no request outstanding at the
+switch epoch, on either die. Software stops the partition's traffic and waits
+for its responses before frame E. The hardware does not hold such requests,
+because a hold would let one domain's traffic set the moment at which
+another domain's tables change. A request that breaks the rule and starts at
+its home in frame E or later finds a partition entry that names another
+domain, and it is refused as in `Tables that disagree`_.
+
+Tables that disagree
+~~~~~~~~~~~~~~~~~~~~
+
+A request is classified on its own die and served at its home with the home's
+tables. The two can disagree at a legal epoch crossing, when a request
+accepted in frame E - 1 starts at the home in frame E or later, after a
+switch that one die took and the other refused, and when software has
+written different tables on the two dies. The home therefore checks every
+read and write it starts from its queues against its own tables as they are
+in the start cycle, the tables that its label check uses. The request passes
+when
+
+* the first region of the home's table that holds the line's page is valid
+  and homed on this die,
+* that region is coherent for a read-shared, read-unique or clean-unique, and
+  non-coherent for a plain read or write,
+* the request's domain is in the region's domain set,
+* the partition entry of the request's partition ID is valid and names the
+  request's domain.
+
+A request that fails is answered like one that the label check denies, in
+exactly the cycle of the allowed answer (see `Label check`_ and
+`Responses`_). A plain read is issued to memory and answered SLVERR with zero
+data, a plain write is issued with every strobe low and answered SLVERR, and
+a coherent request gets SLVERR, state ``I`` and no data, and no grant is
+recorded. The home logs a ``REGION`` fault with the request's domain,
+partition ID and line offset, unless the label check denied the request as
+well, which logs its own fault instead. Nothing else changes, so a
+disagreement never grants a copy, loses data or leaves a request waiting.
+
+Write-backs, evicts, orphaned write-backs, the home's dirty writes and
+recall starts are not checked. They return or collect data that the home
+granted earlier, and refusing them would lose it. A write-back still meets
+the label check (see `Responses`_).
+
+.. list-table:: Requests under disagreeing tables, as the home sees them
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Plain read or write of a line whose region is coherent at the home
+     - Denied, SLVERR, ``REGION`` fault. Memory and snoop filter unchanged
+   * - Coherent request for a line whose region at the home is non-coherent,
+       semaphore, reserved or not valid, or for a page in no region
+     - Denied, SLVERR, state ``I``, no data, ``REGION`` fault
+   * - Region homed on the other die in the home's table
+     - Denied, ``REGION`` fault
+   * - Request's domain not in the region's domain set at the home
+     - Denied, ``REGION`` fault
+   * - Partition entry of the request not valid at the home
+     - Denied by the label check, ``LABEL_READ`` or ``LABEL_WRITE`` fault
+   * - Partition entry valid at the home, naming another domain
+     - Denied, ``REGION`` fault
+   * - Local request accepted in frame E - 1, started in frame E under new
+       tables
+     - Checked against the new tables. Served when they allow it, denied
+       as above when they do not
+   * - Write-back, evict or orphaned write-back of a line that the home no
+       longer sees as coherent or as the requester's
+     - Performed as usual. A write-back still needs the write rule
 
 Registers
 ---------
@@ -2283,7 +2406,7 @@ at epochs`_.
      - ``HOME_CTRL``
      - RW
      - 0
-     - bit 0 enable, the home starts requests from the peer (see `Clock, reset and initialization`_)
+     - bit 0 enable, the home starts requests from the peer and from the local cluster. Bit 1 locked (read-only), set by the first write that sets enable and cleared only by a die reset, after which direct writes of shadowed tables are refused (see `Clock, reset and initialization`_)
    * - 0x080 + 4p
      - ``PARTITION[p]``
      - RW
@@ -2376,8 +2499,8 @@ reach an empty log in one cycle, the log keeps the first of them in this
 order and sets ``overflow``: ``REGION`` or ``DECODE``, ``LABEL_READ`` or
 ``LABEL_WRITE``, ``PORT`` of R, ``PORT`` of B, ``PORT`` of coherent answers,
 ``SEMAPHORE`` from the link, ``SEMAPHORE`` from the local trackers,
-``SCHEDULE`` from ``lc_lctl``, and last ``CFG_WRITE`` or ``SCHEDULE`` from
-``lc_cfg``. Every one of them is counted.
+``SCHEDULE`` from ``lc_lctl``, ``PORT`` of snoops, ``REGION`` from
+``lc_home``, and last ``CFG_WRITE`` or ``SCHEDULE`` from ``lc_cfg``. Every one of them is counted.
 
 .. list-table:: Fault kinds, their sources and fields
    :header-rows: 1
@@ -2404,8 +2527,12 @@ order and sets ``overflow``: ``REGION`` or ``DECODE``, ``LABEL_READ`` or
      - Line offset
    * - 2
      - ``REGION``
-     - An AXI burst classified SLVERR, semaphore shape errors included
-     - ``lc_port``, when the burst's first line leaves for the trackers
+     - An AXI burst classified SLVERR, semaphore shape errors included, or
+       a read or write that the home's tables refuse (see `Tables that
+       disagree`_)
+     - ``lc_port``, when the burst's first line leaves for the trackers.
+       ``lc_home`` of the home die, when the label result of the refused
+       request returns
      - Domain of the burst (``pid[1:0]`` when its partition entry is invalid) and ``AxUSER``
      - Line offset of the burst's first line
    * - 3
@@ -2416,7 +2543,7 @@ order and sets ``overflow``: ``REGION`` or ``DECODE``, ``LABEL_READ`` or
      - As ``REGION``
    * - 4
      - ``CFG_WRITE``
-     - A denied APB write, or a ``TAG_CMD`` or ``REGION_RECALL`` write refused during a recall
+     - A denied APB write, a direct write of a shadowed table after ``HOME_CTRL.locked`` is set, or a ``TAG_CMD`` or ``REGION_RECALL`` write refused during a recall
      - ``lc_cfg``
      - Domain of the requester's partition (0 when invalid) and ``apb_pid_i``
      - Bits 15:0 the byte offset of the register
@@ -2482,6 +2609,14 @@ Meeting points
      - The bit stays set
    * - A table switch and requests in flight
      - A request keeps the tables it was accepted or started under. Anything accepted, allocated, started or selected in frame E or later uses the new tables (see `Switch procedure`_)
+   * - A request whose die and home disagree on its class, region or domain, at a switch epoch or after a one-sided switch
+     - The home's tables in the start cycle decide, and a request they refuse is denied at the normal time with a ``REGION`` fault (see `Tables that disagree`_)
+   * - A peer write or write-back held while ``HOME_CTRL.enable`` is 0, and a local access to its line
+     - The local access waits. A local read starts after the held write's memory B response, a local write after the held write (see `Clock, reset and initialization`_)
+   * - A direct write of a shadowed table after ``HOME_CTRL.enable`` was first set
+     - PSLVERR, nothing changes, ``CFG_WRITE`` fault, also after ``enable`` was cleared again
+   * - A partition whose domain changes at a switch, and its outstanding requests
+     - Not allowed. Software lets them complete before frame E. One that starts at its home in frame E or later is denied with a ``REGION`` fault
 
 Performance targets
 -------------------
