@@ -44,6 +44,8 @@ rtl/lc_home_wrpath.sv
 rtl/lc_home_rsp.sv
 rtl/lc_home_recover.sv
 rtl/lc_home_orphan.sv
+rtl/lc_home_held.sv
+rtl/lc_home_check.sv
 rtl/lc_home_coh_snoop.sv
 rtl/lc_home_coh_wb.sv
 rtl/lc_home_coh_answer.sv

@@ -314,7 +314,7 @@ module lc_bridge
   // Fault reports: 0 lc_port failed bursts, 1 lc_label, 2 to 4 lc_port stalls
   // of R, B and coherent answers, 5 and 6 lc_sem (link, local), 7 lc_lctl,
   // 8 lc_port snoop stalls
-  localparam int unsigned NumFaultSources = 9;
+  localparam int unsigned NumFaultSources = 10;
   logic [NumFaultSources-1:0] fault_valid;
   lc_fault_t [NumFaultSources-1:0] fault;
 
@@ -609,7 +609,9 @@ module lc_bridge
       .m_axi_rdata_i      (m_axi_rdata_i),
       .m_axi_rresp_i      (m_axi_rresp_i),
       .m_axi_rlast_i      (m_axi_rlast_i),
-      .sf_drained_o       (sf_drained)
+      .sf_drained_o       (sf_drained),
+      .fault_valid_o      (fault_valid[9]),
+      .fault_o            (fault[9])
   );
 
   // Semaphores homed here

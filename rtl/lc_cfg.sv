@@ -212,6 +212,8 @@ module lc_cfg
   logic region_refused;
   logic revoked;
   logic revoke_busy;
+  logic locked;
+  logic lock_refused;
 
   assign paddr = {apb_paddr_i[ApbAddrWidth-1:2], 2'b00};
   assign write_base = {4'h0, addr_q[ApbAddrWidth-5:0]};
@@ -261,6 +263,7 @@ module lc_cfg
       .group_drained_i    (group_drained_i),
       .sf_drained_i       (sf_drained_i),
       .home_enable_i      (home_enable_o),
+      .locked_i           (locked),
       .read_word_o        (read_word),
       .read_label_o       (read_label),
       .read_label_shadow_o(read_label_shadow),
@@ -439,7 +442,8 @@ module lc_cfg
       .tag_word_coherent_o(tag_word_coherent_q),
       .retrain_o          (retrain_q),
       .coh_recovery_o     (coh_recovery_o),
-      .home_enable_o      (home_enable_o)
+      .home_enable_o      (home_enable_o),
+      .locked_o           (locked)
   );
 
   lc_cfg_stage #(
@@ -467,7 +471,11 @@ module lc_cfg
 
   // Switch arm and status, region recall control
   assign write_blocked = write_table && (armed_q || staging || label_busy_i);
-  assign write_refused = write_blocked || arm_refused || tag_refused || region_refused;
+  assign write_refused = write_blocked || arm_refused || tag_refused || region_refused ||
+      lock_refused;
+
+  // Direct table writes are locked from the first setting of HOME_CTRL.enable
+  assign lock_refused = write_allowed && locked && shadowed(Cfg, addr_q);
 
   lc_cfg_arm #(
       .Cfg(Cfg)
@@ -575,7 +583,9 @@ module lc_cfg
       cfg_fault.line[CtlEpochWidth-1:0] = switch_epoch_q[CtlEpochWidth-1:0];
       cfg_fault.line[CtlEpochWidth+:SwitchReasonWidth] = arm_reason;
     end
-    source_valid = {write_denied || arm_refused || tag_refused || region_refused, fault_valid_i};
+    source_valid = {
+      write_denied || arm_refused || tag_refused || region_refused || lock_refused, fault_valid_i
+    };
     source_fault = {cfg_fault, fault_i};
   end
 

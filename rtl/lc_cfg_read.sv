@@ -50,6 +50,7 @@ module lc_cfg_read
     input logic [        MaxGroups-1:0] group_drained_i,
     input logic [          MaxWays-1:0] sf_drained_i,
     input logic                         home_enable_i,
+    input logic                         locked_i,
 
     output logic [   ApbDataWidth-1:0] read_word_o,
     output logic                       read_label_o,
@@ -136,7 +137,10 @@ module lc_cfg_read
         OffsetPeerWordHi: read_word_o = peer_word_i[63:32];
         OffsetTrkDrained: read_word_o[MaxGroups-1:0] = group_drained_i;
         OffsetSfDrained: read_word_o[MaxWays-1:0] = sf_drained_i;
-        OffsetHomeCtrl: read_word_o[0] = home_enable_i;
+        OffsetHomeCtrl: begin
+          read_word_o[0] = home_enable_i;
+          read_word_o[1] = locked_i;
+        end
         default: read_word_o = '0;
       endcase
     end

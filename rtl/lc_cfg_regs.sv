@@ -48,7 +48,8 @@ module lc_cfg_regs
     output logic                                                tag_word_coherent_o,
     output logic                                                retrain_o,
     output logic       [       MaxDomains-1:0]                  coh_recovery_o,
-    output logic                                                home_enable_o
+    output logic                                                home_enable_o,
+    output logic                                                locked_o
 );
 
   localparam lc_tables_t TablesReset = lc_default_tables();
@@ -198,10 +199,15 @@ module lc_cfg_regs
     else coh_recovery_o <= '0;
   end
 
-  // Home enable
+  // Home enable, and the lock of direct table writes from its first setting
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) home_enable_o <= 1'b0;
-    else if (reg_write_i && addr_i == OffsetHomeCtrl) home_enable_o <= wdata_i[0];
+    if (!rst_ni) begin
+      home_enable_o <= 1'b0;
+      locked_o <= 1'b0;
+    end else if (reg_write_i && addr_i == OffsetHomeCtrl) begin
+      home_enable_o <= wdata_i[0];
+      if (wdata_i[0]) locked_o <= 1'b1;
+    end
   end
 
 endmodule

@@ -73,6 +73,30 @@ module lc_cfg_stage
       turn_ahead = TurnIndexWidth'(32'(time_i.turn) + 2 - NumTurns);
   end
 
+  // Entries that turn new in this cycle
+  logic [MaxSlots-1:0] slot_set;
+  logic [MaxTurns-1:0] turn_set;
+  logic group_set;
+  logic frame_set;
+
+  always_comb begin
+    // Slot entries, in the cycle before their decision (beat 2)
+    slot_set = '0;
+    if ((go_i || staging_q) && time_i.run && (time_i.beat == BeatIndexWidth'(1))) begin
+      slot_set[slot_ahead] = 1'b1;
+    end
+
+    // Turn entries, at the start of the turn before them
+    turn_set = '0;
+    if (staging_q && time_i.run && (time_i.turn_cycle == LastTurnCycle)) begin
+      turn_set[turn_ahead] = 1'b1;
+    end
+
+    group_set = staging_q && time_i.run && (time_i.frame_cycle == GroupCycle);
+    frame_set = staging_q && frame_end;
+  end
+
+  // Everything clears at the commit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       staging_q <= 1'b0;
@@ -81,29 +105,13 @@ module lc_cfg_stage
       turn_new_q <= '0;
       group_new_q <= 1'b0;
       frame_new_q <= 1'b0;
-    end else if (commit_o) begin
-      staging_q <= 1'b0;
-      local_q <= 1'b0;
-      slot_new_q <= '0;
-      turn_new_q <= '0;
-      group_new_q <= 1'b0;
-      frame_new_q <= 1'b0;
     end else begin
-      if (go_i) staging_q <= 1'b1;
-      if (local_i) local_q <= 1'b1;
-
-      // Slot entries, in the cycle before their decision (beat 2)
-      if ((go_i || staging_q) && time_i.run && (time_i.beat == BeatIndexWidth'(1))) begin
-        slot_new_q[slot_ahead] <= 1'b1;
-      end
-
-      // Turn entries, at the start of the turn before them
-      if (staging_q && time_i.run && (time_i.turn_cycle == LastTurnCycle)) begin
-        turn_new_q[turn_ahead] <= 1'b1;
-      end
-
-      if (staging_q && time_i.run && (time_i.frame_cycle == GroupCycle)) group_new_q <= 1'b1;
-      if (staging_q && frame_end) frame_new_q <= 1'b1;
+      staging_q <= (staging_q || go_i) && !commit_o;
+      local_q <= (local_q || local_i) && !commit_o;
+      slot_new_q <= commit_o ? '0 : slot_new_q | slot_set;
+      turn_new_q <= commit_o ? '0 : turn_new_q | turn_set;
+      group_new_q <= (group_new_q || group_set) && !commit_o;
+      frame_new_q <= (frame_new_q || frame_set) && !commit_o;
     end
   end
 

@@ -125,7 +125,11 @@ module lc_home
     input  logic                  m_axi_rlast_i,
 
     // Filter ways drained for a handover
-    output logic [MaxWays-1:0] sf_drained_o
+    output logic [MaxWays-1:0] sf_drained_o,
+
+    // Requests that our tables refuse
+    output logic      fault_valid_o,
+    output lc_fault_t fault_o
 );
 
   localparam int unsigned NumDomains = Cfg.num_domains;
@@ -315,6 +319,37 @@ module lc_home
   lc_home_head_t [NumDomains-1:0] coh_write_head;
   lc_home_wr_kind_e [NumDomains-1:0] coh_write_kind;
 
+  // Peer writes held while the home was disabled, and the writes' B
+  logic write_done_valid;
+  domain_t write_done_domain;
+  logic write_done_remote;
+  lc_home_done_t write_done;
+  lc_home_wr_kind_e write_done_kind;
+  logic held_arrive;
+  logic held_done;
+  logic [NumDomains-1:0] local_wait;
+
+  assign held_arrive = rx_valid_i && ({1'b0, rx_pkt_i.domain} < (DomainWidth + 1)'(NumDomains)) &&
+      (rx_pkt_i.pkt.opcode inside {LC_OP_WR, LC_OP_WRITE_BACK});
+  assign held_done = write_done_valid && write_done_remote &&
+      (write_done_kind inside {LC_HOME_WR_PLAIN, LC_HOME_WR_PEER_WB});
+
+  lc_home_held #(
+      .Cfg(Cfg)
+  ) u_held (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .home_enable_i   (home_enable_i),
+      .session_reset_i (session_reset_i),
+      .arrive_i        (held_arrive),
+      .arrive_domain_i (rx_pkt_i.domain),
+      .arrive_tracker_i(rx_pkt_i.pkt.tracker),
+      .done_i          (held_done),
+      .done_domain_i   (write_done_domain),
+      .done_tracker_i  (write_done.tracker),
+      .wait_o          (local_wait)
+  );
+
   // Candidates and the prepared operation of the turn's owner
   lc_home_pick #(
       .Cfg           (Cfg),
@@ -326,6 +361,7 @@ module lc_home
       .init_done_i         (init_done_i),
       .home_enable_i       (home_enable_i),
       .session_reset_i     (session_reset_i),
+      .local_wait_i        (local_wait),
       .next_turn_cycle_i   (next_turn_cycle),
       .next_owner_i        (next_owner),
       .next_owner_ok_i     (next_owner_ok),
@@ -503,6 +539,35 @@ module lc_home
   assign read_result  = check_valid_q[LabelLatency-1] && !check_write_q[LabelLatency-1];
   assign write_result = check_valid_q[LabelLatency-1] && check_write_q[LabelLatency-1];
 
+  // Our own tables must agree with the requester's, or the request is denied
+  logic table_pass;
+  logic label_allow;
+  logic label_write_allow;
+
+  lc_home_check #(
+      .Cfg(Cfg)
+  ) u_check (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .die_id_i      (die_id_i),
+      .tables_i      (tables_i),
+      .read_start_i  (read_start),
+      .read_domain_i (read_prep_domain_q),
+      .read_head_i   (read_prep_head_q),
+      .write_head_i  (write_prep_head_q),
+      .write_start_i (write_start),
+      .write_plain_i (write_prep_kind_q == LC_HOME_WR_PLAIN),
+      .write_domain_i(write_prep_domain_q),
+      .result_valid_i(check_valid_q[LabelLatency-1]),
+      .label_allow_i (label_rsp_i.allow),
+      .pass_o        (table_pass),
+      .fault_valid_o (fault_valid_o),
+      .fault_o       (fault_o)
+  );
+
+  assign label_allow = label_rsp_i.allow && table_pass;
+  assign label_write_allow = label_rsp_i.write_allow && table_pass;
+
   // Read line buffer
   logic read_done_valid;
   domain_t read_done_domain;
@@ -533,7 +598,7 @@ module lc_home
       .result_i         (read_result && !check_retry_q[LabelLatency-1]),
       .result_remote_i  (check_remote_q[LabelLatency-1]),
       .result_tracker_i (check_tracker_q[LabelLatency-1]),
-      .result_allow_i   (label_rsp_i.allow),
+      .result_allow_i   (label_allow),
       .m_axi_rvalid_i   (m_axi_rvalid_i),
       .m_axi_rid_i      (m_axi_rid_i),
       .m_axi_rdata_i    (m_axi_rdata_i),
@@ -554,11 +619,6 @@ module lc_home
   );
 
   // Write path
-  logic write_done_valid;
-  domain_t write_done_domain;
-  logic write_done_remote;
-  lc_home_done_t write_done;
-  lc_home_wr_kind_e write_done_kind;
   logic [WriteEntryWidth-1:0] coh_line;
 
   lc_home_wrpath #(
@@ -583,7 +643,7 @@ module lc_home
       .coh_line_i(coh_line),
       .result_i(write_result),
       .result_domain_i(check_domain_q[LabelLatency-1]),
-      .result_allow_i ((label_rsp_i.allow || check_dirty_q[LabelLatency-1]) &&
+      .result_allow_i ((label_allow || check_dirty_q[LabelLatency-1]) &&
                        !check_drop_q[LabelLatency-1]),
       .m_axi_awvalid_o(m_axi_awvalid_o),
       .m_axi_awready_i(m_axi_awready_i),
@@ -709,8 +769,8 @@ module lc_home
       .fetch_tracker_i        (fetch_tracker),
       .fetch_select_o         (coh_fetch_select),
       .fetch_line_o           (coh_fetch_line),
-      .label_allow_i          (label_rsp_i.allow),
-      .label_write_allow_i    (label_rsp_i.write_allow),
+      .label_allow_i          (label_allow),
+      .label_write_allow_i    (label_write_allow),
       .done_valid_i           (read_done_valid),
       .done_domain_i          (read_done_domain),
       .done_remote_i          (read_done_remote),

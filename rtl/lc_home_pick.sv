@@ -26,6 +26,9 @@ module lc_home_pick
     input logic home_enable_i,
     input logic session_reset_i,
 
+    // Local reads that wait for peer writes held while the home was disabled
+    input logic [NumDomains-1:0] local_wait_i,
+
     // Calendar of the next cycle
     input logic    [TurnCycleWidth-1:0] next_turn_cycle_i,
     input domain_t                      next_owner_i,
@@ -127,7 +130,8 @@ module lc_home_pick
     assign remote_held = recall_held(remote_read_head_i[d].coh, remote_read_head_i[d].line);
     assign retry_held = recall_held(coh_retry_head_i[d].coh, coh_retry_head_i[d].line);
 
-    assign local_read_ok = local_read_valid_i[d] && read_room_i[d][0] &&
+    assign local_read_ok = local_read_valid_i[d] && home_enable_i && !local_wait_i[d] &&
+        read_room_i[d][0] &&
         !line_busy_i[{1'b0, local_read_head_i[d].tracker[TrackerIndexWidth-1:0]}] &&
         (!local_read_head_i[d].coh || coh_room_i[d]) && !local_held;
     assign remote_read_ok = remote_read_valid_i[d] && home_enable_i && read_room_i[d][1] &&
@@ -143,9 +147,8 @@ module lc_home_pick
     assign write_pick_remote = remote_write_ok && (!local_write_ok || order_before(
         remote_write_head_i[d].order, local_write_head_i[d].order
     ));
-    // A held peer write also holds the younger local writes behind it
     assign write_ok = (local_write_ok || remote_write_ok) && outstanding_room_i[d] &&
-        (write_pick_remote ? write_room_i[d][1] && home_enable_i : write_room_i[d][0]);
+        home_enable_i && (write_pick_remote ? write_room_i[d][1] : write_room_i[d][0]);
     assign coh_write_ok = coh_write_valid_i[d] && outstanding_room_i[d];
 
     // A cancelled peer read goes first. Its AR, line buffer entry and response
@@ -257,6 +260,25 @@ module lc_home_pick
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         coh_retry_valid_i[d] |-> coh_retry_head_i[d].coh)
     else $error("lc_home_pick: retried read that is not coherent");
+
+    // Local reads and writes of the queues wait for the home to be enabled,
+    // and local reads also for the domain's held peer writes
+    logic read_allowed;
+    assign read_allowed = home_enable_i && !local_wait_i[d];
+
+    a_local_read_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        read_cand_valid_q[d] && !read_cand_remote_q[d] |-> $past(
+        read_allowed
+    ))
+    else $error("lc_home_pick: local read candidate while the home holds local reads");
+
+    a_local_write_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        write_cand_valid_q[d] && write_cand_kind_q[d] == LC_HOME_WR_PLAIN |-> $past(
+        home_enable_i
+    ))
+    else $error("lc_home_pick: plain write candidate while the home is disabled");
   end
   // verilator lint_on SYNCASYNCNET
 `endif

@@ -366,11 +366,13 @@
 #define LC_BRIDGE_SF_DRAINED_RESET UINT32_C(0x00000000)
 #define LC_BRIDGE_DRAIN_MASK UINT32_C(0x0000FFFF)
 
-/* Home takes requests from the peer, set after every table is written */
+/* Home starts requests once every table is written, locks direct table writes */
 #define LC_BRIDGE_HOME_CTRL_OFFSET UINT32_C(0x0E8)
 #define LC_BRIDGE_HOME_CTRL_RESET UINT32_C(0x00000000)
 #define LC_BRIDGE_HOME_CTRL_ENABLE_SHIFT 0
 #define LC_BRIDGE_HOME_CTRL_ENABLE_MASK UINT32_C(0x00000001)
+#define LC_BRIDGE_HOME_CTRL_LOCKED_SHIFT 1
+#define LC_BRIDGE_HOME_CTRL_LOCKED_MASK UINT32_C(0x00000002)
 
 /* Shadow of a shadowed register, written before a switch */
 #define LC_BRIDGE_SHADOW_OFFSET(o) (UINT32_C(0x1000) + (uint32_t)(o))

@@ -155,6 +155,18 @@ new shadow (``label_busy_i``), a write of ``SWITCH_EPOCH`` or of any shadowed
 register is answered with ``PSLVERR`` and changes nothing, and
 ``SWITCH_STATUS.busy`` reads 1.
 
+``lc_cfg_regs`` sets ``locked`` with the first allowed write of
+``HOME_CTRL`` that has bit 0 set, and only reset clears it. From then on a
+direct write of any shadowed register (``shadowed()`` of the active address,
+``LABEL`` and ``PARTITION`` included) is refused in the cycle of the allowing
+answer (``lock_refused``), answers ``PSLVERR`` and reports a ``CFG_WRITE``
+through our own fault source, so it takes no second trip to ``lc_label``. The
+bit reads back as ``HOME_CTRL`` bit 1. Shadow writes, tag commands and the
+registers without a shadow are not affected. For example, after software
+has set and cleared ``enable``, a write of ``LABEL[7]`` from an allowed
+partition answers ``PSLVERR`` with the timing of a denied write, and
+``FAULT_LINE`` reads 0x41C.
+
 An arm (``arm`` or ``local`` of ``SWITCH_CTRL``) is checked in
 ``lc_cfg_arm``, in the cycle of the allowing answer, against the conditions
 below in this order. The first one that fails refuses the arm with its
@@ -312,8 +324,9 @@ Fault log and counters
 The log lives in ``lc_cfg_log``. The fault sources are the ``NumFaultSources`` inputs (0 ``lc_port`` failed
 bursts, 1 ``lc_label``, 2 to 4 ``lc_port`` stalls of R, B and coherent
 answers, 5 and 6 ``lc_sem`` for operations from the link and local ones, 7
-``lc_lctl`` for ``SCHEDULE`` faults) followed by our own source, which carries
-a ``CFG_WRITE`` or the ``SCHEDULE`` fault of a refused arm. The reports of one
+``lc_lctl`` for ``SCHEDULE`` faults, 8 ``lc_port`` snoop stalls and 9
+``lc_home`` for requests that its tables refuse) followed by our own source,
+which carries a ``CFG_WRITE`` or the ``SCHEDULE`` fault of a refused arm. The reports of one
 cycle are registered once before they reach the log, because the saturating
 add of ``FAULT_COUNT`` would otherwise sit behind the label answer in the same
 cycle. A fault reported in cycle c is therefore visible in ``FAULT_STATUS``,

@@ -12,7 +12,7 @@ after the start, when its label result arrives, so a denied write is sent with
 every strobe low. Finished operations wait in per-domain response queues and
 leave on the rotation channels to ``lc_trk`` and to the transmit queues.
 
-The unit is split into a top level and fifteen children.
+The unit is split into a top level and seventeen children.
 
 .. list-table::
    :header-rows: 1
@@ -53,6 +53,12 @@ The unit is split into a top level and fifteen children.
      - Recovery mode, stand-in misses for snoops lost with a reset peer
    * - ``lc_home_orphan``
      - Line places of orphaned write-backs
+   * - ``lc_home_held``
+     - Peer writes that arrived while the home was disabled, and the wait
+       of the local reads behind them
+   * - ``lc_home_check``
+     - Check of each started read and plain write against this die's region
+       and partition tables
    * - ``lc_home_fifo``
      - Small flop FIFO
 
@@ -553,20 +559,50 @@ happens after the 8,192 cycles of its tag sweep. ``req_ready_o`` stays low
 during the sweep. ``m_axi_rready_o`` and ``m_axi_bready_o`` are high from the
 first cycle after reset.
 
-Requests from the peer also wait for ``home_enable_i`` (``HOME_CTRL.enable``),
-which software sets once ``MEM_BASE`` and the tables are written. They are
-stored as usual, during the sweep or after it, and held at these points:
+Requests from the peer and from the local cluster also wait for
+``home_enable_i`` (``HOME_CTRL.enable``), which software sets once
+``MEM_BASE`` and the tables are written. They are stored as usual, during the
+sweep or after it, and held at these points:
 
-* peer reads, in their candidate (``remote_read_ok``),
-* peer writes and write-backs, at the write candidate. The older of the
-  local and remote write heads is still chosen first, so a held peer write
-  also holds the younger local writes of its domain,
+* peer and local reads, in their candidates (``remote_read_ok`` and
+  ``local_read_ok``),
+* peer and local plain writes and peer write-backs, at the write candidate,
+  where the older of the two heads still goes first,
 * peer evicts, in the evict queue of ``lc_home_coh`` (``evict_valid``),
 * orphaned write-backs, in ``lc_home_orphan``, which offers no head.
 
-Nothing else is needed. Retries, dirty writes and answers only follow
-transactions that already started, and the entries and places that hold the
-waiting requests already exist for every tracker number and answer slot.
+Local write-backs, dirty writes, retries, answers and recall starts are not
+held. They only follow transactions that already started, or return a line
+that no held peer request can have dirty.
+
+Once the bit is set, a local read could still start in turn cycle 0 ahead of
+a held peer write of its line in turn cycle 1. ``lc_home_held`` therefore
+marks every peer ``WR`` and ``WRITE_BACK`` that arrives while the bit is low,
+by tracker number, and counts the marks per domain. A mark is removed at the
+write's B (``write_done`` with the remote flag, plain or peer write-back), and
+``local_wait`` holds the domain's local reads in ``lc_home_pick`` while its
+count is not zero. A new session clears every mark, because the peer's
+unstarted plain writes are then dropped and its write-backs keep their lines
+blocked in ``lc_sf`` until they are written. The count needs 8 bits a domain
+and the marks one bit a tracker number.
+
+Table check
+-----------
+
+The requesting die classifies a request with its own tables, and the home's
+may differ at a switch epoch or after a one-sided switch. ``lc_home_check``
+looks up, in the start cycle and from the prepared registers, the first
+region of ``tables_i`` that holds the line's page and the partition entry of
+the request's partition ID. A read or plain write passes when the region is
+valid, homed on this die, coherent exactly for a coherent read, holds the
+request's domain in its set, and the partition entry is valid and names the
+same domain. The result travels beside the label check, and in the result
+cycle ``lc_home`` ANDs it into both label answers, so a refused request
+takes the path of a denied one everywhere (line buffer, write strobes and
+``lc_sf``), with the same timing. When the label check allowed it, the
+check reports a ``REGION`` fault with the request's domain, partition ID and
+line offset on ``fault_o``. Dirty writes, orphans and write-backs are not
+checked.
 
 Memory that drops a ready
 -------------------------

@@ -41,11 +41,13 @@ package lc_tb_coh_tests_pkg;
       end
     endtask
 
-    task coh_start(bit [1:0] systems);
+    // A caller that writes more tables directly leaves the enable to itself,
+    // because the enable locks direct writes
+    task coh_start(bit [1:0] systems, bit enable = 1'b1);
       bring_up(systems);
       std_tables(systems, 2'b11, 1'b0);
       coh_regions(systems);
-      home_enable(systems);
+      if (enable) home_enable(systems);
       for (int s = 0; s < 2; s++) begin
         if (!systems[s]) continue;
         coh_env(s).on = 1'b1;
@@ -202,7 +204,7 @@ package lc_tb_coh_tests_pkg;
     endfunction
 
     // Die reset with the tables written again
-    task reset_die(int sys, int victim, int hold = 40);
+    task reset_die(int sys, int victim, int hold = 40, bit read_only = 1'b0);
       int survivor;
       survivor = 1 - victim;
       envs[sys].mem_range_check[victim] = 1'b0;
@@ -213,6 +215,7 @@ package lc_tb_coh_tests_pkg;
       envs[sys].rst_n[victim] = 1'b1;
       std_tables(2'(1 << sys), 2'(1 << victim), 1'b0);
       coh_regions(2'(1 << sys), 2'(1 << victim));
+      if (read_only) read_only_label(2'(1 << sys), 2'(1 << victim));
       home_enable(2'(1 << sys), 2'(1 << victim));
       envs[sys].mem_range_check[victim] = 1'b1;
       wait_link_up(2'(1 << sys), "die reset");
@@ -883,9 +886,9 @@ package lc_tb_coh_tests_pkg;
 
     // Page labels for requesters of label 0: 200 can be read and not written,
     // 202 neither read nor written
-    task read_only_label(bit [1:0] systems);
-      cfg_write(systems, 2'b11, RegLabel + 16'd4 * 16'd200, 32'h0000_0001);
-      cfg_write(systems, 2'b11, RegLabel + 16'd4 * 16'd202, 32'hFFFF_0001);
+    task read_only_label(bit [1:0] systems, bit [1:0] dies = 2'b11);
+      cfg_write(systems, dies, RegLabel + 16'd4 * 16'd200, 32'h0000_0001);
+      cfg_write(systems, dies, RegLabel + 16'd4 * 16'd202, 32'hFFFF_0001);
     endtask
 
     task test_tag_change_in_flight(bit recall_wb);
@@ -893,8 +896,9 @@ package lc_tb_coh_tests_pkg;
       lc_tb_coh_entry page_lines[$];
       lc_tb_coh_step list[$];
       lc_tb_coh_step s;
-      coh_start(2'b01);
+      coh_start(2'b01, 1'b0);
       read_only_label(2'b01);
+      home_enable(2'b01);
       for (int trial = 0; trial < 8; trial++) begin
         int d;
         int home;
@@ -1096,13 +1100,13 @@ package lc_tb_coh_tests_pkg;
     task test_recall_in_recovery();
       lc_tb_coh_step s;
       lc_tb_coh_entry e;
-      coh_start(2'b01);
+      coh_start(2'b01, 1'b0);
       read_only_label(2'b01);
+      home_enable(2'b01);
       for (int k = 0; k < 4; k++) begin
         e = line_of(0, 1, 0, 3000 + 64 * k);
         make_state(0, 1, e, LC_MESI_M);
-        reset_die(0, 0);
-        read_only_label(2'b01);
+        reset_die(0, 0, 40, 1'b1);
         // The tag write recalls the page in recovery; the peer's M must reach memory
         set_page_tag(0, 0, e.line[21:6], 8'd200);
         if (e.state[1] == LC_MESI_M) run_op(0, 1, OpWriteBack, e, s);
@@ -1170,7 +1174,15 @@ package lc_tb_coh_tests_pkg;
     task test_deny_timing();
       bit [31:0] deny_label[3];
       deny_label = '{32'h0000_0001, 32'h0001_0000, 32'h0001_0001};
-      coh_start(2'b11);
+      // Partitions 12 to 14 of domain 0 name labels 40 to 42, which deny in
+      // the second system only. They are written before the enable, which
+      // locks direct table writes.
+      coh_start(2'b11, 1'b0);
+      for (int op = 0; op < 3; op++) begin
+        cfg_write(2'b11, 2'b11, RegPartition + 16'(4 * (12 + op)), {1'b1, 21'd0, 2'd0, 8'(40 + op)});
+        cfg_write(2'b10, 2'b11, RegLabel + 16'(4 * (40 + op)), deny_label[op]);
+      end
+      home_enable(2'b11);
       compare_on = 1'b0;
       for (int op = 0; op < 3; op++) begin
         for (int home = 0; home < 2; home++) begin
@@ -1188,10 +1200,10 @@ package lc_tb_coh_tests_pkg;
                 if (op == OpCleanUnique) make_state(sys, die, e[sys], LC_MESI_S);
                 if (copy) make_state(sys, 1 - die, e[sys], other_state);
               end
-              cfg_write(2'b10, 2'b11, RegLabel + 16'd4 * 16'd5, deny_label[op]);
               wait_cycles(40);
               snoops_before = e[1].snoops[1-die];
-              for (int sys = 0; sys < 2; sys++) s[sys] = issue(sys, die, op, e[sys], cycle_now + 3, 1'b0, 4'd4);
+              for (int sys = 0; sys < 2; sys++)
+                s[sys] = issue(sys, die, op, e[sys], cycle_now + 3, 1'b0, 4'(12 + op));
               wait_steps('{s[0], s[1]}, "allowed and denied request");
               if (s[0].resp != RespOkay)
                 tb_error($sformatf("allowed %s answered %s", s[0].describe(), resp_name(s[0].resp)));
@@ -1206,7 +1218,6 @@ package lc_tb_coh_tests_pkg;
                 tb_error($sformatf("denied %s changed the other die's copy: %s", s[1].describe(), e[1].describe()));
               if (e[1].snoops[1-die] != snoops_before)
                 tb_error($sformatf("denied %s snooped the other die's cluster", s[1].describe()));
-              cfg_write(2'b10, 2'b11, RegLabel + 16'd4 * 16'd5, 32'h0);
               for (int sys = 0; sys < 2; sys++) read_back(sys, e[sys]);
             end
           end

@@ -531,6 +531,8 @@ package lc_tb_pkg;
     bit [31:0] sem_label[32];
     bit [31:0] shadow[bit [15:0]];
     bit [15:0] trk_drain;
+    // Set by the first write that sets HOME_CTRL.enable, cleared by reset
+    bit locked;
 
     function new();
       reset();
@@ -558,6 +560,7 @@ package lc_tb_pkg;
       rw_value[RegSemIrqEnable] = 32'hF;
       rw_value[RegSfWays] = 32'hFEA9_5540;
       trk_drain = '0;
+      locked = 1'b0;
       foreach (sem_label[i]) sem_label[i] = '0;
       decode_calendars();
       shadow.delete();
@@ -620,6 +623,11 @@ package lc_tb_pkg;
     function bit [31:0] requester_label(bit [3:0] pid);
       if (partition[pid].valid) return label[partition[pid].label];
       return label[0];
+    endfunction
+
+    // A direct write of a shadowed table, refused once HOME_CTRL.enable was set
+    function bit direct_write_locked(bit [15:0] addr);
+      return locked && addr < RegShadow && shadowed(addr);
     endfunction
 
     function bit cfg_write_allowed(bit [3:0] pid);
@@ -710,7 +718,10 @@ package lc_tb_pkg;
           end
           RegSfWays: rw_value[addr] = data;
           RegSfDrain: rw_value[addr] = data & 32'hFFFF;
-          RegHomeCtrl: rw_value[addr] = data & 32'h1;
+          RegHomeCtrl: begin
+            if (data[0]) locked = 1'b1;
+            rw_value[addr] = {30'd0, locked, data[0]};
+          end
           RegSemIrqEnable: rw_value[addr] = data & 32'hF;
           RegTagIndex: begin
             tag_index = data[12:0];
@@ -784,7 +795,7 @@ package lc_tb_pkg;
         RegSwitchEpoch: return 32'hFFFF;
         RegTrkDrain, RegSfDrain: return 32'hFFFF;
         RegSfWays: return '1;
-        RegHomeCtrl: return 32'h1;
+        RegHomeCtrl: return 32'h3;
         RegSemIrqEnable: return 32'hF;
         RegTagIndex: return 32'h1FFF;
         default: return 32'h0;
@@ -944,6 +955,22 @@ package lc_tb_pkg;
       return int'(RespOkay);
     endfunction
 
+    // The home's own check of a plain request: its region table must give the
+    // page to a valid non-coherent region homed there that the domain may use,
+    // and its partition entry must name the same domain
+    function bit home_tables_allow(lc_tb_die_cfg c, int home, bit [3:0] pid, bit [15:0] page,
+                                   int domain);
+      int hit;
+      hit = -1;
+      for (int r = 0; r < 16; r++)
+        if (hit < 0 && c.region[r].valid && c.region[r].base <= page && page <= c.region[r].limit)
+          hit = r;
+      if (hit < 0) return 1'b0;
+      if (int'(c.region[hit].home) != home || c.region[hit].cls != 2'd0) return 1'b0;
+      if (!c.region[hit].domains[domain]) return 1'b0;
+      return c.partition[pid].valid && int'(c.partition[pid].domain) == domain;
+    endfunction
+
     function bit label_allows(int home, bit [3:0] pid, bit [15:0] page, bit write,
                               input lc_tb_die_cfg use_cfg = null);
       lc_tb_die_cfg c;
@@ -1007,6 +1034,12 @@ package lc_tb_pkg;
             t.write,
             home_cfg(
                 d.home, t)
+        ) || !home_tables_allow(
+            home_cfg(d.home, t),
+            d.home,
+            t.pid,
+            16'((t.lines[i].addr - cfg[t.die].window_base) >> 12),
+            d.domain
         );
         t.lines[i].mem_error = mem_err[d.home].exists(t.lines[i].mem_addr[47:6]);
         t.lines[i].unknown = line_unknown(d.home, t.lines[i].mem_addr);

@@ -468,8 +468,9 @@ package lc_tb_port_tests_pkg;
       keep_going = 1'b1;
       rng = new(stream_seed(0, 0, 60));
       bring_up(2'b11);
-      std_tables(2'b11);
+      std_tables(2'b11, 2'b11, 1'b0);
       apb_writers(2'b11);
+      home_enable(2'b11);
       compare_on = 1'b0;
 
       // Traffic in every domain of the first system, none in the second

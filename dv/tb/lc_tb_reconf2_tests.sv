@@ -478,9 +478,10 @@ package lc_tb_reconf2_tests_pkg;
       bit [31:0] count_before[2];
       int index;
       bit [15:0] page;
-      coh_start(2'b11);
+      coh_start(2'b11, 1'b0);
       compare_on = 1'b0;
       read_only_label(2'b11);
+      home_enable(2'b11);
       sw.clear_log(2'b11, 2'b11);
 
       // Other domains' coherent traffic in the first system only. Non-coherent
@@ -616,9 +617,10 @@ package lc_tb_reconf2_tests_pkg;
     // region, while both dies hold dirty lines of the region
     task test_switch_revoke_dirty();
       lc_tb_coh_step s;
-      coh_start(2'b01);
-      sw.clear_log(2'b01, 2'b11);
+      coh_start(2'b01, 1'b0);
       cfg_write(2'b01, 2'b11, RegLabel + 16'd4 * 16'd20, 32'h0001_0000);
+      home_enable(2'b01);
+      sw.clear_log(2'b01, 2'b11);
 
       // A region recall of a region homed on the other die is refused
       begin

@@ -667,7 +667,12 @@ package lc_tb_reconf_tests_pkg;
       bit [15:0] page;
 
       bring_up(2'b01);
-      std_tables(2'b01);
+      // Direct label writes only before the enable, which locks them
+      std_tables(2'b01, 2'b11, 1'b0);
+      cfg_write(2'b01, 2'b11, RegLabel + 16'(4 * 200), 32'h0001_0000);
+      cfg_write(2'b01, 2'b11, RegLabel + 16'(4 * 201), 32'h0000_0001);
+      cfg_write(2'b01, 2'b01, RegLabel + 16'(4 * 10), 32'h0002_0000);
+      home_enable(2'b01);
       clear_log(2'b01, 2'b11);
       cfg_write(2'b01, 2'b11, RegIrqEnable, 32'h1);
       wait_cycles(2);
@@ -702,9 +707,7 @@ package lc_tb_reconf_tests_pkg;
       if (!envs[0].irq[1]) tb_error("die1: irq_o low with a fault logged and enabled");
       clear_log(2'b01, 2'b11);
 
-      // LABEL_READ and LABEL_WRITE at the home die 1
-      cfg_write(2'b01, 2'b11, RegLabel + 16'(4 * 200), 32'h0001_0000);
-      cfg_write(2'b01, 2'b11, RegLabel + 16'(4 * 201), 32'h0000_0001);
+      // LABEL_READ and LABEL_WRITE at the home die 1, labels 200 and 201
       page = PagesHome1 + 16'h0203;
       cfg_write(2'b01, 2'b10, RegTagIndex, {19'd0, page[15:3]});
       cfg_write(2'b01, 2'b10, RegTagDataLo, 32'(200) << (8 * page[2:0]));
@@ -732,8 +735,7 @@ package lc_tb_reconf_tests_pkg;
       end
 
       // CFG_WRITE: partition 9 (domain 1) with a confidentiality bit the
-      // configuration label lacks
-      cfg_write(2'b01, 2'b01, RegLabel + 16'(4 * 10), 32'h0002_0000);
+      // configuration label lacks (label 10)
       read_reg(0, 0, RegFaultCount, count_before);
       cfg_write(2'b01, 2'b01, RegReplayTimeout, 32'd500, 4'd9);
       expect_fault(0, 0, 4, 1, 4'd9, 32'h18, 32'hFFFF, count_before, 1'b0, "CFG_WRITE");

@@ -412,8 +412,9 @@ package lc_tb_resume_tests_pkg;
     // past the timeout, and die 0 changes the line's page tag during the outage
     task test_recall_wb();
       lc_tb_coh_step s;
-      coh_start(2'b01);
+      coh_start(2'b01, 1'b0);
       read_only_label(2'b01);
+      home_enable(2'b01);
       outage_setup();
       for (int trial = 0; trial < 4; trial++) begin
         lc_tb_coh_entry e;
@@ -556,11 +557,12 @@ package lc_tb_resume_tests_pkg;
     task test_switch_revoke_refused();
       lc_tb_coh_step s;
       int switches;
-      coh_start(2'b01);
-      sw.clear_log(2'b01, 2'b11);
+      coh_start(2'b01, 1'b0);
       cfg_write(2'b01, 2'b11, RegLabel + 16'd4 * 16'd2, 32'hFFFF_0000);
       cfg_write(2'b01, 2'b11, RegLabel + 16'd4 * 16'd21, 32'hFFFE_0000);
       cfg_write(2'b01, 2'b11, RegLabel + 16'd4 * 16'd60, 32'hFFFF_0000);
+      home_enable(2'b01);
+      sw.clear_log(2'b01, 2'b11);
       for (int home = 0; home < 2; home++) set_page_tag(0, home, coh_page(Loser, home, 7000), 8'd60);
       for (int home = 0; home < 2; home++) wait_recall_idle(0, home);
       switches = 0;
@@ -620,12 +622,13 @@ package lc_tb_resume_tests_pkg;
     // with dirty lines of every domain on both dies
     task test_switch_grant_only();
       int switches;
-      coh_start(2'b01);
-      sw.clear_log(2'b01, 2'b11);
+      coh_start(2'b01, 1'b0);
 
       // Label 50 names no partition and is the page label of one page of
       // domain 1's region on each home. Readable by nobody before traffic starts.
       cfg_write(2'b01, 2'b11, RegLabel + 16'd4 * 16'd50, 32'h0001_0000);
+      home_enable(2'b01);
+      sw.clear_log(2'b01, 2'b11);
       for (int home = 0; home < 2; home++) set_page_tag(0, home, coh_page(Loser, home, 7600), 8'd50);
       for (int home = 0; home < 2; home++) wait_recall_idle(0, home);
       switches = 0;

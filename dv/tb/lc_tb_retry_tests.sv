@@ -448,10 +448,11 @@ package lc_tb_retry_tests_pkg;
     // integrity bit). Label `page_label` holds `value` and tags one page of
     // domain 1's region on each home.
     task page_label_setup(bit [7:0] page_label, bit [31:0] value, int index);
-      coh_start(2'b01);
-      sw.clear_log(2'b01, 2'b11);
+      coh_start(2'b01, 1'b0);
       cfg_write(2'b01, 2'b11, RegLabel + 16'd4 * 16'd2, 32'hFFFF_0000);
       cfg_write(2'b01, 2'b11, RegLabel + 16'd4 * 16'(page_label), value);
+      home_enable(2'b01);
+      sw.clear_log(2'b01, 2'b11);
       for (int home = 0; home < 2; home++) set_page_tag(0, home, coh_page(Loser, home, index), page_label);
       for (int home = 0; home < 2; home++) wait_recall_idle(0, home);
     endtask

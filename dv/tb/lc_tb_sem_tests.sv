@@ -702,7 +702,7 @@ package lc_tb_sem_tests_pkg;
           envs[s].model.die_reset(1, cycle_now);
           envs[s].windowed = 1'b0;
         end
-        std_tables(2'b11);
+        std_tables(2'b11, 2'b11, 1'b0);
 
         // Partition d + 8 carries domain d's semaphore traffic with label
         // integrity bit d, so no domain's label may flow to another's, and
@@ -713,6 +713,7 @@ package lc_tb_sem_tests_pkg;
         for (int n = 0; n < NumSems; n++)
           cfg_write(2'b11, 2'(1 << sem_home(n)), RegSemLabel + 16'(4 * (n % 32)),
                     {16'h0, 16'(1 << ((n % 32) / 8))});
+        home_enable(2'b11);
         for (int s = 0; s < 2; s++) begin
           envs[s].windowed   = 1'b1;
           envs[s].window_len = 72;
@@ -833,9 +834,11 @@ package lc_tb_sem_tests_pkg;
 
     // Test: label denials of try-acquire and release, partition checks at the
     // home, and notifications delivered or withheld by label
+    // Semaphore operations need no HOME_CTRL.enable, and the test leaves it
+    // clear so that its labels and partitions can be written directly
     task test_sem_label();
       bring_up(2'b01);
-      std_tables(2'b01);
+      std_tables(2'b01, 2'b11, 1'b0);
       for (int n = 0; n < NumSems; n++) sem_label_write(0, n, SemLabelBase);
       for (int p = 0; p < 12; p++) set_partition_label(4'(p), SemLabelBase);
 
@@ -1033,7 +1036,9 @@ package lc_tb_sem_tests_pkg;
       local_sem = 6;
       remote_sem = 38;
       bring_up(2'b01);
-      std_tables(2'b01);
+      // The home is enabled only for the memory reads near the end, because
+      // the enable locks the direct label write before them
+      std_tables(2'b01, 2'b11, 1'b0);
       sem_expect_pending(0, "after reset");
 
       // Subscribers: die0 d1 and die1 d2 on sem 6 (home 0), die0 d3 on sem 38 (home 1)
@@ -1208,6 +1213,7 @@ package lc_tb_sem_tests_pkg;
         lc_tb_txn reads[$];
         longint released;
         sem_step(0, 1, SemSubscribe, 7, 4'd3, SeenOkay, "die1 d3 subscribes at die 0");
+        home_enable(2'b01);
         for (int k = 0; k < 40; k++)
           reads.push_back(make_txn(0, 1, 1'b0, window_addr(0, 1, PagesHome0 + 16'h3300 + 16'(k / 64),
                                                            64 * (k % 64)), 4, 3'd4, BurstIncr, 4'd3));
@@ -1351,11 +1357,12 @@ package lc_tb_sem_tests_pkg;
       longint acq_decide;
       longint decide;
       bring_up(2'b01);
-      std_tables(2'b01);
+      std_tables(2'b01, 2'b11, 1'b0);
       cfg_write(2'b01, 2'b11, RegIrqStatus, 32'h3F);
 
       // Partition 2's label withholds notifications of label 0
       cfg_write(2'b01, 2'b11, RegLabel + 16'(4 * 3), 32'h0000_0001);
+      home_enable(2'b01);
       sem_step(0, 1, SemAcquire, 1, 4'd5, SeenGranted, "die1 holds sem 1");
       sem_step(0, 1, SemAcquire, 2, 4'd5, SeenGranted, "die1 holds sem 2");
       sem_step(0, 1, SemAcquire, 33, 4'd6, SeenGranted, "die1 holds its own sem 33");

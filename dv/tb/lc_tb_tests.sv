@@ -102,7 +102,9 @@ package lc_tb_tests_pkg;
       bit expect_error[$];
       foreach (cmds[i])
         expect_error.push_back(!envs[cmds[i].sys].model.cfg[cmds[i].die].cfg_write_allowed(
-                               cmds[i].pid));
+                               cmds[i].pid) ||
+                               envs[cmds[i].sys].model.cfg[cmds[i].die].direct_write_locked(
+                               cmds[i].addr));
       apb_wait(cmds);
       foreach (cmds[i]) begin
         if (cmds[i].slverr != expect_error[i])
@@ -1033,13 +1035,16 @@ package lc_tb_tests_pkg;
 
       compare_mask = '0;
       bring_up(2'b11);
-      std_tables(2'b11);
+      // Every label is written before the enable, which locks direct writes
+      std_tables(2'b11, 2'b11, 1'b0);
 
-      // Requester labels of partitions 0 to 11 (label indexes 1 to 12)
+      // Requester labels of partitions 0 to 11 (label indexes 1 to 12), and
+      // label 200, the configuration label of the end, equal to partition 11's
       for (int p = 0; p < 12; p++) begin
         requester[p] = {16'($urandom) | 16'h0101, 16'($urandom) | 16'h0202} & 32'hF7F7_F7F7;
         cfg_write(2'b11, 2'b11, RegLabel + 16'(4 * (p + 1)), requester[p]);
       end
+      cfg_write(2'b11, 2'b11, RegLabel + 16'(4 * 200), requester[11]);
 
       // Cases: rule 0 allowed, 1 denied on confidentiality, 2 denied on integrity
       for (int rule = 0; rule < 3; rule++)
@@ -1097,6 +1102,7 @@ package lc_tb_tests_pkg;
         end
         label_next += 2;
       end
+      home_enable(2'b11);
 
       // The same requests in both systems, one case at a time
       foreach (cases[i]) begin
@@ -1183,8 +1189,6 @@ package lc_tb_tests_pkg;
       compare_timing(list_a, list_b, "mixed denied and allowed traffic");
 
       // Configuration label: a requester that may not write it gets PSLVERR
-      cfg_write(2'b11, 2'b11, RegLabel + 16'(4 * 12), 32'h0001_0001);
-      cfg_write(2'b11, 2'b11, RegLabel + 16'(4 * 200), 32'h0001_0001);
       cfg_write(2'b11, 2'b11, RegCfgLabel, 32'd200);
       cfg_write(2'b11, 2'b11, RegFaultStatus, 32'h1, 4'd11);
       cfg_write(2'b11, 2'b11, RegReplayTimeout, 32'd777, 4'd15);

@@ -40,7 +40,31 @@ module tb_home_coh;
   lc_tables_t tables;
   logic session_reset = 1'b0;
   logic peer_fresh = 1'b0;
-  initial tables = lc_default_tables();
+  // Coherent lines below 0x20000 and plain lines above, every domain, all
+  // homed here, and partition d of domain d, so the home's own table check
+  // passes every request the script sends
+  initial begin
+    tables = lc_default_tables();
+    tables.region[0] = '{
+        valid: 1'b1,
+        cls: LC_CLASS_COHERENT,
+        domain_mask: '1,
+        home_die: 1'b0,
+        base_page: 16'h0000,
+        limit_page: 16'h07FF
+    };
+    tables.region[1] = '{
+        valid: 1'b1,
+        cls: LC_CLASS_NONCOH,
+        domain_mask: '1,
+        home_die: 1'b0,
+        base_page: 16'h0800,
+        limit_page: 16'hFFFF
+    };
+    for (int p = 0; p < MaxDomains; p++) begin
+      tables.partition[p] = '{valid: 1'b1, domain: domain_t'(p), label_index: '0};
+    end
+  end
 
   // Set once the tables are in place, as software would
   logic home_enable = 1'b0;
@@ -71,6 +95,7 @@ module tb_home_coh;
   domain_t local_wb_free_domain;
   logic [1:0] local_wb_free_slot;
   logic delivered_valid;
+  logic table_fault_valid;
   domain_t delivered_domain;
   tracker_t delivered_tracker;
 
@@ -163,8 +188,15 @@ module tb_home_coh;
       .m_axi_rid_i            (rid),
       .m_axi_rdata_i          (rdata),
       .m_axi_rresp_i          (rresp),
-      .m_axi_rlast_i          (rlast)
+      .m_axi_rlast_i          (rlast),
+      .fault_valid_o          (table_fault_valid),
+      .fault_o                ()
   );
+
+  // The tables agree with every request, so the home refuses none
+  always @(negedge clk) begin
+    if (rst_n && table_fault_valid) fail("the home's table check refused a request");
+  end
 
   // Memory content is a function of the line, so every read is predictable
   function automatic line_data_t memory_line(input line_offset_t line);
@@ -372,6 +404,7 @@ module tb_home_coh;
     req = '0;
     req.domain = domain;
     req.tracker = tracker;
+    req.pid = part_id_t'(domain);
     req.coh = 1'b1;
     req.coh_op = op;
     req.line = line;
@@ -399,6 +432,7 @@ module tb_home_coh;
     lc_pkt_t pkt;
     body = '0;
     body.line = line;
+    body.pid = part_id_t'(domain);
     pkt = '0;
     pkt.body = body;
     send_peer(domain, opcode, tracker, pkt);
@@ -466,6 +500,7 @@ module tb_home_coh;
     write = '0;
     write.domain = domain;
     write.tracker = tracker;
+    write.pid = part_id_t'(domain);
     write.write = 1'b1;
     write.line = line;
     write.mask = '1;
@@ -479,6 +514,7 @@ module tb_home_coh;
     lc_rx_pkt_t   write;
     body = '0;
     body.line = line;
+    body.pid = part_id_t'(domain);
     write = '0;
     write.domain = domain;
     write.pkt.opcode = LC_OP_WR;

@@ -74,8 +74,11 @@ die against per-page information-flow labels.
   A switch whose region, label or partition changes take a permission on a
   coherent region of this home is refused until a region recall holds that
   region.
-  After reset the home holds the peer's requests until software has written
-  the tables and set `HOME_CTRL.enable`.
+  After reset the home holds the peer's requests and the local cluster's
+  reads and writes until software has written the tables and set
+  `HOME_CTRL.enable`, whose first setting locks direct writes of the active
+  tables. The home refuses a read or write that its own tables do not agree
+  with, as a label denial.
   Filter ways are handed over in two steps as well, with a drain walk that
   back-invalidates a way's lines in the losing domain's home turns. The
   register header is `sw/lc_bridge_regs.h`.
@@ -240,13 +243,17 @@ task has an hour, and a task that runs out of time fails.
 - Only one region recall can hold at a time, so a switch that revokes a
   permission on two coherent regions of one home cannot be armed at once and
   must be made in steps (`doc/interface.rst`, "Revoking label and partition
-  changes"). Partition changes on a requesting die for regions homed on the
-  other die are not checked there. The revoke check counts only the label
-  entries that a page tag has named since reset.
+  changes"). A partition change on a requesting die for a region homed on
+  the other die is caught by the home's arm check only while the partition
+  tables of the two dies are equal, and a partition whose domain changes
+  must have no request outstanding at the epoch, which is left to software.
+  The revoke check counts only the label entries that a page tag has named
+  since reset.
 - Tables are shadowed and switched at an agreed epoch (`doc/interface.rst`,
-  "Reconfiguration at epochs"). Direct writes of the active tables still take
-  effect at once and are meant for the first configuration, and a direct
-  write of `SF_WAYS` moves a filter way together with its lines. A CRC error
+  "Reconfiguration at epochs"). Direct writes of the active tables take
+  effect at once and are locked from the first setting of
+  `HOME_CTRL.enable`, so a direct write of `SF_WAYS`, which moves a filter
+  way together with its lines, can only happen before traffic. A CRC error
   that hides the control word from one die only can leave the dies with
   different tables, which the link then reports as a schedule mismatch at
   training.
@@ -259,8 +266,8 @@ task has an hour, and a task that runs out of time fails.
   errors may carry them too, and it raises no error for an untracked peer
   write-back or evict outside recovery, because a back-invalidation that
   crosses an evict looks the same.
-- `lc_trk` still holds about 800 lines of logic after its split and `lc_cfg`
-  about 640, over the style's guide of about 600.
+- `lc_trk` still holds about 800 lines of logic after its split, over the
+  style's guide of about 600.
 - Synthesis of the coherent design has not finished. In the second
   hierarchical run of `make synth`, ABC mapped the top level and the kept
   modules from `lc_cfg` to `lc_home_coh_answer` on their own and then stayed
