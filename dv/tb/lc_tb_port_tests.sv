@@ -301,9 +301,11 @@ package lc_tb_port_tests_pkg;
           step.addr = RegPartition + 16'(4 * rng.range(0, 15));
           step.kind = "register read";
         end
+        // Shadow label writes take the same two trips as direct ones, which
+        // HOME_CTRL.enable locks
         4, 5: begin
           step.write = 1'b1;
-          step.addr = RegLabel + 16'(4 * rng.range(160, 199));
+          step.addr = RegShadow + RegLabel + 16'(4 * rng.range(160, 199));
           step.kind = "label write";
         end
         6: begin
@@ -365,7 +367,8 @@ package lc_tb_port_tests_pkg;
             by_sys[s][st.die] = apb_cmd(s, st.die, st.write, st.addr, st.data, st.pid);
             cmds.push_back(by_sys[s][st.die]);
             expect_error.push_back(st.write &&
-                                   !envs[s].model.cfg[st.die].cfg_write_allowed(st.pid));
+                                   (!envs[s].model.cfg[st.die].cfg_write_allowed(st.pid) ||
+                                    envs[s].model.cfg[st.die].direct_write_locked(st.addr)));
           end
         end
         apb_wait(cmds);
