@@ -473,7 +473,8 @@ package lc_tb_port_tests_pkg;
       bring_up(2'b11);
       std_tables(2'b11, 2'b11, 1'b0);
       apb_writers(2'b11);
-      home_enable(2'b11);
+      // Partition 13 may write the configuration label that apb_writers set
+      cfg_write(2'b11, 2'b11, RegHomeCtrl, 32'h1, 4'd13);
       compare_on = 1'b0;
 
       // Traffic in every domain of the first system, none in the second
