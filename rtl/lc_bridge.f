@@ -48,6 +48,8 @@ rtl/lc_home_wrpath.sv
 rtl/lc_home_rsp.sv
 rtl/lc_home_recover.sv
 rtl/lc_home_orphan.sv
+rtl/lc_home_held.sv
+rtl/lc_home_check.sv
 rtl/lc_home_coh_snoop.sv
 rtl/lc_home_coh_wb.sv
 rtl/lc_home_coh_answer.sv
@@ -71,5 +73,6 @@ rtl/lc_cfg_arm.sv
 rtl/lc_cfg_revoke.sv
 rtl/lc_cfg_log.sv
 rtl/lc_cfg_read.sv
+rtl/lc_cfg_regs.sv
 rtl/lc_cfg.sv
 rtl/lc_bridge.sv

@@ -55,6 +55,7 @@ module lc_cfg_read
     input logic [        MaxGroups-1:0] group_drained_i,
     input logic [          MaxWays-1:0] sf_drained_i,
     input logic                         home_enable_i,
+    input logic                         locked_i,
 
     output logic [   ApbDataWidth-1:0] read_word_o,
     output logic                       read_label_o,
@@ -146,7 +147,10 @@ module lc_cfg_read
         OffsetShadowSum: read_word_o = shadow_sum_i;
         OffsetTrkDrained: read_word_o[MaxGroups-1:0] = group_drained_i;
         OffsetSfDrained: read_word_o[MaxWays-1:0] = sf_drained_i;
-        OffsetHomeCtrl: read_word_o[0] = home_enable_i;
+        OffsetHomeCtrl: begin
+          read_word_o[0] = home_enable_i;
+          read_word_o[1] = locked_i;
+        end
         default: read_word_o = '0;
       endcase
     end
