@@ -35,7 +35,7 @@ UNIT_PATHS = $(foreach unit,$(filter-out lc_bridge,$(SPLIT_UNITS)),$(unit) $(UNI
 # parameters all default to the lc_pkg types, which lc_bridge passes on.
 TOP_PARAMS_lc_sf = EventPorts 9
 TOP_PARAMS_lc_sched = NumProducers 3
-TOP_PARAMS_lc_cfg = NumFaultSources 9
+TOP_PARAMS_lc_cfg = NumFaultSources 10
 export VERILOG_TOP_PARAMS = $(TOP_PARAMS_$(UNIT))
 
 export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(shell grep -v '^[-+]' $(REPO_DIR)/rtl/lc_bridge.f))
