@@ -807,6 +807,7 @@ package lc_tb_pkg;
   // Reference model of the two-die system
   class lc_tb_model;
     lc_tb_die_cfg cfg[2];
+    bit home_classifies;
     lc_tb_die_cfg before_reset[2];
     longint reset_cycle[2];
     bit [511:0] mem[2][bit [41:0]];
@@ -985,16 +986,29 @@ package lc_tb_pkg;
       end
     endfunction
 
+    // A home checks a request from the peer again against its own region
+    // and partition tables, which differ from the requester's only after a
+    // one-sided switch. A request they refuse is denied there and changes
+    // nothing.
+    function bit home_refuses(lc_tb_txn t, lc_tb_decode_t d);
+      lc_tb_decode_t h;
+      if (!home_classifies || d.resp != RespOkay || d.sem || d.home == t.die) return 1'b0;
+      h = decode(d.home, cfg[d.home].window_base + 48'(d.offset), t.pid, t.write, t.len);
+      return h.resp != RespOkay || h.sem || h.home != d.home || h.domain != d.domain;
+    endfunction
+
     // Outcome of every line of a burst, from the current tables and memory
     function void predict(lc_tb_txn t);
       lc_tb_decode_t d;
+      bit refused;
       bit [47:0] a;
       int lane_base;
       split(t);
       d = decode(t.die, t.addr, t.pid, t.write, t.len);
+      refused = home_refuses(t, d);
       foreach (t.lines[i]) begin
-        t.lines[i].resp = d.resp;
-        if (d.resp != RespOkay || d.sem) continue;
+        t.lines[i].resp = refused ? RespSlverr : d.resp;
+        if (d.resp != RespOkay || d.sem || refused) continue;
         t.lines[i].served = 1'b1;
         t.lines[i].home = d.home;
         t.lines[i].remote = d.home != t.die;

@@ -11,6 +11,7 @@ module tb_top;
   import lc_tb_coh3_tests_pkg::*;
   import lc_tb_resume_tests_pkg::*;
   import lc_tb_retry_tests_pkg::*;
+  import lc_tb_agree_tests_pkg::*;
 
   bit clk;
   bit [1:0] clock_on;
@@ -34,6 +35,7 @@ module tb_top;
   lc_tb_resume_sem_tests resume_sem_tests;
   lc_tb_retry_tests retry_tests;
   lc_tb_retry_switch_tests retry_switch_tests;
+  lc_tb_agree_tests agree_tests;
 
   lc_tb_system #(
       .Sys(0)
@@ -162,12 +164,14 @@ module tb_top;
     resume_sem_tests = new(seed);
     retry_tests = new(seed);
     retry_switch_tests = new(seed);
+    agree_tests = new(seed);
     count_mem_reads = retry_tests.owns_retry(test_name);
     if (sem_tests.owns(test_name)) tests = sem_tests;
     else if (resume_tests.owns_resume(test_name)) tests = resume_tests;
     else if (resume_sem_tests.owns_resume_sem(test_name)) tests = resume_sem_tests;
     else if (retry_tests.owns_retry(test_name)) tests = retry_tests;
     else if (retry_switch_tests.owns_retry_switch(test_name)) tests = retry_switch_tests;
+    else if (agree_tests.owns_agree(test_name)) tests = agree_tests;
     else if (coh3_tests.owns_coh3(test_name)) tests = coh3_tests;
     else if (reconf2_tests.owns_reconf2(test_name)) tests = reconf2_tests;
     else if (reconf_tests.owns_reconf(test_name)) tests = reconf_tests;
@@ -185,6 +189,7 @@ module tb_top;
       else if (resume_sem_tests.owns_resume_sem(test_name)) resume_sem_tests.run_resume_sem(test_name);
       else if (retry_tests.owns_retry(test_name)) retry_tests.run_retry(test_name);
       else if (retry_switch_tests.owns_retry_switch(test_name)) retry_switch_tests.run_retry_switch(test_name);
+      else if (agree_tests.owns_agree(test_name)) agree_tests.run_agree(test_name);
       else if (reconf2_tests.owns_reconf2(test_name)) reconf2_tests.run_reconf2(test_name);
       else if (reconf_tests.owns_reconf(test_name)) reconf_tests.run_reconf(test_name);
       else if (coh3_tests.owns_coh3(test_name)) coh3_tests.run_coh3(test_name);
