@@ -196,3 +196,39 @@ a die reset starts a new session, and the changed plan was reviewed again.
      - Already in the specification. The recall ends only when every snoop of the recall has been answered, and the write-back precedes the answer in the domain's stream, so it is taken under the old tag
      - ``resume_recall_wb`` (a remote dirty line written back as the link drops past the timeout during the recall of its page), and ``coh_tag_change_in_flight`` for the recall itself
 
+
+Agreement of the two dies' tables
+---------------------------------
+
+A later review looked at what happens when the two dies end up with
+different tables, for example after a switch that one die takes and the
+other refuses, and at how software configures a die on its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A switch moves slot 10 from domain 2 to domain 3, and a CRC error hides die 0's control word from die 1, so only die 0 switches. Only slot 10 then fails its CRC, never 16 slots in a row, so the link stays up, no later control word is intact, and domains 2 and 3 replay for ever
+     - High
+     - The same slot index failing its CRC in two consecutive receive frames takes the link down. Training then reports the schedule mismatch (reason 0), and a local switch on the die that refused brings the schedules together
+     - ``agree_slot_one_sided`` (the one-sided switch of slot 10 under traffic, the link down and training with the mismatch, the fault entries on both dies, and the local switch after which every request completes with its data and slot 10 carries domain 3 both ways)
+   * - Counting the switches each die has taken does not tell whether the tables agree. After a one-sided switch the counts read n + 1 and n, a switch on both dies to mend it gives n + 2 and n + 1, and a die reset sets one count to zero, so the counts never come back into step
+     - High
+     - The dies compare the tables themselves. Each control word carries a checksum of the die's active must-match tables (schedule, regions and partitions), and both dies compare the two checksums at the end of every intact period, with ``STATUS.table_mismatch`` and a reason 8 fault while they differ. The switch word also carries the checksum of the shadows, so a switch whose shadows differ between the dies is refused on both (reason 9)
+     - ``agree_region_one_sided`` (a region entry switched on one die only, the reason 8 fault and interrupt within the bound with the link up, requests the two dies classify differently, and a switch on both dies that clears the mismatch)
+   * - Die 1 writes back a modified line homed on die 0 just before die 0 resets. In the new session die 1 sends the write-back again and die 0's home holds it while ``HOME_CTRL.enable`` is low, but a read of the line from die 0's own cluster is not held and returns the old memory data
+     - High
+     - While ``HOME_CTRL.enable`` is low, no local access overtakes a held write or write-back from the peer to the same line
+     - ``agree_reset_held_wb`` (two trials, the write-back sent again in the new session, a local read presented 3,000 cycles before enable, and the read's data checked against the last write)
+   * - A switch moves a partition to another domain while one master has writes outstanding. A write with ID 3 accepted before the epoch and one accepted after it go through trackers and memory write IDs of different domains, so the second can reach memory first
+     - Medium
+     - The specification requires that a partition whose domain changes has no request outstanding at the epoch. We chose a rule for software over a hold in hardware, because a hold would let one domain's traffic set the time of another domain's switch
+     - None, since the rule is one for software
+   * - A lock on direct writes that follows ``HOME_CTRL.enable`` stops locking when software clears the bit, and a die cannot change the tables that only it uses without arming the peer as well
+     - Medium
+     - The first setting of ``HOME_CTRL.enable`` locks direct writes of every shadowed table until a die reset. A switch whose must-match shadows equal the active tables changes only the die's own tables, and that die arms and takes it alone
+     - ``agree_direct_write_lock`` (a first configuration by direct writes, then refused direct writes with enable set and cleared again, page tags through their recall, and the lock ended by a die reset) and ``agree_one_die_switch`` (die 1's home calendar switched by die 1 alone under traffic)

@@ -452,6 +452,37 @@ tag recall started during the outage, and a peer reset that falls after die
 1 received the read-unique and after die 0's home snooped die 1, in each
 case before the answer.
 
+Table agreement
+~~~~~~~~~~~~~~~
+
+These tests make the two dies' tables differ on purpose and check that the
+difference is reported and can be mended, and they cover switches and
+configuration on one die alone. A one-sided switch is made by arming both
+dies and flipping one bit of a slot that die 0 sends in the control period
+the decision is taken from, so die 1 has no intact word of die 0 and refuses
+with reason 3 while die 0 switches. The reference model takes die 0's new
+tables in die 0's frame E and keeps die 1's old ones. In
+``agree_region_one_sided`` it also classifies each request to the peer again
+with the home's tables, as the home does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``agree_slot_one_sided``
+     - Slot 10 moves from domain 2 to domain 3 under traffic in every domain, heaviest in domains 2 and 3, and only die 0 switches. The link must go down once on each die and stay in ``TRAIN`` with ``STATUS.schedule_mismatch`` and ``IRQ_STATUS.schedule_mismatch`` set, die 0 must log one ``SCHEDULE`` entry with reason 0, and die 1 its reason 3 entry with one more fault counted. A local switch on die 1 must bring the link up with the new schedule on both dies, every request must then complete with the model's data, and slot 10 must carry domain 3's requests in both directions
+   * - ``agree_region_one_sided``
+     - Region 4 (non-coherent, homed on die 0) moves from domain 1 to domain 2, and only die 0 switches. ``STATUS.table_mismatch`` must read 1 on both dies within 1,600 cycles of die 0's frame E, with one ``SCHEDULE`` entry of reason 8, ``IRQ_STATUS.switch_refused`` and ``irq_o``, while the link stays up and ``SWITCH_STATUS`` keeps die 1's refusal. Reads and writes of domains 1 and 2 from both dies to the region must then get the answers of the specification for tables that disagree, with the data and memory of the model. A switch on both dies must be taken, clear the bit within the same bound, and leave every request classified alike on both dies
+   * - ``agree_partition_move``
+     - Partition 1 of domain 1 holds a line of domain 1's coherent region homed on die 0 modified on die 1, domain 1 having no coherent region homed on die 1. A shadow move of partition 1 to domain 2 must be refused at the home's arm with PSLVERR and reason 6, and die 1, armed alone, must refuse at the epoch with reason 1, with neither partition table nor the modified copy changed. After a region recall at the home the line must have left die 1, and the switch must be taken on both dies. Partition 1 then gets SLVERR on the region, and partition 5 of domain 1 reads the last write from both dies
+   * - ``agree_direct_write_lock``
+     - A first configuration by direct writes, with shadows that follow, and traffic under it. Once ``HOME_CTRL.enable`` has been set, a direct write of each kind of shadowed table on die 1 must get PSLVERR and a ``CFG_WRITE`` entry naming the register, and change neither copy, also after enable was cleared again. Shadow writes and a switch still change the tables, a tag write of a coherent word must start its recall and apply when it ends, and a tag write of another word must apply at once. A reset of die 1 must allow the direct writes of its first configuration again, while die 0 stays locked, and lock them again at die 1's enable
+   * - ``agree_one_die_switch``
+     - Die 1 alone arms a switch of its home calendar under traffic in every domain of both dies. It must be taken on die 1 with ``done`` and a count of 1, while die 0 shows nothing. Die 1's memory requests must follow the old calendar before its frame E and the new one from it (at least 50 after it, and not the old calendar throughout), die 0's the old one throughout, and the run ends with no link down, CRC error or fault
+   * - ``agree_reset_held_wb``
+     - Two trials in which die 1 writes back a modified line homed on die 0 and die 0 resets 4 or 16 cycles after the write-back is accepted. Die 0's tables are written again without ``HOME_CTRL.enable``, the write-back must be sent again in the new session, and a read-shared of the line from die 0's own cluster is presented 3,000 cycles before enable. The write-back must not complete before enable, and the read must return the written-back data. Recovery follows, and both dies read the last write
+
 Calendar conformance
 ~~~~~~~~~~~~~~~~~~~~
 
