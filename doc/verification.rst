@@ -463,7 +463,10 @@ the decision is taken from, so die 1 has no intact word of die 0 and refuses
 with reason 3 while die 0 switches. The reference model takes die 0's new
 tables in die 0's frame E and keeps die 1's old ones. In
 ``agree_region_one_sided`` it also classifies each request to the peer again
-with the home's tables, as the home does.
+with the home's tables, as the home does. ``agree_region_one_sided`` and
+``agree_direct_write_lock`` fail on the present design, and
+``agree_reset_held_wb`` passes without the hold it was written for (see the
+README's known issues).
 
 .. list-table::
    :header-rows: 1

@@ -307,6 +307,19 @@ task has an hour, and a task that runs out of time fails.
   "Meeting points" table calls the order of two dies' writes to one line
   free, and it does not say when a local write reaches the home, so the
   specification has to settle which is meant.
+- `agree_region_one_sided` and `agree_direct_write_lock` fail, because the
+  design does not yet have the home's check of requests against its own
+  tables or the direct write lock (`doc/interface.rst`, "Tables that
+  disagree" and "Shadowed tables"). In the first, after region 4 was
+  switched on die 0 alone and the table check had reported it, die 0's home
+  answered a domain 1 read from die 1 OKAY with data, where the
+  specification gives SLVERR and a `REGION` fault at the home. In the
+  second, `HOME_CTRL` read 0x1 after the first enable, without `locked`.
+- `agree_reset_held_wb` also passes on the design before local requests
+  were held with the peer's while `HOME_CTRL.enable` is low, so it does not
+  show that this hold is needed. Its local read is presented after the link
+  is back up, when the resent write-back has most likely reached the home
+  already, and the home in recovery snoops the peer for that read.
 - `.ci/run` is over the half-hour aim. It took 57 minutes on 8 cores with
   other builds beside it, and its work adds up to about 380 CPU minutes:
   the top-level list (201 on the coverage build), the snoop filter list
