@@ -626,7 +626,7 @@ module tb_recall;
     expect_refused(OffsetRegionRecall, 32'h100, "tag recall runs");
     while (busy) @(negedge clk);
 
-    arm(14, 1'b1, 0, "plain arm");
+    arm(22, 1'b1, 0, "plain arm");
     expect_refused(OffsetRegionRecall, 32'h100, "switch armed");
     expect_refused(OffsetRegionRecall, 32'h200, "release while armed");
     write_reg(OffsetSwitchCtrl, 32'h2, "disarm");
@@ -654,7 +654,7 @@ module tb_recall;
     region_domain = 2;
     write_reg(OffsetRegionRecall, 32'h104, "region 4, start");
     expect_refused(OffsetRegionRecall, 32'h104, "region recall runs");
-    arm(14, 1'b0, 6, "arm while a region recall runs");
+    arm(22, 1'b0, 6, "arm while a region recall runs");
     repeat (500) @(negedge clk);
     write_reg(OffsetRegionRecall, 32'h200, "release during the walk");
     if (hold_valid || region_busy || walk.valid) fail("release during the walk leaves it running");
@@ -664,13 +664,13 @@ module tb_recall;
     // The arm needs a completed recall of a changed region, and the hold ends
     // at frame cycle 0 of the epoch
     write_reg(16'h1000 + OffsetRegion + 16'(16 * 4 + 8), 32'h8000_0081, "shadow region 4 to domain 3");
-    arm(14, 1'b0, 6, "arm of a region change without a recall");
+    arm(22, 1'b0, 6, "arm of a region change without a recall");
     run_region(4, lines, 0, 1, "region 4");
     write_reg(16'h1000 + OffsetRegion + 16'(16 * 3 + 8), 32'h8000_0041, "shadow region 3 to domain 2");
-    arm(14, 1'b0, 6, "arm of a second changed region");
+    arm(22, 1'b0, 6, "arm of a second changed region");
     write_reg(16'h1000 + OffsetRegion + 16'(16 * 3 + 8), 32'h8000_0081, "shadow region 3 back");
     repeat (3) @(negedge clk);
-    arm(14, 1'b1, 0, "arm after the region recall");
+    arm(22, 1'b1, 0, "arm after the region recall");
     epoch_armed = switch_epoch;
     expect_refused(OffsetRegionRecall, 32'h100, "switch armed after a region recall");
     while (!(epoch == epoch_armed && frame_cycle == 0)) begin
