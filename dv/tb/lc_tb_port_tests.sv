@@ -508,13 +508,19 @@ package lc_tb_port_tests_pkg;
       apb_run(2'b11, steps, "link up against link training");
       wait_link_up(2'b10, "PHY back");
 
-      // Training held by a schedule mismatch in the second system
+      // Training held by a schedule mismatch in the second system. The enable
+      // locks the active SCHEDULE, so die 1 takes a shadow schedule by a local
+      // switch once the retrain has taken the link down.
       begin
         lc_tb_apb_cmd cmds[$];
-        cmds.push_back(apb_cmd(1, 1, 1'b1, RegSchedule, 32'h7464_6465, 4'd13));
+        cmds.push_back(apb_cmd(1, 1, 1'b1, RegShadow + RegSchedule, 32'h7464_6465, 4'd13));
         cfg_write_each(cmds);
         cmds.delete();
         cmds.push_back(apb_cmd(1, 0, 1'b1, RegCtrl, 32'h1, 4'd13));
+        cfg_write_each(cmds);
+        wait_cycles(200);
+        cmds.delete();
+        cmds.push_back(apb_cmd(1, 1, 1'b1, RegSwitchCtrl, 32'h4, 4'd13));
         cfg_write_each(cmds);
       end
       wait_cycles(1000);
@@ -526,7 +532,10 @@ package lc_tb_port_tests_pkg;
       apb_run(2'b11, steps, "link up against training with mismatched schedules");
       begin
         lc_tb_apb_cmd cmds[$];
-        cmds.push_back(apb_cmd(1, 1, 1'b1, RegSchedule, 32'h7464_6464, 4'd13));
+        cmds.push_back(apb_cmd(1, 1, 1'b1, RegShadow + RegSchedule, 32'h7464_6464, 4'd13));
+        cfg_write_each(cmds);
+        cmds.delete();
+        cmds.push_back(apb_cmd(1, 1, 1'b1, RegSwitchCtrl, 32'h4, 4'd13));
         cfg_write_each(cmds);
       end
       wait_link_up(2'b11, "schedules equal again");

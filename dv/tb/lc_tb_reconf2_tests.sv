@@ -527,7 +527,8 @@ package lc_tb_reconf2_tests_pkg;
           tag_word(page, 8'd202, 0, "tag write, recall started");
           for (int k = 0; k < 8; k++) begin
             timed_apb(0, 1'b1, RegTagCmd, 32'd1, 1, "tag write during a recall");
-            timed_apb(1, 1'b1, RegLabel + 16'(4 * (160 + k)), 32'(k), 0, "label write");
+            // A shadow label write, since HOME_CTRL.enable locks the active table
+            timed_apb(1, 1'b1, RegShadow + RegLabel + 16'(4 * (160 + k)), 32'(k), 0, "label write");
             wait_cycles(100);
           end
           recall_status(status);

@@ -29,8 +29,10 @@ module lc_tb_system
     #1 rst_n = 2'b00;
   end
 
+  // A die reset ends the lock on direct table writes in the model as well
   always @(negedge clk_i) begin
     for (int die = 0; die < 2; die++) if (!rst_n[die] && env().rst_n[die]) env().reset_release[die] = cycle_now;
+    for (int die = 0; die < 2; die++) if (!env().rst_n[die]) env().model.cfg[die].locked = 1'b0;
     rst_n[0] = env().rst_n[0];
     rst_n[1] = env().rst_n[1];
   end
