@@ -688,3 +688,77 @@ of the RAM wrappers run only at elaboration and are left out with Verilator's
 branches of the wrappers are not built in simulation and do not count. The
 cover points of the test plan are checked by the tests themselves, as the
 section above says.
+
+Release check
+-------------
+
+Before a release we walk the requirements' feature list and check that each
+feature is in the RTL and exercised at the top level. The table gives the
+unit and the top-level tests that exercise each one. It was written from the
+test list and the test plan above, and the last CI run is what shows these
+tests passing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - Feature
+     - Unit
+     - Top-level tests
+   * - AXI4 slave, bursts split into lines, region table, partition to domain
+     - ``lc_port``
+     - ``basic_rw``, ``bursts``, ``errors``, ``max_burst``, ``w_before_aw``
+   * - Coherent port with snoops answered at the bound
+     - ``lc_port``
+     - ``coh_basic_*``, ``coh_random*``, ``coh_snoop_overtakes_response``
+   * - Time-division packer, slots never lent
+     - ``lc_sched``
+     - ``isolation_dN``, ``perf_throughput``, ``switch_traffic``
+   * - CRC-32, sequence numbers, acks and naks
+     - ``lc_link``
+     - ``isolation_err_dN``, ``perf_crc_dN``, ``faults_all``
+   * - Per-domain replay in the domain's own slots
+     - ``lc_rply``
+     - ``perf_crc_dN``, ``perf_crc_slot6``, ``sem_replay_release``
+   * - Partitioned trackers, AXI order
+     - ``lc_trk``
+     - ``noncoh_random``, ``resp_stall_random``, ``handover``
+   * - Fixed-latency label check, denial at the allowed time
+     - ``lc_label``
+     - ``label``, ``coh_deny_timing``
+   * - Home with AXI master, write order per domain, its own table check
+     - ``lc_home``
+     - ``write_order``, ``write_order_remote_after_local``, ``home_gate``, ``agree_region_one_sided``
+   * - Snoop filter with domain ways and transient states
+     - ``lc_sf``
+     - ``coh_filter_back_to_back``, ``coh_filter_evict_vs_upgrade``, ``handover_ways``
+   * - Semaphores at fixed latency, labels, notifications
+     - ``lc_sem``
+     - ``sem_basic``, ``sem_latency_pN``, ``sem_label``, ``sem_notify``
+   * - Bring-up, epoch alignment, switches at a common epoch, retraining
+     - ``lc_lctl``
+     - ``bringup``, ``realign_local``, ``link_resume``, ``switch_directed``
+   * - Agreement of the two dies' tables, one-die switches, the lock on direct writes
+     - ``lc_lctl``, ``lc_cfg``, ``lc_home``
+     - ``agree_slot_one_sided``, ``agree_region_one_sided``, ``agree_one_die_switch``, ``agree_direct_write_lock``, ``agree_partition_move``, ``agree_reset_held_wb``
+   * - APB registers, shadows, configuration label, fault log
+     - ``lc_cfg``
+     - ``regs``, ``regs_shadow``, ``faults_all``, ``apb_timing``
+   * - Home snoop crossing a write-back of the same line
+     - ``lc_home``, ``lc_sf``
+     - ``coh_snoop_meets_peer_wb``, ``coh_local_wb_vs_peer_snoop``
+   * - Corrupted slot carrying a snoop response
+     - ``lc_link``, ``lc_rply``
+     - ``coh_corrupt_snoop_answer``
+   * - Filter eviction against the same domain's pending upgrade
+     - ``lc_sf``
+     - ``coh_filter_evict_vs_upgrade``
+   * - Semaphore release during replay of its grant
+     - ``lc_sem``, ``lc_rply``
+     - ``sem_replay_release``
+   * - Page-tag change with accesses in flight
+     - ``lc_label``, ``lc_home``
+     - ``coh_tag_change_in_flight``, ``apb_timing_recall``
+   * - Reset of one die in mid-traffic, access in the first cycle after it
+     - every unit
+     - ``reset_die0``, ``reset_die1``, ``coh_reset_die0``, ``coh_reset_die1``, ``bringup``

@@ -8,6 +8,11 @@ calendar, so what a domain sees at the ports depends only on its own traffic,
 its own memory responses and link errors. Every access is checked at its home
 die against per-page information-flow labels.
 
+This is version 0.9. Every feature of the requirements is in the RTL and
+exercised at the top level (`doc/verification.rst`, "Release check"), but it
+is not a release: synthesis of the whole design, the unit layouts and the
+netlist checks have not finished (see the known issues).
+
 ```
           die 0                                              die 1
  +-------------------------------+                +-------------------------------+
