@@ -522,6 +522,7 @@ package lc_tb_port_tests_pkg;
         cmds.delete();
         cmds.push_back(apb_cmd(1, 1, 1'b1, RegSwitchCtrl, 32'h4, 4'd13));
         cfg_write_each(cmds);
+        envs[1].model.cfg[1].apply_switch();
       end
       wait_cycles(1000);
       link_state(1, state);
@@ -537,6 +538,7 @@ package lc_tb_port_tests_pkg;
         cmds.delete();
         cmds.push_back(apb_cmd(1, 1, 1'b1, RegSwitchCtrl, 32'h4, 4'd13));
         cfg_write_each(cmds);
+        envs[1].model.cfg[1].apply_switch();
       end
       wait_link_up(2'b11, "schedules equal again");
 
