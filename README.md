@@ -313,26 +313,32 @@ task has an hour, and a task that runs out of time fails.
   errors may carry them too, and it raises no error for an untracked peer
   write-back or evict outside recovery, because a back-invalidation that
   crosses an evict looks the same.
-- `lc_trk` still holds about 800 lines of logic after its split, over the
-  style's guide of about 600.
-- Synthesis of the coherent design has not finished. In the second
-  hierarchical run of `make synth`, ABC mapped the top level and the kept
-  modules from `lc_cfg` to `lc_home_coh_answer` on their own and then stayed
-  on `lc_home_coh_hold`. The long priority chains of its ID picks and of the
-  dirty-write picks of `lc_home_coh_wb` are now `lc_trk_pick` trees, which
-  cut their depth in single-module yosys runs from 274 to 42 and from 76 to
-  31 levels (`doc/synthesis.rst`, "Results"). `lc_home_coh_hold` no longer
-  keeps a head per ID or looks up the table's `in_pipe` per peer ID, which
-  cuts it from 152,515 yosys gates and 20,393 flops to 60,244 and 9,210
-  before ABC ("Hold-back state of the coherent home"), and no `make synth`
-  has run with that change yet. A `make synth` run with the
-  trees was stopped after 80 minutes, still in yosys' coarse passes, so it is
-  not known whether ABC now gets through, and there is no cell count, area,
-  timing figure or per-unit table for the coherent design. The best figures
-  are those of the last run that finished, without the coherent units: -56.1
-  ps of setup slack at the slow corner on the write enables of one transmit
-  queue RAM, since reworked but not timed. No run has wire parasitics or
-  placed clocks, and there is no layout target (`make pnr`).
+- Counted as lines that are neither blank nor comments, ahead of the
+  assertions, `lc_home` holds about 730 lines of logic, `lc_home_coh` about
+  670 and `lc_trk` about 650 after its split into `lc_trk_state` and
+  `lc_trk_respond`, over the style's guide of about 600.
+- `make synth` of the whole coherent design has not finished, so there is
+  no whole-design cell count, area or slack. The flat and hierarchical runs
+  stalled in ABC, and the run is now split bottom-up (`doc/synthesis.rst`,
+  "Bottom-up run"). Of its units, the top without `lc_home`, `lc_trk` and
+  `lc_port` finished with +283.7 ps of setup slack at WC and +7.2 ps of
+  hold slack at BC (179,097 cells, 13,687 flops, 63 macros, 21,140 um2 of
+  standard cells and 27,936 um2 of macros), and `lc_home_coh_hold`
+  synthesized to 81,105 cells (9,776 um2). `lc_sf` was still in ABC after
+  more than 40 minutes, and `lc_home_coh`, `lc_home`, `lc_trk` and `lc_port`
+  had not started when these figures were taken. `lc_home_coh` keeps its ten
+  256-to-1 selects of a 22-bit line (`doc/synthesis.rst`, "Hold-back state
+  of the coherent home" gives the reason). The home's new check of requests
+  against its own tables (`lc_home_check`) has not been timed.
+- `make pnr` has not routed a unit yet. The first layout, of `lc_lctl`, was
+  stopped in global placement, with +354.9 ps of setup and +38.0 ps of hold
+  slack estimated there. No reduced-size top exists for the units too large
+  for a full-size layout (`lc_port`, `lc_trk` and the coherent home), and the
+  tracker number width that sizes the home's per-ID state comes from
+  `lc_pkg`, not from the configuration struct, so a smaller struct would not
+  shrink them. `make netlist-xcheck` has run only by hand on the `lc_lctl`
+  layout netlist, where it passed, and `make netlist-test` has not run,
+  because no joined netlist exists.
 - Mutant 37 (`lc_home_coh_hold`, a cancelled peer read never marked for
   its retry) is killed only by an assertion of `lc_sf_table`. In the
   `home_coh` step that starts a new session while a cancelled peer read
@@ -343,23 +349,32 @@ task has an hour, and a task that runs out of time fails.
   `rx_valid_o` is low, and 57 changes only data that `lc_home_coh_answer`
   does not store, so both would need a proof with `lc_bridge` as the top,
   which has not been run (`doc/formal.rst`).
-- `agree_region_one_sided` and `agree_direct_write_lock` fail, because the
-  design does not yet have the home's check of requests against its own
-  tables or the direct write lock (`doc/interface.rst`, "Tables that
-  disagree" and "Shadowed tables"). In the first, after region 4 was
-  switched on die 0 alone and the table check had reported it, die 0's home
-  answered a domain 1 read from die 1 OKAY with data, where the
-  specification gives SLVERR and a `REGION` fault at the home. In the
-  second, `HOME_CTRL` read 0x1 after the first enable, without `locked`.
 - `agree_reset_held_wb` also passes on the design before local requests
   were held with the peer's while `HOME_CTRL.enable` is low, so it does not
   show that this hold is needed. Its local read is presented after the link
   is back up, when the resent write-back has most likely reached the home
   already, and the home in recovery snoops the peer for that read.
-- `.ci/run` is over the half-hour aim. It took 57 minutes on 8 cores with
-  other builds beside it, and its work adds up to about 380 CPU minutes:
-  the top-level list (201 on the coverage build), the snoop filter list
-  (43), the nine Verilator builds of the benches and the mutant copies, the
-  formal tasks and the mutant runs. On a 2-core machine that is well past
-  the 120-minute limit. On the coverage build 24 top-level tests still take
-  2.5 to 5 CPU minutes each, and the random snoop filter tests 1 to 5.
+- When a new session starts in the very cycle in which `lc_sf` cancels a
+  peer read, one cycle after the read started, the home sends a done event
+  to the read's filter entry, which is already free, and leaves the read's
+  retry flag set. No test makes the two meet, and what the stray event does
+  to an entry that another transaction has taken meanwhile is not known.
+- Two CRC errors that happen to hit the same slot index in consecutive
+  frames take the link down, as one slot failing twice must. At an error
+  rate of a few percent this happens by chance. The benches that inject
+  random errors leave out such pairs on purpose.
+- After a new session the home no longer makes local reads wait for the
+  peer writes that arrived while `HOME_CTRL.enable` was low, so after a
+  peer reset a local non-coherent read may pass a held peer write of its
+  line. The specification leaves a read and a write in flight together
+  free to order either way, and coherent lines stay held by the filter.
+- `.ci/run` is over the half-hour aim. On a clean clone on the 8-core
+  machine, with one synthesis run beside it, `lint`, `elab`, `formal` and
+  the 62 mutant rows finished in 13 minutes. The first test run stopped on
+  a stale recall bench, and the three test lists then ran in 27 minutes
+  (165 CPU minutes) with the builds already made. The top-level coverage
+  build takes about 10 minutes on its own, so a whole run is about 40
+  minutes. On a 2-core machine the same work would be close to the
+  120-minute limit. Eight top-level tests failed in that run on testbench
+  errors about the new direct-write lock, and they passed when they were
+  run again after the fixes.
