@@ -55,8 +55,9 @@ endif
 # unit: one split netlist timed alone, its child units as empty modules
 ifeq ($(FLOW_VARIANT),unit)
 SPLIT_RESULTS = $(WORK_HOME)/results/$(PLATFORM)/$(UNIT)/split
-export SYNTH_NETLIST_FILES = $(SPLIT_RESULTS)/1_2_yosys.v \
-	$(if $(SPLIT_CHILDREN_$(UNIT)),$(SPLIT_RESULTS)/1_1_unit_ports.v)
+# The flow copies a one-file list by name, so the list must carry no blank
+export SYNTH_NETLIST_FILES = $(strip $(SPLIT_RESULTS)/1_2_yosys.v \
+	$(if $(SPLIT_CHILDREN_$(UNIT)),$(SPLIT_RESULTS)/1_1_unit_ports.v))
 endif
 
 # partial: like base, with the units in STUB_UNITS left empty. The port
