@@ -477,74 +477,82 @@ Results
 Bottom-up run
 ~~~~~~~~~~~~~
 
-The first ``make synth`` of the split design, on the RTL of commit
-``393f793``, ran on a machine shared with seven other jobs (load average 25 to
-37 on 8 cores, memory nearly full), so its units got about a quarter of a core
-each. A plain ``make synth`` of the same RTL, started 14 minutes earlier, was
-killed by the kernel's out-of-memory killer after 21 minutes, while ABC
-worked on ``lc_home_coh_hold``.
+The last ``make synth`` ran on the RTL with the reworked hold-back state of
+``lc_home_coh_hold`` and the reworked filter table, with ``SYN_JOBS=3`` on
+the 8-core machine beside other builds. Each unit below is timed alone, so
+its ports get the 30% input and output budgets of the SDC. A path that runs
+straight from an input port to an output port of a unit therefore has only
+40% of the cycle, which is stricter than the joined design gives it.
 
-Under that load only the run of ``lc_bridge`` got through yosys, and its
-netlist was lost (see below), so there are no slack figures yet. The table
-gives how far each unit got, in wall-clock time from the start at 23:19.
-
-.. list-table:: Units of the first split run
+.. list-table:: Units of the last split run (``make synth``, WC setup and BC hold of each unit alone)
    :header-rows: 1
 
    * - Unit
-     - Progress
-   * - ``lc_bridge`` (top, without ``lc_home``, ``lc_trk`` and ``lc_port``)
-     - The first attempt stopped at once, because ``keep_hierarchy`` wanted a
-       cost on the black boxes. The second, started at 23:22, reached ABC
-       after about 25 minutes and finished after 95 minutes. ABC spent about
-       25 minutes on ``lc_sem`` alone. A helper script that was to start the
-       unit timing stopped the make process while it was still finishing the
-       target, so make deleted the fresh netlist and the unit was started
-       again. Only its yosys statistics were kept.
-   * - ``lc_sf``
-     - Through both coarse passes and the flattening in about 70 minutes. ABC
-       had mapped the RAM wrappers, ``lc_sf`` and ``lc_sf_filter`` and had
-       been on ``lc_sf_hold`` for 20 minutes at 100 minutes.
+     - Cells
+     - Flops
+     - Macros
+     - Standard cells (um2)
+     - Macros (um2)
+     - Setup WC (ps)
+     - Hold BC (ps)
+   * - ``lc_bridge`` without ``lc_home``, ``lc_trk`` and ``lc_port``
+     - 179,097
+     - 13,687
+     - 63
+     - 21,139.9
+     - 27,936.4
+     - +283.7
+     - +7.2
+   * - ``lc_port``
+     - 125,996
+     - 20,400
+     - 56
+     - 17,075.5
+     - 14,981.1
+     - +70.1
+     - +30.8
    * - ``lc_home_coh_hold``
-     - Elaborated in 6 s and through every yosys pass in about 3 minutes. ABC
-       then worked on the module for 24 minutes (5 minutes of CPU time) and was
-       stopped to free a slot for the layouts. This unit is being reworked.
-   * - ``lc_home``, ``lc_home_coh``, ``lc_trk``, ``lc_port``
-     - Queued behind the others, because at most three flow processes ran at
-       a time.
+     - 81,105
+     - 9,210
+     - 0
+     - 9,775.5
+     - 0
+     - -83.5 (7 endpoints)
+     - +35.9
 
-.. list-table:: ``lc_bridge`` top run, yosys statistics (liberty areas)
-   :header-rows: 1
+The top run took about 6 minutes of yosys and ABC once the machine was
+quiet, and ``lc_home_coh_hold`` about 6 minutes as well, 92% of it in ABC.
+The seven failing endpoints of ``lc_home_coh_hold`` are all paths from an
+input port to an output port (``peer_answer_htn_i`` and ``done_i`` to
+``push_o``, 20 to 21 levels, and ``local_merge_domain_i`` to
+``push_valid_o``), which only the joined design times with their real
+budgets. The worst path of the top starts at the shadow tables of
+``lc_cfg`` and ends at a read enable of a transmit queue RAM of
+``lc_sched``.
 
-   * - Figure
-     - Value
-   * - Cells, macros and the three unit black boxes included
-     - 173,073
-   * - Flops
-     - 13,202
-   * - Macros
-     - 63 (36 in ``lc_label``, 26 in ``lc_sched``, 1 in ``lc_rply``)
-   * - Standard cell area
-     - 20,368.6 um2
-   * - Macro area
-     - 26,895.9 um2
-   * - Largest kept modules
-     - ``lc_sem`` 58,827 cells, ``lc_cfg`` 24,254, ``lc_sched`` 13,589, ``lc_link`` 9,593
+``lc_sf`` did not finish. Yosys got through its coarse passes and the
+flattening, and ABC mapped the RAM wrappers, ``lc_sf``, ``lc_sf_filter``
+and ``lc_sf_hold``, then worked on ``lc_sf_table`` for more than an hour
+without finishing. The first split run had stopped the other units after a
+configuration error in the timing step of a unit without children, since
+fixed, so ``lc_home_coh``, ``lc_home``, ``lc_trk`` and ``lc_port`` were
+started again later. Of these only ``lc_port`` had finished when these
+notes were written. The join, the
+timing of the whole design and the table of units of ``syn/unit_table.py``
+have therefore not run, and ``syn/check_join.py`` has not checked real
+netlists.
 
-The join and the timing of the whole design have therefore not run. The
-black boxes were checked on the elaborated ``lc_bridge``, where the three
-child units keep their ports under their source names, and OpenROAD links a
-parent with an empty module in place of a child unit, which the unit timing
-and ``make synth-partial`` rely on. ``syn/check_join.py`` and the table of
-units have not run on real netlists.
+An earlier split run of the RTL before these reworks, on a machine so loaded
+that its units got about a quarter of a core each, got only the top through
+yosys, in 95 minutes (173,073 cells and 13,202 flops), and lost that netlist
+when a script stopped make while it finished the target.
 
-The first layout, ``lc_lctl`` (4,094 cells after synthesis), had reached the
-placement of its pins after 45 minutes when these notes were written, so no
-unit has been routed and ``syn/check_layout.py`` has not judged a finished
-layout. We ran ``syn/report_layout.tcl`` by hand on its placed database, with
-placement parasitics and no clock tree. It gave +354.9 ps of setup slack at
-WC and +38.0 ps of hold slack at BC, and ``syn/check_layout.py`` failed on it
-as it should, because no net was routed yet.
+The first layout, ``lc_lctl`` (4,094 cells after synthesis), was stopped in
+global placement, so no unit has been routed and ``syn/check_layout.py`` has
+not judged a finished layout. ``syn/report_layout.tcl`` run by hand on its
+placed database, with placement parasitics and no clock tree, gave +354.9 ps
+of setup slack at WC and +38.0 ps of hold slack at BC, and
+``syn/check_layout.py`` failed on it as it should, because no net was routed.
 
 ``make netlist-xcheck`` has not run on a split unit. The same steps, run by
 hand on the synthesized netlist of the ``lc_lctl`` layout, pass: its three

@@ -245,22 +245,23 @@ With the PHY model at 16 cycles each way and memory at 100 cycles.
 | Line and branch coverage of the RTL over the three test lists (Verilator `--coverage-line`) | 90% each | 99.1% of lines (5,262 of 5,308), 98.8% of branches (3,523 of 3,565) | `coverage` after `test` |
 | Isolation: each domain's port trace against paired runs with other traffic | identical | identical for every domain, with and without link errors | `test-top` (`isolation_*`, `coh_isolation_*`, `max_burst`), `test-link` (`link_isolation`) |
 
-Synthesis with the stock OpenROAD flow on ASAP7 (`make synth`, timing of the
-synthesized netlist before placement, ideal clocks, no wire parasitics). The
-last run that finished covers the full-size design with semaphores and live
-reconfiguration, before the coherent units were joined and before the
-transmit queue enables changed. Synthesis of the coherent design has not
-finished yet. It is hierarchical, so ABC maps each large module on its own.
-ABC has mapped the top level, `lc_cfg`, `lc_home`, `lc_home_coh` and
-`lc_home_coh_answer`, and the picks of `lc_home_coh_hold`, where it stayed,
-are now balanced trees (see the known issues and `doc/synthesis.rst`).
+Synthesis with the stock OpenROAD flow on ASAP7 (`make synth`, timing of
+the synthesized netlist before placement, ideal clocks, no wire
+parasitics). The coherent design is synthesized bottom-up, and each unit
+that has finished is timed alone with the SDC's port budgets on its own
+ports. The whole design has not been joined yet (see the known issues).
 
-| Figure | Target | Measured |
-|---|---|---|
-| Setup slack at the slow corner, 1.876 ns clock | no negative slack | -56.1 ps worst, 13 failing endpoints (missed); +131.4 ps after `repair_design` resizing |
-| Hold slack at the fast corner | no negative slack | +2.4 ps worst |
-| Cells, flops and macros | | 347,356 cells, 44,783 flops, 156 RAM macros |
-| Area | | 44,372 um2 of standard cells, 51,596 um2 of macros |
+| Unit | Cells | Flops | Macros | Setup at WC | Hold at BC |
+|---|---|---|---|---|---|
+| `lc_bridge` without `lc_home`, `lc_trk` and `lc_port` | 179,097 | 13,687 | 63 | +283.7 ps | +7.2 ps |
+| `lc_port` | 125,996 | 20,400 | 56 | +70.1 ps | +30.8 ps |
+| `lc_home_coh_hold` | 81,105 | 9,210 | 0 | -83.5 ps, 7 endpoints, all from an input to an output port | +35.9 ps |
+
+The last whole-design run that finished came before the coherent units were
+joined. It gave -56.1 ps of setup slack at WC (13 endpoints, +131.4 ps after
+`repair_design` resizing), +2.4 ps of hold slack at BC, 347,356 cells,
+44,783 flops and 156 RAM macros, with 44,372 um2 of standard cells and
+51,596 um2 of macros.
 
 `doc/synthesis.rst` gives the macro mapping, the failing paths and the runs
 before this one, and how the bottom-up synthesis, the unit layouts and
@@ -323,10 +324,12 @@ task has an hour, and a task that runs out of time fails.
   "Bottom-up run"). Of its units, the top without `lc_home`, `lc_trk` and
   `lc_port` finished with +283.7 ps of setup slack at WC and +7.2 ps of
   hold slack at BC (179,097 cells, 13,687 flops, 63 macros, 21,140 um2 of
-  standard cells and 27,936 um2 of macros), and `lc_home_coh_hold`
-  synthesized to 81,105 cells (9,776 um2). `lc_sf` was still in ABC after
-  more than 40 minutes, and `lc_home_coh`, `lc_home`, `lc_trk` and `lc_port`
-  had not started when these figures were taken. `lc_home_coh` keeps its ten
+  standard cells and 27,936 um2 of macros), `lc_port` with +70.1 ps and
+  +30.8 ps, and `lc_home_coh_hold` with -83.5 ps of setup slack at 7
+  endpoints, all of them paths from an input port to an output port that
+  the unit timed alone gives only 40% of the cycle. `lc_sf` stayed in ABC on
+  `lc_sf_table` for more than an hour, and `lc_trk`, `lc_home_coh` and
+  `lc_home` were still running when these figures were taken. `lc_home_coh` keeps its ten
   256-to-1 selects of a 22-bit line (`doc/synthesis.rst`, "Hold-back state
   of the coherent home" gives the reason). The home's new check of requests
   against its own tables (`lc_home_check`) has not been timed.
