@@ -170,17 +170,15 @@ nothing else. Every Verilator build writes one C++ file per part of a module
 (`--output-groups 0`) and compiles it through ccache, whose store is
 `$(BUILD)/ccache`.
 
-A run of `.ci/run` on a clean clone of this tree took 57 minutes on the
-8-core machine that CI uses, with two more top-level mutant builds and other
-runs beside it (load average up to 29). The top-level coverage build took 26
-minutes and the top-level list that follows it 31, while `lint`, `elab` and
-`formal` finished beside them in 32 minutes and the 62 mutant rows in 34.
-Every test passed except the one listed known issue, and coverage was 99.1%
-of lines and 98.8% of branches. The top-level list took 201 CPU minutes on
-the coverage build and the snoop filter list 43, against about 400 and 48
-before its clock gating and the shorter directed tests. This is still over
-the half-hour aim on 8 cores, and the same work on a 2-core machine would
-take over two hours (see the known issues).
+A run of `.ci/run` on a clean clone, on the 8-core machine with one
+synthesis run beside it, finished `lint`, `elab`, `formal` and the 62 mutant
+rows in 13 minutes beside the tests. Its test lists ran in 27 minutes and
+165 CPU minutes once the benches were built (the top-level coverage build
+takes about 10 minutes on its own), and coverage was 98.7% of lines and
+98.3% of branches. That run stopped first on a stale recall bench and then
+had eight top-level tests failing on testbench errors about the direct-write
+lock, and after their fixes those nine were run again and passed. The
+earlier 57-minute run on a loaded machine took about 380 CPU minutes in all.
 
 Each run of a test list writes the CPU time (user and system) of every test
 to `cpu.txt` in its log folder, slowest first, and prints the list's total.
@@ -242,7 +240,7 @@ With the PHY model at 16 cycles each way and memory at 100 cycles.
 | Domain 0 coherent read-shared from die 0, request accepted to response | | 211 to 230 cycles with the home on die 1, 131 to 150 with the home on die 0, 191 to 210 when die 1 holds the line dirty, over 80 arrival phases | `test-top` (`coh_perf_latency`) |
 | Coherent read-shared throughput from die 0, home on die 1, every grant back-invalidating a line of the domain | 95% of k/80 lines per cycle | 100% of k/80 in every domain, with 305, 629, 234 and 79 back-invalidations in the window, and 100% without evictions | `test-top` (`coh_perf_throughput`) |
 | Coherent port stalls on both dies, random coherent traffic | nothing lost, one `PORT` entry per stall run | one writer or several readers and the last write throughout, and `FAULT_COUNT` equal to the stall runs the testbench counted | `test-top` (`coh_random_stall`, `coh_random_stall_s167`, `coh_basic_*_stall`) |
-| Line and branch coverage of the RTL over the three test lists (Verilator `--coverage-line`) | 90% each | 99.1% of lines (5,262 of 5,308), 98.8% of branches (3,523 of 3,565) | `coverage` after `test` |
+| Line and branch coverage of the RTL over the three test lists (Verilator `--coverage-line`) | 90% each | 98.7% of lines (5,374 of 5,445), 98.3% of branches (3,615 of 3,676) | `coverage` after `test` |
 | Isolation: each domain's port trace against paired runs with other traffic | identical | identical for every domain, with and without link errors | `test-top` (`isolation_*`, `coh_isolation_*`, `max_burst`), `test-link` (`link_isolation`) |
 
 Synthesis with the stock OpenROAD flow on ASAP7 (`make synth`, timing of
@@ -276,9 +274,9 @@ replay-window properties without a bound (abc pdr). The proofs fix the reset
 phase and receive offset, hold the calendar running and the tables constant,
 and `doc/formal.rst` lists what else they leave out. The transmit harness
 builds data slots with riding packets, and a link-down timeout in the tracker
-harness resumes the session. All nine tasks passed in the last CI run, where lint, elab and formal
-together took 32 minutes with three proof jobs beside the test builds. Each
-task has an hour, and a task that runs out of time fails.
+harness resumes the session. All nine tasks passed in the last CI run, where
+they took about 7 minutes with three proof jobs beside the test builds.
+Each task has an hour, and a task that runs out of time fails.
 
 ## Known issues
 
