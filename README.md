@@ -369,13 +369,7 @@ Each task has an hour, and a task that runs out of time fails.
   peer reset a local non-coherent read may pass a held peer write of its
   line. The specification leaves a read and a write in flight together
   free to order either way, and coherent lines stay held by the filter.
-- `.ci/run` is over the half-hour aim. On a clean clone on the 8-core
-  machine, with one synthesis run beside it, `lint`, `elab`, `formal` and
-  the 62 mutant rows finished in 13 minutes. The first test run stopped on
-  a stale recall bench, and the three test lists then ran in 27 minutes
-  (165 CPU minutes) with the builds already made. The top-level coverage
-  build takes about 10 minutes on its own, so a whole run is about 40
-  minutes. On a 2-core machine the same work would be close to the
-  120-minute limit. Eight top-level tests failed in that run on testbench
-  errors about the new direct-write lock, and they passed when they were
-  run again after the fixes.
+- `.ci/run` is over the half-hour aim. A whole run takes about 40 minutes
+  on 8 cores and about 250 CPU minutes (see "Building and testing"), which
+  on a 2-core machine is about the 120-minute limit. Profiles put 87% of the
+  top-level test time in the evaluation of the RTL itself.
