@@ -511,6 +511,14 @@ straight from an input port to an output port of a unit therefore has only
      - 14,981.1
      - +70.1
      - +30.8
+   * - ``lc_home_coh`` without ``lc_sf`` and ``lc_home_coh_hold``
+     - 258,594
+     - 36,351
+     - 128
+     - 32,875.0
+     - 31,664.6
+     - -531.0 (477 endpoints)
+     - +35.4
    * - ``lc_home_coh_hold``
      - 81,105
      - 9,210
@@ -536,8 +544,45 @@ and ``lc_sf_hold``, then worked on ``lc_sf_table`` for more than an hour
 without finishing. The first split run had stopped the other units after a
 configuration error in the timing step of a unit without children, since
 fixed, so ``lc_home_coh``, ``lc_home``, ``lc_trk`` and ``lc_port`` were
-started again later. Of these only ``lc_port`` had finished when these
-notes were written. The join, the
+started again later. Of these ``lc_port`` and ``lc_home_coh`` had finished
+when these notes were written.
+
+``lc_home_coh`` misses timing. The failing endpoints, grouped by register
+bus, are:
+
+.. list-table:: Failing setup groups of ``lc_home_coh`` at WC
+   :header-rows: 1
+
+   * - Worst slack (ps)
+     - Endpoints
+     - Levels
+     - From and to
+   * - -531.0
+     - 240
+     - 14
+     - ``rx_pkt_i`` to ``u_answer/dirty_from_peer_q``
+   * - -307.4
+     - 1
+     - 16
+     - ``write_head_i`` to ``write_drop_o``
+   * - -288.6
+     - 16
+     - 10
+     - ``home_snp_rsp_i`` to ``u_answer/dirty_from_peer_q``
+   * - -259.5
+     - 60
+     - 35 to 37
+     - ``write_done_i`` to the written queues of ``u_tx``
+   * - -96.4
+     - 128
+     - 10
+     - ``rx_pkt_i`` to the write addresses of the answer RAMs
+
+The first three groups and the last start at input ports, which the unit
+alone gives 70% of the cycle less the depth of the driver, so the joined
+design must judge them. The paths from ``write_done_i`` to the written
+queues are 35 to 37 levels deep and need a pipeline stage in the RTL
+whatever their budget. The join, the
 timing of the whole design and the table of units of ``syn/unit_table.py``
 have therefore not run, and ``syn/check_join.py`` has not checked real
 netlists.

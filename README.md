@@ -253,6 +253,7 @@ ports. The whole design has not been joined yet (see the known issues).
 |---|---|---|---|---|---|
 | `lc_bridge` without `lc_home`, `lc_trk` and `lc_port` | 179,097 | 13,687 | 63 | +283.7 ps | +7.2 ps |
 | `lc_port` | 125,996 | 20,400 | 56 | +70.1 ps | +30.8 ps |
+| `lc_home_coh` without `lc_sf` and `lc_home_coh_hold` | 258,594 | 36,351 | 128 | -531.0 ps, 477 endpoints (missed) | +35.4 ps |
 | `lc_home_coh_hold` | 81,105 | 9,210 | 0 | -83.5 ps, 7 endpoints, all from an input to an output port | +35.9 ps |
 
 The last whole-design run that finished came before the coherent units were
@@ -325,9 +326,13 @@ Each task has an hour, and a task that runs out of time fails.
   standard cells and 27,936 um2 of macros), `lc_port` with +70.1 ps and
   +30.8 ps, and `lc_home_coh_hold` with -83.5 ps of setup slack at 7
   endpoints, all of them paths from an input port to an output port that
-  the unit timed alone gives only 40% of the cycle. `lc_sf` stayed in ABC on
-  `lc_sf_table` for more than an hour, and `lc_trk`, `lc_home_coh` and
-  `lc_home` were still running when these figures were taken. `lc_home_coh` keeps its ten
+  the unit timed alone gives only 40% of the cycle. `lc_home_coh` misses by
+  -531.0 ps at 477 endpoints. Most of them start at its input ports, which
+  the SDC gives 30% of the cycle (`rx_pkt_i` to the answer buffer's dirty
+  flags, 14 levels), but the paths from `write_done_i` to the written
+  queues of `lc_home_coh_tx` are 35 to 37 levels deep and need an RTL fix.
+  `lc_sf` stayed in ABC on `lc_sf_table` for more than an hour, and `lc_trk`
+  and `lc_home` were still running when these figures were taken. `lc_home_coh` keeps its ten
   256-to-1 selects of a 22-bit line (`doc/synthesis.rst`, "Hold-back state
   of the coherent home" gives the reason). The home's new check of requests
   against its own tables (`lc_home_check`) has not been timed.
