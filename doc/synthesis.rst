@@ -511,6 +511,30 @@ straight from an input port to an output port of a unit therefore has only
      - 14,981.1
      - +70.1
      - +30.8
+   * - ``lc_trk``
+     - 216,391
+     - 25,921
+     - 33
+     - 27,184.4
+     - 9,269.6
+     - -351.3 (253 endpoints)
+     - +28.4
+   * - ``lc_home`` without ``lc_home_coh``
+     - 119,296
+     - 19,502
+     - 38
+     - 16,069.0
+     - 8,350.3
+     - -270.3 (537 endpoints)
+     - +19.3
+   * - ``lc_sf``
+     - 262,856
+     - 21,813
+     - 32
+     - 34,714.9
+     - 8,988.7
+     - -2,113.6 (12,039 endpoints)
+     - +30.7
    * - ``lc_home_coh`` without ``lc_sf`` and ``lc_home_coh_hold``
      - 258,594
      - 36,351
@@ -538,14 +562,50 @@ budgets. The worst path of the top starts at the shadow tables of
 ``lc_cfg`` and ends at a read enable of a transmit queue RAM of
 ``lc_sched``.
 
-``lc_sf`` did not finish. Yosys got through its coarse passes and the
-flattening, and ABC mapped the RAM wrappers, ``lc_sf``, ``lc_sf_filter``
-and ``lc_sf_hold``, then worked on ``lc_sf_table`` for more than an hour
-without finishing. The first split run had stopped the other units after a
-configuration error in the timing step of a unit without children, since
-fixed, so ``lc_home_coh``, ``lc_home``, ``lc_trk`` and ``lc_port`` were
-started again later. Of these ``lc_port`` and ``lc_home_coh`` had finished
-when these notes were written.
+Every unit finished. ABC took more than an hour on ``lc_sf_table`` alone.
+The first split run had stopped the other units after a configuration error
+in the timing step of a unit without children, since fixed, so
+``lc_home_coh``, ``lc_home``, ``lc_trk`` and ``lc_port`` ran in a second
+``make`` of their unit targets. The join, the timing of the whole design and
+the table of ``syn/unit_table.py`` have not run yet, and
+``syn/check_join.py`` has not checked real netlists.
+
+Four units miss timing by more than their port budgets explain. The worst
+groups of each are:
+
+.. list-table:: Worst failing setup groups at WC, units alone
+   :header-rows: 1
+
+   * - Unit
+     - Worst slack (ps)
+     - Endpoints
+     - Levels
+     - From and to
+   * - ``lc_sf``
+     - -2,113.6
+     - 11,520
+     - 56
+     - ``s3_q`` to ``u_table/entry_o``
+   * - ``lc_sf``
+     - -1,856.3
+     - 40
+     - 50
+     - ``s3_q`` to ``u_issue/u_drain.set_q``
+   * - ``lc_trk``
+     - -351.3
+     - 48
+     - 27
+     - ``time_i`` to the read addresses of ``u_keep/u_lines``
+   * - ``lc_trk``
+     - -189.9
+     - 2
+     - 31
+     - ``u_dispatch/u_answer`` sent flags to ``u_dispatch/outbound_raddr_q``
+   * - ``lc_home``
+     - -270.3
+     - 357
+     - 35
+     - ``time_i`` to ``u_remote/head_q``
 
 ``lc_home_coh`` misses timing. The failing endpoints, grouped by register
 bus, are:

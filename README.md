@@ -253,8 +253,15 @@ ports. The whole design has not been joined yet (see the known issues).
 |---|---|---|---|---|---|
 | `lc_bridge` without `lc_home`, `lc_trk` and `lc_port` | 179,097 | 13,687 | 63 | +283.7 ps | +7.2 ps |
 | `lc_port` | 125,996 | 20,400 | 56 | +70.1 ps | +30.8 ps |
+| `lc_trk` | 216,391 | 25,921 | 33 | -351.3 ps, 253 endpoints (missed) | +28.4 ps |
+| `lc_home` without `lc_home_coh` | 119,296 | 19,502 | 38 | -270.3 ps, 537 endpoints (missed) | +19.3 ps |
 | `lc_home_coh` without `lc_sf` and `lc_home_coh_hold` | 258,594 | 36,351 | 128 | -531.0 ps, 477 endpoints (missed) | +35.4 ps |
 | `lc_home_coh_hold` | 81,105 | 9,210 | 0 | -83.5 ps, 7 endpoints, all from an input to an output port | +35.9 ps |
+| `lc_sf` | 262,856 | 21,813 | 32 | -2,113.6 ps, 12,039 endpoints (missed) | +30.7 ps |
+| Sum of the units | 1,243,335 | 146,884 | 350 | | |
+
+The units hold 158,834 um2 of standard cells and 101,191 um2 of macros in
+all. The whole design has not been joined and timed as one yet.
 
 The last whole-design run that finished came before the coherent units were
 joined. It gave -56.1 ps of setup slack at WC (13 endpoints, +131.4 ps after
@@ -317,25 +324,20 @@ Each task has an hour, and a task that runs out of time fails.
   assertions, `lc_home` holds about 730 lines of logic, `lc_home_coh` about
   670 and `lc_trk` about 650 after its split into `lc_trk_state` and
   `lc_trk_respond`, over the style's guide of about 600.
-- `make synth` of the whole coherent design has not finished, so there is
-  no whole-design cell count, area or slack. The flat and hierarchical runs
-  stalled in ABC, and the run is now split bottom-up (`doc/synthesis.rst`,
-  "Bottom-up run"). Of its units, the top without `lc_home`, `lc_trk` and
-  `lc_port` finished with +283.7 ps of setup slack at WC and +7.2 ps of
-  hold slack at BC (179,097 cells, 13,687 flops, 63 macros, 21,140 um2 of
-  standard cells and 27,936 um2 of macros), `lc_port` with +70.1 ps and
-  +30.8 ps, and `lc_home_coh_hold` with -83.5 ps of setup slack at 7
-  endpoints, all of them paths from an input port to an output port that
-  the unit timed alone gives only 40% of the cycle. `lc_home_coh` misses by
-  -531.0 ps at 477 endpoints. Most of them start at its input ports, which
-  the SDC gives 30% of the cycle (`rx_pkt_i` to the answer buffer's dirty
-  flags, 14 levels), but the paths from `write_done_i` to the written
-  queues of `lc_home_coh_tx` are 35 to 37 levels deep and need an RTL fix.
-  `lc_sf` stayed in ABC on `lc_sf_table` for more than an hour, and `lc_trk`
-  and `lc_home` were still running when these figures were taken. `lc_home_coh` keeps its ten
-  256-to-1 selects of a 22-bit line (`doc/synthesis.rst`, "Hold-back state
-  of the coherent home" gives the reason). The home's new check of requests
-  against its own tables (`lc_home_check`) has not been timed.
+- The coherent design misses 533 MHz. In the bottom-up `make synth` every
+  unit now synthesizes (`doc/synthesis.rst`, "Bottom-up run"), but four
+  units timed alone have negative setup slack at WC: `lc_sf` -2,113.6 ps
+  (56 levels from its stage 3 register to the filter table's entries),
+  `lc_home_coh` -531.0 ps (35 to 37 levels from `write_done_i` to the
+  written queues, and input paths of 10 to 16 levels), `lc_trk` -351.3 ps
+  (27 to 31 levels from the frame time and the answer flags to the line
+  buffer read addresses) and `lc_home` -270.3 ps (35 to 36 levels from the
+  frame time to `lc_home_remote`'s head). `lc_home_coh_hold` misses by 83.5
+  ps on paths from input to output ports only. The join of the unit
+  netlists and the timing of the whole design have not run. `lc_home_coh`
+  keeps its ten 256-to-1 selects of a 22-bit line (`doc/synthesis.rst`,
+  "Hold-back state of the coherent home" gives the reason). Hold slack is
+  positive in every unit.
 - `make pnr` has not routed a unit yet. The first layout, of `lc_lctl`, was
   stopped in global placement, with +354.9 ps of setup and +38.0 ps of hold
   slack estimated there. No reduced-size top exists for the units too large
