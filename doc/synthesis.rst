@@ -638,14 +638,10 @@ bus, are:
      - 10
      - ``rx_pkt_i`` to the write addresses of the answer RAMs
 
-The first three groups and the last start at input ports, which the unit
-alone gives 70% of the cycle less the depth of the driver, so the joined
-design must judge them. The paths from ``write_done_i`` to the written
+The first three groups and the last start at input ports, which the SDC
+gives 70% of the cycle, so the joined design must judge them. The paths from ``write_done_i`` to the written
 queues are 35 to 37 levels deep and need a pipeline stage in the RTL
-whatever their budget. The join, the
-timing of the whole design and the table of units of ``syn/unit_table.py``
-have therefore not run, and ``syn/check_join.py`` has not checked real
-netlists.
+whatever their budget.
 
 An earlier split run of the RTL before these reworks, on a machine so loaded
 that its units got about a quarter of a core each, got only the top through
