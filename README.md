@@ -170,15 +170,13 @@ nothing else. Every Verilator build writes one C++ file per part of a module
 (`--output-groups 0`) and compiles it through ccache, whose store is
 `$(BUILD)/ccache`.
 
-A run of `.ci/run` on a clean clone, on the 8-core machine with one
-synthesis run beside it, finished `lint`, `elab`, `formal` and the 62 mutant
-rows in 13 minutes beside the tests. Its test lists ran in 27 minutes and
-165 CPU minutes once the benches were built (the top-level coverage build
-takes about 10 minutes on its own), and coverage was 98.7% of lines and
-98.3% of branches. That run stopped first on a stale recall bench and then
-had eight top-level tests failing on testbench errors about the direct-write
-lock, and after their fixes those nine were run again and passed. The
-earlier 57-minute run on a loaded machine took about 380 CPU minutes in all.
+A run of `.ci/run` on a clean clone of this tree, on the 8-core machine
+with synthesis runs beside it, passed in 41 minutes and 277 CPU minutes.
+The top-level list took 146 CPU minutes, the snoop filter list 40 and the
+link list under one, every test passed, coverage was 98.8% of lines and
+98.4% of branches, and the mutant run counted 50 rows killed, 5 proved, 2
+waived and 5 gone. The commits after that run change only documents and
+the synthesis configuration.
 
 Each run of a test list writes the CPU time (user and system) of every test
 to `cpu.txt` in its log folder, slowest first, and prints the list's total.
@@ -240,7 +238,7 @@ With the PHY model at 16 cycles each way and memory at 100 cycles.
 | Domain 0 coherent read-shared from die 0, request accepted to response | | 211 to 230 cycles with the home on die 1, 131 to 150 with the home on die 0, 191 to 210 when die 1 holds the line dirty, over 80 arrival phases | `test-top` (`coh_perf_latency`) |
 | Coherent read-shared throughput from die 0, home on die 1, every grant back-invalidating a line of the domain | 95% of k/80 lines per cycle | 100% of k/80 in every domain, with 305, 629, 234 and 79 back-invalidations in the window, and 100% without evictions | `test-top` (`coh_perf_throughput`) |
 | Coherent port stalls on both dies, random coherent traffic | nothing lost, one `PORT` entry per stall run | one writer or several readers and the last write throughout, and `FAULT_COUNT` equal to the stall runs the testbench counted | `test-top` (`coh_random_stall`, `coh_random_stall_s167`, `coh_basic_*_stall`) |
-| Line and branch coverage of the RTL over the three test lists (Verilator `--coverage-line`) | 90% each | 98.7% of lines (5,374 of 5,445), 98.3% of branches (3,615 of 3,676) | `coverage` after `test` |
+| Line and branch coverage of the RTL over the three test lists (Verilator `--coverage-line`) | 90% each | 98.8% of lines (5,377 of 5,445), 98.4% of branches (3,616 of 3,676) | `coverage` after `test` |
 | Isolation: each domain's port trace against paired runs with other traffic | identical | identical for every domain, with and without link errors | `test-top` (`isolation_*`, `coh_isolation_*`, `max_burst`), `test-link` (`link_isolation`) |
 
 Synthesis with the stock OpenROAD flow on ASAP7 (`make synth`, timing of
@@ -376,7 +374,7 @@ Each task has an hour, and a task that runs out of time fails.
   peer reset a local non-coherent read may pass a held peer write of its
   line. The specification leaves a read and a write in flight together
   free to order either way, and coherent lines stay held by the filter.
-- `.ci/run` is over the half-hour aim. A whole run takes about 40 minutes
-  on 8 cores and about 250 CPU minutes (see "Building and testing"), which
-  on a 2-core machine is about the 120-minute limit. Profiles put 87% of the
+- `.ci/run` is over the half-hour aim. A whole run took 41 minutes on 8
+  cores and 277 CPU minutes (see "Building and testing"), which on a 2-core
+  machine would pass the 120-minute limit. Profiles put 87% of the
   top-level test time in the evaluation of the RTL itself.
