@@ -63,10 +63,21 @@ package lc_tb_agree_tests_pkg;
                            first));
     endtask
 
-    // Decision of a switch at `epoch` that die 0 takes and die 1 refuses.
-    // Returns the first cycle of die 0's frame E.
-    task one_sided(bit [31:0] epoch, output longint boundary);
+    // Both dies armed for one epoch at the smallest lead
+    task arm_both(output bit [31:0] epoch);
+      bit [31:0] now;
+      sw.epoch_now(now);
+      epoch = now + ArmLead;
+      for (int die = 0; die < 2; die++) sw.arm(2'b01, die, epoch);
+    endtask
+
+    // A switch armed on both dies, which die 0 takes and die 1 refuses for
+    // want of die 0's word. Returns the epoch and the first cycle of die 0's
+    // frame E.
+    task one_sided(output bit [31:0] epoch, output longint boundary);
       longint seen;
+      arm_both(epoch);
+      hide_word(epoch);
       sw.wait_epoch(epoch - 1, seen);
       boundary = sw.tx_boundary(0, seen + 45);
       for (int die = 0; die < 2; die++) sw.arms[0][die].armed = 1'b0;
@@ -89,13 +100,10 @@ package lc_tb_agree_tests_pkg;
 
     // A switch armed on both dies and taken on both, with the switch counts after it
     task switch_both(int count[2], string what);
-      bit [31:0] now;
       bit [31:0] epoch;
       longint seen;
       longint boundary;
-      sw.epoch_now(now);
-      epoch = now + ArmLead;
-      for (int die = 0; die < 2; die++) sw.arm(2'b01, die, epoch);
+      arm_both(epoch);
       sw.settle_switch(2'b01, epoch, seen, boundary);
       sw.wait_epoch(epoch + 1, seen);
       wait_cycles(PhyDelay + 24);
@@ -124,7 +132,6 @@ package lc_tb_agree_tests_pkg;
       bit [31:0] down_before[2][2];
       bit [31:0] count_before[2][2];
       bit [31:0] status[2][2];
-      bit [31:0] now;
       bit [31:0] epoch;
       longint boundary;
       longint deadline;
@@ -142,10 +149,6 @@ package lc_tb_agree_tests_pkg;
       sw.shadow_write(2'b01, 2'b11, RegSchedule, ScheduleSlotTen);
       sw.clear_log(2'b01, 2'b11);
       read_regs(2'b01, 2'b11, RegFaultCount, count_before);
-      sw.epoch_now(now);
-      epoch = now + ArmLead;
-      for (int die = 0; die < 2; die++) sw.arm(2'b01, die, epoch);
-      hide_word(epoch);
       one_sided(epoch, boundary);
 
       // The one slot that differs takes the link down, and training reports the mismatch
@@ -271,7 +274,6 @@ package lc_tb_agree_tests_pkg;
     task test_region_one_sided();
       bit [31:0] down_before[2][2];
       bit [31:0] count_before[2][2];
-      bit [31:0] now;
       bit [31:0] epoch;
       bit [15:0] attr;
       longint boundary;
@@ -300,10 +302,6 @@ package lc_tb_agree_tests_pkg;
       sw.shadow_write(2'b01, 2'b11, attr, 32'h8000_0040);
       sw.clear_log(2'b01, 2'b11);
       read_regs(2'b01, 2'b11, RegFaultCount, count_before);
-      sw.epoch_now(now);
-      epoch = now + ArmLead;
-      for (int die = 0; die < 2; die++) sw.arm(2'b01, die, epoch);
-      hide_word(epoch);
       one_sided(epoch, boundary);
       expect_schedule_fault(1, 3, epoch[15:0], 1'b0, count_before[0][1] + 1, "die 1 refused without die 0's word");
       sw.clear_log(2'b01, 2'b11);
@@ -326,9 +324,7 @@ package lc_tb_agree_tests_pkg;
 
       // A switch on both dies makes the tables equal again
       sw.clear_log(2'b01, 2'b11);
-      sw.epoch_now(now);
-      epoch = now + ArmLead;
-      for (int die = 0; die < 2; die++) sw.arm(2'b01, die, epoch);
+      arm_both(epoch);
       sw.settle_switch(2'b01, epoch, seen, second);
       sw.wait_epoch(epoch + 1, seen);
       wait_cycles(PhyDelay + 24);
