@@ -165,8 +165,8 @@ path. Synthesis timing is unchanged, because its clock has no latency.
      - 563 ps (30% of the cycle)
      - The driver's logic and the wire
    * - Input delay, min
-     - 94 ps (5% of the cycle)
-     - The driver's fastest clock-to-output
+     - 30 ps
+     - Below the fastest clock-to-output of the fast-corner flops (32.2 ps, ``DFFHQNx1``)
    * - Output delay, max
      - 563 ps (30% of the cycle)
      - The receiver's logic and the wire

@@ -7,10 +7,12 @@ create_clock -name clk_i -period $clk_period $clk_port
 # Port budgets
 # The neighbouring blocks are assumed to launch from and capture into flops,
 # leaving 30% of the cycle to their logic and the wires to us. The minimum
-# input delay is their fastest clock-to-output, and the minimum output delay
-# leaves the receiver's hold check to the receiver.
+# input delay sits just below the fastest clock-to-output of any flop in the
+# fast-corner library (32.2 ps, DFFHQNx1), so a driving flop always gives at
+# least the hold credit we take. The minimum output delay of zero leaves the
+# receiver's hold check to the receiver, which takes the same 30 ps.
 set input_max [expr {0.30 * $clk_period}]
-set input_min [expr {0.05 * $clk_period}]
+set input_min 30
 set output_max [expr {0.30 * $clk_period}]
 set output_min 0
 
