@@ -302,7 +302,7 @@
 #define LC_BRIDGE_SWITCH_EPOCH_OFFSET UINT32_C(0x0C0)
 #define LC_BRIDGE_SWITCH_EPOCH_RESET UINT32_C(0x00000000)
 /* An arm needs SWITCH_EPOCH in [EPOCH + MIN_LEAD, EPOCH + MAX_LEAD) */
-#define LC_BRIDGE_SWITCH_MIN_LEAD 12u
+#define LC_BRIDGE_SWITCH_MIN_LEAD 20u
 #define LC_BRIDGE_SWITCH_MAX_LEAD 32768u
 
 /* Recovery done after a peer die reset, bit d for domain d */
