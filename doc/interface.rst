@@ -2088,18 +2088,21 @@ between the two epochs.
 
 The drain takes a bounded number of the losing domain's home turns. Take W
 draining ways of the domain that hold L lines at frame E1 (L is at most
-1,024 x W). Each of its turns from frame E1 either moves the walk to the next
-set or back-invalidates one line, so ``SF_DRAINED`` shows the ways drained
-from the fourth cycle after the last cycle of the domain's (1,024 + L)-th
-home turn counted from the first turn of frame E1. A turn in which the walk has to wait
-is added to that count. The walk waits for a busy line, for a free table
+1,024 x W), spread over S sets. Each of its turns from frame E1 moves the walk
+to the next set or back-invalidates one line, and a turn that
+back-invalidates the last such line of a set also moves the walk on.
+``SF_DRAINED`` therefore shows the ways drained from the fourth cycle after the last
+cycle of the domain's (1,024 + L - S)-th home turn counted from the first
+turn of frame E1. A turn in which the walk has to wait is added to that
+count. The walk waits for a busy line, for a free table
 entry, and for room in the domain's peer snoops, because it reads a set only
 while the domain has at most 29 of its 32 peer snoops outstanding. The walk starts
 again from set 0 when the set of the domain's draining ways changes, and a
 way already reported drained stays drained. For example, with the default
 ``HOME_CAL`` domain 0 has four turns per frame, and a single draining way of
-domain 0 holding 300 lines is drained after at most 1,324 turns of domain 0,
-which is 331 frames or 26,480 cycles, when no turn has to wait.
+domain 0 holding 300 lines holds them in 300 sets, so it is drained after
+1,024 turns of domain 0, which is 256 frames or 20,480 cycles, when no turn
+has to wait. Two lines in one set take one turn more than one line.
 
 A walk never takes a slot, turn or table entry of another domain, so it is
 invisible to them. A region recall cannot start while any drain bit is set
