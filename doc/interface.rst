@@ -853,13 +853,23 @@ reset die may then be stale. Software cleans and invalidates them
 writes 1 to the domain's bit of ``COH_RECOVERY`` (see `Registers`_). The port
 sends the recovery-done message once none of the domain's coherent requests
 to the peer is outstanding, and the peer home leaves its recovery mode.
+A home is in recovery mode in every domain from its own reset until the
+domain's recovery done arrives, or until a session starts after a reset of
+the peer die, whose cluster then holds no copies. In recovery mode every
+local read-shared, read-unique, clean-unique and recall line start
+snoop-invalidates the peer, whatever the filter shows.
 
-Requests for lines homed on the surviving die continue as usual through a
+Local requests for lines homed on the surviving die continue as usual through a
 peer reset, and the home treats the peer's copies as gone. In the cycle the
 new session starts, the home drops the reset peer's reads and upgrades,
 writes the peer's write-backs it holds, and completes every transaction that
 waits for a snoop or probe answer from the reset peer as if the peer had
-answered miss. Its filter entries for the peer are then cleared.
+answered miss. Its filter entries for the peer are then cleared, one filter
+set in each of the domain's home turns from the new session. Until the last
+set has been written, in the domain's 1,024th home turn, no coherent request,
+write-back or evict of the domain from the peer starts at the home, whatever
+its set, and each waits there. With the default ``HOME_CAL`` that is 256
+frames (20,480 cycles) for domain 0 and 512 frames for domain 3.
 
 The port holds the line of every dirty snoop answer until the link has
 acknowledged the slot that carried it, and a snoop-shared answer also until
