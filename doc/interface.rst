@@ -1978,11 +1978,14 @@ Refusal
 ~~~~~~~
 
 A refused switch changes no table on that die and does not disturb traffic.
-It clears ``armed``, sets ``SWITCH_STATUS.refused`` and its reason, logs a
-``SCHEDULE`` fault (``FAULT_LINE`` bits 15:0 the switch epoch, bits 19:16 the
-reason) and sets ``IRQ_STATUS.switch_refused``. Reasons 0 and 8 are listed
-with the refusals because they log the same fault, but no switch is refused
-and ``SWITCH_STATUS`` does not change.
+It sets ``SWITCH_STATUS.refused`` and its reason, logs a ``SCHEDULE`` fault
+(``FAULT_LINE`` bits 15:0 the switch epoch, bits 19:16 the reason) and, for a
+refusal in frame E - 1, sets ``IRQ_STATUS.switch_refused``. A refusal in
+frame E - 1 clears ``armed``. An arm refused at the APB leaves an armed
+switch armed, so a second arm written while the first is armed leaves
+``SWITCH_STATUS`` bits 7:0 at 0x49 (armed, refused, reason 4). Reasons 0 and
+8 are listed with the refusals because they log the same fault, but no switch
+is refused and ``SWITCH_STATUS`` does not change.
 
 .. list-table:: Refusal reasons
    :header-rows: 1
