@@ -1863,7 +1863,10 @@ writing its ``HOME_CAL_LO`` shadow, ``SWITCH_EPOCH`` and ``SWITCH_CTRL.arm``,
 and die 0 sees nothing of it.
 
 Writing 1 to ``SWITCH_CTRL.disarm`` cancels an armed switch that has not been
-decided, and changes no table. Writing 1 to ``SWITCH_CTRL.local`` takes the
+decided, and changes no table. The cancelled switch is neither taken nor
+refused on this die. A disarm written after the die's word for the period
+that the decision uses was sampled (see `Decision`_) does not reach the peer,
+which then takes a two-die switch alone. Writing 1 to ``SWITCH_CTRL.local`` takes the
 shadows at the start of the next frame on this die alone, transmit and receive
 side together, without any agreement. It is allowed only while the link is not
 ``UP`` and is meant for a die that has been reset alone, or for a training
@@ -1962,8 +1965,10 @@ and equal to the sent word in these fields, and the sent word is armed with
 epoch E. Because the shadow checksum is part of the comparison, a switch whose
 shadow must-match tables differ between the dies is refused on both dies
 (reason 9). The two dies compare the same pair of words, so they decide alike
-unless a CRC error hides the peer's word from one die only. In that case one
-die switches and the other refuses.
+unless a CRC error hides the peer's word from one die only, or a late disarm
+cancels the switch on one die. In the first case one die switches and the
+other refuses, and in the second the die that was not disarmed switches
+alone.
 
 After such a one-sided switch the active must-match tables differ. When the
 schedules differ, the differing slots fail the CRC in every frame, the link
