@@ -1635,13 +1635,55 @@ The link controller moves through these states, shown in ``STATUS.link_state``.
      - Entered from ``UP`` on a link failure, goes to ``DESKEW`` (or ``RESET`` when ``phy_ready_i`` is low)
 
 A training slot has ``kind`` 3, zero ``seq`` and acknowledgement fields, and
-the ``lc_train_t`` payload in slot bits 595 downwards (beat 0 bits 83:0 first),
-the rest zero. Its first field is the sync word 0x4C435452, which lets the
-receiver find beat 0. The payload carries the slot index and epoch in the
-sender's frame, the sender's die ID, fresh bit, timeout-expired bit and session
-number, whether its receiver is aligned (``locked``), the start handshake
-(``ready``, ``start_epoch``, ``new_session``), each domain's expected receive
-sequence number and the sender's active schedule.
+the 162-bit ``lc_train_t`` payload in slot bits 595:434, that is beat 0 bits
+83:0 and beat 1 bits 127:50. Slot bits 433:0 are zero. Its first field is the
+sync word, which lets the receiver find beat 0.
+
+.. list-table:: Training payload
+   :header-rows: 1
+
+   * - Slot bits
+     - Field
+     - Meaning
+   * - 595:564
+     - ``sync``
+     - 0x4C435452
+   * - 563:560
+     - ``slot``
+     - Index of this slot in the sender's transmit frame
+   * - 559:528
+     - ``epoch``
+     - Epoch of that frame
+   * - 527
+     - ``die_id``
+     - Sender's die ID
+   * - 526
+     - ``fresh``
+     - Sender's fresh bit (see `Sessions`_)
+   * - 525
+     - ``timeout_expired``
+     - Sender's link-down timeout has expired in this outage
+   * - 524:517
+     - ``session``
+     - Session number. The proposed or echoed one while ``ready`` is 1, otherwise the sender's current one (``STATUS.session``, 0 after reset)
+   * - 516
+     - ``new_session``
+     - Proposal or echo starts a new session. 0 while ``ready`` is 0
+   * - 515
+     - ``locked``
+     - Sender's receiver is aligned
+   * - 514
+     - ``ready``
+     - Die 0 proposes a start, or die 1 echoes one
+   * - 513:482
+     - ``start_epoch``
+     - Proposed or echoed start epoch. 0 while ``ready`` is 0
+   * - 481:466
+     - ``expected_seq``
+     - Next receive sequence number expected in each domain, 4 bits each, domain 3 in bits 481:478 and domain 0 in bits 469:466
+   * - 465:434
+     - ``schedule``
+     - Sender's active schedule, laid out as ``SCHEDULE``
 
 The receiver is aligned after two training slots in a row pass the CRC at
 consistent positions. Die 1 then takes die 0's frame: from then on die 1
