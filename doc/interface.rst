@@ -1623,7 +1623,7 @@ The link controller moves through these states, shown in ``STATUS.link_state``.
      - Waits for ``phy_ready_i``. Transmits zero beats
    * - ``DESKEW``
      - 1
-     - Holds ``phy_deskew_req_o`` until ``phy_deskew_done_i``
+     - Holds ``phy_deskew_req_o`` until ``phy_deskew_done_i``. Transmits zero beats
    * - ``TRAIN``
      - 2
      - Sends a training slot in every slot and aligns to the peer's training slots
@@ -1632,7 +1632,7 @@ The link controller moves through these states, shown in ``STATUS.link_state``.
      - Sends normal slots
    * - ``DOWN``
      - 4
-     - Entered from ``UP`` on a link failure, goes to ``DESKEW`` (or ``RESET`` when ``phy_ready_i`` is low)
+     - Entered from ``UP`` on a link failure for one cycle, goes to ``DESKEW`` (or ``RESET`` when ``phy_ready_i`` is low). Transmits the slots decided in ``UP``
 
 A training slot has ``kind`` 3, zero ``seq`` and acknowledgement fields, and
 the 162-bit ``lc_train_t`` payload in slot bits 595:434, that is beat 0 bits
@@ -1720,9 +1720,19 @@ first frame of ``UP`` has no frame before it. Note that the peer's last training
 slots are still in flight when a die enters ``UP``, so a training slot takes
 the link down only after the first good non-training slot has been received,
 or from the sixth cycle of the second receive frame of ``UP``. CRC errors
-are counted, and naks raised, only in ``UP``. A slot being sent when the link
-leaves ``UP`` may go out cut short or with a CRC that does not match, and the
-receiver discards it like any failed slot.
+are counted, and naks raised, only in ``UP``.
+
+Because a slot is decided two slots before it is sent, the transmitter
+finishes the normal slots it decided in ``UP`` after the link has left it,
+and then sends training slots. The last of them is decided at most five
+cycles before the link leaves ``UP``. ``phy_tx_data_o`` is zero in every
+cycle that follows a cycle in ``RESET`` or ``DESKEW``, which cuts short any
+slot that these states overlap. When ``phy_deskew_done_i`` is still high,
+``DESKEW`` lasts one cycle and only the beat two cycles after the link left
+``UP`` is zero. The slot that holds it is cut short, and the last normal slot
+then goes out whole with a good CRC, which a receiver still in ``UP`` takes
+like any other slot. A slot cut short fails the CRC unless the beats it lost
+were zero already, and the receiver discards it like any failed slot.
 
 Sessions
 ~~~~~~~~
