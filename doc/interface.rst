@@ -2437,7 +2437,7 @@ at epochs`_.
      - ``STATUS``
      - RO
      - 0
-     - bit 0 init_done, bits 3:1 link_state, bit 4 rx_locked, bit 5 schedule_mismatch, bit 6 peer_fresh, bit 7 table_mismatch (see `Table checks`_), bits 15:8 session
+     - bit 0 init_done, bits 3:1 link_state, bit 4 rx_locked, bit 5 schedule_mismatch, bit 6 peer_fresh (the peer's fresh bit when the link last entered ``UP``), bit 7 table_mismatch (see `Table checks`_), bits 15:8 session
    * - 0x00C
      - ``CTRL``
      - WO
