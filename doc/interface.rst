@@ -2507,7 +2507,7 @@ at epochs`_.
      - ``FAULT_STATUS``
      - RW
      - 0
-     - bit 0 valid (write 1 to clear), bit 1 overflow, bits 6:4 kind (0 ``LABEL_READ``, 1 ``LABEL_WRITE``, 2 ``REGION``, 3 ``DECODE``, 4 ``CFG_WRITE``, 5 ``SCHEDULE``, 6 ``PORT``, 7 ``SEMAPHORE``), bits 9:8 domain, bits 15:12 partition ID
+     - bit 0 valid (write 1 to clear), bit 1 overflow (cleared with valid), bits 6:4 kind (0 ``LABEL_READ``, 1 ``LABEL_WRITE``, 2 ``REGION``, 3 ``DECODE``, 4 ``CFG_WRITE``, 5 ``SCHEDULE``, 6 ``PORT``, 7 ``SEMAPHORE``), bits 9:8 domain, bits 15:12 partition ID
    * - 0x054
      - ``FAULT_LINE``
      - RO
