@@ -1269,9 +1269,13 @@ whose turn cycle is e, and from there it travels like a ``SEM_RSP`` (see
 `Port latency`_).
 
 ``SEM_PENDING[d]`` holds one bit per semaphore (``_LO`` semaphores 0 to 31,
-``_HI`` 32 to 63), set by notifications and cleared by writing 1. A received
-``SEM_NOTIFY`` sets its bits from the cycle after delivery. A set and a clear
-of one bit in the same cycle leave it set. ``irq_domain_o[d]`` is high in
+``_HI`` 32 to 63), set by notifications and cleared by writing 1. A clear
+acts at the end of the APB write's completion cycle (``apb_pready_o`` high),
+so the bit reads 0 from the next cycle. A received ``SEM_NOTIFY`` sets its
+bits from the cycle after delivery. A set and a clear of one bit in the same
+cycle leave it set, where a set counts in the cycle in which its release is
+decided or its ``SEM_NOTIFY`` delivered, and a clear in its completion cycle.
+``irq_domain_o[d]`` is high in
 every cycle in which a bit of ``SEM_PENDING[d]`` reads 1 and bit d of
 ``SEM_IRQ_ENABLE`` is 1. ``SEM_IRQ_ENABLE`` resets to 0xF, so the line follows
 the pending bits until software masks it.
@@ -2800,8 +2804,8 @@ Meeting points
      - Applied in the order they reach the home's semaphore unit, whatever the order of their AXI requests
    * - A ``SEM_LABEL``, ``PARTITION`` or ``LABEL`` write and a semaphore operation in flight
      - An operation that reaches the semaphore unit in or after the cycle the APB write completes uses the new value
-   * - A release and a ``SEM_PENDING`` clear of the same bit in the same cycle
-     - The bit stays set
+   * - A release decided, or its ``SEM_NOTIFY`` delivered, in the completion cycle of a ``SEM_PENDING`` clear of its bit
+     - The bit stays set (see `Notifications and interrupts`_)
    * - A table switch and requests in flight
      - A request keeps the tables it was accepted or started under. Anything accepted, allocated, started or selected in frame E or later uses the new tables (see `Switch procedure`_)
    * - A request whose die and home disagree on its class, region or domain, at a switch epoch or after a one-sided switch
