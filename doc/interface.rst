@@ -342,11 +342,13 @@ therefore stages at most one write burst at a time.
 
 W beats follow AW order across all domains, as AXI requires.
 ``s_axi_wready_o`` is high exactly when an accepted AW still has beats to come,
-so beats always land in reserved space and are never stalled. W beats that
-arrive before their AW is accepted wait with ``s_axi_wready_o`` low until it
-is. Note that this is a departure from an always-high ``WREADY``, because AXI4
-lets a master send write data before its address and the bridge would not know
-the domain of such data.
+from the cycle after the AW handshake, so beats always land in reserved space
+and are never stalled. W beats that arrive before their AW is accepted wait
+with ``s_axi_wready_o`` low until the cycle after it is, and a W beat is never
+taken in the cycle in which its own AW is accepted. Note that this is a
+departure from an always-high ``WREADY``, because AXI4 lets a master send
+write data before its address and the bridge would not know the domain of such
+data.
 
 Trackers
 ~~~~~~~~
