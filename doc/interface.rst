@@ -1080,7 +1080,9 @@ that domain to memory.
   starts in the second cycle of the turn, and its AW leaves three cycles later
   (the label check latency), in the first cycle of the next turn, so the
   memory's write calendar is the home calendar delayed by one turn.
-* ``m_axi_rready_o`` and ``m_axi_bready_o`` are always high out of reset.
+* ``m_axi_rready_o`` and ``m_axi_bready_o`` are high from the first rising
+  edge of ``clk_i`` after ``rst_ni`` is released. In the cycle of the release
+  they are still low.
 * At most 256 reads (one per ID) and 64 writes (16 per domain) are outstanding.
 
 A write reaches the home when the home's queue takes it. A local write
