@@ -360,6 +360,16 @@ trackers for domains 0 to 3). A domain with no free tracker stops taking line
 requests from its own staging area and read queue, which eventually lowers its
 own can-accept flags and nobody else's.
 
+Coherent requests take trackers of their domain too, except those that the
+port answers itself (errors, and write-backs and evicts of lines homed here).
+A read-shared, read-unique or clean-unique takes a tracker only while another
+tracker of its domain stays free, so that a write-back or evict can always
+get one. A domain with N trackers therefore holds at most N - 1 of these
+requests, which is 23 for domains 0 and 3, 47 for domain 1 and 31 for domain
+2 with the default ``TRK_GROUPS``. This bound does not depend on
+``PeerSnoopLimit``, which limits the snoops that a home keeps outstanding at
+the peer.
+
 AXI responses
 ~~~~~~~~~~~~~
 
