@@ -23,9 +23,11 @@ Clock, reset and initialization
 -------------------------------
 
 Every port runs on ``clk_i`` (533 MHz). ``rst_ni`` is an active-low
-asynchronous reset of the whole die. The two dies have separate resets, and a
-reset of one die while the other keeps running is the one reset that acts
-alone. Its effect on the surviving die is described under `Sessions`_.
+asynchronous reset of the whole die. It may be asserted at any time, and it
+must be released synchronously to ``clk_i``, because the bridge has no reset
+synchronizer and every flop must leave reset in the same cycle. The two dies
+have separate resets, and a reset of one die while the other keeps running is
+the one reset that acts alone. Its effect on the surviving die is described under `Sessions`_.
 
 While ``rst_ni`` is low every valid and ready output is low. After reset the
 bridge clears its page tag store with a sweep of 8,192 cycles (one 64-bit word
