@@ -27,7 +27,8 @@ asynchronous reset of the whole die. It may be asserted at any time, and it
 must be released synchronously to ``clk_i``, because the bridge has no reset
 synchronizer and every flop must leave reset in the same cycle. The two dies
 have separate resets, and a reset of one die while the other keeps running is
-the one reset that acts alone. Its effect on the surviving die is described under `Sessions`_.
+the one reset that acts alone. Its effect on the surviving die is described
+under `Sessions`_.
 
 While ``rst_ni`` is low every valid and ready output is low. After reset the
 bridge clears its page tag store with a sweep of 8,192 cycles (one 64-bit word
@@ -1652,7 +1653,7 @@ The link controller moves through these states, shown in ``STATUS.link_state``.
      - Sends normal slots
    * - ``DOWN``
      - 4
-     - Entered from ``UP`` on a link failure for one cycle, goes to ``DESKEW`` (or ``RESET`` when ``phy_ready_i`` is low). Transmits the slots decided in ``UP``
+     - Entered from ``UP`` on a link failure. Lasts one cycle and goes to ``DESKEW`` (or ``RESET`` when ``phy_ready_i`` is low). Transmits the slots decided in ``UP``
 
 A training slot has ``kind`` 3, zero ``seq`` and acknowledgement fields, and
 the 162-bit ``lc_train_t`` payload in slot bits 595:434, that is beat 0 bits
@@ -1744,7 +1745,7 @@ are counted, and naks raised, only in ``UP``.
 
 Because a slot is decided two slots before it is sent, the transmitter
 finishes the normal slots it decided in ``UP`` after the link has left it,
-and then sends training slots. The last of them is decided at most five
+and then sends training slots. The last normal slot is decided at most five
 cycles before the link leaves ``UP``. ``phy_tx_data_o`` is zero in every
 cycle that follows a cycle in ``RESET`` or ``DESKEW``, which cuts short any
 slot that these states overlap. When ``phy_deskew_done_i`` is still high,
@@ -1938,8 +1939,8 @@ Writing 1 to ``SWITCH_CTRL.disarm`` cancels an armed switch that has not been
 decided, and changes no table. The cancelled switch is neither taken nor
 refused on this die. A disarm written after the die's word for the period
 that the decision uses was sampled (see `Decision`_) does not reach the peer,
-which then takes a two-die switch alone. Writing 1 to ``SWITCH_CTRL.local`` takes the
-shadows at the start of the next frame on this die alone, transmit and receive
+which then takes a two-die switch alone. Writing 1 to ``SWITCH_CTRL.local``
+takes the shadows at the start of the next frame on this die alone, transmit and receive
 side together, without any agreement. It is allowed only while the link is not
 ``UP`` and is meant for a die that has been reset alone, or for a training
 held by a schedule mismatch. A local switch with the link up is refused with
