@@ -23,9 +23,12 @@ Clock, reset and initialization
 -------------------------------
 
 Every port runs on ``clk_i`` (533 MHz). ``rst_ni`` is an active-low
-asynchronous reset of the whole die. The two dies have separate resets, and a
-reset of one die while the other keeps running is the one reset that acts
-alone. Its effect on the surviving die is described under `Sessions`_.
+asynchronous reset of the whole die. It may be asserted at any time, and it
+must be released synchronously to ``clk_i``, because the bridge has no reset
+synchronizer and every flop must leave reset in the same cycle. The two dies
+have separate resets, and a reset of one die while the other keeps running is
+the one reset that acts alone. Its effect on the surviving die is described
+under `Sessions`_.
 
 While ``rst_ni`` is low every valid and ready output is low. After reset the
 bridge clears its page tag store with a sweep of 8,192 cycles (one 64-bit word
@@ -342,11 +345,13 @@ therefore stages at most one write burst at a time.
 
 W beats follow AW order across all domains, as AXI requires.
 ``s_axi_wready_o`` is high exactly when an accepted AW still has beats to come,
-so beats always land in reserved space and are never stalled. W beats that
-arrive before their AW is accepted wait with ``s_axi_wready_o`` low until it
-is. Note that this is a departure from an always-high ``WREADY``, because AXI4
-lets a master send write data before its address and the bridge would not know
-the domain of such data.
+from the cycle after the AW handshake, so beats always land in reserved space
+and are never stalled. W beats that arrive before their AW is accepted wait
+with ``s_axi_wready_o`` low until the cycle after it is, and a W beat is never
+taken in the cycle in which its own AW is accepted. Note that this is a
+departure from an always-high ``WREADY``, because AXI4 lets a master send
+write data before its address and the bridge would not know the domain of such
+data.
 
 Trackers
 ~~~~~~~~
@@ -357,6 +362,16 @@ The ``TRK_GROUPS`` register gives each group's owner (default 24, 48, 32 and 24
 trackers for domains 0 to 3). A domain with no free tracker stops taking line
 requests from its own staging area and read queue, which eventually lowers its
 own can-accept flags and nobody else's.
+
+Coherent requests take trackers of their domain too, except those that the
+port answers itself (errors, and write-backs and evicts of lines homed here).
+A read-shared, read-unique or clean-unique takes a tracker only while another
+tracker of its domain stays free, so that a write-back or evict can always
+get one. A domain with N trackers therefore holds at most N - 1 of these
+requests, which is 23 for domains 0 and 3, 47 for domain 1 and 31 for domain
+2 with the default ``TRK_GROUPS``. This bound does not depend on
+``PeerSnoopLimit``, which limits the snoops that a home keeps outstanding at
+the peer.
 
 AXI responses
 ~~~~~~~~~~~~~
@@ -853,13 +868,23 @@ reset die may then be stale. Software cleans and invalidates them
 writes 1 to the domain's bit of ``COH_RECOVERY`` (see `Registers`_). The port
 sends the recovery-done message once none of the domain's coherent requests
 to the peer is outstanding, and the peer home leaves its recovery mode.
+A home is in recovery mode in every domain from its own reset until the
+domain's recovery done arrives, or until a session starts after a reset of
+the peer die, whose cluster then holds no copies. In recovery mode every
+local read-shared, read-unique, clean-unique and recall line start
+snoop-invalidates the peer, whatever the filter shows.
 
-Requests for lines homed on the surviving die continue as usual through a
+Local requests for lines homed on the surviving die continue as usual through a
 peer reset, and the home treats the peer's copies as gone. In the cycle the
 new session starts, the home drops the reset peer's reads and upgrades,
 writes the peer's write-backs it holds, and completes every transaction that
 waits for a snoop or probe answer from the reset peer as if the peer had
-answered miss. Its filter entries for the peer are then cleared.
+answered miss. Its filter entries for the peer are then cleared, one filter
+set in each of the domain's home turns from the new session. Until the last
+set has been written, in the domain's 1,024th home turn, no coherent request,
+write-back or evict of the domain from the peer starts at the home, whatever
+its set, and each waits there. With the default ``HOME_CAL`` that is 256
+frames (20,480 cycles) for domain 0 and 512 frames for domain 3.
 
 The port holds the line of every dirty snoop answer until the link has
 acknowledged the slot that carried it, and a snoop-shared answer also until
@@ -1068,7 +1093,9 @@ that domain to memory.
   starts in the second cycle of the turn, and its AW leaves three cycles later
   (the label check latency), in the first cycle of the next turn, so the
   memory's write calendar is the home calendar delayed by one turn.
-* ``m_axi_rready_o`` and ``m_axi_bready_o`` are always high out of reset.
+* ``m_axi_rready_o`` and ``m_axi_bready_o`` are high from the first rising
+  edge of ``clk_i`` after ``rst_ni`` is released. In the cycle of the release
+  they are still low.
 * At most 256 reads (one per ID) and 64 writes (16 per domain) are outstanding.
 
 A write reaches the home when the home's queue takes it. A local write
@@ -1259,9 +1286,13 @@ whose turn cycle is e, and from there it travels like a ``SEM_RSP`` (see
 `Port latency`_).
 
 ``SEM_PENDING[d]`` holds one bit per semaphore (``_LO`` semaphores 0 to 31,
-``_HI`` 32 to 63), set by notifications and cleared by writing 1. A received
-``SEM_NOTIFY`` sets its bits from the cycle after delivery. A set and a clear
-of one bit in the same cycle leave it set. ``irq_domain_o[d]`` is high in
+``_HI`` 32 to 63), set by notifications and cleared by writing 1. A clear
+acts at the end of the APB write's completion cycle (``apb_pready_o`` high),
+so the bit reads 0 from the next cycle. A received ``SEM_NOTIFY`` sets its
+bits from the cycle after delivery. A set and a clear of one bit in the same
+cycle leave it set, where a set counts in the cycle in which its release is
+decided or its ``SEM_NOTIFY`` delivered, and a clear in its completion cycle.
+``irq_domain_o[d]`` is high in
 every cycle in which a bit of ``SEM_PENDING[d]`` reads 1 and bit d of
 ``SEM_IRQ_ENABLE`` is 1. ``SEM_IRQ_ENABLE`` resets to 0xF, so the line follows
 the pending bits until software masks it.
@@ -1613,7 +1644,7 @@ The link controller moves through these states, shown in ``STATUS.link_state``.
      - Waits for ``phy_ready_i``. Transmits zero beats
    * - ``DESKEW``
      - 1
-     - Holds ``phy_deskew_req_o`` until ``phy_deskew_done_i``
+     - Holds ``phy_deskew_req_o`` until ``phy_deskew_done_i``. Transmits zero beats
    * - ``TRAIN``
      - 2
      - Sends a training slot in every slot and aligns to the peer's training slots
@@ -1622,16 +1653,58 @@ The link controller moves through these states, shown in ``STATUS.link_state``.
      - Sends normal slots
    * - ``DOWN``
      - 4
-     - Entered from ``UP`` on a link failure, goes to ``DESKEW`` (or ``RESET`` when ``phy_ready_i`` is low)
+     - Entered from ``UP`` on a link failure. Lasts one cycle and goes to ``DESKEW`` (or ``RESET`` when ``phy_ready_i`` is low). Transmits the slots decided in ``UP``
 
 A training slot has ``kind`` 3, zero ``seq`` and acknowledgement fields, and
-the ``lc_train_t`` payload in slot bits 595 downwards (beat 0 bits 83:0 first),
-the rest zero. Its first field is the sync word 0x4C435452, which lets the
-receiver find beat 0. The payload carries the slot index and epoch in the
-sender's frame, the sender's die ID, fresh bit, timeout-expired bit and session
-number, whether its receiver is aligned (``locked``), the start handshake
-(``ready``, ``start_epoch``, ``new_session``), each domain's expected receive
-sequence number and the sender's active schedule.
+the 162-bit ``lc_train_t`` payload in slot bits 595:434, that is beat 0 bits
+83:0 and beat 1 bits 127:50. Slot bits 433:0 are zero. Its first field is the
+sync word, which lets the receiver find beat 0.
+
+.. list-table:: Training payload
+   :header-rows: 1
+
+   * - Slot bits
+     - Field
+     - Meaning
+   * - 595:564
+     - ``sync``
+     - 0x4C435452
+   * - 563:560
+     - ``slot``
+     - Index of this slot in the sender's transmit frame
+   * - 559:528
+     - ``epoch``
+     - Epoch of that frame
+   * - 527
+     - ``die_id``
+     - Sender's die ID
+   * - 526
+     - ``fresh``
+     - Sender's fresh bit (see `Sessions`_)
+   * - 525
+     - ``timeout_expired``
+     - Sender's link-down timeout has expired in this outage
+   * - 524:517
+     - ``session``
+     - Session number. The proposed or echoed one while ``ready`` is 1, otherwise the sender's current one (``STATUS.session``, 0 after reset)
+   * - 516
+     - ``new_session``
+     - Proposal or echo starts a new session. 0 while ``ready`` is 0
+   * - 515
+     - ``locked``
+     - Sender's receiver is aligned
+   * - 514
+     - ``ready``
+     - Die 0 proposes a start, or die 1 echoes one
+   * - 513:482
+     - ``start_epoch``
+     - Proposed or echoed start epoch. 0 while ``ready`` is 0
+   * - 481:466
+     - ``expected_seq``
+     - Next receive sequence number expected in each domain, 4 bits each, domain 3 in bits 481:478 and domain 0 in bits 469:466
+   * - 465:434
+     - ``schedule``
+     - Sender's active schedule, laid out as ``SCHEDULE``
 
 The receiver is aligned after two training slots in a row pass the CRC at
 consistent positions. Die 1 then takes die 0's frame: from then on die 1
@@ -1668,9 +1741,19 @@ first frame of ``UP`` has no frame before it. Note that the peer's last training
 slots are still in flight when a die enters ``UP``, so a training slot takes
 the link down only after the first good non-training slot has been received,
 or from the sixth cycle of the second receive frame of ``UP``. CRC errors
-are counted, and naks raised, only in ``UP``. A slot being sent when the link
-leaves ``UP`` may go out cut short or with a CRC that does not match, and the
-receiver discards it like any failed slot.
+are counted, and naks raised, only in ``UP``.
+
+Because a slot is decided two slots before it is sent, the transmitter
+finishes the normal slots it decided in ``UP`` after the link has left it,
+and then sends training slots. The last normal slot is decided at most five
+cycles before the link leaves ``UP``. ``phy_tx_data_o`` is zero in every
+cycle that follows a cycle in ``RESET`` or ``DESKEW``, which cuts short any
+slot that these states overlap. When ``phy_deskew_done_i`` is still high,
+``DESKEW`` lasts one cycle and only the beat two cycles after the link left
+``UP`` is zero. The slot that holds it is cut short, and the last normal slot
+then goes out whole with a good CRC, which a receiver still in ``UP`` takes
+like any other slot. A slot cut short fails the CRC unless the beats it lost
+were zero already, and the receiver discards it like any failed slot.
 
 Sessions
 ~~~~~~~~
@@ -1853,8 +1936,11 @@ writing its ``HOME_CAL_LO`` shadow, ``SWITCH_EPOCH`` and ``SWITCH_CTRL.arm``,
 and die 0 sees nothing of it.
 
 Writing 1 to ``SWITCH_CTRL.disarm`` cancels an armed switch that has not been
-decided, and changes no table. Writing 1 to ``SWITCH_CTRL.local`` takes the
-shadows at the start of the next frame on this die alone, transmit and receive
+decided, and changes no table. The cancelled switch is neither taken nor
+refused on this die. A disarm written after the die's word for the period
+that the decision uses was sampled (see `Decision`_) does not reach the peer,
+which then takes a two-die switch alone. Writing 1 to ``SWITCH_CTRL.local``
+takes the shadows at the start of the next frame on this die alone, transmit and receive
 side together, without any agreement. It is allowed only while the link is not
 ``UP`` and is meant for a die that has been reset alone, or for a training
 held by a schedule mismatch. A local switch with the link up is refused with
@@ -1952,8 +2038,10 @@ and equal to the sent word in these fields, and the sent word is armed with
 epoch E. Because the shadow checksum is part of the comparison, a switch whose
 shadow must-match tables differ between the dies is refused on both dies
 (reason 9). The two dies compare the same pair of words, so they decide alike
-unless a CRC error hides the peer's word from one die only. In that case one
-die switches and the other refuses.
+unless a CRC error hides the peer's word from one die only, or a late disarm
+cancels the switch on one die. In the first case one die switches and the
+other refuses, and in the second the die that was not disarmed switches
+alone.
 
 After such a one-sided switch the active must-match tables differ. When the
 schedules differ, the differing slots fail the CRC in every frame, the link
@@ -1968,11 +2056,14 @@ Refusal
 ~~~~~~~
 
 A refused switch changes no table on that die and does not disturb traffic.
-It clears ``armed``, sets ``SWITCH_STATUS.refused`` and its reason, logs a
-``SCHEDULE`` fault (``FAULT_LINE`` bits 15:0 the switch epoch, bits 19:16 the
-reason) and sets ``IRQ_STATUS.switch_refused``. Reasons 0 and 8 are listed
-with the refusals because they log the same fault, but no switch is refused
-and ``SWITCH_STATUS`` does not change.
+It sets ``SWITCH_STATUS.refused`` and its reason, logs a ``SCHEDULE`` fault
+(``FAULT_LINE`` bits 15:0 the switch epoch, bits 19:16 the reason) and, for a
+refusal in frame E - 1, sets ``IRQ_STATUS.switch_refused``. A refusal in
+frame E - 1 clears ``armed``. An arm refused at the APB leaves an armed
+switch armed, so a second arm written while the first is armed leaves
+``SWITCH_STATUS`` bits 7:0 at 0x49 (armed, refused, reason 4). Reasons 0 and
+8 are listed with the refusals because they log the same fault, but no switch
+is refused and ``SWITCH_STATUS`` does not change.
 
 .. list-table:: Refusal reasons
    :header-rows: 1
@@ -2088,18 +2179,21 @@ between the two epochs.
 
 The drain takes a bounded number of the losing domain's home turns. Take W
 draining ways of the domain that hold L lines at frame E1 (L is at most
-1,024 x W). Each of its turns from frame E1 either moves the walk to the next
-set or back-invalidates one line, so ``SF_DRAINED`` shows the ways drained
-from the fourth cycle after the last cycle of the domain's (1,024 + L)-th
-home turn counted from the first turn of frame E1. A turn in which the walk has to wait
-is added to that count. The walk waits for a busy line, for a free table
+1,024 x W), spread over S sets. Each of its turns from frame E1 moves the walk
+to the next set or back-invalidates one line, and a turn that
+back-invalidates the last such line of a set also moves the walk on.
+``SF_DRAINED`` therefore shows the ways drained from the fourth cycle after the last
+cycle of the domain's (1,024 + L - S)-th home turn counted from the first
+turn of frame E1. A turn in which the walk has to wait is added to that
+count. The walk waits for a busy line, for a free table
 entry, and for room in the domain's peer snoops, because it reads a set only
 while the domain has at most 29 of its 32 peer snoops outstanding. The walk starts
 again from set 0 when the set of the domain's draining ways changes, and a
 way already reported drained stays drained. For example, with the default
 ``HOME_CAL`` domain 0 has four turns per frame, and a single draining way of
-domain 0 holding 300 lines is drained after at most 1,324 turns of domain 0,
-which is 331 frames or 26,480 cycles, when no turn has to wait.
+domain 0 holding 300 lines holds them in 300 sets, so it is drained after
+1,024 turns of domain 0, which is 256 frames or 20,480 cycles, when no turn
+has to wait. Two lines in one set take one turn more than one line.
 
 A walk never takes a slot, turn or table entry of another domain, so it is
 invisible to them. A region recall cannot start while any drain bit is set
@@ -2364,7 +2458,7 @@ at epochs`_.
      - ``STATUS``
      - RO
      - 0
-     - bit 0 init_done, bits 3:1 link_state, bit 4 rx_locked, bit 5 schedule_mismatch, bit 6 peer_fresh, bit 7 table_mismatch (see `Table checks`_), bits 15:8 session
+     - bit 0 init_done, bits 3:1 link_state, bit 4 rx_locked, bit 5 schedule_mismatch, bit 6 peer_fresh (the peer's fresh bit when the link last entered ``UP``), bit 7 table_mismatch (see `Table checks`_), bits 15:8 session
    * - 0x00C
      - ``CTRL``
      - WO
@@ -2434,7 +2528,7 @@ at epochs`_.
      - ``FAULT_STATUS``
      - RW
      - 0
-     - bit 0 valid (write 1 to clear), bit 1 overflow, bits 6:4 kind (0 ``LABEL_READ``, 1 ``LABEL_WRITE``, 2 ``REGION``, 3 ``DECODE``, 4 ``CFG_WRITE``, 5 ``SCHEDULE``, 6 ``PORT``, 7 ``SEMAPHORE``), bits 9:8 domain, bits 15:12 partition ID
+     - bit 0 valid (write 1 to clear), bit 1 overflow (cleared with valid), bits 6:4 kind (0 ``LABEL_READ``, 1 ``LABEL_WRITE``, 2 ``REGION``, 3 ``DECODE``, 4 ``CFG_WRITE``, 5 ``SCHEDULE``, 6 ``PORT``, 7 ``SEMAPHORE``), bits 9:8 domain, bits 15:12 partition ID
    * - 0x054
      - ``FAULT_LINE``
      - RO
@@ -2727,8 +2821,8 @@ Meeting points
      - Applied in the order they reach the home's semaphore unit, whatever the order of their AXI requests
    * - A ``SEM_LABEL``, ``PARTITION`` or ``LABEL`` write and a semaphore operation in flight
      - An operation that reaches the semaphore unit in or after the cycle the APB write completes uses the new value
-   * - A release and a ``SEM_PENDING`` clear of the same bit in the same cycle
-     - The bit stays set
+   * - A release decided, or its ``SEM_NOTIFY`` delivered, in the completion cycle of a ``SEM_PENDING`` clear of its bit
+     - The bit stays set (see `Notifications and interrupts`_)
    * - A table switch and requests in flight
      - A request keeps the tables it was accepted or started under. Anything accepted, allocated, started or selected in frame E or later uses the new tables (see `Switch procedure`_)
    * - A request whose die and home disagree on its class, region or domain, at a switch epoch or after a one-sided switch
