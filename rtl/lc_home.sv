@@ -257,7 +257,7 @@ module lc_home
   lc_home_wr_kind_e write_prep_kind_q;
 
   logic read_start;
-  logic read_issue;
+  logic read_first;
   logic write_start;
 
   lc_home_local #(
@@ -318,6 +318,7 @@ module lc_home
   logic [NumDomains-1:0][1:0] write_room;
   logic [NumDomains-1:0] outstanding_room;
   logic [LineBufferEntries-1:0] line_busy;
+  logic [LineBufferEntries-1:0] line_reading;
   logic [NumDomains-1:0] coh_room;
   logic [(1 << (TrackerWidth + 1))-1:0] coh_dropped;
   logic [NumDomains-1:0] coh_retry_valid;
@@ -417,7 +418,8 @@ module lc_home
   // Start
   //
   // A coherent read goes out only if lc_sf starts it, so its AR waits for the
-  // line search of lc_sf in the same cycle.
+  // line search of lc_sf in the same cycle. A retried read sends its AR again
+  // but keeps its response place and pops no queue.
   logic ar_hold_q;
   logic write_path_ready;
   logic read_ready;
@@ -434,7 +436,7 @@ module lc_home
       !(read_prep_remote_q && session_reset_i);
   assign coh_offer = read_ready && read_prep_head_q.coh;
   assign read_start = read_ready && (!read_prep_head_q.coh || coh_started);
-  assign read_issue = read_start && !read_prep_retry_q;
+  assign read_first = read_start && !read_prep_retry_q;
   assign write_ready = write_prep_valid_q && time_i.run &&
       (time_i.turn_cycle == TurnCycleWidth'(WriteCycle)) && write_path_ready &&
       !(write_prep_remote_q && session_reset_i);
@@ -443,8 +445,8 @@ module lc_home
       ((write_prep_kind_q == LC_HOME_WR_PLAIN) || coh_write_started);
   assign plain_write_start = write_start && (write_prep_kind_q == LC_HOME_WR_PLAIN);
 
-  assign local_read_pop = read_issue && !read_prep_remote_q;
-  assign remote_read_pop = read_issue && read_prep_remote_q;
+  assign local_read_pop = read_first && !read_prep_remote_q;
+  assign remote_read_pop = read_first && read_prep_remote_q;
   assign local_write_pop = plain_write_start && !write_prep_remote_q;
   assign remote_write_pop = write_start && write_prep_remote_q;
   assign local_line_read = local_write_pop;
@@ -461,7 +463,7 @@ module lc_home
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_hold_q <= '0;
-    end else if (read_issue && !m_axi_arready_i) begin
+    end else if (read_start && !m_axi_arready_i) begin
       ar_hold_q <= 1'b1;
     end else if (m_axi_arready_i) begin
       ar_hold_q <= 1'b0;
@@ -469,7 +471,7 @@ module lc_home
   end
 
   always_ff @(posedge clk_i) begin
-    if (read_issue) begin
+    if (read_start) begin
       ar_hold_id_q   <= m_axi_arid_o;
       ar_hold_line_q <= read_prep_head_q.line;
       ar_hold_prot_q <= read_prep_head_q.prot;
@@ -477,7 +479,7 @@ module lc_home
   end
 
   assign ar_line = ar_hold_q ? ar_hold_line_q : read_prep_head_q.line;
-  assign m_axi_arvalid_o = read_issue || ar_hold_q;
+  assign m_axi_arvalid_o = read_start || ar_hold_q;
   assign m_axi_arid_o = ar_hold_q ? ar_hold_id_q : {read_prep_remote_q, read_prep_head_q.tracker};
   assign m_axi_araddr_o = {
     tables_i.mem_base[AddrWidth-1:WindowBaseBit],
@@ -513,7 +515,6 @@ module lc_home
   logic [LabelLatency-1:0] check_write_q;
   logic [LabelLatency-1:0] check_dirty_q;
   logic [LabelLatency-1:0] check_drop_q;
-  logic [LabelLatency-1:0] check_retry_q;
   domain_t [LabelLatency-1:0] check_domain_q;
   logic [LabelLatency-1:0] check_remote_q;
   tracker_t [LabelLatency-1:0] check_tracker_q;
@@ -529,7 +530,6 @@ module lc_home
   always_ff @(posedge clk_i) begin
     check_write_q <= {check_write_q[LabelLatency-2:0], write_start};
     check_drop_q <= {check_drop_q[LabelLatency-2:0], write_start && coh_write_drop};
-    check_retry_q <= {check_retry_q[LabelLatency-2:0], read_start && read_prep_retry_q};
     check_dirty_q <= {
       check_dirty_q[LabelLatency-2:0],
       write_start && (write_prep_kind_q inside {LC_HOME_WR_DIRTY, LC_HOME_WR_ORPHAN})
@@ -601,11 +601,12 @@ module lc_home
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .session_reset_i  (session_reset_i),
-      .start_i          (read_issue),
+      .start_i          (read_start),
+      .start_retry_i    (read_prep_retry_q),
       .start_remote_i   (read_prep_remote_q),
       .start_tracker_i  (read_prep_head_q.tracker),
       .start_domain_i   (read_prep_domain_q),
-      .result_i         (read_result && !check_retry_q[LabelLatency-1]),
+      .result_i         (read_result),
       .result_remote_i  (check_remote_q[LabelLatency-1]),
       .result_tracker_i (check_tracker_q[LabelLatency-1]),
       .result_allow_i   (label_allow),
@@ -625,7 +626,8 @@ module lc_home
       .release_i        (release_entry),
       .release_remote_i (release_remote),
       .release_tracker_i(release_tracker),
-      .busy_o           (line_busy)
+      .busy_o           (line_busy),
+      .reading_o        (line_reading)
   );
 
   // Write path
@@ -698,7 +700,7 @@ module lc_home
       .time_i              (time_i),
       .next_valid_i        (1'b1),
       .next_domain_i       (domain_t'(next_turn_cycle)),
-      .read_start_i        (read_issue),
+      .read_start_i        (read_first),
       .read_start_domain_i (read_prep_domain_q),
       .read_start_remote_i (read_prep_remote_q),
       .write_start_i       (plain_write_start),
@@ -756,6 +758,7 @@ module lc_home
       .offer_remote_i         (read_prep_remote_q),
       .offer_head_i           (read_prep_head_q),
       .offer_retry_i          (read_prep_retry_q),
+      .line_reading_i         (line_reading),
       .retry_valid_o          (coh_retry_valid),
       .retry_head_o           (coh_retry_head),
       .started_o              (coh_started),
@@ -902,7 +905,7 @@ module lc_home
 
   a_ar_with_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      m_axi_arvalid_o && m_axi_arready_i && !ar_hold_q |-> read_issue)
+      m_axi_arvalid_o && m_axi_arready_i && !ar_hold_q |-> read_start)
   else $error("lc_home: AR without a read start");
 
   a_aw_after_write :
@@ -939,12 +942,20 @@ module lc_home
       check_valid_q[LabelLatency-1] == label_rsp_valid_i)
   else $error("lc_home: label result not LabelLatency cycles after its check");
 
-  // Outstanding reads fit the line buffer, one per ID
+  // Outstanding reads fit the line buffer, one per ID. A retry issues its AR
+  // again on the entry it holds, after the first AR's data is back.
   a_read_outstanding :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_issue |-> !line_busy[{
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_first |-> !line_busy[{
     read_prep_remote_q, read_prep_head_q.tracker[TrackerIndexWidth-1:0]
   }])
   else $error("lc_home: read issued on an ID already outstanding");
+
+  a_retry_outstanding :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_start && read_prep_retry_q |-> read_prep_remote_q &&
+          line_busy[{read_prep_remote_q, read_prep_head_q.tracker[TrackerIndexWidth-1:0]}] &&
+          !line_reading[{read_prep_remote_q, read_prep_head_q.tracker[TrackerIndexWidth-1:0]}])
+  else $error("lc_home: retried read issued while its first AR is outstanding");
 
   a_write_outstanding :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -36,7 +36,8 @@ module lc_home_coh
     parameter type local_wb_t = lc_local_wb_t,
     localparam int unsigned NumDomains = Cfg.num_domains,
     localparam int unsigned IdWidth = TrackerWidth + 1,
-    localparam int unsigned LocalSlotWidth = $clog2(LocalWriteBackSlots)
+    localparam int unsigned LocalSlotWidth = $clog2(LocalWriteBackSlots),
+    localparam int unsigned LineBufferEntries = 2 * Cfg.num_trackers
 ) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -51,15 +52,16 @@ module lc_home_coh
     output logic [(1 << IdWidth)-1:0] dropped_o,
 
     // Coherent read offered in a read cycle, started in the same cycle
-    input  logic                           offer_i,
-    input  domain_t                        offer_domain_i,
-    input  logic                           offer_remote_i,
-    input  lc_home_head_t                  offer_head_i,
-    input  logic                           offer_retry_i,
-    output logic          [NumDomains-1:0] retry_valid_o,
-    output lc_home_head_t [NumDomains-1:0] retry_head_o,
-    output logic                           started_o,
-    output logic          [NumDomains-1:0] room_o,
+    input  logic                                  offer_i,
+    input  domain_t                               offer_domain_i,
+    input  logic                                  offer_remote_i,
+    input  lc_home_head_t                         offer_head_i,
+    input  logic                                  offer_retry_i,
+    input  logic          [LineBufferEntries-1:0] line_reading_i,
+    output logic          [       NumDomains-1:0] retry_valid_o,
+    output lc_home_head_t [       NumDomains-1:0] retry_head_o,
+    output logic                                  started_o,
+    output logic          [       NumDomains-1:0] room_o,
 
     // Coherent write offered in a write cycle, started in the same cycle
     input  logic                                   write_offer_i,
@@ -676,6 +678,7 @@ module lc_home_coh
       .offer_remote_i       (offer_remote_i),
       .offer_head_i         (offer_head_i),
       .offer_retry_i        (offer_retry_i),
+      .line_reading_i       (line_reading_i),
       .start_i              (sf_start),
       .retry_valid_o        (retry_valid_o),
       .retry_head_o         (retry_head_o),

@@ -3,7 +3,8 @@
 // A coherent read keeps its line buffer entry from its start until its
 // response leaves, and a finished read is pushed to the response queues only
 // once every snoop of its transaction has been answered. A peer read that
-// lc_sf cancels waits in a retry queue of its domain without a new AR, and a
+// lc_sf cancels waits in a retry queue of its domain, and its retry issues a
+// new AR once the data of the first one is back, which is then discarded. A
 // new session drops the responses of started peer reads.
 
 module lc_home_coh_hold
@@ -18,6 +19,7 @@ module lc_home_coh_hold
 #(
     parameter lc_cfg_t Cfg = LcDefaultCfg,
     localparam int unsigned NumDomains = Cfg.num_domains,
+    localparam int unsigned LineBufferEntries = 2 * Cfg.num_trackers,
     localparam int unsigned IdWidth = TrackerWidth + 1,
     localparam int unsigned AnswerAddrWidth = $clog2(MaxDomains * SfEntries)
 ) (
@@ -30,14 +32,15 @@ module lc_home_coh_hold
     output logic [(1 << IdWidth)-1:0] dropped_o,
 
     // Coherent read offered in a read cycle, and its start
-    input  logic                           offer_i,
-    input  domain_t                        offer_domain_i,
-    input  logic                           offer_remote_i,
-    input  lc_home_head_t                  offer_head_i,
-    input  logic                           offer_retry_i,
-    input  lc_sf_start_t                   start_i,
-    output logic          [NumDomains-1:0] retry_valid_o,
-    output lc_home_head_t [NumDomains-1:0] retry_head_o,
+    input  logic                                  offer_i,
+    input  domain_t                               offer_domain_i,
+    input  logic                                  offer_remote_i,
+    input  lc_home_head_t                         offer_head_i,
+    input  logic                                  offer_retry_i,
+    input  logic          [LineBufferEntries-1:0] line_reading_i,
+    input  lc_sf_start_t                          start_i,
+    output logic          [       NumDomains-1:0] retry_valid_o,
+    output lc_home_head_t [       NumDomains-1:0] retry_head_o,
 
     // Peer reads cancelled in stage 1
     input logic          sf_cancel_valid_i,
@@ -99,6 +102,8 @@ module lc_home_coh_hold
 
   localparam int unsigned Ids = 1 << IdWidth;
   localparam int unsigned RetryDepth = 8;
+  localparam int unsigned NumTrackers = Cfg.num_trackers;
+  localparam int unsigned TrackerIndexWidth = (NumTrackers > 1) ? $clog2(NumTrackers) : 1;
 
   typedef logic [IdWidth-1:0] id_t;
 
@@ -118,11 +123,19 @@ module lc_home_coh_hold
   assign sf_cancel = sf_cancel_i;
 
   // Cancelled peer reads wait per domain and are offered again in a later
-  // turn, without a new AR. lc_sf cancels a read in the cycle after its
-  // start, so we keep the head of the last start and push it with the cancel.
+  // turn. lc_sf cancels a read in the cycle after its start, so we keep the
+  // head of the last start and push it with the cancel.
+  //
+  // Between the cancel and the retry the line has no transaction, so a
+  // write-back or any other write can reach memory. The retry therefore
+  // starts like a new read with a new AR on the same ARID and line buffer
+  // entry, and the queue head is offered only once the first AR has returned
+  // all its data. That flag is registered from the head, and it is cleared
+  // whenever the head changes, to keep the entry lookup off the pick path.
   lc_home_head_t start_head_q;
   logic retry_full;
   logic [NumDomains-1:0] retry_fulls;
+  logic [NumDomains-1:0] retry_back_q;
 
   always_ff @(posedge clk_i) begin
     if (offer_i && start_i.started) start_head_q <= offer_head_i;
@@ -151,7 +164,18 @@ module lc_home_coh_hold
         .full_o     (retry_fulls[d])
     );
 
-    assign retry_valid_o[d] = !empty;
+    // A push into an empty queue changes the head as well, and empty is
+    // still set in that cycle
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        retry_back_q[d] <= 1'b0;
+      end else begin
+        retry_back_q[d] <= !empty && !pop && !session_reset_i &&
+            !line_reading_i[{1'b1, retry_head_o[d].tracker[TrackerIndexWidth-1:0]}];
+      end
+    end
+
+    assign retry_valid_o[d] = !empty && retry_back_q[d];
   end
 
   assign retry_full = retry_fulls[sf_cancel.domain];
@@ -224,12 +248,18 @@ module lc_home_coh_hold
         (local_merge_read && (local_merge_id == id)) || (peer_merge_read && (peer_merge_id == id));
   endfunction
 
-  // A finished coherent read waits while a snoop of its transaction is out
+  // A finished coherent read waits while a snoop of its transaction is out.
+  // The data of a cancelled read's first AR is dropped, and its retry
+  // overwrites the entry.
   logic done_coh;
   logic done_waits;
+  logic done_cancelled;
+  logic [Ids-1:0] retry_pending_ids;
 
-  assign done_coh   = done_valid_i && coh_q[done_id];
-  assign done_waits = done_coh && waiting_q[done_id] && !cleared(done_id);
+  assign retry_pending_ids = {retry_pending_q, {Ids / 2{1'b0}}};
+  assign done_coh = done_valid_i && coh_q[done_id];
+  assign done_cancelled = done_coh && retry_pending_ids[done_id];
+  assign done_waits = done_coh && !done_cancelled && waiting_q[done_id] && !cleared(done_id);
 
   // Held responses go on one per cycle, when the line buffer pushes nothing
   logic pending_any;
@@ -268,7 +298,7 @@ module lc_home_coh_hold
     push_remote_o = done_remote_i;
     push_o        = done_i;
     if (done_valid_i) begin
-      push_valid_o = !done_waits;
+      push_valid_o = !done_waits && !done_cancelled;
       if (done_coh) begin
         push_o.coh = 1'b1;
         if (denied_q[done_id]) push_o.resp = LC_RESP_SLVERR;
@@ -340,9 +370,9 @@ module lc_home_coh_hold
         coh_q[drop_id] <= 1'b0;
       end
       if (offer_i && start_i.started) begin
-        coh_q[start_id]     <= 1'b1;
-        waiting_q[start_id] <= 1'b1;
-        if (!offer_retry_i) parked_q[start_id] <= 1'b0;
+        coh_q[start_id]      <= 1'b1;
+        waiting_q[start_id]  <= 1'b1;
+        parked_q[start_id]   <= 1'b0;
         dirty_q[start_id]    <= 1'b0;
         modified_q[start_id] <= 1'b0;
       end
@@ -469,7 +499,27 @@ module lc_home_coh_hold
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         retry_pending_q[i] |-> coh_q[i] && !dropped_q[i])
     else $error("lc_home_coh_hold: retry flag of a read that is closed or dropped");
+
+    // Nothing of the first attempt is kept for the response
+    a_retry_holds_no_data :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        retry_pending_q[i] |-> !parked_q[i] && !pending_q[i])
+    else $error("lc_home_coh_hold: a read waiting for its retry holds a finished response");
   end
+
+  // The retry reuses the ARID and the line buffer entry of the first AR
+  for (genvar d = 0; d < NumDomains; d++) begin : g_retry_check
+    a_retry_after_data :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) retry_valid_o[d] |-> !line_reading_i[{
+      1'b1, retry_head_o[d].tracker[TrackerIndexWidth-1:0]
+    }])
+    else $error("lc_home_coh_hold: retry offered while its first AR is outstanding");
+  end
+
+  a_cancel_before_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sf_cancel_valid && done_valid_i |-> done_id != id_t'(sf_cancel.id))
+  else $error("lc_home_coh_hold: data of a peer read complete in the cycle of its cancel");
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -5,7 +5,8 @@
 // four 128-bit banks by the beat count of their ID, so interleaved data needs
 // no ordering. The last beat turns the read into a completion with its final
 // response, unless the read belongs to a session that has since been reset,
-// in which case the entry is simply freed.
+// in which case the entry is simply freed. A retried coherent read starts
+// again on the entry it holds, once the data of its first AR is back.
 
 module lc_home_rdbuf
   import lc_pkg::*;
@@ -19,8 +20,9 @@ module lc_home_rdbuf
     input logic rst_ni,
     input logic session_reset_i,
 
-    // Read issued
+    // Read issued, or issued again by a retry on its own entry
     input logic     start_i,
+    input logic     start_retry_i,
     input logic     start_remote_i,
     input tracker_t start_tracker_i,
     input domain_t  start_domain_i,
@@ -53,7 +55,8 @@ module lc_home_rdbuf
     input  logic       release_remote_i,
     input  tracker_t   release_tracker_i,
 
-    output logic [NumEntries-1:0] busy_o
+    output logic [NumEntries-1:0] busy_o,
+    output logic [NumEntries-1:0] reading_o
 );
 
   localparam int unsigned TrackerIndexWidth = (NumTrackers > 1) ? $clog2(NumTrackers) : 1;
@@ -161,6 +164,7 @@ module lc_home_rdbuf
   end
 
   assign busy_o = busy_q;
+  assign reading_o = in_memory_q;
 
   // Completion
   assign done_valid_o = beat_valid_q && beat_last_q && !beat_stale;
@@ -195,8 +199,15 @@ module lc_home_rdbuf
   // verilator lint_off SYNCASYNCNET
   // disable iff samples the reset, which is only an assertion input
   a_start_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_q[start_entry])
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_i && !start_retry_i |-> !busy_q[start_entry])
   else $error("lc_home_rdbuf: read issued on a busy line buffer entry");
+
+  // The retry reuses the ARID, so the first AR must have returned all its data
+  a_retry_after_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_i && start_retry_i |-> busy_q[start_entry] && !in_memory_q[start_entry])
+  else $error("lc_home_rdbuf: retry issued while its entry still waits for data");
 
   a_beat_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_q |-> in_memory_q[beat_entry])
