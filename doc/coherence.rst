@@ -564,7 +564,11 @@ The protocol rests on the rules below, each given with its reason.
    the second case the back-invalidation waits in the read's entry until the
    read has nothing outstanding, which keeps one transaction per line and
    puts the snoop behind the grant. In every other case the request is
-   cancelled in its pipeline and retried in a later turn.
+   cancelled in its pipeline and retried in a later turn. A cancelled
+   request keeps nothing of its first attempt. Its line has no transaction
+   until the retry starts, so a write-back or any other write of the line
+   can reach memory in between, and the retry therefore reads memory again
+   as a new request would.
 #. A recall holds new coherent requests to the page from its start until
    the new tag applies. Held write-backs are written under the old tag
    first. In recovery mode the recall snoops the peer for every line.

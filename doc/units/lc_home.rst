@@ -269,14 +269,28 @@ most ``PeerSnoopLimit`` - 3 peer snoops outstanding (``drain_room``). The
 walk's back-invalidation leaves in the turn after the walk step, and by then
 the reads of two turns may have taken a place each.
 
-A peer read that ``lc_sf`` cancels in stage 1, because its victim is busy,
-has already sent its AR and taken its line buffer entry and response place.
-It waits in a retry queue of its domain and is offered again, ahead of the
-queue heads, in a later read cycle of the domain, with a new label check and
-no new AR. Its data, if back already, waits in the line buffer until the new
-attempt's snoop is answered, and the response is SLVERR if either label check
-denied it. The second result goes only to ``lc_home_coh``, because the line
-buffer takes a label result only while the read is in memory.
+A peer read that ``lc_sf`` cancels in stage 1, because its victim is busy, has
+already sent its AR and taken its line buffer entry and response place. It
+keeps the entry and the place and waits in a retry queue of its domain. Until
+the retry starts the line has no table entry, so a write-back of the line, or
+the dirty write of another transaction that starts on it, can be written in
+the meantime, and the data of the first AR may be older than memory. The retry
+therefore runs as a new read. It is offered, ahead of the queue heads, in a
+later read cycle of the domain once the first AR has returned all its data,
+and it sends a new AR with the same ARID, a new label check and a new start in
+``lc_sf``. The first AR's data is dropped when it completes, and the line
+buffer entry starts again with the new AR, so only the retry's data and label
+result reach the response. Waiting for the first data keeps one read per ID in
+memory, which the beat counts of the line buffer rely on. The flag that the
+data is back is registered per domain from the queue head and cleared whenever
+the head changes, so the pick reads it from a flop.
+
+For example, a peer read-shared of line B is cancelled in turn cycle 1 of a
+turn of domain 3, and the local cluster writes B back a few cycles later.
+The write-back finds no table entry for B, starts in a later write cycle of
+the domain and is written to memory. When the victims are free again, the
+retry issues a second AR of B, which returns the written-back data, and the
+peer is granted ``S`` with it.
 
 The label check of a coherent read-unique or clean-unique, from either die,
 sets ``ownership``, so ``lc_label`` allows it only when both rules pass. The
@@ -430,6 +444,8 @@ on, and every path named here is combinational unless a cycle is given.
        of the cancelled read, taken from its start in the cycle before the
        cancel, and each peer ID has its own ``in_pipe`` flag, set at its
        start and cleared at its stage 3 or cancel, for the dropped-read pick.
+       A queue head is offered from the cycle after ``line_reading_i`` shows
+       its first AR complete, and that AR's data is not pushed.
 
 Page tag recall
 ---------------
@@ -686,6 +702,8 @@ entries with that snoop outstanding, no filter write and no snoop other than a
 probe in a denied operation, one coherent read per line buffer entry, one
 filter request per cycle, delivery pulses only for open local reads, local
 write-backs only on free slots, each held write-back taken by at most one
-miss, cancels only of peer reads, within the retry queue, and orphans only
-on places not used since reset. The candidate pick asserts that a coherent
-write candidate is of a coherent kind and that a retried read is coherent.
+miss, cancels only of peer reads, within the retry queue, a retry offered
+and issued only after its first AR has returned its data, no finished
+response kept for a read waiting for its retry, and orphans only on places
+not used since reset. The candidate pick asserts that a coherent write
+candidate is of a coherent kind and that a retried read is coherent.
