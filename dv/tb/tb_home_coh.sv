@@ -704,6 +704,10 @@ module tb_home_coh;
   localparam line_offset_t LineV4 = 22'h00df0;
   localparam line_offset_t LineV5 = 22'h00321;
   localparam line_offset_t LineV6 = 22'h00332;
+  localparam line_offset_t LineY1 = 22'h002c7;
+  localparam line_offset_t LineY2 = 22'h006c7;
+  localparam line_offset_t LineY3 = 22'h00ac7;
+  localparam line_offset_t LineY4 = 22'h00ec7;
   localparam line_data_t DataT = {16{32'h5a5a_0006}};
   localparam line_data_t DataU = {16{32'h5a5a_0007}};
   localparam line_data_t DataV = {16{32'h5a5a_0001}};
@@ -1256,6 +1260,71 @@ module tb_home_coh;
       expect_local("line after the cancel cycle", 7'd27, LC_RESP_OKAY, LC_MESI_E, memory_line(LineV6
                    ));
       expect_quiet("line after the cancel cycle");
+    end
+
+    // A local write-back between a peer read's cancel and its retry. The
+    // cluster owns the line, the three ways of domain 0 in its set hold peer
+    // copies under open local reads, and the peer reads the line. Its AR
+    // leaves before the cancel, and the cluster then writes the line back,
+    // which reaches memory while the read waits. The retry must read memory
+    // again, so the grant carries the written-back data.
+    begin
+      line_offset_t filled[3];
+      lc_tx_pkt_t got;
+      lc_snp_body_t snoop;
+      tracker_t victim_htn;
+      int unsigned cancels_before;
+      int unsigned limit;
+      filled = '{LineY1, LineY2, LineY3};
+      send_local(2'd0, 7'd28, LC_COH_RD_UNIQUE, LineY4);
+      expect_local("owner before the retry", 7'd28, LC_RESP_OKAY, LC_MESI_E, memory_line(LineY4));
+      expect_quiet("owner before the retry");
+      for (int i = 0; i < 3; i++) begin
+        peer_request(2'd0, LC_OP_RD_SHARED, 7'(56 + i), filled[i]);
+        expect_grant("fill for the write-back retry", 2'd0, 7'(56 + i), LC_RESP_OKAY, LC_GRANT_S,
+                     1'b1, memory_line(filled[i]));
+        expect_local_snoop("fill for the write-back retry", LC_HOME_SNP_SHARED, filled[i]);
+      end
+      expect_quiet("fill for the write-back retry");
+      hold_delivery = 1'b1;
+      for (int i = 0; i < 3; i++) begin
+        send_local(2'd0, 7'(29 + i), LC_COH_RD_SHARED, filled[i]);
+        expect_local("busy victims for the write-back retry", 7'(29 + i), LC_RESP_OKAY, LC_MESI_S,
+                     memory_line(filled[i]));
+      end
+
+      // The cluster has dropped the line by the time the retry snoops it
+      local_answer_of[LineY4] = LC_ANSWER_MISS;
+      cancels_before = cancels;
+      peer_request(2'd0, LC_OP_RD_SHARED, 7'd59, LineY4);
+      limit = 400;
+      while (!(arvalid && araddr[27:6] == LineY4) && limit != 0) begin
+        @(negedge clk);
+        limit--;
+      end
+      if (limit == 0) fail("write-back retry: the peer read never started");
+      local_write_back(2'd0, 2'd3, LineY4, DataV);
+      if (cancels == cancels_before) fail("write-back retry: the peer read was not cancelled");
+      expect_written("write-back before the retry", LineY4, DataV);
+      repeat (40) @(negedge clk);
+      if (freed.size() != 1) fail("write-back before the retry: slot not freed once");
+      else if (freed.pop_front() != {2'd0, 2'd3}) fail("write-back before the retry: wrong slot");
+      if (tx_pkts.size() != 0) fail("write-back before the retry: packet to the peer");
+      hold_delivery = 1'b0;
+
+      wait_tx(got);
+      snoop = lc_snp_body_t'(got.pkt.body);
+      victim_htn = got.pkt.tracker;
+      if (got.domain != 2'd0 || got.pkt.opcode != LC_OP_SNP_INV ||
+          !(snoop.line inside {LineY1, LineY2, LineY3})) begin
+        fail($sformatf("write-back retry: back-invalidation opcode %0d line %h", got.pkt.opcode,
+                       snoop.line));
+      end
+      expect_grant("peer read retried after a write-back", 2'd0, 7'd59, LC_RESP_OKAY, LC_GRANT_S,
+                   1'b1, memory_read(LineY4));
+      expect_local_snoop("peer read retried after a write-back", LC_HOME_SNP_SHARED, LineY4);
+      peer_answer(2'd0, victim_htn, LC_OP_SNP_RSP, LC_ANSWER_CLEAN);
+      expect_quiet("peer read retried after a write-back");
     end
 
     if (errors == 0) $display("TEST PASSED home_coh");
