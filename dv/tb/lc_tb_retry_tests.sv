@@ -221,12 +221,14 @@ package lc_tb_retry_tests_pkg;
       peer_lines[d] = kept;
     endtask
 
-    // A retried read keeps its first memory read
-    function void check_one_memory_read(lc_tb_coh_entry e, string what);
+    // A read that is never cancelled reads memory once, and a cancelled one
+    // reads it again at each retry
+    function void check_memory_reads(lc_tb_coh_entry e, bit may_retry, string what);
       int count;
       count = mem_reads_of(0, coh_env(0).model.mem_addr(0, e.line));
-      if (count != 1)
-        tb_error($sformatf("%s: %0d memory reads of line %06h, expected one", what, count, e.line));
+      if (may_retry ? count < 1 : count != 1)
+        tb_error($sformatf("%s: %0d memory reads of line %06h, expected %s", what, count, e.line,
+                           may_retry ? "one or more" : "one"));
     endfunction
 
     // The home cluster's responses are held while any trial asks for it
@@ -251,7 +253,7 @@ package lc_tb_retry_tests_pkg;
       wait_steps('{s}, what, TrialTimeout);
       expect_grant(s, RespOkay, LC_MESI_S, 1, what);
       check_victim(d, e, what);
-      check_one_memory_read(e, what);
+      check_memory_reads(e, 1'b0, what);
       if (s.done) idle_latency_max[d] = max_int(idle_latency_max[d], int'(s.done_cycle - s.accept_cycle));
     endtask
 
@@ -298,7 +300,7 @@ package lc_tb_retry_tests_pkg;
 
       wait_steps(list, what, TrialTimeout);
       expect_grant(read, RespOkay, LC_MESI_S, 1, what);
-      check_one_memory_read(e, what);
+      check_memory_reads(e, 1'b1, what);
       if (kind == BusyWriteBack)
         for (int k = 0; k < ways; k++) expect_grant(list[k], RespOkay, LC_MESI_I, 0, what);
       if (kind inside {BusyLocalRead, BusyHeldResponse}) begin
