@@ -949,6 +949,13 @@ answered with SLVERR. A denied access therefore changes no state and answers in
 exactly the cycle the same access would if allowed. Each denial writes a fault
 log entry at the home die.
 
+The home's own memory writes are not checked. These are the dirty snoop
+answers it writes, whatever snoop brought them (a read of either die, a
+filter eviction or way drain, a page tag or region recall), and the orphaned
+write-backs after a reset of the home die. They carry no requester's
+partition, so they are never denied and log no fault, whatever partition
+entry 0 holds.
+
 After reset every tag is 0 and every label table entry is 0, so every access is
 allowed until software programs them. A tag write takes effect for checks that
 start after the APB write completes, unless it recalls coherent pages (see

@@ -506,7 +506,13 @@ module lc_home
       label_req_o.pid    = read_prep_head_q.pid;
     end
   end
-  assign label_req_valid_o = read_start || write_start;
+
+  // The home's own writes (dirty snoop answers and orphaned write-backs) carry
+  // no requester partition, so they send no check. They still take the result
+  // cycle of the pipe below and are allowed there, which keeps their timing.
+  logic own_write;
+  assign own_write = write_prep_kind_q inside {LC_HOME_WR_DIRTY, LC_HOME_WR_ORPHAN};
+  assign label_req_valid_o = read_start || (write_start && !own_write);
 
   // Operations waiting for their label result
   logic [LabelLatency-1:0] check_valid_q;
@@ -522,7 +528,7 @@ module lc_home
     if (!rst_ni) begin
       check_valid_q <= '0;
     end else begin
-      check_valid_q <= {check_valid_q[LabelLatency-2:0], label_req_valid_o};
+      check_valid_q <= {check_valid_q[LabelLatency-2:0], read_start || write_start};
     end
   end
 
@@ -530,10 +536,7 @@ module lc_home
     check_write_q <= {check_write_q[LabelLatency-2:0], write_start};
     check_drop_q <= {check_drop_q[LabelLatency-2:0], write_start && coh_write_drop};
     check_retry_q <= {check_retry_q[LabelLatency-2:0], read_start && read_prep_retry_q};
-    check_dirty_q <= {
-      check_dirty_q[LabelLatency-2:0],
-      write_start && (write_prep_kind_q inside {LC_HOME_WR_DIRTY, LC_HOME_WR_ORPHAN})
-    };
+    check_dirty_q <= {check_dirty_q[LabelLatency-2:0], write_start && own_write};
     check_domain_q <= {check_domain_q[LabelLatency-2:0], label_req_o.domain};
     check_remote_q <= {
       check_remote_q[LabelLatency-2:0], write_start ? write_prep_remote_q : read_prep_remote_q
@@ -575,8 +578,9 @@ module lc_home
       .fault_o       (fault_o)
   );
 
-  assign label_allow = label_rsp_i.allow && table_pass;
-  assign label_write_allow = label_rsp_i.write_allow && table_pass;
+  assign label_allow = (label_rsp_i.allow || check_dirty_q[LabelLatency-1]) && table_pass;
+  assign label_write_allow = (label_rsp_i.write_allow || check_dirty_q[LabelLatency-1]) &&
+      table_pass;
 
   // Read line buffer
   logic read_done_valid;
@@ -653,8 +657,7 @@ module lc_home
       .coh_line_i(coh_line),
       .result_i(write_result),
       .result_domain_i(check_domain_q[LabelLatency-1]),
-      .result_allow_i ((label_allow || check_dirty_q[LabelLatency-1]) &&
-                       !check_drop_q[LabelLatency-1]),
+      .result_allow_i(label_allow && !check_drop_q[LabelLatency-1]),
       .m_axi_awvalid_o(m_axi_awvalid_o),
       .m_axi_awready_i(m_axi_awready_i),
       .m_axi_awid_o(m_axi_awid_o),
@@ -936,7 +939,7 @@ module lc_home
 
   a_label_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      check_valid_q[LabelLatency-1] == label_rsp_valid_i)
+      (check_valid_q[LabelLatency-1] && !check_dirty_q[LabelLatency-1]) == label_rsp_valid_i)
   else $error("lc_home: label result not LabelLatency cycles after its check");
 
   // Outstanding reads fit the line buffer, one per ID

@@ -5,9 +5,9 @@ lc_home
 cluster (through ``lc_trk``) and from the peer (through the link), and is the
 home of the coherent lines this die holds. Requests of each domain wait in that
 domain's own queues and are started only in the domain's home turns. A turn gives its owner one read start in turn cycle 0 and
-one write start in turn cycle 1. Every start sends a label check to
-``lc_label``. A read's AR goes out in the start cycle and its label result is
-applied when the data is complete. A write's AW and W beats go out three cycles
+one write start in turn cycle 1. Every start of a requester's read or write
+sends a label check to ``lc_label``. A read's AR goes out in the start cycle
+and its label result is applied when the data is complete. A write's AW and W beats go out three cycles
 after the start, when its label result arrives, so a denied write is sent with
 every strobe low. Finished operations wait in per-domain response queues and
 leave on the rotation channels to ``lc_trk`` and to the transmit queues.
@@ -142,7 +142,8 @@ In the preparation cycle the home drives ``label_ahead_valid_o`` and
 its tag store address registers from it, so the 32 macros of the tag store are
 driven from flops. The start itself can still fail (calendar held, an AR still
 held, no room on the write path, a session reset), and then the announced
-check costs only a tag read.
+check costs only a tag read. The same holds for the home's own writes, which
+are announced like any write but send no check (see `Starts`_).
 
 A request transferred in cycle n can start in cycle n+3 at the earliest. Turn
 cycle 2 starts nothing, and turn cycle 3 is left to the configuration port of
@@ -288,8 +289,13 @@ cycle. The plain read's AR still leaves from flops and its timing is
 unchanged.
 
 Coherent reads use the line buffer entry and the response queue place of
-their ARID like plain reads. A dirty write uses a label check only to keep the
-write pipeline uniform, and its strobes are never cleared.
+their ARID like plain reads. A dirty write puts data in memory that the home
+took from a snoop answer, and it carries no requester's partition, so it sends
+no label check. It still passes through the check pipe of ``lc_home`` with
+the timing of a checked write, and in its result cycle both label answers are
+forced to allowed. Its strobes are therefore never cleared, ``lc_sf`` sees an
+allowed write, and no fault is logged, whatever partition 0 and the page's
+label hold.
 
 Snoops and answers
 ~~~~~~~~~~~~~~~~~~
@@ -553,11 +559,11 @@ and the assertion ``a_room`` reports an orphan that finds its place used. Its
 tracker field is not used. Each orphan is started in turn cycle 1 as a
 write-back of source orphan, after the domain's dirty writes and before its
 local write-backs, and its hold is released at its B. The packet carries no
-partition ID, so the write ignores its label result like a dirty write. A
-peer answer that finds an orphan held on its line takes the orphan's data, as
-a merge of a miss, when the answer is clean or a miss. A dirty answer is
-newer, so the orphan is then written with every strobe low, as is an orphan
-that was taken. Nothing is sent back for an orphan.
+partition ID, so like a dirty write it sends no label check and is allowed in
+its result cycle. A peer answer that finds an orphan held on its line takes
+the orphan's data, as a merge of a miss, when the answer is clean or a miss.
+A dirty answer is newer, so the orphan is then written with every strobe low,
+as is an orphan that was taken. Nothing is sent back for an orphan.
 
 Initialization
 --------------
@@ -662,7 +668,9 @@ decided here.
   the same cycle, which puts the line search of ``lc_sf`` in front of the AR.
 * The label check of a read also returns whether a write would be allowed
   (``write_allow``), which ``lc_sf`` needs for ``E`` and ``M``.
-* A dirty write sends a label check like any write and ignores its result.
+* Dirty writes and orphaned write-backs send no label check, and the check
+  pipe of ``lc_home`` treats their result cycle as allowed. They keep the
+  timing of a checked write.
 * A merged write-back is written with every strobe low instead of being taken
   out of its queue, so its release and returned number use the normal path.
 
@@ -673,8 +681,9 @@ The assertions at the end of each module cover the memory ready rules, at most
 one read start and one write start per turn and only for the turn's owner, the
 AW and its four consecutive W beats ``LabelLatency`` cycles after the write
 start with ``WLAST`` on the fourth, no label check in turn cycle 3, the label
-result exactly ``LabelLatency`` cycles after each check, every check announced
-on ``label_ahead_o`` in the cycle before, one outstanding read
+result exactly ``LabelLatency`` cycles after each check and none for the
+home's own writes, every check announced on ``label_ahead_o`` in the cycle
+before, one outstanding read
 per ID and at most 16 writes per domain, remote entries written only when
 free, a ``WMASK`` followed by the ``WR`` of its tracker, R data only for reads
 in memory with ``RLAST`` on the fourth beat, B only for outstanding writes,

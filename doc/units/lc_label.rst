@@ -2,13 +2,15 @@ lc_label
 ========
 
 ``lc_label`` decides whether an access may read or write its page. The home
-sends one check per cycle, and ``lc_label`` answers it exactly
-``LabelLatency`` (3) cycles later. The page tag store, the label table and the
-partition table are looked up in a fixed three-stage pipeline that never
-stalls, so a check costs the same time whatever its outcome and whatever else
-is in flight. ``lc_cfg`` reaches the tag store and the label table through a
-configuration port that opens only in the last cycle of a turn, when the home
-starts no check.
+sends one check per cycle for the reads and writes of requesters, and
+``lc_label`` answers it exactly ``LabelLatency`` (3) cycles later. The home's
+own writes of dirty snoop answers and orphaned write-backs carry no partition
+and send no check, so every denial names a requester. The page tag store, the
+label table and the partition table are looked up in a fixed three-stage
+pipeline that never stalls, so a check costs the same time whatever its
+outcome and whatever else is in flight. ``lc_cfg`` reaches the tag store and
+the label table through a configuration port that opens only in the last
+cycle of a turn, when the home starts no check.
 
 The unit is two modules. ``lc_label`` holds the check pipeline, the tag store
 and its port, the initialization sweep and the configuration port.
