@@ -250,6 +250,15 @@ module lc_home_pick
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET
   // disable iff samples the reset, which is only an assertion input
+
+  // Local reads and writes of the queues wait for the home to be enabled,
+  // and local reads also for the domain's held peer writes. The sampled
+  // vector is declared outside the loop because Verilator gives every
+  // instance of a generate loop one shared $past register for a signal
+  // declared in the loop body.
+  logic [NumDomains-1:0] read_allowed;
+  assign read_allowed = {NumDomains{home_enable_i}} & ~local_wait_i;
+
   for (genvar d = 0; d < NumDomains; d++) begin : g_check
     a_coh_write_kind :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -261,15 +270,10 @@ module lc_home_pick
         coh_retry_valid_i[d] |-> coh_retry_head_i[d].coh)
     else $error("lc_home_pick: retried read that is not coherent");
 
-    // Local reads and writes of the queues wait for the home to be enabled,
-    // and local reads also for the domain's held peer writes
-    logic read_allowed;
-    assign read_allowed = home_enable_i && !local_wait_i[d];
-
     a_local_read_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         read_cand_valid_q[d] && !read_cand_remote_q[d] |-> $past(
-        read_allowed
+        read_allowed[d]
     ))
     else $error("lc_home_pick: local read candidate while the home holds local reads");
 
