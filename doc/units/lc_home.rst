@@ -679,7 +679,8 @@ decided here.
   response in that cycle.
 * The queue depths are four local reads and four local writes per domain, and
   32, 32, 16 and 16 responses per domain for the four response queues.
-* Faults are reported by ``lc_label`` only. The home adds none.
+* Label faults are reported by ``lc_label``, and the home's table check adds
+  only the ``REGION`` fault.
 * A coherent read's AR and label check leave only if ``lc_sf`` starts it in
   the same cycle, which puts the line search of ``lc_sf`` in front of the AR.
 * The label check of a read also returns whether a write would be allowed
