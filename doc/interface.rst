@@ -1907,12 +1907,14 @@ inversion) with the initial value ``0xFFFFFFFF``, over 65 words of 32 bits as
 their registers read: ``SCHEDULE``, ``PARTITION[0]`` to ``PARTITION[15]``, and
 then ``REGION_BASE[r]``, ``REGION_LIMIT[r]`` and ``REGION_ATTR[r]`` for r from 0
 to 15. The active checksum is taken over the active registers and the shadow
-checksum over the shadow registers. The bridge recomputes both all the time,
-and ``TABLE_SUM`` and ``SHADOW_SUM`` show the last results. A table write shows
-in them within 200 cycles.
+checksum over the shadow registers. The bridge computes both in every cycle,
+and a table write shows in ``TABLE_SUM`` and ``SHADOW_SUM`` at most two cycles
+after its transfer ends.
 
 The word is sampled before the first slot of a period is built, so an arm
-written during a period is sent from the next period on. The receiver
+written during a period is sent from the next period on. Every field is taken
+in the same cycle, so the checksums are those of the tables at the sample and
+``enabled`` never goes out with the checksum of older tables. The receiver
 assembles the peer's word of each period. The word is intact when all 128
 slots of the period passed the CRC while the link was ``UP``, and
 ``PEER_WORD_LO`` to ``PEER_WORD_3`` show the last intact word.

@@ -530,8 +530,16 @@ module lc_lctl
       .same_o      (one_die)
   );
 
-  assign table_sum_o  = active_sum;
-  assign shadow_sum_o = shadow_sum;
+  // Registered for TABLE_SUM and SHADOW_SUM, which the APB read mux takes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_sum_o  <= '0;
+      shadow_sum_o <= '0;
+    end else begin
+      table_sum_o  <= active_sum;
+      shadow_sum_o <= shadow_sum;
+    end
+  end
 
   lc_lctl_switch #(
       .Cfg(Cfg)

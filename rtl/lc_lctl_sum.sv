@@ -1,10 +1,11 @@
 // Checksums of the must-match tables
 //
-// We walk the 65 register words of the schedule, the partition table and the
-// region table, one word per cycle and without end, and run a CRC-32 over the
-// active and the shadow copy side by side. At the end of each pass both sums
-// and an exact compare of the two copies are registered. The word mux and the
-// CRC step sit in separate pipeline stages.
+// The CRC-32 over the 65 register words of the schedule, the partition table
+// and the region table is linear in the table bits, so each sum bit is the
+// parity of a fixed subset of those bits, inverted where the seed alone would
+// set it. We work the subsets out at elaboration and take the parities of the
+// active and the shadow copy directly, so both sums belong to the tables of
+// the same cycle. The exact compare of the two copies is registered.
 
 module lc_lctl_sum
   import lc_pkg::*;
@@ -19,7 +20,7 @@ module lc_lctl_sum
     /* verilator lint_on SYNCASYNCNET */
 
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the schedule, the regions and the partitions are walked
+    // Only the schedule, the regions and the partitions are summed
     input lc_tables_t active_i,
     input lc_tables_t shadow_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -30,8 +31,8 @@ module lc_lctl_sum
 );
 
   localparam int unsigned NumWords = 1 + MaxPartitions + 3 * MaxRegions;
-  localparam int unsigned IndexWidth = $clog2(NumWords);
-  localparam logic [IndexWidth-1:0] LastIndex = IndexWidth'(NumWords - 1);
+  localparam int unsigned NumBits = NumWords * ApbDataWidth;
+  localparam int unsigned SumIndexWidth = $clog2(TableSumWidth);
   localparam logic [TableSumWidth-1:0] SumSeed = '1;
 
   typedef logic [NumWords-1:0][ApbAddrWidth-1:0] address_list_t;
@@ -54,18 +55,43 @@ module lc_lctl_sum
 
   localparam address_list_t WordAddress = word_addresses();
 
-  function automatic logic [TableSumWidth-1:0] crc_word(input logic [TableSumWidth-1:0] crc_in,
-                                                        input logic [ApbDataWidth-1:0] word);
+  // One zero bit through the CRC register
+  function automatic logic [TableSumWidth-1:0] crc_shift(input logic [TableSumWidth-1:0] crc);
+    logic [TableSumWidth-1:0] shifted;
+    shifted = {crc[TableSumWidth-2:0], 1'b0};
+    if (crc[TableSumWidth-1]) shifted = shifted ^ CrcPoly;
+    return shifted;
+  endfunction
+
+  // The seed after all the table bits, as if they were zero
+  function automatic logic [TableSumWidth-1:0] sum_offset();
     logic [TableSumWidth-1:0] crc;
-    logic feedback;
-    crc = crc_in;
-    for (int i = ApbDataWidth - 1; i >= 0; i--) begin
-      feedback = crc[TableSumWidth-1] ^ word[i];
-      crc = {crc[TableSumWidth-2:0], 1'b0};
-      if (feedback) crc = crc ^ CrcPoly;
+    crc = SumSeed;
+    for (int k = 0; k < NumWords; k++) begin
+      for (int i = 0; i < ApbDataWidth; i++) crc = crc_shift(crc);
     end
     return crc;
   endfunction
+
+  // Table bits that sum bit b depends on. Words go in from word 0 and each
+  // word from bit 31, so bit i of word k enters as the polynomial and then
+  // moves through every bit that follows it. We walk backwards from bit 0 of
+  // the last word, which is followed by none.
+  function automatic logic [NumBits-1:0] sum_mask(input logic [SumIndexWidth-1:0] b);
+    logic [NumBits-1:0] mask;
+    logic [TableSumWidth-1:0] column;
+    mask   = '0;
+    column = CrcPoly;
+    for (int k = NumWords - 1; k >= 0; k--) begin
+      for (int i = 0; i < ApbDataWidth; i++) begin
+        mask[k*ApbDataWidth+i] = column[b];
+        column = crc_shift(column);
+      end
+    end
+    return mask;
+  endfunction
+
+  localparam logic [TableSumWidth-1:0] SumOffset = sum_offset();
 
   // Register words of both copies
   logic [NumWords-1:0][ApbDataWidth-1:0] active_words;
@@ -78,74 +104,27 @@ module lc_lctl_sum
     end
   end
 
-  // Walk and word stage
-  logic [  IndexWidth-1:0] index_q;
-  logic [ApbDataWidth-1:0] active_word_q;
-  logic [ApbDataWidth-1:0] shadow_word_q;
-  logic                    word_first_q;
-  logic                    word_last_q;
+  // Sums
+  for (genvar b = 0; b < TableSumWidth; b++) begin : g_sum
+    localparam logic [NumBits-1:0] Mask = sum_mask(SumIndexWidth'(b));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      index_q <= '0;
-      active_word_q <= '0;
-      shadow_word_q <= '0;
-      word_first_q <= 1'b0;
-      word_last_q <= 1'b0;
-    end else begin
-      index_q <= (index_q == LastIndex) ? '0 : index_q + 1'b1;
-      active_word_q <= active_words[index_q];
-      shadow_word_q <= shadow_words[index_q];
-      word_first_q <= index_q == '0;
-      word_last_q <= index_q == LastIndex;
-    end
+    assign active_sum_o[b] = SumOffset[b] ^ (^(Mask & active_words));
+    assign shadow_sum_o[b] = SumOffset[b] ^ (^(Mask & shadow_words));
   end
 
-  // CRC stage
-  logic [TableSumWidth-1:0] active_crc_q;
-  logic [TableSumWidth-1:0] shadow_crc_q;
-  logic                     differ_q;
-  logic [TableSumWidth-1:0] active_crc;
-  logic [TableSumWidth-1:0] shadow_crc;
-  logic                     differ;
-
-  assign active_crc = crc_word(word_first_q ? SumSeed : active_crc_q, active_word_q);
-  assign shadow_crc = crc_word(word_first_q ? SumSeed : shadow_crc_q, shadow_word_q);
-  assign differ = (active_word_q != shadow_word_q) || (differ_q && !word_first_q);
-
+  // Compare of the copies
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_crc_q <= '0;
-      shadow_crc_q <= '0;
-      differ_q <= 1'b0;
-      active_sum_o <= '0;
-      shadow_sum_o <= '0;
-      same_o <= 1'b0;
-    end else begin
-      active_crc_q <= active_crc;
-      shadow_crc_q <= shadow_crc;
-      differ_q <= differ;
-      if (word_last_q) begin
-        active_sum_o <= active_crc;
-        shadow_sum_o <= shadow_crc;
-        same_o <= !differ;
-      end
-    end
+    if (!rst_ni) same_o <= 1'b0;
+    else same_o <= active_words == shadow_words;
   end
 
 `ifndef SYNTHESIS
-  a_index_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) index_q <= LastIndex)
-  else $error("lc_lctl_sum: walk index out of range");
-
-  a_first_last :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(word_first_q && word_last_q))
-  else $error("lc_lctl_sum: pass of one word");
-
   a_same_sums :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) same_o && $past(
-      word_last_q
-  ) |-> active_sum_o == shadow_sum_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) same_o |-> $past(
+      active_sum_o
+  ) == $past(
+      shadow_sum_o
+  ))
   else $error("lc_lctl_sum: equal copies with different sums");
 `endif
 

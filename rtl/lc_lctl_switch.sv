@@ -95,7 +95,10 @@ module lc_lctl_switch
     $fatal(1, "lc_lctl_switch: unsupported configuration");
   end
 
-  // Own word, one per period
+  // Own word, one per period. The checksums come straight from the parity
+  // trees of lc_lctl_sum, so the sample takes them in the same cycle as
+  // enabled and the switch fields. A register in front of the sample could
+  // pair enabled with tables from before the last write.
   lc_ctl_word_t word_now;
   logic [CtlWordWidth-1:0] own_current_q;
   logic [CtlWordWidth-1:0] own_last_q;

@@ -206,7 +206,7 @@ active checksums differ. An age counter in frames tells whether the verdict
 belongs to the last period that ended before the decision frame. The decision
 is registered in frame cycle 70, so ``switch_go_o`` or ``switch_refuse_o`` is
 high in frame cycle 71. A switch whose shadow must-match tables equal the
-active ones (``same_o`` of the checksum walker) needs only our own armed word,
+active ones (``same_o`` of ``lc_lctl_sum``) needs only our own armed word,
 not the verdict or the link. After a go, ``switch_rx_o`` pulses in the last
 cycle of the receive frame whose epoch is one before the switch epoch, so the
 new receive owners apply from slot 0 of the peer's frame E.
@@ -214,18 +214,32 @@ new receive owners apply from slot 0 of the peer's frame E.
 Table checksums
 ---------------
 
-``lc_lctl_sum`` walks the 65 register words of the must-match tables
-(``SCHEDULE``, the 16 ``PARTITION`` entries and the three words of each of the
-16 regions) one word per cycle and without end. We build each word with
-``table_read`` of ``lc_cfg_pkg``, so it is exactly what the register reads.
-The first stage registers the active and the shadow word of the walk index,
-and the second runs both through a 32-bit CRC step and compares them. At the
-end of a pass the two sums and the result of the compare are registered, so a
-pass takes 65 cycles and a table change shows in ``table_sum_o`` and
-``shadow_sum_o`` at most two passes and two cycles later. A pass that
-straddles a change gives a sum of neither table, which the next pass
-corrects. The sums reset to zero and ``same_o`` to 0, so no switch counts as
-a one-die switch before the first pass.
+``lc_lctl_sum`` computes the CRC-32 of the must-match tables over their 65
+register words (``SCHEDULE``, the 16 ``PARTITION`` entries and the three words
+of each of the 16 regions), for the tables in use (``tables_i``, which follow
+the staged entries through a switch frame) and for the shadows. We build each
+word with ``table_read`` of ``lc_cfg_pkg``, so it is exactly what the register
+reads. The CRC is linear, so each sum bit is the parity of a fixed set of table
+bits, inverted where the seed alone sets it. A function works out these sets
+at elaboration by moving a single one through the CRC register, and the sums
+are plain parity trees over the table bits, with no state.
+
+The control word therefore takes both checksums in the cycle it is sampled,
+together with ``enabled`` and the switch fields, and a word can never carry a
+checksum of older tables. This matters in two places. In the first
+configuration, software sets ``HOME_CTRL.enable`` in the transfer after its
+last table write, and the first word with ``enabled`` set must carry the
+final tables. At a switch for an epoch E with E mod 8 = 7, the staged schedule
+is complete in frame cycle 67 of frame E and the word is sampled in cycle 74.
+Because both dies sample at the same cycle of their own frame, they also agree
+on the sum of a schedule that is still half staged, as in the word sampled in
+frame E - 1 for a switch with E mod 8 = 0.
+
+``table_sum_o`` and ``shadow_sum_o`` are the sums registered once, and
+``same_o``, the exact compare of the two copies, is registered as well. All
+three reset to zero, so no switch counts as a one-die switch before the first
+cycle after reset. A table write shows in ``TABLE_SUM`` at most two cycles
+after its APB transfer ends.
 
 The checksums and the table check reach ``lc_cfg`` for ``TABLE_SUM``,
 ``SHADOW_SUM`` and ``STATUS.table_mismatch``. ``status_o.table_mismatch_rise``
@@ -257,8 +271,11 @@ Timing
 
 Every output comes from a flop or from flops through a few gates. The widest
 paths are the 32-bit epoch compares and the receive epoch step, each one adder
-or comparator deep, the 65-way word mux of the checksum walker, and its CRC
-step, a tree of at most 64 XOR inputs per bit behind a flop.
+or comparator deep, and the checksum trees. Of the 2,080 bits of the 65 words
+only 848 are table bits, and each sum bit is the parity of 386 to 459 of them,
+nine levels of two-input XOR from the table flops of ``lc_cfg`` to the control
+word flops and the ``TABLE_SUM`` flops. The compare of the copies is an
+848-bit equality into a flop.
 
 Assertions
 ----------
@@ -274,5 +291,4 @@ fresh die on either side, that ``session_timeout_o`` is a single pulse, that
 a slot index failing twice in ``UP`` ends ``UP``, and that a rise of the table
 check is reported once. ``lc_lctl_switch`` also checks that the table check
 changes only at a period end and that an unarmed word carries no switch
-fields, and ``lc_lctl_sum`` that its walk stays in range and that equal
-copies give equal sums.
+fields, and ``lc_lctl_sum`` that equal copies give equal sums.
