@@ -282,7 +282,10 @@ module lc_lctl
   // Training handshake
   // ---------------------------------------------------------------------------
 
-  // Latest training payload of the peer, cleared outside training
+  // Latest training payload of the peer, cleared outside training. The
+  // session number is taken only from payloads without ready, because a
+  // following die 1 sends the number of the proposal it echoes, and a
+  // proposal that was dropped must not count as a session.
   logic                    peer_valid_q;
   logic                    peer_locked_q;
   logic                    peer_fresh_q;
@@ -355,7 +358,7 @@ module lc_lctl
       peer_valid_q <= 1'b1;
       peer_locked_q <= rx_train_i.locked;
       peer_fresh_q <= rx_train_i.fresh;
-      peer_session_q <= rx_train_i.session;
+      if (!rx_train_i.ready) peer_session_q <= rx_train_i.session;
       mismatch_q <= !schedule_match;
     end
   end

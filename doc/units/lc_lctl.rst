@@ -150,6 +150,13 @@ Die 0 decides when it proposes:
 * new session when either die is fresh, a resumed session otherwise,
 * session number max(own, peer) + 1 for a new session, its own otherwise.
 
+The peer's number is the one in its last payload without ``ready``, which is
+its current session. While die 1 follows a proposal it sends the proposed
+number instead, and counting that would raise the session by two when a
+proposal is dropped and made again. For example, after a reset of die 0 alone
+with die 1 in session 1, every proposal of that training carries session 2,
+however many of them are dropped.
+
 Die 1 takes both from the proposal. A fresh die refuses a resumed session
 (die 1 does not echo it, and neither die launches it). That happens only when
 die 1 resets during the handshake, and die 0's next proposal sees the fresh
