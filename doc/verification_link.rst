@@ -257,6 +257,9 @@ Tests
    * - ``link_slot_schedule``
      - Full load with offers while down, slot 10 of die 0's schedule given to domain 3 while the link is up, later the same on die 1
      - Both dies out of UP within three frames, both in TRAIN with ``schedule_mismatch``, back UP with the same session once the schedules match, one link down each, nothing lost or duplicated, and over 200 control bits per die checked against the table checksum
+   * - ``link_replay_zero``
+     - ``REPLAY_TIMEOUT`` of 0 on both dies and half load. Domain 1 of die 0 starts after bring-up with header slots only, and its first slot (seq 0) and the first resend of it are corrupted
+     - The corrupted slot's packets delivered 1 to 160 cycles after the failed resend, every packet exactly once and in order, two CRC errors counted at die 1, no link down, and a rewind of every domain on both dies
 
 Figures
 -------

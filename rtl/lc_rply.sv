@@ -122,13 +122,12 @@ module lc_rply
     else link_up_q <= link_up;
   end
 
-  // Replay timeout of zero turns the timer off. The timer counts down from
-  // the timeout so that expiry is a zero test rather than a compare.
+  // The timer counts down from the timeout so that expiry is a zero test
+  // rather than a compare. A slot can be rewound no earlier than the cycle
+  // after its store, so a timeout of 0 acts as 1 and never wraps the timer.
   timer_t timeout_last;
-  logic   timeout_enabled;
 
-  assign timeout_enabled = tables_i.replay_timeout != '0;
-  assign timeout_last = tables_i.replay_timeout - 1'b1;
+  assign timeout_last = tables_i.replay_timeout - timer_t'(tables_i.replay_timeout != '0);
 
   // Per-domain windows
   seq_t   [NumDomains-1:0] oldest_q;
@@ -167,8 +166,7 @@ module lc_rply
       oldest_new = ack_frees ? peer_ack_seq_i + 1'b1 : oldest_q[d];
       next_new = next_q[d] + seq_t'(opens);
 
-      expired = link_up && count[d] != '0 && !pending_q[d] && !ack_frees && timeout_enabled &&
-                timer_q[d] == '0;
+      expired = link_up && count[d] != '0 && !pending_q[d] && !ack_frees && timer_q[d] == '0;
       restart = (resume || expired) && next_q[d] != oldest_new;
       rewind[d] = nak_rewinds || restart;
 

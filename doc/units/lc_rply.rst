@@ -76,7 +76,16 @@ Otherwise it counts down, and when it runs out the domain rewinds to
 ``oldest``. A slot stored into an empty window that is never acknowledged is
 therefore rewound in the ``REPLAY_TIMEOUT``-th cycle counted from the store of
 its beat 0, and a replay that ends without an ack starts a new wait of the same
-length. A ``REPLAY_TIMEOUT`` of 0 turns the timer off.
+length.
+
+A slot enters the window only in the cycle after its store, so a
+``REPLAY_TIMEOUT`` of 0 acts as 1. The domain then rewinds in every cycle in
+which it has unacknowledged slots and no replay pending, and resends its window
+over and over until the acks arrive. This costs the domain most of its
+bandwidth, but a slot whose resend fails again is still sent once more, which
+the receiver needs because it raises only one nak. For example, with a timeout
+of 0 a slot stored in cycle 100 is rewound in cycle 101 and resent in the
+domain's next slot, whether or not the first copy arrives.
 
 In the first cycle of ``UP`` without ``session_reset_i`` every domain with
 unacknowledged slots rewinds to ``oldest`` (a resumed session). A new session
@@ -94,7 +103,7 @@ Decisions beyond the specification
   is not counted in ``REPLAYS``.
 * The replay timer waits only while nothing is being resent, and it restarts
   after every replay, every freeing ack and every rewind. A timeout of 0
-  turns it off.
+  acts as 1.
 * A resumed session rewinds in the first ``UP`` cycle. ``session_reset_i`` in
   that cycle cancels the rewind.
 * Slots opened while a replay is pending are resent with it.

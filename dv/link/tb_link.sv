@@ -478,6 +478,63 @@ module tb_link;
           ));
   endtask
 
+  // REPLAY_TIMEOUT of 0 on both dies. The first slot of domain 1 from die 0
+  // fails, and so does its first resend, which leaves the receiver waiting
+  // with its one nak spent. Only the timeout rewinds the domain, and with a
+  // timeout of 0 it rewinds as soon as a slot is unacknowledged.
+  task automatic test_replay_zero();
+    lc_link_tb_hit_t hits[$];
+    int unsigned ids[$];
+    for (int die = 0; die < 2; die++) u_main.tables[die].replay_timeout = '0;
+    u_main.stream[0][1].data_share = '{0, 0};
+    power_up(0, 4000);
+    load(0, 0);
+    set_rates(0, 0, 1, 0, 0);
+    step(1000);
+
+    // Domain 1 of die 0 starts here, so its first slot has seq 0 and only
+    // header slots carry seq 0 until the numbers wrap
+    set_rates(0, 0, 1, 5 * slot_count(1), 5 * slot_count(1));
+    aim_and_wait(0, 2, slots_of(1), 12'hFC0, {2'(LC_SLOT_HEADER), 4'd0, 6'd0}, 1, 21, 3000,
+                 "domain 1 header with seq 0");
+    step(2000);
+    drain(0);
+
+    hits = u_main.u_phy.hits;
+    check(hits.size() == 2, $sformatf("%0d slots corrupted, expected 2", hits.size()));
+    if (hits.size() == 2) begin
+      foreach (u_main.monitor[0].first_cycle[key])
+        if (u_main.monitor[0].first_cycle[key] == hits[0].cycle && key >> IdWidth == 1)
+          ids.push_back(key & ((1 << IdWidth) - 1));
+      check(ids.size() != 0, "no packet found in the first corrupted slot");
+      foreach (ids[i]) begin
+        longint unsigned delivered;
+        if (!u_main.board[0][1].delivered_at.exists(ids[i])) begin
+          fail($sformatf("packet %0d of the corrupted slot never delivered", ids[i]));
+          continue;
+        end
+        delivered = u_main.board[0][1].delivered_at[ids[i]];
+        check(delivered > hits[1].cycle && delivered <= hits[1].cycle + 160, $sformatf(
+              "packet %0d of the corrupted slot delivered %0d cycles after its resend failed, expected 1 to 160",
+              ids[i],
+              longint'(delivered) - longint'(hits[1].cycle)
+              ));
+        if (i == 0)
+          $display("figure: slot resent after two failures, delivered %0d cycles after the second",
+                   delivered - hits[1].cycle);
+      end
+    end
+    check_crc_counts(0);
+    for (int die = 0; die < 2; die++) begin
+      check(u_main.link_down_count[die] == 0, $sformatf("die %0d went down", die));
+      for (int d = 0; d < MaxDomains; d++)
+        check(u_main.replays[die][d] > 0, $sformatf(
+              "die %0d never rewound domain %0d with a replay timeout of 0", die, d));
+    end
+    $display("figure: rewinds of die 0 %s, of die 1 %s", per_domain(u_main.replays[0]),
+             per_domain(u_main.replays[1]));
+  endtask
+
   task automatic test_seq_wrap();
     int unsigned wraps[2][MaxDomains];
     power_up(0, 4000);
@@ -1135,6 +1192,7 @@ module tb_link;
       "link_rider_nak": test_rider_nak();
       "link_slot_repeat": test_slot_repeat();
       "link_slot_schedule": test_slot_schedule();
+      "link_replay_zero": test_replay_zero();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     step(2);
