@@ -150,7 +150,7 @@ module lc_tb_mem
         if (reads.size() >= MaxReads) complain("more than 256 reads outstanding");
         r.id = arid_i;
         r.addr = araddr_i;
-        r.due = c + MemLatency;
+        r.due = c + longint'(env().mem_latency[Die]);
         if (rng == null) rng = new(64'(Sys * 2 + Die + 17));
         if (env().mem_jitter) r.due += longint'(rng.range(0, 12));
         r.beat = 0;
@@ -177,7 +177,7 @@ module lc_tb_mem
         w.id = awid_i;
         w.addr = awaddr_i;
         w.aw_cycle = c;
-        w.due = c + MemLatency;
+        w.due = c + longint'(env().mem_latency[Die]);
         if (rng == null) rng = new(64'(Sys * 2 + Die + 17));
         if (env().mem_jitter) w.due += longint'(rng.range(0, 12));
         w.beats = 0;
