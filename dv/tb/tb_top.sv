@@ -12,6 +12,7 @@ module tb_top;
   import lc_tb_resume_tests_pkg::*;
   import lc_tb_retry_tests_pkg::*;
   import lc_tb_agree_tests_pkg::*;
+  import lc_tb_coh4_tests_pkg::*;
 
   bit clk;
   bit [1:0] clock_on;
@@ -36,6 +37,7 @@ module tb_top;
   lc_tb_retry_tests retry_tests;
   lc_tb_retry_switch_tests retry_switch_tests;
   lc_tb_agree_tests agree_tests;
+  lc_tb_coh4_tests coh4_tests;
 
   lc_tb_system #(
       .Sys(0)
@@ -118,6 +120,15 @@ module tb_top;
       for (int die = 0; die < 2; die++)
         for (int d = 0; d < 4; d++) if (trace_a[die][d].m_ar) note_mem_read(die, trace_a[die][d].m_ar_addr);
 
+  // Memory requests of system 0, for the tests that time their steps from them
+  always @(negedge clk)
+    if (mem_watch_on)
+      for (int die = 0; die < 2; die++)
+        for (int d = 0; d < 4; d++) begin
+          if (trace_a[die][d].m_ar) note_mem_request(die, 1'b0, trace_a[die][d].m_ar_addr);
+          if (trace_a[die][d].m_aw) note_mem_request(die, 1'b1, trace_a[die][d].m_aw_addr);
+        end
+
   // Snoop filter cancels and session starts of die 0's home in system 0.
   // The joined netlist has none of these names, so its build leaves the probe out.
 `ifndef LC_NETLIST
@@ -183,8 +194,10 @@ module tb_top;
     retry_tests = new(seed);
     retry_switch_tests = new(seed);
     agree_tests = new(seed);
+    coh4_tests = new(seed);
     count_mem_reads = retry_tests.owns_retry(test_name);
     if (sem_tests.owns(test_name)) tests = sem_tests;
+    else if (coh4_tests.owns_coh4(test_name)) tests = coh4_tests;
     else if (resume_tests.owns_resume(test_name)) tests = resume_tests;
     else if (resume_sem_tests.owns_resume_sem(test_name)) tests = resume_sem_tests;
     else if (retry_tests.owns_retry(test_name)) tests = retry_tests;
@@ -203,7 +216,8 @@ module tb_top;
     end
 
     fork
-      if (resume_tests.owns_resume(test_name)) resume_tests.run_resume(test_name);
+      if (coh4_tests.owns_coh4(test_name)) coh4_tests.run_coh4(test_name);
+      else if (resume_tests.owns_resume(test_name)) resume_tests.run_resume(test_name);
       else if (resume_sem_tests.owns_resume_sem(test_name)) resume_sem_tests.run_resume_sem(test_name);
       else if (retry_tests.owns_retry(test_name)) retry_tests.run_retry(test_name);
       else if (retry_switch_tests.owns_retry_switch(test_name)) retry_switch_tests.run_retry_switch(test_name);
