@@ -11,7 +11,8 @@ package lc_tb_coh4_tests_pkg;
 
   localparam int RetryDomain = 3;
   localparam int RetrySetFirst = 720;
-  localparam int RetryTrials = 7;
+  localparam int RetryTrials = 8;
+  localparam int RetryReadPhase = 8;
   localparam int SfSetCount = 1024;
   // Domain 3 keeps way 15 alone, ways 12 to 14 go to domain 2
   localparam bit [31:0] SfWaysOneWay = 32'hEAA9_5540;
@@ -56,6 +57,7 @@ package lc_tb_coh4_tests_pkg;
   class lc_tb_coh4_tests extends lc_tb_coh_tests;
     int window_hits;
     int offsets_seen[int];
+    longint ar_lead;
 
     function new(int test_seed);
       super.new(test_seed);
@@ -113,12 +115,21 @@ package lc_tb_coh4_tests_pkg;
       return line_of(0, RetryDomain, 0, set + SfSetCount * k);
     endfunction
 
+    function int frame_position(longint c);
+      return int'(((c - envs[0].tx_base[0]) % FrameCycles + FrameCycles) % FrameCycles);
+    endfunction
+
     // Die 0's cluster holds B modified and die 1 holds every way of domain 3
     // in B's set. Die 0's cluster reads those lines, so each way's line has an
     // open transaction at the home. Die 1 then reads B, whose victim is busy,
     // so the home cancels the read after its memory read and retries it
     // later. Die 0's cluster writes B back `delay` cycles after that memory
     // read, and the retried grant must carry the written-back line.
+    //
+    // Die 1's read leaves at one frame position, so its memory read comes the
+    // same number of cycles later in every trial. The first trial measures
+    // that lead on the memory port, which lets the later ones present the
+    // write-back in the cycle of the memory read or soon after it.
     //
     // With at most AnswerBuffers ways, die 1 holds its lines modified and each
     // read of die 0 waits for its snoop-shared of die 1 and the memory write of
@@ -171,8 +182,10 @@ package lc_tb_coh4_tests_pkg;
       deadline = cycle_now + RetryTimeout;
       foreach (victims[k])
         while (first_request(0, 1'b0, victims[k], started) < 0 && cycle_now < deadline) @(tick);
-      read = issue(0, 1, OpReadShared, b, cycle_now + 4);
+      do @(tick); while (frame_position(cycle_now) != RetryReadPhase);
       started = cycle_now;
+      read = issue(0, 1, OpReadShared, b, started);
+      if (ar_lead >= 0) write_back = issue(0, 0, OpWriteBack, b, started + ar_lead + longint'(delay));
 
       deadline = cycle_now + RetryTimeout;
       while (first_request(0, 1'b0, b, started) < 0 && cycle_now < deadline) @(tick);
@@ -183,7 +196,10 @@ package lc_tb_coh4_tests_pkg;
                            RetryTimeout));
         return;
       end
-      write_back = issue(0, 0, OpWriteBack, b, ar_cycle + longint'(delay));
+      if (ar_lead < 0) begin
+        ar_lead = ar_cycle - started;
+        write_back = issue(0, 0, OpWriteBack, b, ar_cycle + longint'(delay));
+      end
 
       // Held responses go once memory has answered the write-back
       if (hold) begin
@@ -207,8 +223,7 @@ package lc_tb_coh4_tests_pkg;
       offset = int'(write_back.accept_cycle - ar_cycle);
       aw_cycle = first_request(0, 1'b1, b, ar_cycle);
       cancels = cancels_between(RetryDomain, ar_cycle, read.done_cycle);
-      if (offset >= 0 && offset <= delay + 4 && aw_cycle >= 0 && aw_cycle < read.done_cycle &&
-          cancels > 0) begin
+      if (offset >= 0 && offset <= 8 && aw_cycle >= 0 && aw_cycle < read.done_cycle && cancels > 0) begin
         window_hits++;
         offsets_seen[offset] = 1;
       end
@@ -218,8 +233,9 @@ package lc_tb_coh4_tests_pkg;
                         request_count(0, 1'b0, b, ar_cycle)));
     endtask
 
-    // Test: the trials at write-back delays of 0 to 6 cycles after the memory
-    // read, with domain 3's default ways or one way of its own
+    // Test: the lead measured, then trials at write-back delays of 0 to 6
+    // cycles after the memory read, with domain 3's default ways or one way
+    // of its own
     task test_retry_after_local_wb(bit one_way);
       string offsets;
       coh_start(2'b01, 1'b0);
@@ -231,11 +247,12 @@ package lc_tb_coh4_tests_pkg;
       window_hits = 0;
       figures.push_back($sformatf("die 0 filter: %0d ways of domain %0d", home_ways(0, RetryDomain),
                                   RetryDomain));
-      for (int trial = 0; trial < RetryTrials; trial++) retry_trial(trial, trial);
+      ar_lead = -1;
+      for (int trial = 0; trial < RetryTrials; trial++) retry_trial(trial, trial == 0 ? 0 : trial - 1);
       coh_quiet(2'b01, "retried reads");
       offsets = "";
       foreach (offsets_seen[k]) offsets = {offsets, $sformatf(" %0d", k)};
-      need(window_hits > 0, $sformatf(
+      need(window_hits >= RetryTrials / 2, $sformatf(
            "retried read granted after a write-back that followed its memory read (%0d of %0d, at offsets%s)",
            window_hits, RetryTrials, offsets));
       coh_figures(0);
