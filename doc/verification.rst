@@ -95,15 +95,15 @@ snoop stays unchanged, checks the rotation phase only of a snoop's first
 offer, and counts stall runs per channel.
 
 The memory model holds ``ARREADY``, ``AWREADY`` and ``WREADY`` high, answers
-the first R beat and the B response 100 cycles after the address, and keeps a
-sparse store of 16-byte words whose unwritten contents are a hash of die and
-address. It asserts the memory rules: one aligned four-beat INCR line per
-request, addresses inside ``MEM_BASE`` plus the window, W beats in the four
-cycles starting with the AW, at most 256 reads with distinct IDs, at most 64
-writes and 16 per domain, and ``RREADY`` and ``BREADY`` high out of reset. An
-optional jitter mode adds 0 to 12 cycles and interleaves R beats of different
-IDs. Lines can be marked to answer SLVERR. It can also log every memory AW
-with its die, ID, address and cycle.
+the first R beat and the B response 100 cycles after the address (a test can
+shorten this on one die), and keeps a sparse store of 16-byte words whose
+unwritten contents are a hash of die and address. It asserts the memory rules:
+one aligned four-beat INCR line per request, addresses inside ``MEM_BASE``
+plus the window, W beats in the four cycles starting with the AW, at most 256
+reads with distinct IDs, at most 64 writes and 16 per domain, and ``RREADY``
+and ``BREADY`` high out of reset. An optional jitter mode adds 0 to 12 cycles
+and interleaves R beats of different IDs. Lines can be marked to answer
+SLVERR. It can also log every memory AW with its die, ID, address and cycle.
 
 The PHY model delays each direction by 16 cycles, drives ``phy_ready`` and
 answers the deskew request after 8 cycles. Link drop lowers ``phy_ready`` on
@@ -285,6 +285,8 @@ a test that hangs.
      - One die reset in mid-traffic. The survivor's local traffic completes normally (a local write presented at the reset may wait until the victim's tables and ``HOME_CTRL.enable`` are written, because the survivor's trackers of its domain can all be waiting on the victim's home), its requests to the peer complete or answer SLVERR, a new session with an incremented number and a peer-reset interrupt follow, the reset die's first APB read and AXI request (presented in the first cycle after reset) complete after its sweep, and later traffic is correct
    * - ``home_gate``
      - Die 1 configured and enabled, die 0 not yet. A write from die 1 to memory homed on die 0 gets no response and no AW at die 0 for 3,500 cycles, through die 0's table writes. After ``HOME_CTRL.enable`` is set on die 0 it is written exactly once, at ``MEM_BASE`` plus its window offset, answers OKAY and reads back from both dies
+   * - ``home_enable_held_reads``
+     - Die 1 writes lines homed on die 0 in every domain (twelve in domain 0, two in each other domain) while die 0's ``HOME_CTRL.enable`` is 0, so that the other domains' held writes have their B responses long before domain 0's. Die 0 sets the bit and its cluster at once reads every written line and the line after it. No write may be answered before the enable, every read must return the written data, and no assertion may fire. This runs at the first configuration, after software cleared the bit and after a reset of die 0
    * - ``link_resume``
      - Link dropped for 400 cycles and a software retrain, both with traffic. Nothing is lost and the session is kept
    * - ``realign_local``
@@ -391,6 +393,10 @@ each line from both dies.
      - In domains 0 to 2 side by side, die 1 fills one filter set of a die 0 home with read-shared copies and then reads one more line of the set while the line that would be its victim is busy: read by die 0's own cluster, held behind a response, held dirty by die 1 and snooped, or written back by die 1. Every read must complete exactly once with the data the model predicts. Some reads must come back later than the latest read of the same set with an idle victim by one and by two home turn gaps. The ports do not show whether a read was cancelled and retried, so the test cannot tell a cancel from other waits (see the known issues)
    * - ``coh_session_meets_retry``
      - In every domain die 1 fills one filter set of a die 0 home with read-shared copies, die 0's cluster reads each of those lines with its coherent responses held, so every victim stays busy, and die 1 reads one more line of each set, which is cancelled turn after turn. Die 1 then resets at a random frame phase (``+trials=N`` repeats this on further sets). A probe of die 0's home (``lc_sf`` starts and cancels, the home's ``session_reset_i``) counts the new sessions that meet a cancelled read waiting for its retry, and the test fails unless every session does. The probe only times and counts. It also prints how many sessions started in a cancel's own cycle, which is always zero at the top level, because the new session reaches the home in frame cycle 0, the first cycle of a home turn, and a cancel falls in the second cycle of a turn. That case is left to the ``home_coh`` step (see the known issues). Afterwards the held reads complete with data, and both dies write and read every line of the sets, each grant checked by the model. The home refuses die 1's requests of a domain until the filter's clearing sweep after the reset has ended, which takes 40,960 cycles in domain 3, so die 1's first request in each domain is given the rest of the sweep on top of the usual step timeout
+   * - ``coh_retry_after_local_wb``, ``coh_retry_after_local_wb_one_way``
+     - Die 0's cluster holds a line B of domain 3 modified, die 1 holds every way of domain 3 in B's filter set, and die 0's cluster reads those lines. Die 1's read of B is then cancelled on its busy victim after its memory read, and die 0's cluster writes B back 0 to 6 cycles after that read (2 cycles in a first trial that measures when the read comes). Die 0's memory answers in 32 cycles, so the first read returns the line from before the write-back. The retried grant must carry the written-back line, and at least half the trials must have a cancel between the memory read and the grant and B written to memory before the grant. Domain 3's three ways outnumber the two answer buffers, so die 1 holds the lines shared and die 0's responses are held until B is written. The one-way form gives domain 3 a single way in ``SF_WAYS`` at the first configuration, and there die 0's read snoop-shares die 1's modified line
+   * - ``coh_home_write_no_fault``
+     - ``PARTITION[0]`` names a label that fails both rules against every page, and every request comes from partitions 4 to 7. A peer read-shared and a peer read-unique of a line modified in die 0's cluster, a local read-shared of a line modified at the peer, a filter eviction of a modified peer line, a page tag recall of modified lines on both dies and an orphaned write-back after a die 0 reset must each leave ``FAULT_STATUS``, ``FAULT_COUNT`` and ``IRQ_STATUS.fault`` unchanged on both dies. A write and a coherent read-shared from partition 0 must still be denied, each with its ``LABEL_WRITE`` or ``LABEL_READ`` entry, line, count and interrupt at the home
    * - ``coh_corrupt_snoop_answer``
      - A CRC error in the slot carrying a snoop answer, with and without data
    * - ``coh_tag_change_in_flight``, ``coh_recall_read_unique_wb``
@@ -621,7 +627,7 @@ and reset tests once more from state 2 (the entries ending in ``_state2``).
 test. A test named in ``dv/tb/outside_ci.txt`` (or ``dv/sf/outside_ci.txt``
 for the snoop filter list) runs only in ``make test-full``, so a new test in
 a list runs in CI until its name is put in that file. CI must pass within
-100 minutes on two cores, so it runs 62 of the 143 top-level entries and 14
+100 minutes on two cores, so it runs 66 of the 147 top-level entries and 14
 of the 27 snoop filter entries. It leaves out the second initial states and
 extra seeds of the random and reset tests, the isolation tests of domains 1
 to 3, the long random runs of the snoop filter, and every directed test whose
@@ -829,6 +835,15 @@ scoreboard check in every test are not repeated here.
      - All
    * - A denied access changes no state
      - ``label``, ``coh_deny_timing``, ``sem_label``
+     - All
+   * - The home writes dirty snoop data and orphaned write-backs without a label check or fault
+     - ``coh_home_write_no_fault``
+     - All
+   * - A peer read retried after a busy victim returns a write-back that reached memory after its first attempt
+     - ``coh_retry_after_local_wb``, ``coh_retry_after_local_wb_one_way``
+     - All
+   * - Local reads after ``HOME_CTRL.enable`` wait for the peer writes held while it was 0
+     - ``home_gate``, ``home_enable_held_reads``, ``agree_reset_held_sweep``
      - All
    * - Each domain's packets are delivered exactly once and in order through replay
      - ``isolation_err_d0``, ``coh_random_errors``, ``perf_crc_d0`` to ``perf_crc_d3``, ``resume_coh_outage_d0``
