@@ -181,6 +181,7 @@ module lc_cfg
   logic write_allowed;
   logic write_denied;
   logic reg_write;
+  logic reg_write_q;
   logic tag_cmd_write;
   logic tag_cmd_read;
   logic tag_word_coherent_q;
@@ -287,6 +288,15 @@ module lc_cfg
        tag_cmd_read);
   assign reg_write = write_allowed && !write_refused && !follow_up;
   assign label_done = state_q == StLabelWait && lbl_rsp_valid_i;
+
+  // A plain register write is decided with the check answer and performed at
+  // the end of the completion cycle (StDone), the edge at which label and
+  // partition writes land, so whatever reads the register in the completion
+  // cycle still sees the old value.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) reg_write_q <= 1'b0;
+    else reg_write_q <= reg_write;
+  end
 
   always_comb begin
     check_request.op = LC_LBL_CFG_CHECK;
@@ -422,7 +432,7 @@ module lc_cfg
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .die_id_i           (die_id_i),
-      .reg_write_i        (reg_write),
+      .reg_write_i        (reg_write_q),
       .label_done_i       (label_done),
       .label_op_i         (lbl_req_q.op),
       .tag_cmd_write_i    (tag_cmd_write),
@@ -491,7 +501,7 @@ module lc_cfg
       .die_id_i        (die_id_i),
       .time_i          (time_i),
       .write_allowed_i (write_allowed),
-      .reg_write_i     (reg_write),
+      .reg_write_i     (reg_write_q),
       .addr_i          (addr_q),
       .wdata_i         (wdata_q),
       .active_i        (tables_q),
@@ -549,7 +559,7 @@ module lc_cfg
       .partition_index_i(write_decode.entry),
       .tag_write_i(label_done && tag_cmd_write),
       .tag_word_i(tag_data_q),
-      .table_write_i(reg_write || label_done),
+      .table_write_i(reg_write_q || label_done),
       .swap_i(label_swap_o),
       .region_done_i(region_done_i),
       .region_last_i(region_last_i),
@@ -569,7 +579,7 @@ module lc_cfg
 
   // Semaphore registers live in lc_sem
   assign sem_reg_raddr_o = paddr;
-  assign sem_reg_write_o = reg_write && write_decode.is_sem;
+  assign sem_reg_write_o = reg_write_q && write_decode.is_sem;
   assign sem_reg_waddr_o = addr_q;
   assign sem_reg_wdata_o = wdata_q;
 
@@ -597,8 +607,8 @@ module lc_cfg
 
   logic [NumIrqs-1:0] irq_clear;
 
-  assign fault_clear = reg_write && addr_q == OffsetFaultStatus && wdata_q[0];
-  assign irq_clear   = reg_write && addr_q == OffsetIrqStatus ? wdata_q[NumIrqs-1:0] : '0;
+  assign fault_clear = reg_write_q && addr_q == OffsetFaultStatus && wdata_q[0];
+  assign irq_clear   = reg_write_q && addr_q == OffsetIrqStatus ? wdata_q[NumIrqs-1:0] : '0;
 
   lc_cfg_log #(
       .Cfg       (Cfg),
@@ -692,6 +702,12 @@ module lc_cfg
       lbl_rsp_valid_i |-> state_q == StCheckWait || state_q == StLabelWait)
   else $error("lc_cfg: label response without a request");
 
+  // Plain register writes land with the completion of their transfer
+  a_reg_write_completes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reg_write_q |-> state_q == StDone && apb_pready_o && !apb_pslverr_o)
+  else $error("lc_cfg: register written outside the completion cycle of its transfer");
+
   // Retrain pulse
   a_retrain_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retrain_o |=> !retrain_o)
@@ -715,7 +731,7 @@ module lc_cfg
     end else begin
       tables_last_q   <= tables_q;
       staged_last_q   <= staged;
-      direct_write_q  <= reg_write || (label_done && !write_shadow);
+      direct_write_q  <= reg_write_q || (label_done && !write_shadow);
       commit_last_q   <= commit;
       switch_window_q <= staging || switch_go_i;
     end

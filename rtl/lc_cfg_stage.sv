@@ -23,7 +23,7 @@ module lc_cfg_stage
     input lc_time_t time_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Switch taken at the next frame cycle 71 (go) or local switch pending
+    // Switch taken at the next frame cycle 71 (go), or a local switch written
     input logic go_i,
     input logic local_i,
 
@@ -53,6 +53,7 @@ module lc_cfg_stage
 
   logic staging_q;
   logic local_q;
+  logic local_pending;
   logic [MaxSlots-1:0] slot_new_q;
   logic [MaxTurns-1:0] turn_new_q;
   logic group_new_q;
@@ -62,6 +63,9 @@ module lc_cfg_stage
   logic [TurnIndexWidth-1:0] turn_ahead;
 
   assign frame_end = time_i.run && (time_i.frame_cycle == LastCycle);
+
+  // A local switch written in the last cycle of a frame is taken at its end
+  assign local_pending = local_q || local_i;
 
   // The slot decided in the next cycle, and the turn after the next one
   always_comb begin
@@ -107,7 +111,7 @@ module lc_cfg_stage
       frame_new_q <= 1'b0;
     end else begin
       staging_q <= (staging_q || go_i) && !commit_o;
-      local_q <= (local_q || local_i) && !commit_o;
+      local_q <= local_pending && !commit_o;
       slot_new_q <= commit_o ? '0 : slot_new_q | slot_set;
       turn_new_q <= commit_o ? '0 : turn_new_q | turn_set;
       group_new_q <= (group_new_q || group_set) && !commit_o;
@@ -116,8 +120,8 @@ module lc_cfg_stage
   end
 
   // The staged entries are all new by the end of the switch frame
-  assign commit_o = (staging_q && frame_new_q && frame_end) || (local_q && frame_end);
-  assign staging_o = staging_q || local_q;
+  assign commit_o = (staging_q && frame_new_q && frame_end) || (local_pending && frame_end);
+  assign staging_o = staging_q || local_pending;
   assign frame_new_o = frame_new_q;
 
   always_comb begin
@@ -149,7 +153,7 @@ module lc_cfg_stage
   // A switch runs from its decision to the end of its frame, and the entries
   // change over in order
   a_go_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) go_i |-> !staging_q && !local_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) go_i |-> !staging_q && !local_pending)
   else $error("lc_cfg_stage: switch taken while one is in progress");
 
   a_slots_first :

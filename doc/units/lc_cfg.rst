@@ -56,9 +56,18 @@ partition ID to ``lc_label``. The check request is registered in the setup
 cycle and offered from the next cycle on, so no APB input reaches
 ``lc_label`` in the same cycle. When the answer denies the write, the transfer
 completes with ``PSLVERR`` one cycle later, nothing changes and a ``CFG_WRITE`` fault is
-reported to the fault log. When it allows the write, an ordinary register is
-written at the end of the answer cycle and the transfer completes in the next
-cycle, so ``tables_o`` already shows the new value in the completion cycle.
+reported to the fault log. When it allows the write, the transfer completes in
+the next cycle, and an ordinary register is written at the end of that
+completion cycle (``reg_write_q``), the same edge at which a label or partition
+write lands. Anything that reads the register in the completion cycle still
+sees the old value, and ``tables_o`` shows the new one from the next cycle. For
+example, a try-acquire that reaches ``lc_sem`` one cycle before a
+``SEM_LABEL`` write completes reads the label in the completion cycle and is
+judged against the old label. The refusals (a locked direct write, a refused
+arm, tag command or region recall, a blocked table write) are still decided
+in the answer cycle, so ``PSLVERR`` and the fault report keep their timing.
+Side effects follow the write, so the ``CTRL.retrain`` and ``COH_RECOVERY``
+pulses come in the cycle after the completion cycle.
 A ``LABEL[i]`` write, a ``PARTITION[p]`` write and a ``TAG_CMD`` of 1 or 2
 need a second trip (``LABEL_WRITE``, ``LABEL_READ`` of the new label index,
 ``TAG_WRITE`` or ``TAG_READ``). Its request is offered in the same cycle as the
@@ -224,7 +233,8 @@ ends. ``rx_slot_owner`` of ``tables_o`` is a register of its own: it follows
 the transmit schedule while the link is not ``UP``, takes direct
 ``SCHEDULE`` writes, and takes the shadow schedule on ``switch_rx_i``, which
 ``lc_lctl`` pulses in the last cycle of the receive frame before the peer's
-frame E. A local switch copies the shadow at the next frame end.
+frame E. A local switch copies the shadow at the end of the frame in which its
+write completes, also when it completes in the last cycle of the frame.
 
 The label table and its shadow are the two banks of ``lc_label``. A
 ``LABEL[i]`` shadow write takes the second trip as ``SHADOW_WRITE``, and a read
@@ -316,7 +326,8 @@ take effect in the cycle the transfer completes.
 The block 0x800 to 0xBFF belongs to ``lc_sem``. A read there returns
 ``sem_reg_rdata_i`` for ``sem_reg_raddr_o`` (the setup address), and an
 allowed write pulses ``sem_reg_write_o`` with ``sem_reg_waddr_o`` and
-``sem_reg_wdata_o`` in the cycle a plain register would be written.
+``sem_reg_wdata_o`` in the completion cycle, which ``lc_sem`` takes at the end
+of that cycle like a plain register.
 
 Fault log and counters
 ----------------------
@@ -437,7 +448,8 @@ Assertions
 by access, stable address, direction and data until completion, ``PENABLE``
 held until ``PREADY`` and dropped after it), on ``PREADY`` (only in an access
 phase and only with ``init_done_i``), on the label port (a request is held
-until taken, and an answer comes only while one is awaited) and on
+until taken, and an answer comes only while one is awaited), on plain register
+writes (performed only in the completion cycle of an OKAY transfer) and on
 ``retrain_o`` being a one-cycle pulse.
 
 ``lc_cfg_arm`` checks that an accepted arm has every changing group and way
