@@ -344,7 +344,7 @@ a test that hangs.
    * - ``sem_label``
      - Try-acquire and release denied by each side of each label rule, local and remote, by a ``LABEL``, ``SEM_LABEL`` or ``PARTITION`` write, before the ownership rule, and a partition invalid at the home for all four operations, each with no state change and a fault entry, then notifications delivered or withheld by the subscriber's label on both dies, with labels changed after subscribing, and a ``LABEL`` write swept against a try-acquire (new label from the cycle the write completes, and the case must occur)
    * - ``sem_notify``
-     - Subscribe, release, the local pending bit and ``irq_domain_o`` in the cycle of the specification, remote subscribers through ``SEM_NOTIFY`` in the cycle of the specification on each die, write 1 to clear, ``SEM_IRQ_ENABLE``, resubscribing with another partition, unsubscribing by another partition and by a lane 1 write without byte 16, a release against a write 1 to clear of its bit swept over 13 offsets (the bit must stay set when the clear completes in or before the cycle of the set, and the case must occur), and two releases for a remote subscriber whose domain's queue is full of read data (one bit, one rising edge)
+     - Subscribe, release, the local pending bit and ``irq_domain_o`` in the cycle of the specification, remote subscribers through ``SEM_NOTIFY`` in the cycle of the specification on each die, write 1 to clear, ``SEM_IRQ_ENABLE``, resubscribing with another partition, unsubscribing by another partition and by a lane 1 write without byte 16, releases of domains 0 and 1 against a write 1 to clear of their bit swept over 13 offsets (the bit must stay set when the clear completes in or before the cycle the release is decided and be clear when it completes later, and a clear in the decision cycle and one in the cycle after must both occur), and two releases for a remote subscriber whose domain's queue is full of read data (one bit, one rising edge)
    * - ``sem_replay_release``
      - A CRC error in the slot carrying a grant, with a release of the same requester sent while the grant is replayed, swept over 20 delays from each die. The release must reach the wire between the failed and the replayed grant in at least one trial, and every trial ends with the grant, the release, a free semaphore, one notification and one CRC error and one replay counted
    * - ``sem_peer_reset``

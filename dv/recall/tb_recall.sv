@@ -537,7 +537,10 @@ module tb_recall;
     begin_cycle = cycle;
     walk_ended = 1'b0;
 
+    // A register write acts at the end of its completion cycle, so the hold
+    // is checked in the cycle after it
     write_reg(OffsetRegionRecall, 32'h100 | 32'(r), {name, ", start"});
+    @(negedge clk);
     if (!hold_valid || hold_base != reg_entry.base_page || hold_limit != reg_entry.limit_page)
       fail($sformatf("%s: hold %0d pages %04h to %04h after the start", name, hold_valid, hold_base,
                      hold_limit));
@@ -643,6 +646,7 @@ module tb_recall;
     write_reg(OffsetTagIndex, 32'h020, "TAG_INDEX of a word of region 0");
     expect_refused(OffsetTagCmd, 32'h1, "tag write of a coherent word during a region recall");
     write_reg(OffsetRegionRecall, 32'h200, "release");
+    @(negedge clk);
     if (hold_valid || region_busy) fail("release leaves the hold");
     expect_status(1'b0, 1'b0, 0, "released");
 
@@ -657,6 +661,7 @@ module tb_recall;
     arm(22, 1'b0, 6, "arm while a region recall runs");
     repeat (500) @(negedge clk);
     write_reg(OffsetRegionRecall, 32'h200, "release during the walk");
+    @(negedge clk);
     if (hold_valid || region_busy || walk.valid) fail("release during the walk leaves it running");
     repeat (20) @(negedge clk);
     if (find.found || offer_valid) fail("walk output after the release");

@@ -207,8 +207,9 @@ package lc_tb_sem_tests_pkg;
     endtask
 
     // Write 1 to clear pending bits of one domain
-    // The register changes before PREADY, so the interrupt check is relaxed
-    // from the start of the transfer
+    // The register changes at the end of the completion cycle, and the
+    // interrupt check is relaxed from the start of the transfer until a few
+    // cycles after it
     task sem_clear_pending(bit [1:0] systems, int die, int d, bit [63:0] bits);
       for (int s = 0; s < 2; s++) if (systems[s]) envs[s].sem_irq_touched[die] = longint'(1) << 62;
       cfg_write(systems, 2'(1 << die), RegSemPendingLo + 16'(8 * d), bits[31:0]);
@@ -1157,26 +1158,35 @@ package lc_tb_sem_tests_pkg;
       sem_expect_pending(0, "after a release without subscribers");
 
       // A release and a clear of its pending bit around the same cycle. The
-      // bit must be set when the clear completes no later than the release
-      // sets it, and clear when the clear starts after that.
+      // release sets the bit at the end of its decision cycle and the clear
+      // acts at the end of its completion cycle, so the bit must be set when
+      // the clear completes no later than the decision, and clear otherwise.
+      // Plain writes complete in turn cycle 0. The releaser alternates between
+      // partition 9 (domain 1), whose local releases are decided in turn cycle
+      // 0, and partition 0 (domain 0), decided in turn cycle 3, so that the
+      // sweep meets a clear in the decision cycle and one in the cycle after.
       begin
         int same_cycle;
+        int next_cycle;
         string outcomes;
         same_cycle = 0;
+        next_cycle = 0;
         outcomes = "";
         sem_step(0, 0, SemSubscribe, local_sem, 4'd1, SeenOkay, "subscriber for the clear race");
         for (int k = -6; k <= 6; k++) begin
           lc_tb_apb_cmd clear;
           longint set_cycle;
           bit [31:0] lo;
-          sem_step(0, 0, SemAcquire, local_sem, 4'd0, SeenGranted, "owner");
-          sem_step(0, 0, SemRelease, local_sem, 4'd0, SeenOkay, "release that sets the bit first");
-          sem_step(0, 0, SemAcquire, local_sem, 4'd0, SeenGranted, "owner");
-          rel = sem_op(0, 0, SemRelease, local_sem, 4'd0, "release meeting a clear");
+          bit [3:0] owner;
+          owner = (k % 2 == 0) ? 4'd9 : 4'd0;
+          sem_step(0, 0, SemAcquire, local_sem, owner, SeenGranted, "owner");
+          sem_step(0, 0, SemRelease, local_sem, owner, SeenOkay, "release that sets the bit first");
+          sem_step(0, 0, SemAcquire, local_sem, owner, SeenGranted, "owner");
+          rel = sem_op(0, 0, SemRelease, local_sem, owner, "release meeting a clear");
           rel.not_before = cycle_now + 60;
           rel.force_present = 1'b1;
           tm = sem_timing(0);
-          void'(tm.predict(0, 0, 0, 1'b1, rel.not_before, rel.not_before + 1, decide));
+          void'(tm.predict(0, 0, int'(owner[1:0]), 1'b1, rel.not_before, rel.not_before + 1, decide));
           set_cycle = decide + 1;
           clear = apb_cmd(0, 0, 1'b1, RegSemPendingLo + 16'(8 * 1), 32'(1) << local_sem);
           envs[0].sem_irq_touched[0] = longint'(1) << 62;
@@ -1187,23 +1197,25 @@ package lc_tb_sem_tests_pkg;
           wait_txns('{rel}, 6000, "release meeting a clear");
           envs[0].sem_irq_touched[0] = cycle_now;
           tm = sem_timing(0);
-          void'(tm.predict(0, 0, 0, 1'b1, rel.accept_cycle, rel.w_cycle, decide));
+          void'(tm.predict(0, 0, int'(owner[1:0]), 1'b1, rel.accept_cycle, rel.w_cycle, decide));
           if (decide + 1 != set_cycle) tb_error("the release meeting a clear missed its cycle");
           read_reg(0, 0, RegSemPendingLo + 16'(8 * 1), lo);
-          outcomes = {outcomes, $sformatf(" %0d:%0d", clear.end_cycle - set_cycle, lo[local_sem])};
-          if (clear.end_cycle == set_cycle) same_cycle++;
-          if (clear.end_cycle <= set_cycle && !lo[local_sem])
+          outcomes = {outcomes, $sformatf(" %0d:%0d", clear.end_cycle - decide, lo[local_sem])};
+          if (clear.end_cycle == decide) same_cycle++;
+          if (clear.end_cycle == decide + 1) next_cycle++;
+          if (clear.end_cycle <= decide && !lo[local_sem])
             tb_error($sformatf("pending bit cleared by a write that completed %0d cycles before the release set it",
-                               set_cycle - clear.end_cycle));
-          if (clear.start_cycle > set_cycle && lo[local_sem])
-            tb_error($sformatf("pending bit still set after a clear that started %0d cycles after the release",
-                               clear.start_cycle - set_cycle));
+                               decide - clear.end_cycle));
+          if (clear.end_cycle > decide && lo[local_sem])
+            tb_error($sformatf("pending bit still set after a clear that completed %0d cycles after the release set it",
+                               clear.end_cycle - decide));
           envs[0].sem_model.pending[0][1][local_sem] = lo[local_sem];
           sem_clear_pending(2'b01, 0, 1, '1);
         end
-        figures.push_back($sformatf("release against a clear of its bit, APB completion minus set cycle : bit after:%s",
+        figures.push_back($sformatf("release against a clear of its bit, APB completion minus decision cycle : bit after:%s",
                                     outcomes));
         if (same_cycle == 0) tb_error("no clear completed in the cycle the release set its bit");
+        if (next_cycle == 0) tb_error("no clear completed in the cycle after the release set its bit");
         sem_step(0, 0, SemUnsubscribe, local_sem, 4'd1, SeenOkay, "cleanup");
       end
 
