@@ -115,6 +115,11 @@ export CORE_ASPECT_RATIO = $(or $(PNR_ASPECT_RATIO_$(UNIT)),1)
 export PLACE_DENSITY_LB_ADDON = 0.10
 export TNS_END_PERCENT = 100
 
+# Hold is repaired with 20 ps to spare, because routing moves the input paths
+# into the RAM macros by a few ps after CTS. Repaired to zero, lc_rply kept
+# four write data pins of its replay macro 1 to 5 ps short at BC.
+export HOLD_SLACK_MARGIN = 20
+
 # Pins keep the flow's default spacing of two tracks. Pins on neighbouring M5
 # tracks are 24 nm apart, less than the 40 nm corner and end-of-line spacing
 # of that layer, and gave lc_rply two spacing faults at the core edge.
