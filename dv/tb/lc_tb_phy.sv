@@ -263,6 +263,8 @@ module lc_tb_phy
       int slot;
       bit all_zero;
       beat = tx_i[dir];
+      if (env().log_train && beat[95:94] == SlotTrain && beat[83:52] == TrainSync)
+        env().train_log.push_back('{cycle_now, dir, beat});
 
       if (!rst_ni[dir]) begin
         locked[dir] = 1'b0;

@@ -1264,6 +1264,13 @@ package lc_tb_pkg;
     bit [71:0] body;
   } lc_tb_wire_t;
 
+  // Beat 0 of a training slot as it left a die
+  typedef struct {
+    longint     cycle;
+    int         dir;
+    bit [127:0] beat;
+  } lc_tb_train_t;
+
   // Memory write address seen at the memory model
   typedef struct {
     longint    cycle;
@@ -1324,6 +1331,8 @@ package lc_tb_pkg;
     lc_tb_wire_t wire_log[$];
     bit log_wire;
     bit log_wire_all;
+    bit log_train;
+    lc_tb_train_t train_log[$];
     int slot_tally[2][4][TallyKinds];
     bit [1:0] last_kind[2][4];
 
