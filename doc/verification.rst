@@ -291,6 +291,10 @@ a test that hangs.
      - Die 0 reset twelve times, with reset lengths of 40 to 117 cycles, while die 1 runs dense local reads and writes. Each time die 1 locks to die 0's new frame it holds its calendar (``run`` low) to realign, with line buffer reads of ``lc_trk`` waiting between their read and their use. Every read returns the model's data and memory ends as the model predicts
    * - ``link_timeout``
      - Link held down past a 3,000-cycle timeout. Requests already on the wire answer SLVERR at the timeout and never before it, requests not seen on the wire answer SLVERR no earlier than the timeout or wait for the link, the session resumes with its number unchanged, and later traffic is correct
+   * - ``ctl_replay_timeout_zero``
+     - ``REPLAY_TIMEOUT`` at 0 on both dies and six single-line reads or full-line writes per domain and die, most of them to the peer. The first slot of domain 1 from die 0 and its copy sent after the nak both fail the CRC at die 1, in different slot indices, so only the timeout can bring the slot again. Every request must complete with the model's data within 15 acknowledgement round trips of 224 cycles (a frame to the domain's next slot, two slots of build and the PHY with the receive check, each way), the memory latency and two frames, counted from the second error. ``CRC_ERRORS[1]`` of die 1 must rise by two and ``REPLAYS[1]`` of die 0 by at least two, with no link down
+   * - ``ctl_session_relock``
+     - Die 0 reset alone for 6 cycles after traffic in the first session, while die 1 runs local traffic. Once die 1 echoes a proposal that die 0 kept for two slots, a bit error in the echo's slot drops die 0's receiver lock (its training payload must show it) before any echo has arrived, so die 0 proposes again while die 1 still echoes the first proposal. ``STATUS.session`` must then read on both dies the number before the reset plus the entries of die 1 into ``UP`` since (one in this test), die 1 must show the peer-reset interrupt, and traffic must run in the new session
    * - ``isolation_dN``
      - Paired systems in which domain N's traffic is identical and the other domains' traffic differs, domain N's trace compared on both dies every cycle
    * - ``isolation_err_dN``
@@ -343,6 +347,8 @@ a test that hangs.
      - Paired systems where each domain in turn has the same semaphore and memory traffic and the others differ, the observed domain's trace (with ``irq_domain_o``) compared on both dies every cycle. Each round starts from reset, the observed domain also subscribes to the other domains' semaphores under a label that withholds their notifications, and the rounds of domains 2 and 3 carry 16 identical random link errors
    * - ``sem_label``
      - Try-acquire and release denied by each side of each label rule, local and remote, by a ``LABEL``, ``SEM_LABEL`` or ``PARTITION`` write, before the ownership rule, and a partition invalid at the home for all four operations, each with no state change and a fault entry, then notifications delivered or withheld by the subscriber's label on both dies, with labels changed after subscribing, and a ``LABEL`` write swept against a try-acquire (new label from the cycle the write completes, and the case must occur)
+   * - ``ctl_sem_label_edge``
+     - A ``SEM_LABEL`` write on die 0 that moves a semaphore away from the requester's label, against a try-acquire of each domain on die 0 whose arrival at the semaphore unit, from the latency formula, is swept over 12 cycles around the write's completion cycle. Local arrivals of domain d fall on turn cycle d, so the four domains together reach every distance. An arrival before the completion cycle must be granted under the old label, and one in the completion cycle or later must answer SLVERR with a reason 1 ``SEMAPHORE`` entry. Every distance from 4 cycles before to 3 cycles after the completion cycle must occur
    * - ``sem_notify``
      - Subscribe, release, the local pending bit and ``irq_domain_o`` in the cycle of the specification, remote subscribers through ``SEM_NOTIFY`` in the cycle of the specification on each die, write 1 to clear, ``SEM_IRQ_ENABLE``, resubscribing with another partition, unsubscribing by another partition and by a lane 1 write without byte 16, a release against a write 1 to clear of its bit swept over 13 offsets (the bit must stay set when the clear completes in or before the cycle of the set, and the case must occur), and two releases for a remote subscriber whose domain's queue is full of read data (one bit, one rising edge)
    * - ``sem_replay_release``
@@ -484,7 +490,9 @@ tables in die 0's frame E and keeps die 1's old ones. In
 with the home's tables, as the home does. ``agree_reset_held_wb`` passes
 without the hold it was written for (see the README's known issues), so
 ``agree_reset_held_sweep`` presents the local read while the link is still
-down.
+down. The ``ctl_table_`` tests do the opposite. They keep the tables equal
+through a first configuration and through switches, and nothing may be
+reported.
 
 .. list-table::
    :header-rows: 1
@@ -505,6 +513,12 @@ down.
      - Two trials in which die 1 writes back a modified line homed on die 0 and die 0 resets 4 or 16 cycles after the write-back is accepted. Die 0's tables are written again without ``HOME_CTRL.enable``, the write-back must be sent again in the new session, and a read-shared of the line from die 0's own cluster is presented 3,000 cycles before enable. The write-back must not complete before enable, and the read must return the written-back data. Recovery follows, and both dies read the last write
    * - ``agree_reset_held_sweep``
      - One trial of ``agree_reset_held_wb`` (die 0 reset 4 cycles after the write-back is accepted) with the local read ahead of the resent write-back. The PHY stays down from die 0's reset through its page tag sweep and table writes, the read is presented once the tables are written, and the PHY comes back 400 cycles after the read was accepted. Enable is set 200 cycles after the resent write-back has reached die 0. The test fails unless the read was accepted before die 1 sent the write-back again, and the read must return the written-back data. The read cannot be presented during the sweep itself, because every can-accept flag is low then, and a read accepted before the tables are written is answered DECERR by the port
+   * - ``ctl_table_first_config``
+     - The first configuration after reset, twice, with the same tables on both dies. The die that enables last writes a word of the region table and ``HOME_CTRL.enable`` in back-to-back transfers, placed before it samples its next control word: die 1 with the enable 30 cycles ahead, then, after a reset of both dies, die 0 with the enable about 70 cycles ahead. ``STATUS.table_mismatch`` must read 0 on both dies for three periods, after which no fault, ``switch_refused`` or ``fault`` interrupt may be set, and each die's ``PEER_WORD_3`` must hold the other's ``TABLE_SUM`` with ``enabled`` set in ``PEER_WORD_HI``
+   * - ``ctl_table_switches_e7``
+     - Six switches on both dies at epochs E with E mod 8 = 7, each moving slot 1 between domains 1 and 3, with the tables equal on the two dies throughout and die 1 out of reset 41 cycles after die 0. Each switch must be taken on both dies with its count, ``STATUS.table_mismatch`` must read 0 on both dies from the arm to 11 frames after frame E, and the run ends as in ``ctl_table_first_config``
+   * - ``ctl_table_switches_e6``
+     - The same with four switches at epochs with E mod 8 = 6, each changing the limit of the unused region 7
 
 Calendar conformance
 ~~~~~~~~~~~~~~~~~~~~
@@ -854,6 +868,18 @@ scoreboard check in every test are not repeated here.
    * - Access in the first cycle after a reset
      - ``bringup``, ``reset_die0``, ``reset_die1``, ``coh_reset_die0``, ``coh_reset_die1``
      - ``bringup``, ``reset_die0``, ``coh_reset_die1``
+   * - No table check report with equal tables, at the first configuration with the enable right after the last table write and after switches of must-match tables
+     - ``ctl_table_first_config``, ``ctl_table_switches_e7``, ``ctl_table_switches_e6``
+     - All
+   * - Replay timeout of 0, the only way back for a resend that fails again
+     - ``ctl_replay_timeout_zero``
+     - All
+   * - ``SEM_LABEL`` write meeting a semaphore operation at its home
+     - ``ctl_sem_label_edge``
+     - All
+   * - One session number per new session when the handshake after a die reset is repeated
+     - ``ctl_session_relock``
+     - All
 
 Every row keeps a test in CI, and three cases run in CI only in part. A home
 snoop that meets the peer's write-back on the link is checked, with a cover

@@ -12,6 +12,7 @@ module tb_top;
   import lc_tb_resume_tests_pkg::*;
   import lc_tb_retry_tests_pkg::*;
   import lc_tb_agree_tests_pkg::*;
+  import lc_tb_ctl_tests_pkg::*;
 
   bit clk;
   bit [1:0] clock_on;
@@ -36,6 +37,7 @@ module tb_top;
   lc_tb_retry_tests retry_tests;
   lc_tb_retry_switch_tests retry_switch_tests;
   lc_tb_agree_tests agree_tests;
+  lc_tb_ctl_tests ctl_tests;
 
   lc_tb_system #(
       .Sys(0)
@@ -183,6 +185,7 @@ module tb_top;
     retry_tests = new(seed);
     retry_switch_tests = new(seed);
     agree_tests = new(seed);
+    ctl_tests = new(seed);
     count_mem_reads = retry_tests.owns_retry(test_name);
     if (sem_tests.owns(test_name)) tests = sem_tests;
     else if (resume_tests.owns_resume(test_name)) tests = resume_tests;
@@ -190,6 +193,7 @@ module tb_top;
     else if (retry_tests.owns_retry(test_name)) tests = retry_tests;
     else if (retry_switch_tests.owns_retry_switch(test_name)) tests = retry_switch_tests;
     else if (agree_tests.owns_agree(test_name)) tests = agree_tests;
+    else if (ctl_tests.owns_ctl(test_name)) tests = ctl_tests;
     else if (coh3_tests.owns_coh3(test_name)) tests = coh3_tests;
     else if (reconf2_tests.owns_reconf2(test_name)) tests = reconf2_tests;
     else if (reconf_tests.owns_reconf(test_name)) tests = reconf_tests;
@@ -208,6 +212,7 @@ module tb_top;
       else if (retry_tests.owns_retry(test_name)) retry_tests.run_retry(test_name);
       else if (retry_switch_tests.owns_retry_switch(test_name)) retry_switch_tests.run_retry_switch(test_name);
       else if (agree_tests.owns_agree(test_name)) agree_tests.run_agree(test_name);
+      else if (ctl_tests.owns_ctl(test_name)) ctl_tests.run_ctl(test_name);
       else if (reconf2_tests.owns_reconf2(test_name)) reconf2_tests.run_reconf2(test_name);
       else if (reconf_tests.owns_reconf(test_name)) reconf_tests.run_reconf(test_name);
       else if (coh3_tests.owns_coh3(test_name)) coh3_tests.run_coh3(test_name);
