@@ -514,7 +514,7 @@ reported.
    * - ``agree_reset_held_sweep``
      - One trial of ``agree_reset_held_wb`` (die 0 reset 4 cycles after the write-back is accepted) with the local read ahead of the resent write-back. The PHY stays down from die 0's reset through its page tag sweep and table writes, the read is presented once the tables are written, and the PHY comes back 400 cycles after the read was accepted. Enable is set 200 cycles after the resent write-back has reached die 0. The test fails unless the read was accepted before die 1 sent the write-back again, and the read must return the written-back data. The read cannot be presented during the sweep itself, because every can-accept flag is low then, and a read accepted before the tables are written is answered DECERR by the port
    * - ``ctl_table_first_config``
-     - The first configuration after reset, twice, with the same tables on both dies. The die that enables last writes a word of the region table and ``HOME_CTRL.enable`` in back-to-back transfers, placed before it samples its next control word: die 1 with the enable 30 cycles ahead, then, after a reset of both dies, die 0 with the enable about 70 cycles ahead. ``STATUS.table_mismatch`` must read 0 on both dies for three periods, after which no fault, ``switch_refused`` or ``fault`` interrupt may be set, and each die's ``PEER_WORD_3`` must hold the other's ``TABLE_SUM`` with ``enabled`` set in ``PEER_WORD_HI``
+     - The first configuration after reset, twice, with the same tables on both dies. The die that enables last writes a word of the region table and ``HOME_CTRL.enable`` in back-to-back transfers, placed before it samples its next control word: die 1 with the enable 30 cycles ahead, then, after a reset of both dies, die 0 with the enable 66 cycles ahead. ``STATUS.table_mismatch`` must read 0 on both dies for three periods, after which no fault, ``switch_refused`` or ``fault`` interrupt may be set, and each die's ``PEER_WORD_3`` must hold the other's ``TABLE_SUM`` with ``enabled`` set in ``PEER_WORD_HI``
    * - ``ctl_table_switches_e7``
      - Six switches on both dies at epochs E with E mod 8 = 7, each moving slot 1 between domains 1 and 3, with the tables equal on the two dies throughout and die 1 out of reset 41 cycles after die 0. Each switch must be taken on both dies with its count, ``STATUS.table_mismatch`` must read 0 on both dies from the arm to 11 frames after frame E, and the run ends as in ``ctl_table_first_config``
    * - ``ctl_table_switches_e6``

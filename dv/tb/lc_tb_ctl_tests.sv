@@ -431,15 +431,16 @@ package lc_tb_ctl_tests_pkg;
                                d, arrive, distance < 0 ? -distance : distance, distance < 0 ? "before" : "after",
                                write.end_cycle, sem_seen_name(t.sem.seen),
                                sem_seen_name(expect_new ? SeenError : SeenGranted), expect_new ? "new" : "old"));
-            return;
-          end
-          if (expect_new) begin
+            if (!keep_going) return;
+          end else if (expect_new) begin
             expect_field(0, 0, RegFaultStatus, 32'h0000_F373, sem_fault_status(4'(d), d, 1'b0),
                          $sformatf("label denial %0d cycles after the write, FAULT_STATUS", distance));
             expect_field(0, 0, RegFaultLine, '1, sem_fault_line(RacedSem, SemAcquire, 0, ReasonLabel),
                          $sformatf("label denial %0d cycles after the write, FAULT_LINE", distance));
           end else begin
             expect_field(0, 0, RegFaultStatus, 32'h1, 32'h0, "no fault for a grant under the old label");
+          end
+          if (t.sem.seen == SeenGranted) begin
             cfg_write(2'b01, 2'b01, RegSemLabel + 16'(4 * RacedSem), RequesterLabel);
             sem.sem_step(0, 0, SemRelease, RacedSem, 4'(d), SeenOkay, "release after the race");
           end
