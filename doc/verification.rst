@@ -524,7 +524,7 @@ reported.
    * - ``ctl_table_switches_e7``
      - Six switches on both dies at epochs E with E mod 8 = 7, each moving slot 1 between domains 1 and 3, with the tables equal on the two dies throughout and die 1 out of reset 41 cycles after die 0. Each switch must be taken on both dies with its count, ``STATUS.table_mismatch`` must read 0 on both dies from the arm to 11 frames after frame E, and the run ends as in ``ctl_table_first_config``
    * - ``ctl_table_switches_e6``
-     - The same with four switches at epochs with E mod 8 = 6, each changing the limit of the unused region 7
+     - The same with four switches at epochs with E mod 8 = 6, each changing the limit of the unused region 7. It passed on the design before the table checksums followed the tables, so it does not show that fault
 
 Calendar conformance
 ~~~~~~~~~~~~~~~~~~~~
