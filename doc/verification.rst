@@ -641,7 +641,7 @@ and reset tests once more from state 2 (the entries ending in ``_state2``).
 test. A test named in ``dv/tb/outside_ci.txt`` (or ``dv/sf/outside_ci.txt``
 for the snoop filter list) runs only in ``make test-full``, so a new test in
 a list runs in CI until its name is put in that file. CI must pass within
-100 minutes on two cores, so it runs 66 of the 147 top-level entries and 14
+100 minutes on two cores, so it runs 72 of the 153 top-level entries and 14
 of the 27 snoop filter entries. It leaves out the second initial states and
 extra seeds of the random and reset tests, the isolation tests of domains 1
 to 3, the long random runs of the snoop filter, and every directed test whose
