@@ -328,23 +328,35 @@ off by `syn/check_layout.py` on the routed design: every net routed, no
 router DRC violation, and no negative setup slack at WC or hold slack at BC
 with the extracted parasitics. In a layout the port budgets count from the
 clock at one of the unit's flops (`doc/synthesis.rst`, "Constraints"), so
-these runs do not compare with earlier ones. `lc_rply` and `lc_home_recall`
-pass. `lc_lctl` and
-`lc_sched` did not finish detailed routing, and their timing was taken by
-hand with `syn/report_layout.tcl` on the global route database, with global
-route parasitics, so it is not a sign-off figure. `lc_sem`, `lc_link`,
-`lc_label` and `lc_cfg` have not been laid out.
+these runs do not compare with earlier ones. The minimum input delay is
+30 ps, below the fastest clock-to-output of the fast-corner flops, and hold
+is repaired with 20 ps to spare (`HOLD_SLACK_MARGIN`, from commit 089515e
+on). `lc_rply`, `lc_home_recall` and `lc_lctl` pass. `lc_sched` did not
+finish detailed routing in either of its two runs, and the timing of the
+first was taken by hand with `syn/report_layout.tcl` on the global route
+database, with global route parasitics, so it is not a sign-off figure.
+`lc_sem`, `lc_link`, `lc_label` and `lc_cfg` have not been laid out.
 
 | Unit | Cells and macros | Core | Setup at WC (WNS, TNS) | Hold at BC (WNS, TNS) | DRC | Routed | Wall time | Peak memory | Commit | Sign-off |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `lc_rply` | 2,261 and 1 | 5,380 um2 | +43.1 ps, 0 | +48.6 ps, 0 | 0 | Yes | 22 min | 3.1 GB | 7e9fecd | Passed |
-| `lc_home_recall` | 5,426 | 2,043 um2 | +577.7 ps, 0 | +37.1 ps, 0 | 0 | Yes | 27 min | 3.0 GB | dc5e968 | Passed |
-| `lc_lctl` | 14,214 | 7,573 um2 | +235.2 ps, 0 (global route) | +40.2 ps, 0 (global route) | Not reached | No, killed when the machine ran out of memory | 65 min | 6.4 GB | 7e9fecd | Not finished |
+| `lc_rply` | 2,417 and 1 | 5,411 um2 | +65.4 ps, 0 | +12.2 ps, 0 | 0 | Yes | 9 min | 2.7 GB | 089515e | Passed |
+| `lc_home_recall` | 5,426 | 2,043 um2 | +577.7 ps, 0 | +21.2 ps, 0 | 0 | Yes | 12 min | 2.6 GB | f529099 | Passed |
+| `lc_lctl` | 23,439 | 16,407 um2 | +272.0 ps, 0 | +30.0 ps, 0 | 0 | Yes | 36 min | 12.6 GB | b1a4401 | Passed |
 | `lc_sched` | 31,535 and 26 | 15,099 um2 | +35.6 ps, 0 (global route) | +42.3 ps, 0 (global route) | Not reached | No, stopped for time | 68 min | 7.8 GB | 7e9fecd | Not finished |
+| `lc_sched`, second run | | | | | Not reached | No, killed in the first pass at 80% when the machine ran out of memory (10.8 GB) | 23 min in detailed routing | 10.8 GB | f529099 | Not finished |
+
+The `lc_home_recall` run repaired hold to zero margin, before
+`HOLD_SLACK_MARGIN` was set, and `lc_lctl` was laid out at commit b1a4401
+with that setting too. The first `lc_rply` run of this round (commit
+b1a4401, zero margin) was routed without DRC violations but kept four
+write data inputs of its replay macro 1.1 to 5.3 ps short of hold at BC,
+which the 20 ps margin mended. Later commits change no RTL of these three
+units.
 
 `make netlist-xcheck` passes on the synthesized netlists of the `lc_rply`,
-`lc_lctl` and `lc_home_recall` layouts (`XCHECK_UNITS=<unit>`), and the
-same testbench fails on an `lc_lctl` netlist whose flop resets are tied off.
+`lc_lctl` and `lc_home_recall` layouts of the table (`XCHECK_UNITS=<unit>`),
+and the same testbench fails on an `lc_lctl` netlist whose flop resets are
+tied off.
 
 `doc/synthesis.rst` gives the macro mapping, the failing paths and the runs
 before this one, and how the bottom-up synthesis, the unit layouts and
@@ -418,12 +430,29 @@ Each task has an hour, and a task that runs out of time fails.
   A rerun of `make synth SYN_JOBS=3` from an empty build on commit 6658d31
   (the same RTL), pinned to four cores of the loaded machine, took
   76 minutes (60 of them the yosys run of `lc_sf`) and gave every figure
-  above again.
-- Of the unit layouts only `lc_rply` and `lc_home_recall` pass sign-off.
-  Detailed routing of `lc_lctl` was killed by the kernel when the machine
-  ran out of memory, at 126 violations in its third pass, and `lc_sched` was stopped in its
-  first pass for lack of time. Each took 6 to 8 GB in detailed routing, so
-  two such layouts at once need most of the machine. `lc_sem`, `lc_link`,
+  above again. `make synth` has not been run since the repairs of commits
+  f529099 to 089515e, which changed `lc_home`, `lc_home_coh_hold`,
+  `lc_home_rdbuf`, `lc_home_pick`, `lc_lctl`, `lc_lctl_sum`, `lc_cfg` and
+  `lc_rply` and lowered the minimum input delay from 94 to 30 ps, so these
+  figures are of the older RTL and constraints. With the lower minimum input
+  delay the synthesis hold slack at BC will be smaller.
+- A new session can be entered by one die alone. If die 0 sees die 1's echo
+  of its proposal but die 1 loses its receive lock before the launch, die 0
+  enters `UP` in the new session and clears its fresh bit, and the training
+  that follows resumes a session that die 1 never started. This was found by
+  reading `lc_lctl`, and no test reaches it.
+- Just after a reset of die 0, die 1's training slots carry `locked` set
+  together with its old epoch, which `doc/units/lc_lctl.rst` does not
+  describe, and die 0 sends a proposal for one slot that it withdraws at
+  once. Both were seen in `ctl_session_relock`, which allows for them, and
+  neither has been traced further.
+- Of the unit layouts only `lc_rply`, `lc_home_recall` and `lc_lctl` pass
+  sign-off. `lc_sched` did not finish detailed routing in two runs: the
+  first was stopped in its first pass for lack of time, and the second was
+  killed by the kernel at 80% of its first pass (10,481 violations, 10.8 GB)
+  when test builds beside it ran the machine out of memory. `lc_lctl` took
+  12.6 GB in detailed routing, so such a layout needs most of the machine
+  to itself. `lc_sem`, `lc_link`,
   `lc_label` and `lc_cfg` have not been laid out. A unit whose port bits
   do not fit the edge of a 40% core at the default pin spacing gets a
   sparser core in `syn/config.mk` (`lc_lctl`, `lc_home_recall` and
