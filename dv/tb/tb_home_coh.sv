@@ -670,6 +670,25 @@ module tb_home_coh;
     if (freed.size() != 0) fail($sformatf("%s: unexpected local write line freed", step));
   endtask
 
+  // Peer copies of three lines of one set of domain 0, then local reads of
+  // them whose responses are held, so that every victim way of the set is busy
+  task automatic fill_busy_set(input string what, input line_offset_t filled[3],
+                               input int unsigned peer_tracker, input int unsigned local_tracker);
+    for (int i = 0; i < 3; i++) begin
+      peer_request(2'd0, LC_OP_RD_SHARED, 7'(peer_tracker + i), filled[i]);
+      expect_grant({"fill for ", what}, 2'd0, 7'(peer_tracker + i), LC_RESP_OKAY, LC_GRANT_S,
+                   1'b1, memory_line(filled[i]));
+      expect_local_snoop({"fill for ", what}, LC_HOME_SNP_SHARED, filled[i]);
+    end
+    expect_quiet({"fill for ", what});
+    hold_delivery = 1'b1;
+    for (int i = 0; i < 3; i++) begin
+      send_local(2'd0, 7'(local_tracker + i), LC_COH_RD_SHARED, filled[i]);
+      expect_local({"busy victims for ", what}, 7'(local_tracker + i), LC_RESP_OKAY, LC_MESI_S,
+                   memory_line(filled[i]));
+    end
+  endtask
+
   // Lines of the script, each in its own filter set
   localparam line_offset_t LineA = 22'h01234;
   localparam line_offset_t LineB = 22'h05678;
@@ -1201,19 +1220,7 @@ module tb_home_coh;
       tracker_t cancelled_htn;
       int unsigned limit;
       filled = '{LineV1, LineV2, LineV3};
-      for (int i = 0; i < 3; i++) begin
-        peer_request(2'd0, LC_OP_RD_SHARED, 7'(52 + i), filled[i]);
-        expect_grant("fill for the cancel cycle", 2'd0, 7'(52 + i), LC_RESP_OKAY, LC_GRANT_S, 1'b1,
-                     memory_line(filled[i]));
-        expect_local_snoop("fill for the cancel cycle", LC_HOME_SNP_SHARED, filled[i]);
-      end
-      expect_quiet("fill for the cancel cycle");
-      hold_delivery = 1'b1;
-      for (int i = 0; i < 3; i++) begin
-        send_local(2'd0, 7'(24 + i), LC_COH_RD_SHARED, filled[i]);
-        expect_local("busy victims for the cancel cycle", 7'(24 + i), LC_RESP_OKAY, LC_MESI_S,
-                     memory_line(filled[i]));
-      end
+      fill_busy_set("the cancel cycle", filled, 52, 24);
 
       // The read's AR leaves in its start cycle, and lc_sf cancels it in the next
       peer_request(2'd0, LC_OP_RD_SHARED, 7'd55, LineV4);
@@ -1279,19 +1286,7 @@ module tb_home_coh;
       send_local(2'd0, 7'd28, LC_COH_RD_UNIQUE, LineY4);
       expect_local("owner before the retry", 7'd28, LC_RESP_OKAY, LC_MESI_E, memory_line(LineY4));
       expect_quiet("owner before the retry");
-      for (int i = 0; i < 3; i++) begin
-        peer_request(2'd0, LC_OP_RD_SHARED, 7'(56 + i), filled[i]);
-        expect_grant("fill for the write-back retry", 2'd0, 7'(56 + i), LC_RESP_OKAY, LC_GRANT_S,
-                     1'b1, memory_line(filled[i]));
-        expect_local_snoop("fill for the write-back retry", LC_HOME_SNP_SHARED, filled[i]);
-      end
-      expect_quiet("fill for the write-back retry");
-      hold_delivery = 1'b1;
-      for (int i = 0; i < 3; i++) begin
-        send_local(2'd0, 7'(29 + i), LC_COH_RD_SHARED, filled[i]);
-        expect_local("busy victims for the write-back retry", 7'(29 + i), LC_RESP_OKAY, LC_MESI_S,
-                     memory_line(filled[i]));
-      end
+      fill_busy_set("the write-back retry", filled, 56, 29);
 
       // The cluster has dropped the line by the time the retry snoops it
       local_answer_of[LineY4] = LC_ANSWER_MISS;
