@@ -892,6 +892,93 @@ time is that of the whole ``make pnr`` and the peak memory that of its
 largest step, both from ``/usr/bin/time``, or from the flow's step logs for
 a run that was stopped.
 
+The layouts of this table were made with a minimum input delay of 30 ps
+and, from commit ``089515e``, with hold repaired to a margin of 20 ps
+(``HOLD_SLACK_MARGIN``). They ran unpinned on the 8-core machine, with
+``NUM_CORES`` of 2 to 4, beside test builds. The rows of the next table were
+made with the earlier minimum input delay of 94 ps and zero hold margin, and
+no longer count for sign-off.
+
+.. list-table:: Unit layouts with the 30 ps minimum input delay
+   :header-rows: 1
+
+   * - Unit
+     - Cells and macros
+     - Core (um2)
+     - Setup at WC, WNS and TNS (ps)
+     - Hold at BC, WNS and TNS (ps)
+     - DRC
+     - Routed
+     - Wall time
+     - Peak memory
+     - Commit
+     - Sign-off
+   * - ``lc_rply``
+     - 2,417 and 1
+     - 5,411.2
+     - +65.4, 0
+     - +12.2, 0
+     - 0
+     - Yes, 2,718 nets
+     - 9 min
+     - 2,616 MB
+     - ``089515e``
+     - Passed
+   * - ``lc_rply``, zero hold margin
+     - 2,312 and 1
+     - 5,411.2
+     - +64.3, 0
+     - -5.3, -12.9
+     - 0
+     - Yes, 2,613 nets
+     - 9 min
+     - Not taken
+     - ``b1a4401``
+     - Failed on hold
+   * - ``lc_home_recall``, zero hold margin
+     - 5,426
+     - 2,042.8
+     - +577.7, 0
+     - +21.2, 0
+     - 0
+     - Yes, 6,273 nets
+     - 12 min
+     - 2,528 MB
+     - ``f529099``
+     - Passed
+   * - ``lc_lctl``, zero hold margin
+     - 23,439
+     - 16,406.5
+     - +272.0, 0
+     - +30.0, 0
+     - 0
+     - Yes, 25,325 nets
+     - 36 min
+     - 12,270 MB
+     - ``b1a4401``
+     - Passed
+   * - ``lc_sched``
+     - Not reached
+     - 15,098.8
+     - Not reached
+     - Not reached
+     - Not reached
+     - No, killed in detailed routing
+     - 23 min to the kill
+     - 10,522 MB (detailed routing, at the kill)
+     - ``f529099``
+     - Not finished
+
+The four hold failures of the zero-margin ``lc_rply`` run were write data
+inputs of its replay macro (``store_data_i`` bits 123 to 127), which routing
+made 1.1 to 5.3 ps faster than the repair after CTS had counted. The
+``lc_sched`` run was in the first pass of detailed routing, at 80% of the
+core with 10,481 violations, when the kernel's out-of-memory killer ended it
+while four test benches were being compiled beside it. ``lc_lctl`` is larger
+than before because its table checksums are now parity trees, and its
+detailed routing took 12.3 GB. ``make netlist-xcheck`` passes on the
+netlists of the three routed layouts of this table.
+
 .. list-table:: Unit layouts (``make pnr PNR_UNITS=<unit>``)
    :header-rows: 1
 

@@ -159,14 +159,13 @@ failing the run. A drawn row that has never run, or more than two waived
 rows, fails the run, and rows whose lines are gone are only counted. The run
 ends with one line of counts.
 
-The table has 65 rows. In the last full run of `make mutants` (8 cores,
-commit 6658d31, whose RTL is that of this tree), 52 were killed by their
-tests, 4 proved equivalent with eqy (24, 39, 43 and 54) and 2 are waived on
-argument (23 and 57, whose proofs would need `lc_bridge` as the top). None
-survived and 6 have lost their lines. The proof of row 53 ran out of its
-half hour in that run. Its script now uses `abc pdr`, with which
-`scripts/mutants.py run --only 53 --prove` proved it in 1 minute 55 seconds
-on commit d2c9d33. Rows 37, 59 and 63 run against `home_coh`, the script of
+The table has 65 rows. In the `.ci/run` of commit 4da6c2e, 45 of the rows
+in CI were killed by their tests, 5 proved equivalent with eqy (24, 39, 43,
+53 and 54) and 2 are waived on argument (23 and 57, whose proofs would need
+`lc_bridge` as the top). None survived and 6 have lost their lines. The
+seven rows outside CI ran on the same builds with
+`scripts/mutants.py run --only`, and all seven were killed, row 64 on its
+own top-level bench build. Rows 37, 59 and 63 run against `home_coh`, the script of
 `dv/tb/tb_home_coh.sv`, on the build of `make test-home-coh`. Rows 59 to 62
 and 65 bring back the faults of rows 13, 49, 50, 58 and 38 on the lines that
 do their jobs now (`doc/verification.rst`, "Planted faults"). Row 64 removes
@@ -201,18 +200,19 @@ to a list runs in CI, and it is left out by adding its name to the list's
 whose tests run longest before the kill (row 31's `sem_isolation` runs to
 its cycle watchdog), and row 64, which cannot be selected at run time and
 needs a top-level bench build of its own. `make mutants-full` runs them
-too, and all seven were killed in the full run of commit 6658d31 described
-above.
+too, and all seven were killed on commit 4da6c2e, as described above.
 
-Every entry of the full lists last ran on commit 6658d31, whose RTL is that
-of this tree, on 2026-12-22. `.ci/run` ran the 106 top-level and 17 snoop
-filter entries of the CI subset of that time, and the other 35 and 10 ran
-with `scripts/run_tests.sh` on the same builds. Every entry passed except
-`coh_session_meets_retry`, which then required a new session in a cancel
-cycle (see the known issues) and has passed since that check became a
-figure. `label_tag_in_flight` came later and has run alone and with the CI
-subset of the top-level list.
+Every entry of the full lists last ran on commit 4da6c2e, whose RTL is that
+of this tree. `.ci/run` ran the 72 top-level, 14 snoop filter and 20 link
+entries of the CI subset, and the other 81 top-level and 13 snoop filter
+entries ran with `scripts/run_tests.sh` on the same builds. Every entry
+passed.
 
+`.ci/run` passed on a clean clone of commit 4da6c2e with an empty `HOME` on
+the 8-core machine, beside two unit layouts, in 14.0 minutes of wall time
+and 101.2 CPU minutes (98.9 user and 2.3 system). The top-level list took
+51.7 CPU minutes, the snoop filter list 7.6 and the link list 0.4. That
+tree has not been timed on two cores. Earlier, on an older tree,
 `.ci/run` on two cores took 129 minutes of wall time and 254 CPU minutes
 and passed, on a clean clone of commit 790c630 with an empty `HOME`, pinned
 to two cores of the 8-core machine (`taskset -c 0,1`) while the other six
@@ -220,9 +220,7 @@ ran synthesis, layouts and tests. The top-level list took 126.8 CPU minutes
 there, against 84 for the same tests beside other work on eight cores, so
 the pinned cores ran about a third slower. Later commits moved mutant row
 64, whose own bench build took about half an hour of the run, five more
-long mutant rows and two top-level tests out of CI, and added
-`label_tag_in_flight` (about 40 CPU seconds). That tree has not been timed
-on two cores.
+long mutant rows and two top-level tests out of CI.
 
 Each run of a test list writes the CPU time (user and system) of every test
 to `cpu.txt` in its log folder, slowest first, and prints the list's total.
@@ -292,7 +290,7 @@ With the PHY model at 16 cycles each way and memory at 100 cycles.
 | Domain 0 coherent read-shared from die 0, request accepted to response | | 211 to 230 cycles with the home on die 1, 131 to 150 with the home on die 0, 191 to 210 when die 1 holds the line dirty, over 80 arrival phases | `test-top` (`coh_perf_latency`) |
 | Coherent read-shared throughput from die 0, home on die 1, every grant back-invalidating a line of the domain | 95% of k/80 lines per cycle | 100% of k/80 in every domain, with 305, 629, 234 and 79 back-invalidations in the window, and 100% without evictions | `test-top` (`coh_perf_throughput`) |
 | Coherent port stalls on both dies, random coherent traffic | nothing lost, one `PORT` entry per stall run | one writer or several readers and the last write throughout, and `FAULT_COUNT` equal to the stall runs the testbench counted | `test-top` (`coh_random_stall`, `coh_random_stall_s167`, `coh_basic_*_stall`) |
-| Line and branch coverage of the RTL over the three test lists (Verilator `--coverage-line`) | 90% each | 98.8% of lines (5,377 of 5,445), 98.4% of branches (3,616 of 3,676) | `coverage` after `test` |
+| Line and branch coverage of the RTL over the three test lists (Verilator `--coverage-line`) | 90% each | 98.4% of lines (5,531 of 5,621), 97.7% of branches (3,685 of 3,770) | `coverage` after `test` |
 | Isolation: each domain's port trace against paired runs with other traffic | identical | identical for every domain, with and without link errors | `test-top` (`isolation_*`, `coh_isolation_*`, `max_burst`), `test-link` (`link_isolation`) |
 
 Synthesis with the stock OpenROAD flow on ASAP7 (`make synth`, timing of
@@ -339,11 +337,11 @@ database, with global route parasitics, so it is not a sign-off figure.
 
 | Unit | Cells and macros | Core | Setup at WC (WNS, TNS) | Hold at BC (WNS, TNS) | DRC | Routed | Wall time | Peak memory | Commit | Sign-off |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `lc_rply` | 2,417 and 1 | 5,411 um2 | +65.4 ps, 0 | +12.2 ps, 0 | 0 | Yes | 9 min | 2.7 GB | 089515e | Passed |
-| `lc_home_recall` | 5,426 | 2,043 um2 | +577.7 ps, 0 | +21.2 ps, 0 | 0 | Yes | 12 min | 2.6 GB | f529099 | Passed |
-| `lc_lctl` | 23,439 | 16,407 um2 | +272.0 ps, 0 | +30.0 ps, 0 | 0 | Yes | 36 min | 12.6 GB | b1a4401 | Passed |
+| `lc_rply` | 2,417 and 1 | 5,411 um2 | +65.4 ps, 0 | +12.2 ps, 0 | 0 | Yes | 9 min | 2.6 GB | 089515e | Passed |
+| `lc_home_recall` | 5,426 | 2,043 um2 | +577.7 ps, 0 | +21.2 ps, 0 | 0 | Yes | 12 min | 2.5 GB | f529099 | Passed |
+| `lc_lctl` | 23,439 | 16,407 um2 | +272.0 ps, 0 | +30.0 ps, 0 | 0 | Yes | 36 min | 12.3 GB | b1a4401 | Passed |
 | `lc_sched` | 31,535 and 26 | 15,099 um2 | +35.6 ps, 0 (global route) | +42.3 ps, 0 (global route) | Not reached | No, stopped for time | 68 min | 7.8 GB | 7e9fecd | Not finished |
-| `lc_sched`, second run | | | | | Not reached | No, killed in the first pass at 80% when the machine ran out of memory (10.8 GB) | 23 min in detailed routing | 10.8 GB | f529099 | Not finished |
+| `lc_sched`, second run | | | | | Not reached | No, killed in the first pass at 80% when the machine ran out of memory | 23 min to the kill | 10.5 GB | f529099 | Not finished |
 
 The `lc_home_recall` run repaired hold to zero margin, before
 `HOLD_SLACK_MARGIN` was set, and `lc_lctl` was laid out at commit b1a4401
@@ -449,9 +447,9 @@ Each task has an hour, and a task that runs out of time fails.
 - Of the unit layouts only `lc_rply`, `lc_home_recall` and `lc_lctl` pass
   sign-off. `lc_sched` did not finish detailed routing in two runs: the
   first was stopped in its first pass for lack of time, and the second was
-  killed by the kernel at 80% of its first pass (10,481 violations, 10.8 GB)
+  killed by the kernel at 80% of its first pass (10,481 violations, 10.5 GB)
   when test builds beside it ran the machine out of memory. `lc_lctl` took
-  12.6 GB in detailed routing, so such a layout needs most of the machine
+  12.3 GB in detailed routing, so such a layout needs most of the machine
   to itself. `lc_sem`, `lc_link`,
   `lc_label` and `lc_cfg` have not been laid out. A unit whose port bits
   do not fit the edge of a 40% core at the default pin spacing gets a
@@ -517,10 +515,11 @@ Each task has an hour, and a task that runs out of time fails.
   peer reset a local non-coherent read may pass a held peer write of its
   line. The specification leaves a read and a write in flight together
   free to order either way, and coherent lines stay held by the filter.
-- `.ci/run` misses its budget of 100 minutes on two cores. On commit
-  790c630 it passed in 129 minutes on two pinned cores of the loaded 8-core
-  machine (see "Building and testing"). The CI subset has been cut further
-  since, by an estimated 20 to 25 minutes of that run, which has not been
-  measured. Profiles put 87% of the top-level test time in the
+- `.ci/run` has not been shown to meet its budget of 100 minutes on two
+  cores. On commit 790c630 it passed in 129 minutes on two pinned cores of
+  the loaded 8-core machine (see "Building and testing"). The CI subset has
+  been cut since, and on commit 4da6c2e it took 101.2 CPU minutes in all,
+  which is about 51 minutes on two cores only if the two stay busy
+  throughout. That tree has not been run on two cores. Profiles put 87% of the top-level test time in the
   evaluation of the RTL itself, and the top-level bench build (254 MB of
   C++ for the four `lc_bridge` instances) is the largest fixed cost.
