@@ -1166,18 +1166,7 @@ module tb_home_coh;
       int unsigned cancels_before;
       int unsigned limit;
       filled = '{LineN1, LineN2, LineN3};
-      for (int i = 0; i < 3; i++) begin
-        peer_request(2'd0, LC_OP_RD_SHARED, 7'(34 + i), filled[i]);
-        expect_grant("fill for the session retry", 2'd0, 7'(34 + i), LC_RESP_OKAY, LC_GRANT_S, 1'b1,
-                     memory_line(filled[i]));
-        expect_local_snoop("fill for the session retry", LC_HOME_SNP_SHARED, filled[i]);
-      end
-      expect_quiet("fill for the session retry");
-      hold_delivery = 1'b1;
-      for (int i = 0; i < 3; i++) begin
-        send_local(2'd0, 7'(20 + i), LC_COH_RD_SHARED, filled[i]);
-        expect_local("busy victims", 7'(20 + i), LC_RESP_OKAY, LC_MESI_S, memory_line(filled[i]));
-      end
+      fill_busy_set("the session retry", filled, 34, 20);
       cancels_before = cancels;
       peer_request(2'd0, LC_OP_RD_SHARED, 7'd37, LineN4);
       limit = 400;
