@@ -211,8 +211,11 @@ passed.
 `.ci/run` passed on a clean clone of commit 4da6c2e with an empty `HOME` on
 the 8-core machine, beside two unit layouts, in 14.0 minutes of wall time
 and 101.2 CPU minutes (98.9 user and 2.3 system). The top-level list took
-51.7 CPU minutes, the snoop filter list 7.6 and the link list 0.4. That
-tree has not been timed on two cores. Earlier, on an older tree,
+51.7 CPU minutes, the snoop filter list 7.6 and the link list 0.4. On two
+cores (`taskset -c 0,1`, a clean clone of commit 71686d8, which differs from
+4da6c2e only in the line column of the mutant table, with an empty `HOME`)
+`.ci/run` passed in 56.3 minutes of wall time and 112.2 CPU minutes, while
+the other six cores ran the tests outside CI. Earlier, on an older tree,
 `.ci/run` on two cores took 129 minutes of wall time and 254 CPU minutes
 and passed, on a clean clone of commit 790c630 with an empty `HOME`, pinned
 to two cores of the 8-core machine (`taskset -c 0,1`) while the other six
@@ -515,11 +518,3 @@ Each task has an hour, and a task that runs out of time fails.
   peer reset a local non-coherent read may pass a held peer write of its
   line. The specification leaves a read and a write in flight together
   free to order either way, and coherent lines stay held by the filter.
-- `.ci/run` has not been shown to meet its budget of 100 minutes on two
-  cores. On commit 790c630 it passed in 129 minutes on two pinned cores of
-  the loaded 8-core machine (see "Building and testing"). The CI subset has
-  been cut since, and on commit 4da6c2e it took 101.2 CPU minutes in all,
-  which is about 51 minutes on two cores only if the two stay busy
-  throughout. That tree has not been run on two cores. Profiles put 87% of the top-level test time in the
-  evaluation of the RTL itself, and the top-level bench build (254 MB of
-  C++ for the four `lc_bridge` instances) is the largest fixed cost.
