@@ -2001,8 +2001,9 @@ their registers read: ``SCHEDULE``, ``PARTITION[0]`` to ``PARTITION[15]``, and
 then ``REGION_BASE[r]``, ``REGION_LIMIT[r]`` and ``REGION_ATTR[r]`` for r from 0
 to 15. The active checksum is taken over the active registers and the shadow
 checksum over the shadow registers. The bridge computes both in every cycle,
-and a table write shows in ``TABLE_SUM`` and ``SHADOW_SUM`` at most two cycles
-after its transfer ends.
+and a read of ``TABLE_SUM`` or ``SHADOW_SUM`` whose setup cycle is at least two
+cycles after the completion cycle of a table write returns the sums of the
+written tables.
 
 The word is sampled before the first slot of a period is built, so an arm
 written during a period is sent from the next period on. Every field is taken
