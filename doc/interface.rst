@@ -1765,9 +1765,11 @@ were zero already, and the receiver discards it like any failed slot.
 Sessions
 ~~~~~~~~
 
-Reset sets a die's fresh bit, and the die's first link-up clears it. At each
-bring-up die 0 decides from both dies' fresh bits whether the link resumes the
-session or starts a new one, and die 1 follows.
+Reset sets a die's fresh bit. The bit is cleared by the first good
+non-training slot that the die receives in ``UP``, which shows that the peer
+entered the same session. At each bring-up die 0 decides from both dies' fresh
+bits whether the link resumes the session or starts a new one, and die 1
+follows.
 
 * A resumed session keeps sequence numbers, replay buffers and queued packets.
   Each transmitter resends its unacknowledged slots from the oldest, and the
@@ -1777,6 +1779,19 @@ session or starts a new one, and die 1 follows.
   reset (a fresh die never accepts a resumed session). It restarts sequence
   numbers, empties the replay buffers and transmit queues and drops the old
   session's traffic on both sides. The session number increments.
+
+A bit error in the last frames before the start can leave one die in
+``TRAIN`` while the other enters ``UP``. The die in ``UP`` leaves it again when
+the peer's training slots arrive. When the session was new, the fresh die has
+then either stayed in ``TRAIN`` or received no slot in ``UP``, so it is still
+fresh, and the next bring-up starts another new session on both dies. A die
+that entered the first one alone has its session number incremented twice,
+and its requests to the peer from the time in between complete with SLVERR
+like any others outstanding at a new session. For example, die 0 resets, the
+dies agree on a new session 2, and a bit error takes die 1's receive lock ten
+cycles before the start frame. Die 0 enters ``UP`` in session 2 and goes
+``DOWN`` when die 1's training slots arrive, still fresh. Die 0 then proposes
+a new session 3, which both dies enter with every sequence number at 0.
 
 When the link has been out of ``UP`` for ``LINKDOWN_TIMEOUT`` cycles, the
 die's link-down timeout expires, once per outage. It sets
