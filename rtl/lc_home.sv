@@ -256,6 +256,7 @@ module lc_home
   logic [LocalSlotWidth-1:0] write_prep_slot_q;
   lc_home_wr_kind_e write_prep_kind_q;
 
+  logic read_ready;
   logic read_start;
   logic read_first;
   logic write_start;
@@ -399,7 +400,7 @@ module lc_home
       .recall_hold_valid_i (recall_hold_valid_i),
       .recall_hold_base_i  (recall_hold_base_i),
       .recall_hold_limit_i (recall_hold_limit_i),
-      .read_start_i        (read_start),
+      .read_offer_i        (read_ready),
       .read_prep_valid_o   (read_prep_valid_q),
       .read_prep_domain_o  (read_prep_domain_q),
       .read_prep_remote_o  (read_prep_remote_q),
@@ -422,7 +423,6 @@ module lc_home
   // but keeps its response place and pops no queue.
   logic ar_hold_q;
   logic write_path_ready;
-  logic read_ready;
   logic coh_offer;
   logic coh_started;
   logic write_ready;

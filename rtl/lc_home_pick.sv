@@ -1,11 +1,11 @@
 // Read and write candidates of the home, and the owner's prepared operation
 //
 // Every cycle we register, for each domain, the read it would start next
-// (local and remote in turn, a cancelled coherent read first) and the write
-// (a coherent write first, then the older of the two write heads). In the
-// cycle before turn cycle 0 or 1 the candidate of the next owner is copied
-// into the prepared registers, and the label check it would send is
-// announced to lc_label.
+// (local and peer in turn, a cancelled peer read ahead of the remote head)
+// and the write (a coherent write first, then the older of the two write
+// heads). In the cycle before turn cycle 0 or 1 the candidate of the next
+// owner is copied into the prepared registers, and the label check it would
+// send is announced to lc_label.
 
 module lc_home_pick
   import lc_pkg::*;
@@ -65,8 +65,9 @@ module lc_home_pick
     input logic [PageWidth-1:0] recall_hold_base_i,
     input logic [PageWidth-1:0] recall_hold_limit_i,
 
-    // A read started, which turns the domain's preference
-    input logic read_start_i,
+    // A read offered in its read cycle, started or not, which turns the
+    // domain's preference
+    input logic read_offer_i,
 
     // Prepared operations
     output logic                                  read_prep_valid_o,
@@ -115,6 +116,7 @@ module lc_home_pick
   for (genvar d = 0; d < NumDomains; d++) begin : g_candidate
     logic local_read_ok;
     logic remote_read_ok;
+    logic peer_read_ok;
     logic read_pick_remote;
     logic local_write_ok;
     logic remote_write_ok;
@@ -139,7 +141,12 @@ module lc_home_pick
         !line_busy_i[{1'b1, remote_read_head_i[d].tracker[TrackerIndexWidth-1:0]}] &&
         !coh_dropped_i[{1'b1, remote_read_head_i[d].tracker}] &&
         (!remote_read_head_i[d].coh || coh_room_i[d]) && !remote_held;
-    assign read_pick_remote = remote_read_ok && (!local_read_ok || read_prefer_remote_q[d]);
+
+    // A cancelled peer read goes ahead of the remote head only. Its AR, line
+    // buffer entry and response place are still its own.
+    assign retry_ok = coh_retry_valid_i[d] && coh_room_i[d] && !session_reset_i && !retry_held;
+    assign peer_read_ok = retry_ok || remote_read_ok;
+    assign read_pick_remote = peer_read_ok && (!local_read_ok || read_prefer_remote_q[d]);
 
     // Writes leave in arrival order, so only the older head may go
     assign local_write_ok = local_write_valid_i[d];
@@ -150,10 +157,6 @@ module lc_home_pick
     assign write_ok = (local_write_ok || remote_write_ok) && outstanding_room_i[d] &&
         home_enable_i && (write_pick_remote ? write_room_i[d][1] : write_room_i[d][0]);
     assign coh_write_ok = coh_write_valid_i[d] && outstanding_room_i[d];
-
-    // A cancelled peer read goes first. Its AR, line buffer entry and response
-    // place are still its own.
-    assign retry_ok = coh_retry_valid_i[d] && coh_room_i[d] && !session_reset_i && !retry_held;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -166,10 +169,10 @@ module lc_home_pick
     end
 
     always_ff @(posedge clk_i) begin
-      read_cand_remote_q[d] <= read_pick_remote || retry_ok;
+      read_cand_remote_q[d] <= read_pick_remote;
       read_cand_head_q[d]   <= read_pick_remote ? remote_read_head_i[d] : local_read_head_i[d];
-      read_cand_retry_q[d]  <= retry_ok;
-      if (retry_ok) read_cand_head_q[d] <= coh_retry_head_i[d];
+      read_cand_retry_q[d]  <= read_pick_remote && retry_ok;
+      if (read_pick_remote && retry_ok) read_cand_head_q[d] <= coh_retry_head_i[d];
       write_cand_remote_q[d] <= write_pick_remote && !coh_write_ok;
       write_cand_head_q[d] <= write_pick_remote ? remote_write_head_i[d] : local_write_head_i[d];
       write_cand_slot_q[d] <= local_write_slot_i[d];
@@ -185,7 +188,7 @@ module lc_home_pick
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_prefer_remote_q <= '0;
-    end else if (read_start_i) begin
+    end else if (read_offer_i) begin
       read_prefer_remote_q[read_prep_domain_o] <= !read_prep_remote_o;
     end
   end

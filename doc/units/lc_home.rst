@@ -106,13 +106,18 @@ Home turn pipeline
 ------------------
 
 Each cycle we register, for every domain, the request it would start next:
-for reads the local or the remote head, alternating after each start when
-both can go, and for writes the older head. A request is eligible only when
+for reads a local or a peer read, and for writes the older head. The peer
+read is the remote head, or a cancelled peer read waiting for its retry,
+which goes ahead of the remote head. A request is eligible only when
 its response queue has a place for it, a read only when the line buffer entry
 of its ID is free, and a write only when its domain has fewer than 16 writes
 outstanding. In the cycle before turn cycle 0 (or 1) we copy the candidate of
 the turn's owner into the start registers, so the start itself is driven
 from flops.
+
+When a local and a peer read can both go, they take turns. The domain's
+preference flips in every read cycle in which its prepared read is offered,
+whether or not the read starts.
 
 .. list-table::
    :header-rows: 1
@@ -259,7 +264,12 @@ owner.
 
 A request that ``lc_sf`` refuses (line busy, table full, sweep) stays at the
 head of its queue and is offered again in a later turn. It holds back only
-its own domain's queue. A coherent read is offered only while its domain has
+its own domain's queue. A refused read takes at most every other read cycle
+of its domain, because the read preference flips at every offer, so a
+waiting read of the other kind starts in the domain's next read cycle. For
+example, while a peer read of domain 3 waits for the clearing sweep after a
+peer reset, the local reads of domain 3 still get every other read cycle of
+the domain. A coherent read is offered only while its domain has
 two free places below ``LocalSnoopLimit`` local snoops and two below
 ``PeerSnoopLimit`` peer snoops outstanding. The choice is made two cycles
 before the read cycle and the snoop is counted after stage 3, so when two
@@ -276,9 +286,9 @@ keeps the entry and the place and waits in a retry queue of its domain. Until
 the retry starts the line has no table entry, so a write-back of the line, or
 the dirty write of another transaction that starts on it, can be written in
 the meantime, and the data of the first AR may be older than memory. The retry
-therefore runs as a new read. It is offered, ahead of the queue heads, in a
-later read cycle of the domain once the first AR has returned all its data,
-and it sends a new AR with the same ARID, a new label check and a new start in
+therefore runs as a new read. Once the first AR has returned all its data,
+the retry is the domain's peer read candidate (see `Home turn pipeline`_). It
+sends a new AR with the same ARID, a new label check and a new start in
 ``lc_sf``. The first AR's data is dropped when it completes, and the line
 buffer entry starts again with the new AR, so only the retry's data and label
 result reach the response. Waiting for the first data keeps one read per ID in

@@ -388,6 +388,17 @@ module tb_home_coh;
     if (rst_n && dut.u_coh.sf_cancel_valid) cancels <= cancels + 1;
   end
 
+  // Peer reads of domain 0 offered in a read cycle and not started by lc_sf
+  int refused_remote = 0;
+  int refused_retries = 0;
+  always_ff @(posedge clk) begin
+    if (rst_n && dut.read_ready && !dut.read_start && dut.read_prep_remote_q &&
+        dut.read_prep_domain_q == 2'd0) begin
+      if (dut.read_prep_retry_q) refused_retries <= refused_retries + 1;
+      else refused_remote <= refused_remote + 1;
+    end
+  end
+
   // Stimulus
   int errors = 0;
 
@@ -661,6 +672,21 @@ module tb_home_coh;
     end
   endtask
 
+  // The home turns of a domain come from HOME_CAL. A local read must issue its
+  // AR within the given number of the domain's read cycles after acceptance.
+  task automatic expect_read_start(input string step, input domain_t domain,
+                                   input line_offset_t line, input int unsigned turns);
+    int unsigned seen = 0;
+    bit started = 1'b0;
+    while (!started && seen < turns) begin
+      @(negedge clk);
+      if (now.turn_cycle == TurnCycleWidth'(0) && tables.home_owner[now.turn] == domain) seen++;
+      started = arvalid && araddr[27:6] == line;
+    end
+    if (!started)
+      fail($sformatf("%s: no read start in %0d home turns of domain %0d", step, turns, domain));
+  endtask
+
   task automatic expect_quiet(input string step);
     repeat (200) @(negedge clk);
     if (seen_local.size() != 0) fail($sformatf("%s: unexpected local snoop", step));
@@ -727,6 +753,14 @@ module tb_home_coh;
   localparam line_offset_t LineY2 = 22'h006c7;
   localparam line_offset_t LineY3 = 22'h00ac7;
   localparam line_offset_t LineY4 = 22'h00ec7;
+  localparam line_offset_t LineZ1 = 22'h000a1;
+  localparam line_offset_t LineZ2 = 22'h000b2;
+  localparam line_offset_t LineZ3 = 22'h000c3;
+  localparam line_offset_t LineK1 = 22'h001e7;
+  localparam line_offset_t LineK2 = 22'h005e7;
+  localparam line_offset_t LineK3 = 22'h009e7;
+  localparam line_offset_t LineK4 = 22'h00de7;
+  localparam line_offset_t LineK5 = 22'h000d4;
   localparam line_data_t DataT = {16{32'h5a5a_0006}};
   localparam line_data_t DataU = {16{32'h5a5a_0007}};
   localparam line_data_t DataV = {16{32'h5a5a_0001}};
@@ -1055,7 +1089,36 @@ module tb_home_coh;
     expect_written("old write-back during the sweep", LineS, DataV);
     expect_quiet("read across the peer reset");
     if (!dut.u_coh.sweep_busy[0]) fail("no clearing sweep after the peer reset");
+
+    // A peer read of domain 0 waits for the clearing, so lc_sf refuses it in
+    // every read cycle it is offered. The local read before it leaves the
+    // domain preferring the peer, and a second local read must then get the
+    // next read cycle or the one after.
+    begin
+      int unsigned refused_before;
+      int unsigned limit;
+      send_local(2'd0, 7'd19, LC_COH_RD_SHARED, LineZ1);
+      expect_local("local read during the clearing", 7'd19, LC_RESP_OKAY, LC_MESI_E,
+                   memory_line(LineZ1));
+      refused_before = refused_remote;
+      peer_request(2'd0, LC_OP_RD_SHARED, 7'd61, LineZ3);
+      limit = 400;
+      while (refused_remote == refused_before && limit != 0) begin
+        @(negedge clk);
+        limit--;
+      end
+      if (refused_remote == refused_before) fail("peer read during the clearing: never refused");
+      send_local(2'd0, 7'd39, LC_COH_RD_SHARED, LineZ2);
+      expect_read_start("local read behind a refused peer read", 2'd0, LineZ2, 2);
+      expect_local("local read behind a refused peer read", 7'd39, LC_RESP_OKAY, LC_MESI_E,
+                   memory_line(LineZ2));
+      expect_quiet("peer read during the clearing");
+    end
     while (dut.u_coh.sweep_busy[0]) @(negedge clk);
+    expect_grant("peer read after the clearing", 2'd0, 7'd61, LC_RESP_OKAY, LC_GRANT_S, 1'b1,
+                 memory_line(LineZ3));
+    expect_local_snoop("peer read after the clearing", LC_HOME_SNP_SHARED, LineZ3);
+    expect_quiet("peer read after the clearing");
 
     // The filter entry is gone: a local read-unique of the line snoops nothing
     send_local(2'd0, 7'd18, LC_COH_RD_UNIQUE, LineS);
@@ -1309,6 +1372,60 @@ module tb_home_coh;
       expect_local_snoop("peer read retried after a write-back", LC_HOME_SNP_SHARED, LineY4);
       peer_answer(2'd0, victim_htn, LC_OP_SNP_RSP, LC_ANSWER_CLEAN);
       expect_quiet("peer read retried after a write-back");
+    end
+
+    // A cancelled peer read whose line is then taken by a local read with its
+    // delivery held, so lc_sf refuses the retry in every read cycle of domain
+    // 0. A later local read of the domain must start in the next read cycle
+    // or the one after, because the retry takes only every other one.
+    begin
+      line_offset_t filled[3];
+      lc_tx_pkt_t got;
+      lc_snp_body_t snoop;
+      tracker_t victim_htn;
+      int unsigned cancels_before;
+      int unsigned refused_before;
+      int unsigned limit;
+      filled = '{LineK1, LineK2, LineK3};
+      fill_busy_set("the refused retry", filled, 64, 32);
+      cancels_before = cancels;
+      peer_request(2'd0, LC_OP_RD_SHARED, 7'd67, LineK4);
+      limit = 400;
+      while (cancels == cancels_before && limit != 0) begin
+        @(negedge clk);
+        limit--;
+      end
+      if (cancels == cancels_before) fail("refused retry: the peer read was never cancelled");
+      send_local(2'd0, 7'd35, LC_COH_RD_SHARED, LineK4);
+      expect_local("local read of the retry's line", 7'd35, LC_RESP_OKAY, LC_MESI_E,
+                   memory_line(LineK4));
+      refused_before = refused_retries;
+      limit = 400;
+      while (refused_retries == refused_before && limit != 0) begin
+        @(negedge clk);
+        limit--;
+      end
+      if (refused_retries == refused_before) fail("refused retry: the retry was never refused");
+      send_local(2'd0, 7'd36, LC_COH_RD_SHARED, LineK5);
+      expect_read_start("local read behind a refused retry", 2'd0, LineK5, 2);
+      expect_local("local read behind a refused retry", 7'd36, LC_RESP_OKAY, LC_MESI_E,
+                   memory_line(LineK5));
+      expect_quiet("local read behind a refused retry");
+
+      hold_delivery = 1'b0;
+      wait_tx(got);
+      snoop = lc_snp_body_t'(got.pkt.body);
+      victim_htn = got.pkt.tracker;
+      if (got.domain != 2'd0 || got.pkt.opcode != LC_OP_SNP_INV ||
+          !(snoop.line inside {LineK1, LineK2, LineK3})) begin
+        fail($sformatf("refused retry: back-invalidation opcode %0d line %h", got.pkt.opcode,
+                       snoop.line));
+      end
+      expect_grant("retry once its line is free", 2'd0, 7'd67, LC_RESP_OKAY, LC_GRANT_S, 1'b1,
+                   memory_line(LineK4));
+      expect_local_snoop("retry once its line is free", LC_HOME_SNP_SHARED, LineK4);
+      peer_answer(2'd0, victim_htn, LC_OP_SNP_RSP, LC_ANSWER_CLEAN);
+      expect_quiet("retry once its line is free");
     end
 
     if (errors == 0) $display("TEST PASSED home_coh");
