@@ -404,7 +404,9 @@ module lc_lctl
   logic                  rx_armed_q;
   logic [EpochWidth-1:0] rx_epoch_lead;
   logic [          31:0] link_down_count_q;
+  logic                  rx_normal_good;
 
+  assign rx_normal_good = (state_q == LC_LINK_UP) && rx_slot_done_i && rx_slot_ok_i && !rx_train_valid_i;
   assign fail_limit = rx_slot_done_i && !rx_slot_ok_i && (fail_count_q == FailWidth'(FailLimit - 1));
 
   // A slot index that fails in two frames in a row is taken as a link loss,
@@ -464,7 +466,7 @@ module lc_lctl
       if (state_q != LC_LINK_UP) fail_count_q <= '0;
       else if (rx_slot_done_i) fail_count_q <= rx_slot_ok_i ? '0 : fail_count_q + 1'b1;
       if (state_q != LC_LINK_UP) rx_armed_q <= 1'b0;
-      else if (rx_slot_done_i && rx_slot_ok_i && !rx_train_valid_i) rx_armed_q <= 1'b1;
+      else if (rx_normal_good) rx_armed_q <= 1'b1;
       else if (rx_frame_cycle_i == ArmCycle && !rx_epoch_lead[EpochWidth-1] && (rx_epoch_lead != '0)) begin
         rx_armed_q <= 1'b1;
       end
@@ -506,9 +508,13 @@ module lc_lctl
         timeout_expired_q <= 1'b0;
         if (hs_new_q) begin
           session_reset_q <= 1'b1;
-          fresh_q <= 1'b0;
         end
       end
+
+      // A good normal slot in UP shows that the peer entered this session too.
+      // We keep the bit until then, so that a new session entered by one die
+      // alone is followed by another new session on both.
+      if (rx_normal_good) fresh_q <= 1'b0;
     end
   end
 
@@ -750,6 +756,10 @@ module lc_lctl
   a_timeout_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) session_timeout_o |=> !session_timeout_o)
   else $error("lc_lctl: session timeout pulse longer than a cycle");
+
+  a_resume_session :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) enter_up && !hs_new_q |-> hs_session_q == session_q)
+  else $error("lc_lctl: resumed session %0d entered from session %0d", hs_session_q, session_q);
 `endif
 
 endmodule

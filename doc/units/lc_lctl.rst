@@ -161,9 +161,19 @@ Die 1 takes both from the proposal. A fresh die refuses a resumed session
 (die 1 does not echo it, and neither die launches it). That happens only when
 die 1 resets during the handshake, and die 0's next proposal sees the fresh
 bit. On entering ``UP`` each die takes the handshake's session number, and for
-a new session pulses ``session_reset_o`` in the first cycle of ``UP`` and
-clears ``fresh``. ``status_o.peer_fresh`` is the peer's ``fresh`` bit at the
-last entry into ``UP``.
+a new session pulses ``session_reset_o`` in the first cycle of ``UP``.
+``status_o.peer_fresh`` is the peer's ``fresh`` bit at the last entry into
+``UP``.
+
+``fresh`` clears at the first good non-training slot received in ``UP``,
+which only a peer that entered the same session can send. A bit error late in
+the handshake can let one die enter ``UP`` alone. If that session was new, the
+fresh die is still fresh when the pair trains again, so die 0 decides on
+another new session for both. Clearing the bit on entry instead would let die
+0 propose a resumed session that a die still in the old session accepts, with
+sequence numbers that no longer match. For example, after a reset of die 0
+with die 1 in session 1, die 0 enters session 2 alone and comes back down
+still fresh, and both dies then enter session 3.
 
 .. list-table:: ``train_tx_o`` fields driven here
    :header-rows: 1
@@ -294,7 +304,8 @@ turn and turn cycle agree with the frame cycle, that an aligned die 1 stays on
 the receive frame, that only the legal state transitions occur and ``DOWN``
 lasts one cycle, that ``UP`` is entered at frame cycle 0, that
 ``session_reset_o`` pulses only in the first cycle of ``UP`` and only with a
-fresh die on either side, that ``session_timeout_o`` is a single pulse, that
+fresh die on either side, that a resumed session is entered with the die's own
+session number, that ``session_timeout_o`` is a single pulse, that
 a slot index failing twice in ``UP`` ends ``UP``, and that a rise of the table
 check is reported once. ``lc_lctl_switch`` also checks that the table check
 changes only at a period end and that an unarmed word carries no switch
