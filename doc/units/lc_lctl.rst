@@ -157,10 +157,11 @@ proposal is dropped and made again. For example, after a reset of die 0 alone
 with die 1 in session 1, every proposal of that training carries session 2,
 however many of them are dropped.
 
-Die 1 takes both from the proposal. A fresh die refuses a resumed session
-(die 1 does not echo it, and neither die launches it). That happens only when
-die 1 resets during the handshake, and die 0's next proposal sees the fresh
-bit. On entering ``UP`` each die takes the handshake's session number, and for
+Die 1 takes both from the proposal. A fresh die refuses a resumed session,
+so die 1 neither echoes nor launches it. That happens only when die 1 resets
+during the handshake, and die 0's next proposal sees the fresh bit. If die 1
+resets after its echo has reached die 0, die 0 enters the resumed session
+alone and goes down again when die 1's training slots arrive. On entering ``UP`` each die takes the handshake's session number, and for
 a new session pulses ``session_reset_o`` in the first cycle of ``UP``.
 ``status_o.peer_fresh`` is the peer's ``fresh`` bit at the last entry into
 ``UP``.
