@@ -399,6 +399,8 @@ each line from both dies.
      - In domains 0 to 2 side by side, die 1 fills one filter set of a die 0 home with read-shared copies and then reads one more line of the set while the line that would be its victim is busy: read by die 0's own cluster, held behind a response, held dirty by die 1 and snooped, or written back by die 1. Every read must complete exactly once with the data the model predicts. Some reads must come back later than the latest read of the same set with an idle victim by one and by two home turn gaps. The ports do not show whether a read was cancelled and retried, so the test cannot tell a cancel from other waits (see the known issues)
    * - ``coh_session_meets_retry``
      - In every domain die 1 fills one filter set of a die 0 home with read-shared copies, die 0's cluster reads each of those lines with its coherent responses held, so every victim stays busy, and die 1 reads one more line of each set, which is cancelled turn after turn. Die 1 then resets at a random frame phase (``+trials=N`` repeats this on further sets). A probe of die 0's home (``lc_sf`` starts and cancels, the home's ``session_reset_i``) counts the new sessions that meet a cancelled read waiting for its retry, and the test fails unless every session does. The probe only times and counts. It also prints how many sessions started in a cancel's own cycle, which is always zero at the top level, because the new session reaches the home in frame cycle 0, the first cycle of a home turn, and a cancel falls in the second cycle of a turn. That case is left to the ``home_coh`` step (see the known issues). Afterwards the held reads complete with data, and both dies write and read every line of the sets, each grant checked by the model. The home refuses die 1's requests of a domain until the filter's clearing sweep after the reset has ended, which takes 40,960 cycles in domain 3, so die 1's first request in each domain is given the rest of the sweep on top of the usual step timeout
+   * - ``coh_clear_local_reads``
+     - Random coherent traffic of every domain on both dies, then a reset of die 1 with the last requests in flight. Once die 1 is configured again, its cluster sends a read-shared and a read-unique of domains 2 and 3 for lines homed on die 0, which must wait at the home until the filter's clearing sweep of their domain has ended, 20,480 cycles after the new session in domain 2 and 40,960 in domain 3. Neither may be answered before the start of the domain's 1,024th home turn plus the memory latency and the PHY delay. While they wait, die 0's cluster reads lines of other filter sets in the same domains, a read-shared, a read-unique and then both together. Each must be granted ``E`` with the model's data within two turn gaps of the domain (the home turn and the response turn), the 100 cycles of memory latency and three more beats, one more turn gap for each read accepted ahead of it, and 64 cycles for the hand-overs between port, trackers and home. For a read alone that is 207 cycles in domain 2 and 247 in domain 3. The new session is placed at the start of the frame of die 0's first normal slot on the PHY
    * - ``coh_retry_after_local_wb``, ``coh_retry_after_local_wb_one_way``
      - Die 0's cluster holds a line B of domain 3 modified, die 1 holds every way of domain 3 in B's filter set, and die 0's cluster reads those lines. Die 1's read of B is then cancelled on its busy victim after its memory read, and die 0's cluster writes B back 0 to 6 cycles after that read (2 cycles in a first trial that measures when the read comes). Die 0's memory answers in 32 cycles, so the first read returns the line from before the write-back. The retried grant must carry the written-back line, and at least half the trials must have a cancel between the memory read and the grant and B written to memory before the grant. Domain 3's three ways outnumber the two answer buffers, so die 1 holds the lines shared and die 0's responses are held until B is written. The one-way form gives domain 3 a single way in ``SF_WAYS`` at the first configuration, and there die 0's read snoop-shares die 1's modified line
    * - ``coh_home_write_no_fault``
@@ -641,7 +643,7 @@ and reset tests once more from state 2 (the entries ending in ``_state2``).
 test. A test named in ``dv/tb/outside_ci.txt`` (or ``dv/sf/outside_ci.txt``
 for the snoop filter list) runs only in ``make test-full``, so a new test in
 a list runs in CI until its name is put in that file. CI must pass within
-100 minutes on two cores, so it runs 72 of the 153 top-level entries and 14
+100 minutes on two cores, so it runs 73 of the 154 top-level entries and 14
 of the 27 snoop filter entries. It leaves out the second initial states and
 extra seeds of the random and reset tests, the isolation tests of domains 1
 to 3, the long random runs of the snoop filter, and every directed test whose

@@ -31,6 +31,11 @@ package lc_tb_retry_tests_pkg;
   localparam int FrameCycles = 80;
   localparam int CancelsSeen = 3;
   localparam longint CancelWait = 2000;
+  localparam int ClearTraffic = 1000;
+  localparam longint ClearTrafficCycles = 2000;
+  localparam longint ClearArrival = 4 * FrameCycles;
+  localparam int ClearRounds = 3;
+  localparam int LocalMargin = 64;
 
   // Two local writes of a line and a remote write of it in flight together
   typedef struct {
@@ -124,7 +129,7 @@ package lc_tb_retry_tests_pkg;
 
     function bit owns_retry(string test_name);
       return test_name inside {"coh_peer_read_cancel_retry", "write_order_remote_after_local",
-                               "coh_session_meets_retry"};
+                               "coh_session_meets_retry", "coh_clear_local_reads"};
     endfunction
 
     function int max_int(int a, int b);
@@ -576,6 +581,125 @@ package lc_tb_retry_tests_pkg;
       coh_figures(0);
     endtask
 
+    // Latest answer of a local coherent read of a line that neither die
+    // holds, counted from acceptance: a wait for the domain's home turn, the
+    // memory's first beat and three more, a wait for a response turn, and
+    // one more home turn for each read of the domain accepted ahead of it.
+    // RSP_CAL has the same default table as HOME_CAL, so one gap serves both
+    // waits. LocalMargin (64 cycles) covers the hand-overs between the port,
+    // the trackers and the home, which have no fixed figure.
+    function int local_read_bound(int d, int ahead);
+      return turn_gap(d) * (2 + ahead) + envs[0].mem_latency[0] + 3 + LocalMargin;
+    endfunction
+
+    // Die 1's reads of domain d wait at die 0's home through the clearing,
+    // and die 0's own reads of the domain go meanwhile, one or two at a time.
+    // Fresh lines count up from index 0, so every read has a set of its own.
+    task clear_domain(int d, longint session, output int latency_max);
+      lc_tb_coh_step peer[$];
+      longint sweep_end;
+      longint earliest;
+      longint deadline;
+      int ops[2];
+      string what;
+      ops = '{OpReadShared, OpReadUnique};
+      latency_max = 0;
+      sweep_end = session + clear_cycles(d);
+
+      // The domain's 1,024th home turn starts at least one turn gap before
+      // the sweep's end. A peer read starts after it, reads memory and
+      // crosses the PHY with its grant.
+      earliest = sweep_end - turn_gap(d) + envs[0].mem_latency[0] + PhyDelay;
+
+      // Peer reads
+      foreach (ops[i]) peer.push_back(issue(0, 1, ops[i], fresh(0, d, 0), cycle_now));
+      deadline = cycle_now + StepTimeout;
+      foreach (peer[i]) while (peer[i].accept_cycle < 0 && cycle_now < deadline) @(tick);
+      foreach (peer[i])
+        if (peer[i].accept_cycle < 0) begin
+          tb_error($sformatf("d%0d: die1 %s never accepted", d, peer[i].describe()));
+          return;
+        end
+      wait_cycles(ClearArrival);
+
+      // Local reads, checked one by one
+      for (int round = 0; round < ClearRounds; round++) begin
+        lc_tb_coh_step batch[$];
+        for (int k = 0; k < (round < 2 ? 1 : 2); k++)
+          batch.push_back(issue(0, 0, (round + k) % 2 ? OpReadUnique : OpReadShared, fresh(0, d, 0),
+                                cycle_now));
+        what = $sformatf("d%0d round %0d, %0d cycles into the clearing", d, round,
+                         cycle_now - session);
+        wait_steps(batch, what, sweep_end - cycle_now + StepTimeout);
+        batch.sort() with (item.accept_cycle);
+        foreach (batch[k]) begin
+          int latency;
+          int bound;
+          if (!batch[k].done) return;
+          latency = int'(batch[k].done_cycle - batch[k].accept_cycle);
+          bound = local_read_bound(d, k);
+          latency_max = max_int(latency_max, latency);
+          if (latency > bound)
+            tb_error($sformatf("%s: die0 %s answered %0d cycles after acceptance (cycle %0d), bound %0d, while die1's reads wait for the clearing to end in cycle %0d",
+                               what, batch[k].describe(), latency, batch[k].accept_cycle, bound,
+                               sweep_end));
+          expect_grant(batch[k], RespOkay, LC_MESI_E, 1, what);
+        end
+      end
+
+      // The peer reads complete only after the sweep
+      what = $sformatf("d%0d peer reads", d);
+      wait_steps(peer, what, sweep_end - cycle_now + StepTimeout);
+      foreach (peer[i]) begin
+        if (!peer[i].done) return;
+        if (peer[i].done_cycle < earliest)
+          tb_error($sformatf("%s: die1 %s answered in cycle %0d, %0d cycles after the new session, before the clearing can end (cycle %0d at the earliest)",
+                             what, peer[i].describe(), peer[i].done_cycle,
+                             peer[i].done_cycle - session, earliest));
+        expect_grant(peer[i], RespOkay, ops[i] == OpReadShared ? LC_MESI_S : LC_MESI_E, 1, what);
+      end
+      figures.push_back($sformatf("d%0d: die1 reads answered %0d and %0d cycles after the new session, clearing %0d cycles",
+                                  d, peer[0].done_cycle - session, peer[1].done_cycle - session,
+                                  clear_cycles(d)));
+    endtask
+
+    // Test: both dies run coherent traffic and die 1 resets. In the new
+    // session die 1's reads of domains 2 and 3 for lines homed on die 0 wait
+    // at the home until the filter's clearing sweep of their domain ends,
+    // while die 0's own reads of those domains keep their usual latency.
+    task test_clear_local_reads();
+      longint session;
+      int latency_max[4];
+      coh_start(2'b01);
+      random_traffic(0, ClearTraffic, 24, 20);
+      wait_cycles(ClearTrafficCycles);
+
+      // Reset with the last requests still in flight
+      for (int die = 0; die < 2; die++)
+        for (int d = 0; d < 4; d++) coh_env(0).agents[die][d].random_left = 0;
+      reset_die(0, 1);
+
+      // Die 0 enters UP at the start of its frame, and the link monitor
+      // marks it at the last beat of slot 2, the first normal slot
+      if (envs[0].tx_up_cycle[0] <= envs[0].reset_release[1]) begin
+        tb_error("no new session after the reset of die 1");
+        return;
+      end
+      session = envs[0].tx_up_cycle[0] - 14;
+      figures.push_back($sformatf("die1 reset released in cycle %0d, new session in cycle %0d, die1 configured in cycle %0d",
+                                  envs[0].reset_release[1], session, cycle_now));
+
+      fork
+        clear_domain(2, session, latency_max[2]);
+        clear_domain(3, session, latency_max[3]);
+      join
+      coh_quiet(2'b01, "reads through the clearing");
+      for (int d = 2; d < 4; d++)
+        figures.push_back($sformatf("d%0d: die0 reads during the clearing at most %0d cycles, bound %0d for a read alone",
+                                    d, latency_max[d], local_read_bound(d, 0)));
+      coh_figures(0);
+    endtask
+
     // Line after the writes in the order given, from the model's memory
     function bit [511:0] apply_in_order(bit [47:0] mem_addr, lc_tb_txn order[$]);
       bit [511:0] line;
@@ -748,6 +872,7 @@ package lc_tb_retry_tests_pkg;
         "coh_peer_read_cancel_retry": test_peer_read_cancel_retry();
         "write_order_remote_after_local": test_write_order_remote_after_local();
         "coh_session_meets_retry": test_session_meets_retry();
+        "coh_clear_local_reads": test_clear_local_reads();
         default: tb_error($sformatf("unknown test %s", test_name));
       endcase
     endtask

@@ -185,7 +185,7 @@ is installed, with its store in `$(BUILD)/ccache`.
 CI runs a subset of the test lists, sized so that `.ci/run` fits in 100
 minutes on two cores, and `make test-full` runs all of them. The entries
 named in `dv/tb/outside_ci.txt` and `dv/sf/outside_ci.txt` are left out of
-CI, so CI runs 72 of the 153 top-level entries, 14 of the 27 snoop filter
+CI, so CI runs 73 of the 154 top-level entries, 14 of the 27 snoop filter
 entries and all 20 link entries. Left out are the extra seeds and second
 initial states of the random and reset tests, the isolation tests of
 domains 1 to 3, the long random runs of the snoop filter (`sf_random_2` to
@@ -518,3 +518,9 @@ Each task has an hour, and a task that runs out of time fails.
   peer reset a local non-coherent read may pass a held peer write of its
   line. The specification leaves a read and a write in flight together
   free to order either way, and coherent lines stay held by the filter.
+- After a reset of the peer die, the home holds its own cluster's coherent
+  reads of a domain until the filter's clearing sweep of that domain has
+  ended, although only the peer's requests should wait. A local read
+  accepted during the sweep is answered just after it ends, up to 20,480
+  cycles later in domain 2 and 40,960 in domain 3, against about 150
+  cycles otherwise. `coh_clear_local_reads` fails on it.
