@@ -880,8 +880,8 @@ scoreboard check in every test are not repeated here.
      - ``label_tag_in_flight`` (plain reads and writes), ``coh_tag_change_in_flight``, ``coh_recall_read_unique_wb``, ``resume_recall_wb``, ``apb_timing_recall``
      - All but ``apb_timing_recall``
    * - Reset of one die alone in mid-traffic
-     - ``reset_die0``, ``reset_die1``, ``coh_reset_die0``, ``coh_reset_die1``, ``realign_local``
-     - ``reset_die0``, ``coh_reset_die1``
+     - ``reset_die0``, ``reset_die1``, ``coh_reset_die0``, ``coh_reset_die1``, ``coh_clear_local_reads``, ``realign_local``
+     - ``reset_die0``, ``coh_reset_die1``, ``coh_clear_local_reads``
    * - Access in the first cycle after a reset
      - ``bringup``, ``reset_die0``, ``reset_die1``, ``coh_reset_die0``, ``coh_reset_die1``
      - ``bringup``, ``reset_die0``, ``coh_reset_die1``

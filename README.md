@@ -518,9 +518,3 @@ Each task has an hour, and a task that runs out of time fails.
   peer reset a local non-coherent read may pass a held peer write of its
   line. The specification leaves a read and a write in flight together
   free to order either way, and coherent lines stay held by the filter.
-- After a reset of the peer die, the home holds its own cluster's coherent
-  reads of a domain until the filter's clearing sweep of that domain has
-  ended, although only the peer's requests should wait. A local read
-  accepted during the sweep is answered just after it ends, up to 20,480
-  cycles later in domain 2 and 40,960 in domain 3, against about 150
-  cycles otherwise. `coh_clear_local_reads` fails on it.
