@@ -321,6 +321,7 @@ module lc_home
   logic [LineBufferEntries-1:0] line_busy;
   logic [LineBufferEntries-1:0] line_reading;
   logic [NumDomains-1:0] coh_room;
+  logic [NumDomains-1:0] coh_clearing;
   logic [(1 << (TrackerWidth + 1))-1:0] coh_dropped;
   logic [NumDomains-1:0] coh_retry_valid;
   lc_home_head_t [NumDomains-1:0] coh_retry_head;
@@ -391,6 +392,7 @@ module lc_home
       .outstanding_room_i  (outstanding_room),
       .line_busy_i         (line_busy),
       .coh_room_i          (coh_room),
+      .coh_clearing_i      (coh_clearing),
       .coh_dropped_i       (coh_dropped),
       .coh_retry_valid_i   (coh_retry_valid),
       .coh_retry_head_i    (coh_retry_head),
@@ -766,6 +768,7 @@ module lc_home
       .retry_head_o           (coh_retry_head),
       .started_o              (coh_started),
       .room_o                 (coh_room),
+      .clearing_o             (coh_clearing),
       .write_offer_i          (coh_write_offer),
       .write_domain_i         (write_prep_domain_q),
       .write_kind_i           (write_prep_kind_q),

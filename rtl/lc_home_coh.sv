@@ -62,6 +62,7 @@ module lc_home_coh
     output lc_home_head_t [       NumDomains-1:0] retry_head_o,
     output logic                                  started_o,
     output logic          [       NumDomains-1:0] room_o,
+    output logic          [       NumDomains-1:0] clearing_o,
 
     // Coherent write offered in a write cycle, started in the same cycle
     input  logic                                   write_offer_i,
@@ -388,6 +389,9 @@ module lc_home_coh
       end
     end
   end
+
+  // Peer coherent requests wait while their domain's filter clearing runs
+  assign clearing_o = sweep_busy[NumDomains-1:0];
 
   // verilator lint_off UNUSEDSIGNAL
   // Only parts of the start and action records are used here

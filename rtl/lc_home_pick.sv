@@ -53,6 +53,7 @@ module lc_home_pick
 
     // Coherent part
     input logic             [               NumDomains-1:0] coh_room_i,
+    input logic             [               NumDomains-1:0] coh_clearing_i,
     input logic             [(1 << (TrackerWidth + 1))-1:0] coh_dropped_i,
     input logic             [               NumDomains-1:0] coh_retry_valid_i,
     input lc_home_head_t    [               NumDomains-1:0] coh_retry_head_i,
@@ -140,7 +141,7 @@ module lc_home_pick
         !session_reset_i &&
         !line_busy_i[{1'b1, remote_read_head_i[d].tracker[TrackerIndexWidth-1:0]}] &&
         !coh_dropped_i[{1'b1, remote_read_head_i[d].tracker}] &&
-        (!remote_read_head_i[d].coh || coh_room_i[d]) && !remote_held;
+        (!remote_read_head_i[d].coh || (coh_room_i[d] && !coh_clearing_i[d])) && !remote_held;
 
     // A cancelled peer read goes ahead of the remote head only. Its AR, line
     // buffer entry and response place are still its own.

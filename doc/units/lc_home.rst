@@ -266,12 +266,12 @@ A request that ``lc_sf`` refuses (line busy, table full, sweep) stays at the
 head of its queue and is offered again in a later turn. It holds back only
 its own domain's queue. A refused read takes at most every other read cycle
 of its domain, because the read preference flips at every offer, so a
-waiting read of the other kind starts in the domain's next read cycle. For
-example, while a peer read of domain 3 waits for the clearing sweep after a
-peer reset, the local reads of domain 3 still get every other read cycle of
-the domain. A coherent read is offered only while its domain has
-two free places below ``LocalSnoopLimit`` local snoops and two below
-``PeerSnoopLimit`` peer snoops outstanding. The choice is made two cycles
+waiting read of the other kind starts in the domain's next read cycle. A
+peer coherent read is not a candidate at all while its domain's filter
+clearing runs after a peer reset, so the local reads of the domain keep
+every read cycle of the domain during the clearing. A coherent read is
+offered only while its domain has two free places below ``LocalSnoopLimit``
+local snoops and two below ``PeerSnoopLimit`` peer snoops outstanding. The choice is made two cycles
 before the read cycle and the snoop is counted after stage 3, so when two
 turns of the domain follow each other, two reads can be on their way that
 the count does not show yet.

@@ -1090,29 +1090,26 @@ module tb_home_coh;
     expect_quiet("read across the peer reset");
     if (!dut.u_coh.sweep_busy[0]) fail("no clearing sweep after the peer reset");
 
-    // A peer read of domain 0 waits for the clearing, so lc_sf refuses it in
-    // every read cycle it is offered. The local read before it leaves the
-    // domain preferring the peer, and a second local read must then get the
-    // next read cycle or the one after.
+    // A peer read of domain 0 waits for the clearing and is not offered until
+    // it ends, although the local read before it leaves the domain preferring
+    // the peer. A second local read must start within two read cycles of the
+    // domain, and no peer read may be offered and refused meanwhile.
     begin
       int unsigned refused_before;
-      int unsigned limit;
       send_local(2'd0, 7'd19, LC_COH_RD_SHARED, LineZ1);
       expect_local("local read during the clearing", 7'd19, LC_RESP_OKAY, LC_MESI_E,
                    memory_line(LineZ1));
       refused_before = refused_remote;
       peer_request(2'd0, LC_OP_RD_SHARED, 7'd61, LineZ3);
-      limit = 400;
-      while (refused_remote == refused_before && limit != 0) begin
-        @(negedge clk);
-        limit--;
-      end
-      if (refused_remote == refused_before) fail("peer read during the clearing: never refused");
+      repeat (400) @(negedge clk);
       send_local(2'd0, 7'd39, LC_COH_RD_SHARED, LineZ2);
-      expect_read_start("local read behind a refused peer read", 2'd0, LineZ2, 2);
-      expect_local("local read behind a refused peer read", 7'd39, LC_RESP_OKAY, LC_MESI_E,
+      expect_read_start("local read beside a waiting peer read", 2'd0, LineZ2, 2);
+      expect_local("local read beside a waiting peer read", 7'd39, LC_RESP_OKAY, LC_MESI_E,
                    memory_line(LineZ2));
       expect_quiet("peer read during the clearing");
+      if (refused_remote != refused_before)
+        fail($sformatf("peer read during the clearing: offered and refused %0d times",
+                       refused_remote - refused_before));
     end
     while (dut.u_coh.sweep_busy[0]) @(negedge clk);
     expect_grant("peer read after the clearing", 2'd0, 7'd61, LC_RESP_OKAY, LC_GRANT_S, 1'b1,
