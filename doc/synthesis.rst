@@ -895,7 +895,8 @@ a run that was stopped.
 The layouts of this table were made with a minimum input delay of 30 ps
 and, from commit ``089515e``, with hold repaired to a margin of 20 ps
 (``HOLD_SLACK_MARGIN``). They ran unpinned on the 8-core machine, with
-``NUM_CORES`` of 2 to 4, beside test builds. The rows of the next table were
+``NUM_CORES`` of 2 to 4, beside test builds, except the second ``lc_lctl``
+run, whose steps took all eight cores. The rows of the next table were
 made with the earlier minimum input delay of 94 ps and zero hold margin, and
 no longer count for sign-off.
 
@@ -957,6 +958,17 @@ no longer count for sign-off.
      - 12,270 MB
      - ``b1a4401``
      - Passed
+   * - ``lc_lctl``, 20 ps hold margin
+     - 23,360
+     - 16,461.9
+     - +326.8, 0
+     - +30.0, 0
+     - 0
+     - Yes, 25,249 nets
+     - 32 min
+     - 14,258 MB
+     - ``1fb6a26``
+     - Passed
    * - ``lc_sched``
      - Not reached
      - 15,098.8
@@ -976,8 +988,11 @@ made 1.1 to 5.3 ps faster than the repair after CTS had counted. The
 core with 10,481 violations, when the kernel's out-of-memory killer ended it
 while four test benches were being compiled beside it. ``lc_lctl`` is larger
 than before because its table checksums are now parity trees, and its
-detailed routing took 12.3 GB. ``make netlist-xcheck`` passes on the
-netlists of the three routed layouts of this table.
+detailed routing took 12.3 GB. The second ``lc_lctl`` run is of the RTL of
+this tree, in which the fresh bit clears at the first good slot from the
+peer, and its detailed routing took 14.3 GB. ``make netlist-xcheck`` passes
+on the netlists of the four routed layouts of this table (for the second
+``lc_lctl`` netlist, five control outputs and no ``X`` in 33 checks).
 
 .. list-table:: Unit layouts (``make pnr PNR_UNITS=<unit>``)
    :header-rows: 1

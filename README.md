@@ -342,17 +342,18 @@ database, with global route parasitics, so it is not a sign-off figure.
 |---|---|---|---|---|---|---|---|---|---|---|
 | `lc_rply` | 2,417 and 1 | 5,411 um2 | +65.4 ps, 0 | +12.2 ps, 0 | 0 | Yes | 9 min | 2.6 GB | 089515e | Passed |
 | `lc_home_recall` | 5,426 | 2,043 um2 | +577.7 ps, 0 | +21.2 ps, 0 | 0 | Yes | 12 min | 2.5 GB | f529099 | Passed |
-| `lc_lctl` | 23,439 | 16,407 um2 | +272.0 ps, 0 | +30.0 ps, 0 | 0 | Yes | 36 min | 12.3 GB | b1a4401 | Passed |
+| `lc_lctl` | 23,360 | 16,462 um2 | +326.8 ps, 0 | +30.0 ps, 0 | 0 | Yes | 32 min | 14.3 GB | 1fb6a26 | Passed |
 | `lc_sched` | 31,535 and 26 | 15,099 um2 | +35.6 ps, 0 (global route) | +42.3 ps, 0 (global route) | Not reached | No, stopped for time | 68 min | 7.8 GB | 7e9fecd | Not finished |
 | `lc_sched`, second run | | | | | Not reached | No, killed in the first pass at 80% when the machine ran out of memory | 23 min to the kill | 10.5 GB | f529099 | Not finished |
 
 The `lc_home_recall` run repaired hold to zero margin, before
-`HOLD_SLACK_MARGIN` was set, and `lc_lctl` was laid out at commit b1a4401
-with that setting too. The first `lc_rply` run of this round (commit
-b1a4401, zero margin) was routed without DRC violations but kept four
-write data inputs of its replay macro 1.1 to 5.3 ps short of hold at BC,
-which the 20 ps margin mended. Later commits change no RTL of these three
-units.
+`HOLD_SLACK_MARGIN` was set. `lc_lctl` was laid out again at commit 1fb6a26,
+after its fresh bit was changed to clear at the first good slot from the
+peer, with the 20 ps margin, and its peak memory is that of detailed
+routing. The first `lc_rply` run of this round (commit b1a4401, zero margin)
+was routed without DRC violations but kept four write data inputs of its
+replay macro 1.1 to 5.3 ps short of hold at BC, which the 20 ps margin
+mended. Later commits change no RTL of these three units.
 
 `make netlist-xcheck` passes on the synthesized netlists of the `lc_rply`,
 `lc_lctl` and `lc_home_recall` layouts of the table (`XCHECK_UNITS=<unit>`),
@@ -437,11 +438,6 @@ Each task has an hour, and a task that runs out of time fails.
   `lc_rply` and lowered the minimum input delay from 94 to 30 ps, so these
   figures are of the older RTL and constraints. With the lower minimum input
   delay the synthesis hold slack at BC will be smaller.
-- A new session can be entered by one die alone. If die 0 sees die 1's echo
-  of its proposal but die 1 loses its receive lock before the launch, die 0
-  enters `UP` in the new session and clears its fresh bit, and the training
-  that follows resumes a session that die 1 never started. This was found by
-  reading `lc_lctl`, and no test reaches it.
 - Just after a reset of die 0, die 1's training slots carry `locked` set
   together with its old epoch, which `doc/units/lc_lctl.rst` does not
   describe, and die 0 sends a proposal for one slot that it withdraws at
