@@ -297,6 +297,10 @@ a test that hangs.
      - ``REPLAY_TIMEOUT`` at 0 on both dies and six single-line reads or full-line writes per domain and die, most of them to the peer. The first slot of domain 1 from die 0 and its copy sent after the nak both fail the CRC at die 1, in different slot indices, so only the timeout can bring the slot again. Every request must complete with the model's data within 15 acknowledgement round trips of 224 cycles (a frame to the domain's next slot, two slots of build and the PHY with the receive check, each way), the memory latency and two frames, counted from the second error. ``CRC_ERRORS[1]`` of die 1 must rise by two and ``REPLAYS[1]`` of die 0 by at least two, with no link down
    * - ``ctl_session_relock``
      - Die 0 reset alone for 6 cycles after traffic in the first session, while die 1 runs local traffic. Once die 1 echoes a proposal that die 0 kept for two slots, a bit error in the echo's slot drops die 0's receiver lock (its training payload must show it) before any echo has arrived, so die 0 proposes again while die 1 still echoes the first proposal. ``STATUS.session`` must then read on both dies the number before the reset plus the entries of die 1 into ``UP`` since (one in this test), die 1 must show the peer-reset interrupt, and traffic must run in the new session
+   * - ``ctl_session_alone_d0``
+     - Both dies up with plain traffic of every domain from both dies, then die 0 reset alone for 20 cycles while die 1's traffic runs on. Once die 1 echoes die 0's proposal of a new session with start epoch E, one bit of beat 2 of die 0's training slot 13 of frame E - 1 is flipped on its way to die 1, and in a second trial that of slot 12, so the slot leaves 10 to 20 cycles before die 0's frame E. The test fails unless the training log shows the error in that slot with the handshake of E, and die 0 entering ``UP`` at E alone. Both dies must then enter one session within 523 cycles of die 0's frame E (the lone die leaves ``UP`` by cycle 6 of its second receive frame, both receivers lock again with a calendar hold of up to a frame, and the next proposal starts two frames ahead) and stay up. ``STATUS.session`` must read the handshake's number on both dies, the first slot of every domain in each direction in that session must carry sequence number 0, die 1 must show the peer-reset interrupt, and every request must get the model's answer. Only die 1's requests to die 0 accepted before the start of that session may answer SLVERR, and none before die 1's first entry into ``UP`` after the reset
+   * - ``ctl_session_alone_d1``
+     - The same with die 1 reset and the error in die 1's training slots 13 and 12 of its frame E - 1, on their way to die 0. They reach die 0 12 to 22 cycles after it has entered ``UP``, so both dies enter ``UP`` at E and the slot is one failed slot of die 0's first frame in ``UP``. Which dies entered ``UP`` at E is printed, not checked
    * - ``isolation_dN``
      - Paired systems in which domain N's traffic is identical and the other domains' traffic differs, domain N's trace compared on both dies every cycle
    * - ``isolation_err_dN``
@@ -641,7 +645,7 @@ and reset tests once more from state 2 (the entries ending in ``_state2``).
 test. A test named in ``dv/tb/outside_ci.txt`` (or ``dv/sf/outside_ci.txt``
 for the snoop filter list) runs only in ``make test-full``, so a new test in
 a list runs in CI until its name is put in that file. CI must pass within
-100 minutes on two cores, so it runs 72 of the 153 top-level entries and 14
+100 minutes on two cores, so it runs 74 of the 155 top-level entries and 14
 of the 27 snoop filter entries. It leaves out the second initial states and
 extra seeds of the random and reset tests, the isolation tests of domains 1
 to 3, the long random runs of the snoop filter, and every directed test whose
@@ -894,6 +898,9 @@ scoreboard check in every test are not repeated here.
      - All
    * - One session number per new session when the handshake after a die reset is repeated
      - ``ctl_session_relock``
+     - All
+   * - A bit error in the last training slots before a new session starts, and a new session that one die enters alone
+     - ``ctl_session_alone_d0``, ``ctl_session_alone_d1``
      - All
 
 Every row keeps a test in CI, and three cases run in CI only in part. A home

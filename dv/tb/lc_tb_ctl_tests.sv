@@ -55,9 +55,60 @@ package lc_tb_ctl_tests_pkg;
   localparam longint HandshakeTimeout = 4000;
   localparam int LockWatch = 120;
 
-  // Training payload fields in beat 0 of a training slot
+  // New session entered by one die alone. The bit error goes into beat 2 of
+  // training slot 13 or 12 of frame E - 1, which leave 10 to 20 cycles ahead
+  // of frame E.
+  localparam int SlotCycles = 5;
+  localparam int FrameSlots = FrameCycles / SlotCycles;
+  localparam int AloneResetCycles = 20;
+  localparam int FlipSlotLate = 13;
+  localparam int FlipSlotEarly = 12;
+  localparam int FlipBeat = 2;
+  localparam int FlipBit = 40;
+  localparam int FlipLeadMin = 10;
+  localparam int FlipLeadMax = 20;
+  localparam longint AloneTrafficTimeout = 20000;
+
+  // Latest start of the session after a lone entry into UP, counted from die
+  // 0's frame E. The lone die leaves UP by cycle 6 of its second receive
+  // frame and passes DOWN and DESKEW, the slots it decided in UP go out, the
+  // peer locks on two training slots and die 1 may hold for a frame. Die 0
+  // then sees die 1 locked, and its proposal starts two frames after the frame
+  // it is made in, die 1 one PHY delay later.
+  localparam int LeaveUp = FrameCycles + 2 * PhyDelay + 6 + 2;
+  localparam int Relock = 2 * SlotCycles + PhyDelay + 2 * SlotCycles + FrameCycles;
+  localparam int Propose = 3 * SlotCycles + PhyDelay + 3 * FrameCycles + PhyDelay;
+  localparam int RetrainBound = LeaveUp + Relock + Propose;
+
+  // Training payload fields in beats 0 and 1 of a training slot
   function automatic bit train_ready(bit [127:0] beat);
     return beat[2];
+  endfunction
+
+  function automatic bit train_new_session(bit [127:0] beat);
+    return beat[4];
+  endfunction
+
+  function automatic bit train_fresh(bit [127:0] beat);
+    return beat[14];
+  endfunction
+
+  function automatic bit [31:0] train_epoch(bit [127:0] beat);
+    return beat[47:16];
+  endfunction
+
+  function automatic int train_slot(bit [127:0] beat);
+    return int'(beat[51:48]);
+  endfunction
+
+  function automatic bit [31:0] train_start_epoch(lc_tb_train_t t);
+    return {t.beat[1:0], t.beat1[127:98]};
+  endfunction
+
+  // First cycle of the sender's transmit frame of an epoch
+  function automatic longint train_frame_start(lc_tb_train_t t, bit [31:0] epoch);
+    return t.cycle - longint'(SlotCycles * train_slot(t.beat)) +
+        (longint'(epoch) - longint'(train_epoch(t.beat))) * longint'(FrameCycles);
   endfunction
 
   function automatic bit train_locked(bit [127:0] beat);
@@ -78,7 +129,8 @@ package lc_tb_ctl_tests_pkg;
 
     function bit owns_ctl(string test_name);
       return test_name inside {"ctl_table_first_config", "ctl_table_switches_e7", "ctl_table_switches_e6",
-                               "ctl_replay_timeout_zero", "ctl_sem_label_edge", "ctl_session_relock"};
+                               "ctl_replay_timeout_zero", "ctl_sem_label_edge", "ctl_session_relock",
+                               "ctl_session_alone_d0", "ctl_session_alone_d1"};
     endfunction
 
     function int phase_of(int die, longint c);
@@ -598,6 +650,319 @@ package lc_tb_ctl_tests_pkg;
       wait_idle(2'b01, 40000, "traffic of the new session");
     endtask
 
+    // Sequence number of the first slot of each direction and domain in the
+    // final session, -1 until one is logged
+    int first_seq[2][4];
+    int wire_scanned;
+
+    function void check_first_slots(longint final_start[2], string what);
+      while (wire_scanned < envs[0].wire_log.size()) begin
+        lc_tb_wire_t w;
+        int owner;
+        w = envs[0].wire_log[wire_scanned++];
+        owner = int'(envs[0].model.cfg[w.dir].slot_owner[w.slot]);
+        if (w.cycle <= final_start[w.dir] || first_seq[w.dir][owner] >= 0) continue;
+        first_seq[w.dir][owner] = int'(w.seq);
+        if (w.seq != 4'd0)
+          tb_error($sformatf("%s: die%0d's first slot of domain %0d in the final session (slot %0d, cycle %0d) has seq %0d, expected 0",
+                             what, w.dir, owner, w.slot, w.cycle, w.seq));
+      end
+    endfunction
+
+    function void plain_traffic(int die, int d, int salt, int count);
+      lc_tb_gen g;
+      g = make_gen(0, die, d, stream_seed(die, d, salt));
+      g.count = count;
+      g.gap_max = 30;
+      g.max_beats = 8;
+      g.start = cycle_now;
+      g.run();
+    endfunction
+
+    // Entries of a die into UP after cycle `from`, each as the slot 1 of its
+    // start frame, which is the last training slot and carries the handshake
+    function void up_entries(int die, longint from, ref lc_tb_train_t entries[$]);
+      bit sent[longint];
+      entries.delete();
+      foreach (envs[0].train_log[i])
+        if (envs[0].train_log[i].dir == die) sent[envs[0].train_log[i].cycle] = 1'b1;
+      foreach (envs[0].train_log[i]) begin
+        lc_tb_train_t t;
+        t = envs[0].train_log[i];
+        if (t.dir != die || t.cycle <= from || train_slot(t.beat) != 1 || !train_ready(t.beat)) continue;
+        if (t.cycle + SlotCycles < cycle_now - 1 && !sent.exists(t.cycle + SlotCycles)) entries.push_back(t);
+      end
+    endfunction
+
+    function string entries_text(lc_tb_train_t entries[$]);
+      string text;
+      text = "";
+      foreach (entries[i])
+        text = {text, $sformatf(" epoch %0d (cycle %0d, session %0d, %s, fresh %0d)", train_epoch(entries[i].beat),
+                                entries[i].cycle - SlotCycles, train_session(entries[i].beat),
+                                train_new_session(entries[i].beat) ? "new" : "resumed",
+                                train_fresh(entries[i].beat))};
+      return text == "" ? " none" : text;
+    endfunction
+
+    // One trial: both dies up with traffic, the victim reset alone, and a bit
+    // error in one of the victim's last training slots before frame E of the
+    // new session's handshake
+    task alone_trial(int victim, int flip_slot, int trial);
+      lc_tb_txn at_risk[$];
+      lc_tb_train_t proposal;
+      lc_tb_train_t echo;
+      lc_tb_train_t flipped;
+      lc_tb_train_t entries[2][$];
+      lc_tb_train_t final_entry[2];
+      lc_tb_err_cmd cut;
+      bit [31:0] status[2][2];
+      bit [31:0] start_epoch;
+      bit entered[2];
+      longint released;
+      longint proposed;
+      longint frame_e[2];
+      longint flip_cycle;
+      longint deadline;
+      longint first_start[2];
+      longint final_start[2];
+      longint queued;
+      int missing;
+      int survivor;
+      int scanned;
+      int failed_at_session;
+      bit proposing;
+      bit found;
+      string what;
+      survivor = 1 - victim;
+      what = $sformatf("trial %0d, die%0d reset, flip in its slot %0d", trial, victim, flip_slot);
+
+      // Traffic of every domain from both dies, the survivor's running on
+      // well past the reset
+      for (int die = 0; die < 2; die++)
+        for (int d = 0; d < 4; d++) plain_traffic(die, d, 81 + trial, die == survivor ? 80 : 40);
+      wait_cycles(600);
+      cfg_write(2'b01, 2'(1 << survivor), RegIrqStatus, 32'hFF);
+
+      // Victim reset, its queued requests dropped. The survivor's requests
+      // to the peer may now end with SLVERR at a new session.
+      envs[0].train_log.delete();
+      envs[0].wire_log.delete();
+      envs[0].log_train = 1'b1;
+      envs[0].log_wire_all = 1'b1;
+      for (int d = 0; d < 4; d++) begin
+        envs[0].ar_q[victim][d].delete();
+        envs[0].aw_q[victim][d].delete();
+        envs[0].coh_q[victim][d].delete();
+        foreach (envs[0].rd_out[survivor][d][i]) at_risk.push_back(envs[0].rd_out[survivor][d][i]);
+        foreach (envs[0].wr_out[survivor][d][i]) at_risk.push_back(envs[0].wr_out[survivor][d][i]);
+        foreach (envs[0].ar_q[survivor][d][i]) at_risk.push_back(envs[0].ar_q[survivor][d][i]);
+        foreach (envs[0].aw_q[survivor][d][i]) at_risk.push_back(envs[0].aw_q[survivor][d][i]);
+      end
+      foreach (at_risk[i]) at_risk[i].session_risk = 1'b1;
+      envs[0].mem_range_check[victim] = 1'b0;
+      envs[0].rst_n[victim] = 1'b0;
+      envs[0].init_seen[victim] = 1'b0;
+      wait_cycles(AloneResetCycles);
+      envs[0].model.die_reset(victim, cycle_now);
+      envs[0].rst_n[victim] = 1'b1;
+      released = cycle_now;
+
+      // Die 0's proposal of a new session and die 1's echo of it. Beat 1 of
+      // an entry is logged a cycle after beat 0.
+      scanned = 0;
+      proposing = 1'b0;
+      found = 1'b0;
+      deadline = released + HandshakeTimeout;
+      while (!found && cycle_now < deadline) begin
+        @(tick);
+        while (!found && scanned < envs[0].train_log.size() && envs[0].train_log[scanned].cycle < cycle_now - 1) begin
+          lc_tb_train_t t;
+          t = envs[0].train_log[scanned++];
+          if (t.dir == 0) begin
+            if (!proposing || !train_ready(t.beat) || train_start_epoch(t) != train_start_epoch(proposal))
+              proposed = t.cycle;
+            proposing = train_ready(t.beat) && train_new_session(t.beat);
+            if (proposing) proposal = t;
+          end else if (proposing && train_ready(t.beat) && train_new_session(t.beat) &&
+                       train_start_epoch(t) == train_start_epoch(proposal)) begin
+            echo  = t;
+            found = 1'b1;
+          end
+        end
+      end
+      if (!found) begin
+        tb_error($sformatf("%s: no proposal of a new session and echo of it within %0d cycles of the reset", what,
+                           HandshakeTimeout));
+        return;
+      end
+      start_epoch = train_start_epoch(proposal);
+      frame_e[0] = train_frame_start(proposal, start_epoch);
+      frame_e[1] = train_frame_start(echo, start_epoch);
+      if (frame_e[1] != frame_e[0] + PhyDelay)
+        tb_error($sformatf("%s: die 1's frame %0d starts in cycle %0d, die 0's in cycle %0d, expected the PHY delay between them",
+                           what, start_epoch, frame_e[1], frame_e[0]));
+      if (echo.cycle + SlotCycles - 1 + PhyDelay >= frame_e[0])
+        tb_error($sformatf("%s: die 1's echo of epoch %0d left in cycle %0d and reaches die 0 after its frame starts in cycle %0d",
+                           what, start_epoch, echo.cycle, frame_e[0]));
+
+      // The bit error in the victim's training slot
+      flip_cycle = frame_e[victim] - longint'(SlotCycles * (FrameSlots - flip_slot) - FlipBeat);
+      if (flip_cycle <= cycle_now + 1) begin
+        tb_error($sformatf("%s: echo seen in cycle %0d, too late for the bit error in cycle %0d", what, cycle_now,
+                           flip_cycle));
+        return;
+      end
+      cut = new();
+      cut.dir = victim;
+      cut.slot = -1;
+      cut.domain = -1;
+      cut.beat = FlipBeat;
+      cut.bit_index = FlipBit;
+      cut.at_cycle = flip_cycle;
+      cut.not_before = 0;
+      envs[0].err_q.push_back(cut);
+      wait_until(flip_cycle + 2);
+
+      found = 1'b0;
+      foreach (envs[0].train_log[i])
+        if (envs[0].train_log[i].dir == victim && envs[0].train_log[i].cycle == flip_cycle - FlipBeat) begin
+          flipped = envs[0].train_log[i];
+          found = 1'b1;
+        end
+      if (!cut.done || cut.hit_cycle != flip_cycle || !found || train_slot(flipped.beat) != flip_slot ||
+          train_epoch(flipped.beat) != start_epoch - 1 || !train_ready(flipped.beat) ||
+          train_start_epoch(flipped) != start_epoch || flipped.cycle < frame_e[victim] - FlipLeadMax ||
+          flipped.cycle + SlotCycles - 1 > frame_e[victim] - FlipLeadMin) begin
+        tb_error($sformatf("%s: the bit error in cycle %0d did not hit die%0d's training slot %0d of epoch %0d with the handshake of epoch %0d, %0d to %0d cycles before cycle %0d",
+                           what, flip_cycle, victim, flip_slot, start_epoch - 1, start_epoch, FlipLeadMax,
+                           FlipLeadMin, frame_e[victim]));
+        return;
+      end
+
+      // Both dies up in one session within the bound, and still up two
+      // frames later
+      wait_until(frame_e[0] + RetrainBound + 2 * FrameCycles);
+      for (int die = 0; die < 2; die++) begin
+        up_entries(die, proposal.cycle, entries[die]);
+        entered[die] = 1'b0;
+        foreach (entries[die][i]) if (train_epoch(entries[die][i].beat) == start_epoch) entered[die] = 1'b1;
+      end
+      figures.push_back($sformatf("%s: die 0 proposed epoch %0d (session %0d) in cycle %0d, die 1 echoed in cycle %0d, bit error in cycle %0d, %0d cycles before die%0d's frame %0d",
+                                  what, start_epoch, train_session(proposal.beat), proposed, echo.cycle,
+                                  flip_cycle, frame_e[victim] - flip_cycle, victim, start_epoch));
+      for (int die = 0; die < 2; die++)
+        figures.push_back($sformatf("%s: die%0d entered UP at%s", what, die, entries_text(entries[die])));
+      if (victim == 0 && !(entered[0] && !entered[1]))
+        tb_error($sformatf("%s: die 0 %s and die 1 %s UP at epoch %0d, expected die 0 alone after die 1 lost its lock",
+                           what, entered[0] ? "entered" : "did not enter", entered[1] ? "entered" : "did not enter",
+                           start_epoch));
+      for (int die = 0; die < 2; die++) begin
+        if (entries[die].size() == 0) begin
+          tb_error($sformatf("%s: die%0d did not enter UP after the reset", what, die));
+          return;
+        end
+        final_entry[die] = entries[die][$];
+        first_start[die] = entries[die][0].cycle - SlotCycles;
+        final_start[die] = final_entry[die].cycle - SlotCycles;
+        foreach (envs[0].train_log[i])
+          if (envs[0].train_log[i].dir == die && envs[0].train_log[i].cycle > final_entry[die].cycle) begin
+            tb_error($sformatf("%s: die%0d sends training slots again in cycle %0d, after entering UP in cycle %0d",
+                               what, die, envs[0].train_log[i].cycle, final_start[die]));
+            return;
+          end
+      end
+      if (final_start[1] != final_start[0] + PhyDelay || train_epoch(final_entry[0].beat) != train_epoch(final_entry[1].beat) ||
+          train_session(final_entry[0].beat) != train_session(final_entry[1].beat))
+        tb_error($sformatf("%s: die 0 last entered UP at epoch %0d (session %0d) in cycle %0d, die 1 at epoch %0d (session %0d) in cycle %0d",
+                           what, train_epoch(final_entry[0].beat), train_session(final_entry[0].beat), final_start[0],
+                           train_epoch(final_entry[1].beat), train_session(final_entry[1].beat), final_start[1]));
+      if (final_start[1] - frame_e[0] > RetrainBound)
+        tb_error($sformatf("%s: both dies up %0d cycles after die 0's frame %0d, bound %0d", what,
+                           final_start[1] - frame_e[0], start_epoch, RetrainBound));
+      figures.push_back($sformatf("%s: both dies up in session %0d from epoch %0d, die 1 %0d cycles after die 0's frame %0d (bound %0d)",
+                                  what, train_session(final_entry[0].beat), train_epoch(final_entry[0].beat),
+                                  final_start[1] - frame_e[0], start_epoch, RetrainBound));
+      foreach (first_seq[dir, d]) first_seq[dir][d] = -1;
+      wire_scanned = 0;
+      check_first_slots(final_start, what);
+      if (error_count > 0 && !keep_going) return;
+
+      // Requests the survivor had not presented by the final session start
+      // must get the model's answer
+      foreach (at_risk[i])
+        if (at_risk[i].accept_cycle < 0 || at_risk[i].accept_cycle >= final_start[survivor])
+          at_risk[i].session_risk = 1'b0;
+
+      // STATUS once the victim's sweep is over, then its tables again and
+      // requests of every domain from both dies
+      wait_until(released + SweepCycles + 100);
+      wait_link_up(2'b01, what);
+      read_regs(2'b01, 2'b11, RegStatus, status);
+      for (int die = 0; die < 2; die++)
+        if (status[0][die][15:8] != train_session(final_entry[die].beat))
+          tb_error($sformatf("%s: die%0d STATUS.session %0d, the handshake of its last entry into UP carried %0d", what,
+                             die, status[0][die][15:8], train_session(final_entry[die].beat)));
+      std_tables(2'b01, 2'(1 << victim));
+      envs[0].mem_range_check[victim] = 1'b1;
+      for (int die = 0; die < 2; die++) for (int d = 0; d < 4; d++) plain_traffic(die, d, 91 + trial, 16);
+      queued = cycle_now;
+
+      // Every domain must send in both directions
+      deadline = cycle_now + AloneTrafficTimeout;
+      do begin
+        wait_cycles(16);
+        missing = 0;
+        check_first_slots(final_start, what);
+        foreach (first_seq[dir, d]) if (first_seq[dir][d] < 0) missing++;
+      end while (missing > 0 && cycle_now < deadline);
+      foreach (first_seq[dir, d])
+        if (first_seq[dir][d] < 0)
+          tb_error($sformatf("%s: die%0d sent no header or data slot of domain %0d in the final session within %0d cycles",
+                             what, dir, d, AloneTrafficTimeout));
+      expect_field(0, survivor, RegIrqStatus, 32'h10, 32'h10, $sformatf("%s: IRQ_STATUS.peer_reset", what));
+
+      wait_idle(2'b01, AloneTrafficTimeout, $sformatf("%s: traffic of the final session", what));
+      figures.push_back($sformatf("%s: traffic of the final session done %0d cycles after it was queued", what,
+                                  cycle_now - queued));
+      foreach (envs[0].train_log[i])
+        if (envs[0].train_log[i].cycle > final_entry[envs[0].train_log[i].dir].cycle) begin
+          tb_error($sformatf("%s: die%0d left UP again, training slot in cycle %0d", what, envs[0].train_log[i].dir,
+                             envs[0].train_log[i].cycle));
+          break;
+        end
+
+      // SLVERR only for a request to the peer accepted before the final
+      // session start, and no earlier than the survivor's first new session
+      failed_at_session = 0;
+      foreach (at_risk[i]) begin
+        if (at_risk[i].done_cycle < 0 || at_risk[i].resp != RespSlverr) continue;
+        failed_at_session++;
+        if (at_risk[i].accept_cycle >= final_start[survivor] || at_risk[i].done_cycle < first_start[survivor])
+          tb_error($sformatf("%s: %s accepted in cycle %0d answered SLVERR in cycle %0d, the survivor's sessions started in cycles %0d and %0d",
+                             what, at_risk[i].describe(), at_risk[i].accept_cycle, at_risk[i].done_cycle,
+                             first_start[survivor], final_start[survivor]));
+      end
+      figures.push_back($sformatf("%s: %0d of die%0d's %0d requests at risk answered SLVERR", what, failed_at_session,
+                                  survivor, at_risk.size()));
+      envs[0].log_train = 1'b0;
+      envs[0].log_wire_all = 1'b0;
+    endtask
+
+    // Test: one die reset alone, and a bit error in one of its last training
+    // slots before frame E of the new session, on the way to the other die.
+    // After a reset of die 0 the slot costs die 1 its lock, so die 0 enters UP
+    // alone and a second new session must follow. After a reset of die 1 the
+    // slot reaches die 0 once it is in UP. Two trials, with the error in slot
+    // 13 and in slot 12 of frame E - 1.
+    task test_session_alone(int victim);
+      bring_up(2'b01);
+      std_tables(2'b01);
+      alone_trial(victim, FlipSlotLate, 0);
+      if (error_count > 0 && !keep_going) return;
+      alone_trial(victim, FlipSlotEarly, 1);
+    endtask
+
     task run_ctl(string test_name);
       case (test_name)
         "ctl_table_first_config": test_table_first_config();
@@ -606,6 +971,8 @@ package lc_tb_ctl_tests_pkg;
         "ctl_replay_timeout_zero": test_replay_timeout_zero();
         "ctl_sem_label_edge": test_sem_label_edge();
         "ctl_session_relock": test_session_relock();
+        "ctl_session_alone_d0": test_session_alone(0);
+        "ctl_session_alone_d1": test_session_alone(1);
         default: tb_error($sformatf("unknown test %s", test_name));
       endcase
     endtask

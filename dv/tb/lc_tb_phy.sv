@@ -39,6 +39,8 @@ module lc_tb_phy
   string bad_slot[2];
   int good_after[2];
   int reported;
+  // Training log entry that waits for its beat 1
+  int train_entry[2];
 
   function automatic lc_tb_env env();
     if (envs[Sys] == null) envs[Sys] = new(Sys);
@@ -58,9 +60,16 @@ module lc_tb_phy
       position[dir] = 0;
       armed_beat[dir] = -1;
       armed_cmd[dir] = null;
+      train_entry[dir] = -1;
       for (int i = 0; i < PipeDepth; i++) pipe[dir][i] = '0;
     end
   end
+
+  function automatic void log_beat1(int index, bit [127:0] beat);
+    lc_tb_env e;
+    e = env();
+    e.train_log[index].beat1 = beat;
+  endfunction
 
   // Opcode sets
   function automatic bit sem_opcode(bit [4:0] opcode);
@@ -263,8 +272,13 @@ module lc_tb_phy
       int slot;
       bit all_zero;
       beat = tx_i[dir];
-      if (env().log_train && beat[95:94] == SlotTrain && beat[83:52] == TrainSync)
-        env().train_log.push_back('{cycle_now, dir, beat});
+      if (train_entry[dir] >= 0 && train_entry[dir] < env().train_log.size())
+        log_beat1(train_entry[dir], beat);
+      train_entry[dir] = -1;
+      if (env().log_train && beat[95:94] == SlotTrain && beat[83:52] == TrainSync) begin
+        env().train_log.push_back('{cycle_now, dir, beat, '0});
+        train_entry[dir] = env().train_log.size() - 1;
+      end
 
       if (!rst_ni[dir]) begin
         locked[dir] = 1'b0;

@@ -1264,11 +1264,13 @@ package lc_tb_pkg;
     bit [71:0] body;
   } lc_tb_wire_t;
 
-  // Beat 0 of a training slot as it left a die
+  // Beats 0 and 1 of a training slot as they left a die, which hold the
+  // whole payload. The cycle is that of beat 0.
   typedef struct {
     longint     cycle;
     int         dir;
     bit [127:0] beat;
+    bit [127:0] beat1;
   } lc_tb_train_t;
 
   // Memory write address seen at the memory model

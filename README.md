@@ -185,7 +185,7 @@ is installed, with its store in `$(BUILD)/ccache`.
 CI runs a subset of the test lists, sized so that `.ci/run` fits in 100
 minutes on two cores, and `make test-full` runs all of them. The entries
 named in `dv/tb/outside_ci.txt` and `dv/sf/outside_ci.txt` are left out of
-CI, so CI runs 72 of the 153 top-level entries, 14 of the 27 snoop filter
+CI, so CI runs 74 of the 155 top-level entries, 14 of the 27 snoop filter
 entries and all 20 link entries. Left out are the extra seeds and second
 initial states of the random and reset tests, the isolation tests of
 domains 1 to 3, the long random runs of the snoop filter (`sf_random_2` to
@@ -440,8 +440,9 @@ Each task has an hour, and a task that runs out of time fails.
 - A new session can be entered by one die alone. If die 0 sees die 1's echo
   of its proposal but die 1 loses its receive lock before the launch, die 0
   enters `UP` in the new session and clears its fresh bit, and the training
-  that follows resumes a session that die 1 never started. This was found by
-  reading `lc_lctl`, and no test reaches it.
+  that follows resumes a session that die 1 never started. In
+  `ctl_session_alone_d0` die 1 then goes on with the old session's sequence
+  numbers while die 0 has started again from 0, and the test fails.
 - Just after a reset of die 0, die 1's training slots carry `locked` set
   together with its old epoch, which `doc/units/lc_lctl.rst` does not
   describe, and die 0 sends a proposal for one slot that it withdraws at
