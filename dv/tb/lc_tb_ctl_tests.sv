@@ -705,9 +705,7 @@ package lc_tb_ctl_tests_pkg;
       return text == "" ? " none" : text;
     endfunction
 
-    // One trial: both dies up with traffic, the victim reset alone, and a bit
-    // error in one of the victim's last training slots before frame E of the
-    // new session's handshake
+    // One reset and bit error, then the final session
     task alone_trial(int victim, int flip_slot, int trial);
       lc_tb_txn at_risk[$];
       lc_tb_train_t proposal;
@@ -737,8 +735,7 @@ package lc_tb_ctl_tests_pkg;
       survivor = 1 - victim;
       what = $sformatf("trial %0d, die%0d reset, flip in its slot %0d", trial, victim, flip_slot);
 
-      // Traffic of every domain from both dies, the survivor's running on
-      // well past the reset
+      // Traffic across the reset, longer on the survivor
       for (int die = 0; die < 2; die++)
         for (int d = 0; d < 4; d++) plain_traffic(die, d, 81 + trial, die == survivor ? 80 : 40);
       wait_cycles(600);
@@ -840,8 +837,7 @@ package lc_tb_ctl_tests_pkg;
         return;
       end
 
-      // Both dies up in one session within the bound, and still up two
-      // frames later
+      // Final entries into UP
       wait_until(frame_e[0] + RetrainBound + 2 * FrameCycles);
       for (int die = 0; die < 2; die++) begin
         up_entries(die, proposal.cycle, entries[die]);
@@ -888,14 +884,12 @@ package lc_tb_ctl_tests_pkg;
       check_first_slots(final_start, what);
       if (error_count > 0 && !keep_going) return;
 
-      // Requests the survivor had not presented by the final session start
-      // must get the model's answer
+      // Exact answers from the final session start
       foreach (at_risk[i])
         if (at_risk[i].accept_cycle < 0 || at_risk[i].accept_cycle >= final_start[survivor])
           at_risk[i].session_risk = 1'b0;
 
-      // STATUS once the victim's sweep is over, then its tables again and
-      // requests of every domain from both dies
+      // Victim's sweep, STATUS and tables, then new traffic
       wait_until(released + SweepCycles + 100);
       wait_link_up(2'b01, what);
       read_regs(2'b01, 2'b11, RegStatus, status);
@@ -908,7 +902,7 @@ package lc_tb_ctl_tests_pkg;
       for (int die = 0; die < 2; die++) for (int d = 0; d < 4; d++) plain_traffic(die, d, 91 + trial, 16);
       queued = cycle_now;
 
-      // Every domain must send in both directions
+      // First slots of every domain
       deadline = cycle_now + AloneTrafficTimeout;
       do begin
         wait_cycles(16);

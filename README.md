@@ -437,12 +437,6 @@ Each task has an hour, and a task that runs out of time fails.
   `lc_rply` and lowered the minimum input delay from 94 to 30 ps, so these
   figures are of the older RTL and constraints. With the lower minimum input
   delay the synthesis hold slack at BC will be smaller.
-- A new session can be entered by one die alone. If die 0 sees die 1's echo
-  of its proposal but die 1 loses its receive lock before the launch, die 0
-  enters `UP` in the new session and clears its fresh bit, and the training
-  that follows resumes a session that die 1 never started. In
-  `ctl_session_alone_d0` die 1 then goes on with the old session's sequence
-  numbers while die 0 has started again from 0, and the test fails.
 - Just after a reset of die 0, die 1's training slots carry `locked` set
   together with its old epoch, which `doc/units/lc_lctl.rst` does not
   describe, and die 0 sends a proposal for one slot that it withdraws at
