@@ -300,7 +300,7 @@ a test that hangs.
    * - ``ctl_session_alone_d0``
      - Both dies up with plain traffic of every domain from both dies, then die 0 reset alone for 20 cycles while die 1's traffic runs on. Once die 1 echoes die 0's proposal of a new session with start epoch E, one bit of beat 2 of die 0's training slot 13 of frame E - 1 is flipped on its way to die 1, and in a second trial that of slot 12, so the slot leaves 10 to 20 cycles before die 0's frame E. The test fails unless the training log shows the error in that slot with the handshake of E, and die 0 entering ``UP`` at E alone. Both dies must then enter one session within 523 cycles of die 0's frame E (the lone die leaves ``UP`` by cycle 6 of its second receive frame, both receivers lock again with a calendar hold of up to a frame, and the next proposal starts two frames ahead) and stay up. ``STATUS.session`` must read the handshake's number on both dies, the first slot of every domain in each direction in that session must carry sequence number 0, die 1 must show the peer-reset interrupt, and every request must get the model's answer. Only die 1's requests to die 0 accepted before the start of that session may answer SLVERR, and none before die 1's first entry into ``UP`` after the reset
    * - ``ctl_session_alone_d1``
-     - The same with die 1 reset and the error in die 1's training slots 13 and 12 of its frame E - 1, on their way to die 0. They reach die 0 12 to 22 cycles after it has entered ``UP``, so both dies enter ``UP`` at E and the slot is one failed slot of die 0's first frame in ``UP``. Which dies entered ``UP`` at E is printed, not checked
+     - The same with die 1 reset and the error in die 1's training slots 8 and 7 of its frame E - 1, 35 to 45 cycles before die 1's frame E, on their way to die 0. Die 1's frame lags die 0's by the PHY delay, so the slot reaches die 0 before its own frame E starts and die 0 loses its lock, while die 1 enters ``UP`` at E alone, which the test requires. The rest is checked as in ``ctl_session_alone_d0`` with the roles of the dies exchanged
    * - ``isolation_dN``
      - Paired systems in which domain N's traffic is identical and the other domains' traffic differs, domain N's trace compared on both dies every cycle
    * - ``isolation_err_dN``

@@ -56,17 +56,19 @@ package lc_tb_ctl_tests_pkg;
   localparam int LockWatch = 120;
 
   // New session entered by one die alone. The bit error goes into beat 2 of
-  // training slot 13 or 12 of frame E - 1, which leave 10 to 20 cycles ahead
-  // of frame E.
+  // a training slot of the reset die in frame E - 1. From die 0 it is slot 13
+  // or 12, which leave 10 to 20 cycles ahead of frame E. Die 1's frame lags
+  // die 0's by the PHY delay, so from die 1 it is slot 8 or 7, 35 to 45 cycles
+  // ahead, which reaches die 0 before its own frame E starts.
   localparam int SlotCycles = 5;
   localparam int FrameSlots = FrameCycles / SlotCycles;
   localparam int AloneResetCycles = 20;
-  localparam int FlipSlotLate = 13;
-  localparam int FlipSlotEarly = 12;
+  localparam int FlipSlotLate[2] = '{13, 8};
+  localparam int FlipSlotEarly[2] = '{12, 7};
   localparam int FlipBeat = 2;
   localparam int FlipBit = 40;
-  localparam int FlipLeadMin = 10;
-  localparam int FlipLeadMax = 20;
+  localparam int FlipLeadMin[2] = '{10, 35};
+  localparam int FlipLeadMax[2] = '{20, 45};
   localparam longint AloneTrafficTimeout = 20000;
 
   // Latest start of the session after a lone entry into UP, counted from die
@@ -829,11 +831,11 @@ package lc_tb_ctl_tests_pkg;
         end
       if (!cut.done || cut.hit_cycle != flip_cycle || !found || train_slot(flipped.beat) != flip_slot ||
           train_epoch(flipped.beat) != start_epoch - 1 || !train_ready(flipped.beat) ||
-          train_start_epoch(flipped) != start_epoch || flipped.cycle < frame_e[victim] - FlipLeadMax ||
-          flipped.cycle + SlotCycles - 1 > frame_e[victim] - FlipLeadMin) begin
+          train_start_epoch(flipped) != start_epoch || flipped.cycle < frame_e[victim] - FlipLeadMax[victim] ||
+          flipped.cycle + SlotCycles - 1 > frame_e[victim] - FlipLeadMin[victim]) begin
         tb_error($sformatf("%s: the bit error in cycle %0d did not hit die%0d's training slot %0d of epoch %0d with the handshake of epoch %0d, %0d to %0d cycles before cycle %0d",
-                           what, flip_cycle, victim, flip_slot, start_epoch - 1, start_epoch, FlipLeadMax,
-                           FlipLeadMin, frame_e[victim]));
+                           what, flip_cycle, victim, flip_slot, start_epoch - 1, start_epoch,
+                           FlipLeadMax[victim], FlipLeadMin[victim], frame_e[victim]));
         return;
       end
 
@@ -849,10 +851,10 @@ package lc_tb_ctl_tests_pkg;
                                   flip_cycle, frame_e[victim] - flip_cycle, victim, start_epoch));
       for (int die = 0; die < 2; die++)
         figures.push_back($sformatf("%s: die%0d entered UP at%s", what, die, entries_text(entries[die])));
-      if (victim == 0 && !(entered[0] && !entered[1]))
-        tb_error($sformatf("%s: die 0 %s and die 1 %s UP at epoch %0d, expected die 0 alone after die 1 lost its lock",
+      if (!(entered[victim] && !entered[survivor]))
+        tb_error($sformatf("%s: die 0 %s and die 1 %s UP at epoch %0d, expected die%0d alone after die%0d lost its lock",
                            what, entered[0] ? "entered" : "did not enter", entered[1] ? "entered" : "did not enter",
-                           start_epoch));
+                           start_epoch, victim, survivor));
       for (int die = 0; die < 2; die++) begin
         if (entries[die].size() == 0) begin
           tb_error($sformatf("%s: die%0d did not enter UP after the reset", what, die));
@@ -945,16 +947,15 @@ package lc_tb_ctl_tests_pkg;
 
     // Test: one die reset alone, and a bit error in one of its last training
     // slots before frame E of the new session, on the way to the other die.
-    // After a reset of die 0 the slot costs die 1 its lock, so die 0 enters UP
-    // alone and a second new session must follow. After a reset of die 1 the
-    // slot reaches die 0 once it is in UP. Two trials, with the error in slot
-    // 13 and in slot 12 of frame E - 1.
+    // The slot costs the other die its lock just before the start, so the
+    // reset die enters UP alone and a second new session must follow. Two
+    // trials, with the error in the later and the earlier slot of the window.
     task test_session_alone(int victim);
       bring_up(2'b01);
       std_tables(2'b01);
-      alone_trial(victim, FlipSlotLate, 0);
+      alone_trial(victim, FlipSlotLate[victim], 0);
       if (error_count > 0 && !keep_going) return;
-      alone_trial(victim, FlipSlotEarly, 1);
+      alone_trial(victim, FlipSlotEarly[victim], 1);
     endtask
 
     task run_ctl(string test_name);
