@@ -637,7 +637,9 @@ Write-backs and evicts
 A write-back or evict of a line homed here never leaves the die. The port
 hands a write-back to the home within eight cycles of acceptance and answers
 it at once (see below), and from then on any later request of the line, from
-either die, sees its data. An evict of a line homed here ends at the port,
+either die, sees its data. A reset of the die before the home has written
+the line to memory loses the write-back with the rest of the die's dirty
+data, and memory keeps the line's earlier data. An evict of a line homed here ends at the port,
 because the home keeps no record of its own cluster.
 
 A write-back or evict of a line homed on the peer is sent over the link and
@@ -1104,6 +1106,10 @@ that domain to memory.
   edge of ``clk_i`` after ``rst_ni`` is released. In the cycle of the release
   they are still low.
 * At most 256 reads (one per ID) and 64 writes (16 per domain) are outstanding.
+* Every valid output falls while ``rst_ni`` is low, so a reset during a
+  write's four W beats cuts the burst short. What memory then holds of that
+  line depends on the memory. The testbench memory writes a line only when
+  its last beat arrives, so there the line keeps its earlier data.
 
 A write reaches the home when the home's queue takes it. A local write
 reaches it when the home's local queue accepts it from ``lc_trk``, and a peer
