@@ -586,24 +586,14 @@ Results
 Bottom-up run
 ~~~~~~~~~~~~~
 
-The latest ``make synth`` ran on a clean clone of commit 2e1d5f6 and took
-20 minutes of wall time on the 8-core machine for the seven split units,
-three side by side, and the join. The timing step first stopped on a fault in
-``syn/report_timing.tcl`` (a nested ``dict incr``), and after the fix it was
-rerun alone on the joined netlist in 5.5 minutes. The table gives each unit
-timed alone and inside the joined design.
+The latest ``make synth SYN_JOBS=3`` ran on a clean clone of commit bb5315d,
+whose RTL is that of this tree, with the 30 ps minimum input delay. It took
+28 minutes of wall time on the 8-core machine, beside a unit layout and test
+runs, with a peak of 6.6 GB. The table gives each unit timed alone and
+inside the joined design. The earlier runs on commits 2e1d5f6 and 6658d31
+were of older RTL with the 94 ps minimum input delay.
 
-We then reran ``make synth SYN_JOBS=3`` from an empty build folder on commit
-6658d31, whose RTL is that of 2e1d5f6. It was pinned to four cores
-(``taskset -c 2-5``, nice 5) of the shared machine, at a load average of 15
-to 24, and our first Verilator and Icarus trials on the split netlists ran on
-the same cores. It took 75.6 minutes of wall time. The seven split units
-took 61 minutes, of which the yosys run of ``lc_sf`` alone took 60, the
-join 4 minutes and the timing of the joined netlist 10.5 minutes, with a
-peak of 3.6 GB in the join. Every figure in the table below and every figure
-of the whole design came out exactly as before.
-
-.. list-table:: Joined design at 533 MHz (``make synth``)
+.. list-table:: Joined design at 533 MHz (``make synth``, commit bb5315d)
    :header-rows: 1
 
    * - unit
@@ -615,13 +605,13 @@ of the whole design came out exactly as before.
      - setup WC alone (ps)
      - setup WC joined (ps)
    * - ``lc_home_coh_hold``
-     - 80,418
-     - 9,210
+     - 82,235
+     - 9,214
      - 0
-     - 9,732.2
+     - 9,914.2
      - 0.0
-     - -129.6
-     - -2,074.8
+     - -83.5
+     - -2,055.4
    * - ``lc_sf``
      - 258,695
      - 21,834
@@ -629,31 +619,31 @@ of the whole design came out exactly as before.
      - 34,277.0
      - 8,988.7
      - -2,174.1
-     - -2,191.8
+     - -2,194.2
    * - ``lc_bridge`` (top and small units)
-     - 180,655
-     - 13,688
+     - 189,316
+     - 13,551
      - 63
-     - 21,204.0
+     - 22,834.1
      - 27,936.4
-     - +291.9
-     - -1,065.9
+     - +244.9
+     - -954.4
    * - ``lc_home_coh``
-     - 258,871
+     - 259,413
      - 36,351
      - 128
-     - 32,933.2
+     - 33,019.3
      - 31,664.6
      - -324.0
-     - -2,311.8
+     - -2,314.1
    * - ``lc_home``
-     - 125,310
-     - 19,750
+     - 126,230
+     - 19,875
      - 38
-     - 16,721.9
+     - 16,838.3
      - 8,350.3
-     - +64.4
-     - -2,331.5
+     - +57.0
+     - -2,254.5
    * - ``lc_trk``
      - 225,143
      - 26,046
@@ -661,7 +651,7 @@ of the whole design came out exactly as before.
      - 28,007.9
      - 9,269.6
      - -186.7
-     - -1,215.2
+     - -1,193.1
    * - ``lc_port``
      - 125,996
      - 20,400
@@ -671,25 +661,31 @@ of the whole design came out exactly as before.
      - +70.1
      - +149.4
 
-The whole design has 1,255,088 cells, 147,279 flops and 350 macros, with
-setup slack -2,331.5 ps at WC on 64,339 failing endpoints and hold slack
-+7.2 ps at BC. A unit's joined figure is the worst path ending in it. Most of
-the joined misses start in another unit: the receive delivery index of
-``lc_link`` reaches the home's read queues, the filter table and the hold-back
-state in 44 to 60 levels, and the home turn counter of ``lc_lctl`` reaches
-``lc_trk``, the home and ``lc_label`` in 26 to 50 levels. Both signals fan out
-through the unit's input decode before any register. A register stage at
-those boundaries would move the latencies of the specification, so it has
-not been added.
+The whole design has 1,267,028 cells, 147,271 flops and 350 macros, with
+setup slack -2,314.1 ps at WC on 64,467 failing endpoints. Its hold slack at
+BC is -20.0 ps on 1,120 endpoints, each an input port of ``lc_port`` wired
+straight to a write pin of a RAM macro, where the 30 ps minimum input delay
+meets the macro's 50 ps hold time. The same kind of path fails hold in
+``lc_trk``, ``lc_home`` and ``lc_home_coh`` timed alone. Synthesis does not
+repair hold, and a layout buffers these pins as it did in ``lc_rply``.
 
-The last ``make synth`` ran on the RTL with the reworked hold-back state of
+A unit's joined figure is the worst path ending in it. Most of the joined
+misses start in another unit: the receive delivery index of ``lc_link``
+reaches the home's orphan table, read queues, filter table and hold-back
+state in 44 to 63 levels, and the calendar of ``lc_lctl`` (the turn cycle,
+``run_q`` and the session reset) reaches ``lc_trk``, the home and
+``lc_label`` in 25 to 60 levels. These signals fan out through the unit's
+input decode before any register. A register stage at those boundaries
+would move the latencies of the specification, so it has not been added.
+
+An earlier ``make synth`` ran on the RTL with the reworked hold-back state of
 ``lc_home_coh_hold`` and the reworked filter table, with ``SYN_JOBS=3`` on
 the 8-core machine beside other builds. Each unit below is timed alone, so
 its ports get the 30% input and output budgets of the SDC. A path that runs
 straight from an input port to an output port of a unit therefore has only
 40% of the cycle, which is stricter than the joined design gives it.
 
-.. list-table:: Units of the last split run (``make synth``, WC setup and BC hold of each unit alone)
+.. list-table:: Units of an earlier split run (``make synth``, WC setup and BC hold of each unit alone)
    :header-rows: 1
 
    * - Unit

@@ -298,31 +298,34 @@ With the PHY model at 16 cycles each way and memory at 100 cycles.
 
 Synthesis with the stock OpenROAD flow on ASAP7 (`make synth`, timing of
 the synthesized netlist before placement, ideal clocks, no wire
-parasitics). The coherent design is synthesized bottom-up, and each unit
-that has finished is timed alone with the SDC's port budgets on its own
-ports. The joined design follows the table.
-The `lc_home` and `lc_home_coh` rows come from later runs of
-`make synth-unit-lc_home` and `make synth-unit-lc_home_coh`.
+parasitics, commit bb5315d, whose RTL is that of this tree). The coherent
+design is synthesized bottom-up, and each unit is timed alone with the
+SDC's port budgets on its own ports. The joined design follows the table.
 
 | Unit | Cells | Flops | Macros | Setup at WC | Hold at BC |
 |---|---|---|---|---|---|
-| `lc_bridge` without `lc_home`, `lc_trk` and `lc_port` | 179,097 | 13,687 | 63 | +283.7 ps | +7.2 ps |
-| `lc_port` | 125,996 | 20,400 | 56 | +70.1 ps | +30.8 ps |
-| `lc_trk` | 225,143 | 26,046 | 33 | -186.7 ps, 310 endpoints, all from input ports (missed) | +28.4 ps |
-| `lc_home` without `lc_home_coh` | 125,310 | 19,750 | 38 | +64.4 ps | +19.3 ps |
-| `lc_home_coh` without `lc_sf` and `lc_home_coh_hold` | 258,871 | 36,351 | 128 | -324.0 ps, 481 endpoints, all from input ports (missed) | +35.4 ps |
-| `lc_home_coh_hold` | 81,105 | 9,210 | 0 | -83.5 ps, 7 endpoints, all from an input to an output port | +35.9 ps |
-| `lc_sf`, before the stage 1 rework | 262,856 | 21,813 | 32 | -2,113.6 ps, 12,039 endpoints (missed) | +30.7 ps |
-| Sum of the units | 1,258,378 | 147,257 | 350 | | |
+| `lc_bridge` without `lc_home`, `lc_trk` and `lc_port` | 189,316 | 13,551 | 63 | +244.9 ps | +7.2 ps |
+| `lc_port` | 125,996 | 20,400 | 56 | +70.1 ps | -20.0 ps, 1,120 endpoints |
+| `lc_trk` | 225,143 | 26,046 | 33 | -186.7 ps, 310 endpoints, all from input ports (missed) | -20.0 ps, 1,056 endpoints |
+| `lc_home` without `lc_home_coh` | 126,230 | 19,875 | 38 | +57.0 ps | -20.0 ps, 1,177 endpoints |
+| `lc_home_coh` without `lc_sf` and `lc_home_coh_hold` | 259,413 | 36,351 | 128 | -324.0 ps, 481 endpoints, all from input ports (missed) | -20.0 ps, 4,060 endpoints |
+| `lc_home_coh_hold` | 82,235 | 9,214 | 0 | -83.5 ps, 6 endpoints, all from an input to an output port | +29.3 ps |
+| `lc_sf` | 258,695 | 21,834 | 32 | -2,174.1 ps, 12,555 endpoints (missed) | +29.9 ps |
+| Sum of the units | 1,267,028 | 147,271 | 350 | | |
 
-The units hold 159,658 um2 of standard cells and 101,191 um2 of macros in
-all.
+The units hold 161,966 um2 of standard cells and 101,191 um2 of macros in
+all. Every hold failure in the table is an input port wired straight to a
+write address or data pin of a RAM macro, where the 30 ps minimum input
+delay meets the macro's 50 ps hold time with no logic between. Synthesis
+does not repair hold, and the layouts buffer such pins, as in `lc_rply`
+below, so these figures are no sign-off result.
 
-Timed as one design at both corners (`make synth`, commits 2e1d5f6 and
-6658d31, the same RTL), the joined netlist has 1,255,088 cells, 147,279
-flops and 350 macros, with 159,951.6 um2 of standard cells and 101,190.7
-um2 of macros. Its setup slack at WC is -2,331.5 ps on 64,339 failing
-endpoints, and its hold slack at BC is +7.2 ps.
+Timed as one design at both corners (`make synth`, commit bb5315d, 28
+minutes of wall time with `SYN_JOBS=3` on the 8-core machine beside a unit
+layout and test runs, peak 6.6 GB), the joined netlist has 1,267,028 cells,
+147,271 flops and 350 macros. Its setup slack at WC is -2,314.1 ps on
+64,467 failing endpoints, and its hold slack at BC is -20.0 ps on 1,120
+endpoints, the input-to-macro paths of `lc_port`.
 
 Unit layouts with the same flow (`make pnr PNR_UNITS=<unit>`) are signed
 off by `syn/check_layout.py` on the routed design: every net routed, no
@@ -415,29 +418,20 @@ Each task has an hour, and a task that runs out of time fails.
   assertions, `lc_home` holds about 740 lines of logic, `lc_home_coh` about
   670 and `lc_trk` about 650 after its split into `lc_trk_state` and
   `lc_trk_respond`, over the style's guide of about 600.
-- The coherent design misses 533 MHz. `make synth` now finishes, in
-  20 minutes of wall time on the 8-core machine for the seven split units
-  and the join (commit 2e1d5f6). The joined design has 1,255,088 cells,
-  147,279 flops and 350 macros (159,951.6 um2 of cells and 101,190.7 um2 of
-  macros), with setup slack -2,331.5 ps at WC on 64,339 failing endpoints
-  and hold slack +7.2 ps at BC. The worst paths cross unit boundaries: the
-  link's delivery index into the home's read queues, the filter table and
-  the hold-back state (44 to 60 levels), and the home turn counter of
-  `lc_lctl` into `lc_trk` and the home (26 to 50 levels). Inside units,
-  `lc_sf` keeps -2,174.1 ps from its stage 3 register to the table entries.
-  Timed alone, `lc_home_coh_hold` misses by 129.6 ps, `lc_home_coh` by
-  324.0 ps and `lc_trk` by 186.7 ps, and `lc_home`, `lc_port` and the top
-  pass. These need registers at the unit boundaries, which move the
-  latencies that the specification states, so they have not been made.
-  A rerun of `make synth SYN_JOBS=3` from an empty build on commit 6658d31
-  (the same RTL), pinned to four cores of the loaded machine, took
-  76 minutes (60 of them the yosys run of `lc_sf`) and gave every figure
-  above again. `make synth` has not been run since the repairs of commits
-  f529099 to 089515e, which changed `lc_home`, `lc_home_coh_hold`,
-  `lc_home_rdbuf`, `lc_home_pick`, `lc_lctl`, `lc_lctl_sum`, `lc_cfg` and
-  `lc_rply` and lowered the minimum input delay from 94 to 30 ps, so these
-  figures are of the older RTL and constraints. With the lower minimum input
-  delay the synthesis hold slack at BC will be smaller.
+- The coherent design misses 533 MHz. In the `make synth` run of commit
+  bb5315d the joined design has setup slack -2,314.1 ps at WC on 64,467
+  failing endpoints. The worst paths cross unit boundaries: the link's
+  delivery index into the home's orphan table, read queues, filter table
+  and hold-back state (44 to 63 levels), and the calendar of `lc_lctl`
+  (turn cycle, `run_q` and the session reset) into `lc_trk` and the home
+  (25 to 60 levels). Inside units, `lc_sf` keeps -2,174.1 ps from its stage
+  3 register to the table entries. Timed alone, `lc_home_coh_hold` misses
+  by 83.5 ps, `lc_home_coh` by 324.0 ps and `lc_trk` by 186.7 ps, all from
+  input ports, and `lc_home`, `lc_port` and the top pass. These need
+  registers at the unit boundaries, which move the latencies that the
+  specification states, so they have not been made. The synthesis hold
+  failures of -20.0 ps are input ports wired straight to RAM macro pins,
+  which synthesis does not repair (see "Measured results").
 - Just after a reset of die 0, die 1's training slots carry `locked` set
   together with its old epoch, which `doc/units/lc_lctl.rst` does not
   describe, and die 0 sends a proposal for one slot that it withdraws at
