@@ -432,6 +432,15 @@ Each task has an hour, and a task that runs out of time fails.
   specification states, so they have not been made. The synthesis hold
   failures of -20.0 ps are input ports wired straight to RAM macro pins,
   which synthesis does not repair (see "Measured results").
+- When both dies have reset and one of them enters the first new session
+  alone, the second new session counts as a peer reset on that die too, so
+  its home clears its filter again and holds the peer's coherent requests
+  for up to 1,024 home turns of each domain, although its filter holds
+  nothing. This follows from the session rules and was found by reading
+  `lc_lctl`. No test measures it.
+- `ctl_session_alone_d0` and `_d1` accept an OKAY answer that arrives after
+  a new session for a request outstanding at it, because the specification
+  gives no latency that tells it apart from a response already on its way.
 - Just after a reset of die 0, die 1's training slots carry `locked` set
   together with its old epoch, which `doc/units/lc_lctl.rst` does not
   describe, and die 0 sends a proposal for one slot that it withdraws at
