@@ -97,8 +97,10 @@ offer, and counts stall runs per channel.
 The memory model holds ``ARREADY``, ``AWREADY`` and ``WREADY`` high, answers
 the first R beat and the B response 100 cycles after the address (a test can
 shorten this on one die), and keeps a sparse store of 16-byte words whose
-unwritten contents are a hash of die and address. It asserts the memory rules:
-one aligned four-beat INCR line per request, addresses inside ``MEM_BASE``
+unwritten contents are a hash of die and address. A write's W beats are
+collected and the whole line is stored when the last beat arrives, so a burst
+that a die reset cuts short leaves the line as it was. It asserts the memory
+rules: one aligned four-beat INCR line per request, addresses inside ``MEM_BASE``
 plus the window, W beats in the four cycles starting with the AW, at most 256
 reads with distinct IDs, at most 64 writes and 16 per domain, and ``RREADY``
 and ``BREADY`` high out of reset. An optional jitter mode adds 0 to 12 cycles

@@ -61,6 +61,8 @@ module lc_tb_mem
     longint    due;
     int        beats;
     bit        error;
+    bit [127:0] data[4];
+    bit [15:0] strb[4];
   } write_t;
 
   read_t reads[$];
@@ -207,15 +209,22 @@ module lc_tb_mem
                                writes[target].beats, c, writes[target].aw_cycle));
           if (wlast_i != (writes[target].beats == 3))
             complain($sformatf("wlast %0d on beat %0d", wlast_i, writes[target].beats));
-          if (!writes[target].error) begin
-            bit [47:0] a;
-            bit [127:0] word;
-            a = writes[target].addr + 48'(16 * writes[target].beats);
-            word = env().mem_word(Die, a);
-            for (int k = 0; k < 16; k++) if (wstrb_i[k]) word[8*k+:8] = wdata_i[8*k+:8];
-            env().mem_store[Die][a[47:4]] = word;
-          end
+          writes[target].data[writes[target].beats] = wdata_i;
+          writes[target].strb[writes[target].beats] = wstrb_i;
           writes[target].beats++;
+
+          // A burst cut short by reset never gets here and leaves the line alone
+          if (writes[target].beats == 4 && !writes[target].error) begin
+            for (int b = 0; b < 4; b++) begin
+              bit [47:0] a;
+              bit [127:0] word;
+              a = writes[target].addr + 48'(16 * b);
+              word = env().mem_word(Die, a);
+              for (int k = 0; k < 16; k++)
+                if (writes[target].strb[b][k]) word[8*k+:8] = writes[target].data[b][8*k+:8];
+              env().mem_store[Die][a[47:4]] = word;
+            end
+          end
         end
       end
     end
