@@ -197,6 +197,13 @@ A dirty snoop answer of the peer die is lost with the peer until the home
 has it. When the peer resets after such a snoop and before the line's next
 grant or the next quiet period, the first data read must return either the
 answer's version or the version that memory held at the reset.
+A reset of the home die also loses a write-back that its own cluster
+completed since the last quiet period, unless memory already held it. The
+first data read after the reset must then return the version that memory held
+at the reset or a version that the surviving die writes again in the new
+session, which is that of its outstanding write-back or of a dirty
+snoop-shared answer it gave since the last quiet period. In both cases memory
+must hold one of the allowed versions at the next quiet period.
 
 The model reads a line's initial contents from the home's memory, at the
 base that the home's tables give. A die reset clears the model's copy of

@@ -57,6 +57,8 @@ package lc_tb_coh_pkg;
     int next_version;
     bit uncertain;
     int choices[$];
+    bit local_write_back;
+    int kept_answers[$];
     lc_mesi_e state[2];
     int held[2];
     bit busy[2];
@@ -106,6 +108,19 @@ package lc_tb_coh_pkg;
     function int version_of(bit [511:0] data);
       for (int v = next_version - 1; v >= 0; v--) if (data_of(v) == data) return v;
       return -1;
+    endfunction
+
+    function void add_choice(int version);
+      if (!(version inside {choices})) choices.push_back(version);
+    endfunction
+
+    function string choice_list();
+      string text;
+      foreach (choices[i]) begin
+        if (i > 0) text = {text, i == choices.size() - 1 ? " or " : ", "};
+        text = {text, $sformatf("v%0d", choices[i])};
+      end
+      return text;
     endfunction
 
     function string describe();
@@ -196,6 +211,7 @@ package lc_tb_coh_pkg;
       e.latest = e.next_version++;
       e.uncertain = 1'b0;
       e.choices.delete();
+      e.local_write_back = 1'b0;
       e.held[die] = e.latest;
       e.state[die] = LC_MESI_M;
       store_count++;
@@ -225,6 +241,9 @@ package lc_tb_coh_pkg;
       if (prior == LC_MESI_M && (op == LC_SNP_INV || die == e.home)) e.dirty_taken[die] = 1'b1;
       // A peer's dirty answer dies with the peer until the home has it
       if (prior == LC_MESI_M && die != e.home) e.answer_open[die] = 1'b1;
+      // A kept snoop-shared answer is sent again if the home resets before confirming it
+      if (prior == LC_MESI_M && die != e.home && op == LC_SNP_SHARED)
+        e.kept_answers.push_back(e.held[die]);
       e.snoop_cycle[die] = cycle_now;
       hit = prior != LC_MESI_I;
       dirty = prior == LC_MESI_M;
@@ -266,6 +285,7 @@ package lc_tb_coh_pkg;
           if (state != LC_MESI_I || has_data)
             fail($sformatf("%s: completion with state %s, data %0d, expected I without data", what,
                            state_name(state), has_data));
+          if (op == OpWriteBack && !remote && e.held[die] == e.latest) e.local_write_back = 1'b1;
           return;
         end
         OpReadShared: begin
@@ -302,8 +322,8 @@ package lc_tb_coh_pkg;
           version = e.latest;
         end else if (e.uncertain) begin
           if (e.choices.size() > 0 && !(version inside {e.choices}))
-            fail($sformatf("%s: data of v%0d, a reset left only v%0d or v%0d: %s", what, version,
-                           e.choices[0], e.choices[$], e.describe()));
+            fail($sformatf("%s: data of v%0d, a reset left only %s: %s", what, version,
+                           e.choice_list(), e.describe()));
           e.latest = version;
           e.uncertain = 1'b0;
           e.choices.delete();
@@ -317,23 +337,35 @@ package lc_tb_coh_pkg;
       check_swmr(e, what);
     endfunction
 
+    function bit [511:0] memory_line(lc_tb_coh_entry e);
+      bit [511:0] line;
+      bit [47:0] a;
+      a = mem_addr(e.home, e.line);
+      for (int w = 0; w < 4; w++) line[128*w+:128] = env.mem_word(e.home, a + 48'(16 * w));
+      return line;
+    endfunction
+
     // Memory holds the last write when no copy is dirty and nothing is in flight
     function int check_memory(bit quiet_only = 1'b1);
       int bad;
       bit [511:0] line;
-      bit [47:0] a;
       int version;
       bad = 0;
       foreach (entries[l]) begin
         lc_tb_coh_entry e;
         e = entries[l];
-        if (e.uncertain || e.busy[0] || e.busy[1]) continue;
+        if (e.busy[0] || e.busy[1]) continue;
         if (e.state[0] == LC_MESI_M || e.state[1] == LC_MESI_M) continue;
-        a = mem_addr(e.home, e.line);
-        for (int w = 0; w < 4; w++) line[128*w+:128] = env.mem_word(e.home, a + 48'(16 * w));
-        if (line != e.data_of(e.latest)) begin
+        if (e.uncertain && e.choices.size() == 0) continue;
+        line = memory_line(e);
+        version = e.version_of(line);
+        if (e.uncertain && !(version inside {e.choices})) begin
           bad++;
-          version = e.version_of(line);
+          if (bad <= 4)
+            fail($sformatf("memory of die%0d holds v%0d, a reset left only %s: %s", e.home, version,
+                           e.choice_list(), e.describe()));
+        end else if (!e.uncertain && line != e.data_of(e.latest)) begin
+          bad++;
           if (bad <= 4)
             fail($sformatf("memory of die%0d holds v%0d, last write v%0d with no dirty copy: %s",
                            e.home, version, e.latest, e.describe()));
@@ -343,7 +375,8 @@ package lc_tb_coh_pkg;
     endfunction
 
     // A die reset loses that die's copies and its dirty data. Lines the die
-    // held dirty, or homes, may come back at any earlier version.
+    // held dirty, or homes with dirty snoop data unsettled, may come back at
+    // any earlier version.
     function void die_reset(int die);
       foreach (entries[l]) begin
         lc_tb_coh_entry e;
@@ -354,9 +387,13 @@ package lc_tb_coh_pkg;
         if (any_version) begin
           e.uncertain = 1'b1;
           e.choices.delete();
+        end else if (e.home == die && e.local_write_back && !e.uncertain) begin
+          lost_write_back(e);
         end else if (e.answer_open[die] && !e.uncertain) begin
           lost_answer(e);
         end
+        if (e.home == die) e.local_write_back = 1'b0;
+        else e.kept_answers.delete();
         e.state[die] = LC_MESI_I;
         e.busy[die] = 1'b0;
         e.copy_lost[die] = 1'b0;
@@ -364,29 +401,54 @@ package lc_tb_coh_pkg;
       end
     endfunction
 
+    // The home's own cluster had written the line back, and memory may not
+    // have it yet. The line then holds what memory holds now, or a version that
+    // the surviving die sends again in the new session: its write-back still
+    // outstanding, or a dirty snoop-shared answer the old home had not
+    // confirmed written.
+    function void lost_write_back(lc_tb_coh_entry e);
+      int survivor;
+      int version;
+      survivor = 1 - e.home;
+      version = e.version_of(memory_line(e));
+      if (version < 0)
+        fail($sformatf("memory of die%0d holds no written version at the reset: %s", e.home,
+                       e.describe()));
+      e.choices.delete();
+      if (version >= 0) e.add_choice(version);
+      if (e.busy[survivor] && e.busy_op[survivor] == OpWriteBack) e.add_choice(e.held[survivor]);
+      foreach (e.kept_answers[i]) e.add_choice(e.kept_answers[i]);
+      if (e.choices.size() == 1 && e.choices[0] == e.latest) begin
+        e.choices.delete();
+        return;
+      end
+      e.uncertain = 1'b1;
+      if (verbose)
+        tb_info($sformatf("%s die%0d reset before its write-back of line %06h reached memory, %s left",
+                          env.tag(), e.home, e.line, e.choice_list()));
+    endfunction
+
     // The reset peer had answered a snoop dirty and the home may not have the
     // answer yet. The line then holds either that answer or what memory holds
-    // now. A line caught half written can only be taking the answer.
+    // now.
     function void lost_answer(lc_tb_coh_entry e);
-      bit [511:0] line;
-      bit [47:0] a;
       int version;
-      a = mem_addr(e.home, e.line);
-      for (int w = 0; w < 4; w++) line[128*w+:128] = env.mem_word(e.home, a + 48'(16 * w));
-      version = e.version_of(line);
+      version = e.version_of(memory_line(e));
       e.uncertain = 1'b1;
       e.choices = '{e.latest};
-      if (version >= 0 && version != e.latest) e.choices.push_back(version);
+      if (version >= 0) e.add_choice(version);
       lost_answers++;
     endfunction
 
-    // After a quiet period no snoop-invalidate data is still on its way to memory
+    // After a quiet period no dirty data is still on its way to memory
     function void settled();
       foreach (entries[l]) begin
         lc_tb_coh_entry e;
         e = entries[l];
         e.dirty_taken = '{0, 0};
         e.answer_open = '{0, 0};
+        e.local_write_back = 1'b0;
+        e.kept_answers.delete();
       end
     endfunction
 
