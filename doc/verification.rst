@@ -97,8 +97,10 @@ offer, and counts stall runs per channel.
 The memory model holds ``ARREADY``, ``AWREADY`` and ``WREADY`` high, answers
 the first R beat and the B response 100 cycles after the address (a test can
 shorten this on one die), and keeps a sparse store of 16-byte words whose
-unwritten contents are a hash of die and address. It asserts the memory rules:
-one aligned four-beat INCR line per request, addresses inside ``MEM_BASE``
+unwritten contents are a hash of die and address. A write's W beats are
+collected and the whole line is stored when the last beat arrives, so a burst
+that a die reset cuts short leaves the line as it was. It asserts the memory
+rules: one aligned four-beat INCR line per request, addresses inside ``MEM_BASE``
 plus the window, W beats in the four cycles starting with the AW, at most 256
 reads with distinct IDs, at most 64 writes and 16 per domain, and ``RREADY``
 and ``BREADY`` high out of reset. An optional jitter mode adds 0 to 12 cycles
@@ -195,6 +197,13 @@ A dirty snoop answer of the peer die is lost with the peer until the home
 has it. When the peer resets after such a snoop and before the line's next
 grant or the next quiet period, the first data read must return either the
 answer's version or the version that memory held at the reset.
+A reset of the home die also loses a write-back that its own cluster
+completed since the last quiet period, unless memory already held it. The
+first data read after the reset must then return the version that memory held
+at the reset or a version that the surviving die writes again in the new
+session, which is that of its outstanding write-back or of a dirty
+snoop-shared answer it gave since the last quiet period. In both cases memory
+must hold one of the allowed versions at the next quiet period.
 
 The model reads a line's initial contents from the home's memory, at the
 base that the home's tables give. A die reset clears the model's copy of
