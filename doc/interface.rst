@@ -639,7 +639,12 @@ hands a write-back to the home within eight cycles of acceptance and answers
 it at once (see below), and from then on any later request of the line, from
 either die, sees its data. A reset of the die before the home has written
 the line to memory loses the write-back with the rest of the die's dirty
-data, and memory keeps the line's earlier data. An evict of a line homed here ends at the port,
+data. Memory keeps the data it held at the reset, unless the surviving die
+sends a write-back or orphaned write-back of the line again in the new
+session (see `Sessions and resets`_), which is then written over it. That
+write can carry an older version than one the home had already written,
+because the home's tracker return or confirmation may not have reached the
+surviving die before the reset. An evict of a line homed here ends at the port,
 because the home keeps no record of its own cluster.
 
 A write-back or evict of a line homed on the peer is sent over the link and
