@@ -159,13 +159,14 @@ failing the run. A drawn row that has never run, or more than two waived
 rows, fails the run, and rows whose lines are gone are only counted. The run
 ends with one line of counts.
 
-The table has 65 rows. In the `.ci/run` of commit 4da6c2e, 45 of the rows
+The table has 65 rows. In the `.ci/run` of commit 62fe4b9, 45 of the rows
 in CI were killed by their tests, 5 proved equivalent with eqy (24, 39, 43,
 53 and 54) and 2 are waived on argument (23 and 57, whose proofs would need
 `lc_bridge` as the top). None survived and 6 have lost their lines. The
-seven rows outside CI ran on the same builds with
-`scripts/mutants.py run --only`, and all seven were killed, row 64 on its
-own top-level bench build. Rows 37, 59 and 63 run against `home_coh`, the script of
+seven rows outside CI last ran on commit 4da6c2e, with
+`scripts/mutants.py run --only` on the builds of its `.ci/run`, and all
+seven were killed, row 64 on its own top-level bench build. Of their lines,
+only that of row 64 (`lc_home_pick`) is in a module changed since. Rows 37, 59 and 63 run against `home_coh`, the script of
 `dv/tb/tb_home_coh.sv`, on the build of `make test-home-coh`. Rows 59 to 62
 and 65 bring back the faults of rows 13, 49, 50, 58 and 38 on the lines that
 do their jobs now (`doc/verification.rst`, "Planted faults"). Row 64 removes
@@ -208,14 +209,15 @@ entries of the CI subset, and the other 81 top-level and 13 snoop filter
 entries ran with `scripts/run_tests.sh` on the same builds. Every entry
 passed.
 
-`.ci/run` passed on a clean clone of commit 4da6c2e with an empty `HOME` on
-the 8-core machine, beside two unit layouts, in 14.0 minutes of wall time
-and 101.2 CPU minutes (98.9 user and 2.3 system). The top-level list took
-51.7 CPU minutes, the snoop filter list 7.6 and the link list 0.4. On two
-cores (`taskset -c 0,1`, a clean clone of commit 71686d8, which differs from
-4da6c2e only in the line column of the mutant table, with an empty `HOME`)
-`.ci/run` passed in 56.3 minutes of wall time and 112.2 CPU minutes, while
-the other six cores ran the tests outside CI. Earlier, on an older tree,
+`.ci/run` passed on a clean clone of commit 62fe4b9 with an empty `HOME` on
+the 8-core machine, with nothing else running, in 17.2 minutes of wall time
+and 125.2 CPU minutes (122.5 user and 2.7 system). The top-level list took
+67.1 CPU minutes, the snoop filter list 8.2 and the link list 0.4. Line and
+branch coverage were 98.4% (5,532 of 5,621) and 97.8% (3,689 of 3,771).
+This tree has not been run on two cores. On two cores (`taskset -c 0,1`,
+a clean clone of commit 71686d8, with an empty `HOME`) `.ci/run` of the
+previous tree passed in 56.3 minutes of wall time and 112.2 CPU minutes,
+while the other six cores ran the tests outside CI. Earlier, on an older tree,
 `.ci/run` on two cores took 129 minutes of wall time and 254 CPU minutes
 and passed, on a clean clone of commit 790c630 with an empty `HOME`, pinned
 to two cores of the 8-core machine (`taskset -c 0,1`) while the other six
@@ -293,7 +295,7 @@ With the PHY model at 16 cycles each way and memory at 100 cycles.
 | Domain 0 coherent read-shared from die 0, request accepted to response | | 211 to 230 cycles with the home on die 1, 131 to 150 with the home on die 0, 191 to 210 when die 1 holds the line dirty, over 80 arrival phases | `test-top` (`coh_perf_latency`) |
 | Coherent read-shared throughput from die 0, home on die 1, every grant back-invalidating a line of the domain | 95% of k/80 lines per cycle | 100% of k/80 in every domain, with 305, 629, 234 and 79 back-invalidations in the window, and 100% without evictions | `test-top` (`coh_perf_throughput`) |
 | Coherent port stalls on both dies, random coherent traffic | nothing lost, one `PORT` entry per stall run | one writer or several readers and the last write throughout, and `FAULT_COUNT` equal to the stall runs the testbench counted | `test-top` (`coh_random_stall`, `coh_random_stall_s167`, `coh_basic_*_stall`) |
-| Line and branch coverage of the RTL over the three test lists (Verilator `--coverage-line`) | 90% each | 98.4% of lines (5,531 of 5,621), 97.7% of branches (3,685 of 3,770) | `coverage` after `test` |
+| Line and branch coverage of the RTL over the three test lists (Verilator `--coverage-line`) | 90% each | 98.4% of lines (5,532 of 5,621), 97.8% of branches (3,689 of 3,771) | `coverage` after `test` |
 | Isolation: each domain's port trace against paired runs with other traffic | identical | identical for every domain, with and without link errors | `test-top` (`isolation_*`, `coh_isolation_*`, `max_burst`), `test-link` (`link_isolation`) |
 
 Synthesis with the stock OpenROAD flow on ASAP7 (`make synth`, timing of
