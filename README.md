@@ -203,11 +203,11 @@ its cycle watchdog), and row 64, which cannot be selected at run time and
 needs a top-level bench build of its own. `make mutants-full` runs them
 too, and all seven were killed on commit 4da6c2e, as described above.
 
-Every entry of the full lists last ran on commit 4da6c2e, whose RTL is that
-of this tree. `.ci/run` ran the 72 top-level, 14 snoop filter and 20 link
-entries of the CI subset, and the other 81 top-level and 13 snoop filter
-entries ran with `scripts/run_tests.sh` on the same builds. Every entry
-passed.
+Every entry of the full lists last ran on commit 62fe4b9, whose RTL and
+tests are those of this tree. `.ci/run` ran the 75 top-level, 14 snoop
+filter and 20 link entries of the CI subset, and the other 81 top-level and
+13 snoop filter entries ran with `scripts/run_tests.sh` on the same builds
+(95.8 CPU minutes for the top-level entries). Every entry passed.
 
 `.ci/run` passed on a clean clone of commit 62fe4b9 with an empty `HOME` on
 the 8-core machine, with nothing else running, in 17.2 minutes of wall time
