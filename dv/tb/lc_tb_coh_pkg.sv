@@ -160,10 +160,16 @@ package lc_tb_coh_pkg;
       return env.model.cfg[home].mem_base + {20'd0, line, 6'd0};
     endfunction
 
+    function bit [511:0] memory_line(int home, bit [21:0] l);
+      bit [511:0] line;
+      bit [47:0] a;
+      a = mem_addr(home, l);
+      for (int w = 0; w < 4; w++) line[128*w+:128] = env.mem_word(home, a + 48'(16 * w));
+      return line;
+    endfunction
+
     function lc_tb_coh_entry entry(int domain, int home, int index);
       bit [21:0] l;
-      bit [511:0] init;
-      bit [47:0] a;
       l = coh_line(domain, home, index);
       if (!entries.exists(l)) begin
         // A die reset clears the home's tables in this model until they are written again, and
@@ -171,9 +177,7 @@ package lc_tb_coh_pkg;
         if (env.model.cfg[home].mem_base == '0)
           fail($sformatf("line %06h first used while the memory base of die%0d is not written", l,
                          home));
-        a = mem_addr(home, l);
-        for (int w = 0; w < 4; w++) init[128*w+:128] = env.mem_word(home, a + 48'(16 * w));
-        entries[l] = new(domain, home, l, init);
+        entries[l] = new(domain, home, l, memory_line(home, l));
       end
       return entries[l];
     endfunction
@@ -337,14 +341,6 @@ package lc_tb_coh_pkg;
       check_swmr(e, what);
     endfunction
 
-    function bit [511:0] memory_line(lc_tb_coh_entry e);
-      bit [511:0] line;
-      bit [47:0] a;
-      a = mem_addr(e.home, e.line);
-      for (int w = 0; w < 4; w++) line[128*w+:128] = env.mem_word(e.home, a + 48'(16 * w));
-      return line;
-    endfunction
-
     // Memory holds the last write when no copy is dirty and nothing is in flight
     function int check_memory(bit quiet_only = 1'b1);
       int bad;
@@ -357,7 +353,7 @@ package lc_tb_coh_pkg;
         if (e.busy[0] || e.busy[1]) continue;
         if (e.state[0] == LC_MESI_M || e.state[1] == LC_MESI_M) continue;
         if (e.uncertain && e.choices.size() == 0) continue;
-        line = memory_line(e);
+        line = memory_line(e.home, e.line);
         version = e.version_of(line);
         if (e.uncertain && !(version inside {e.choices})) begin
           bad++;
@@ -410,7 +406,7 @@ package lc_tb_coh_pkg;
       int survivor;
       int version;
       survivor = 1 - e.home;
-      version = e.version_of(memory_line(e));
+      version = e.version_of(memory_line(e.home, e.line));
       if (version < 0)
         fail($sformatf("memory of die%0d holds no written version at the reset: %s", e.home,
                        e.describe()));
@@ -433,7 +429,7 @@ package lc_tb_coh_pkg;
     // now.
     function void lost_answer(lc_tb_coh_entry e);
       int version;
-      version = e.version_of(memory_line(e));
+      version = e.version_of(memory_line(e.home, e.line));
       e.uncertain = 1'b1;
       e.choices = '{e.latest};
       if (version >= 0) e.add_choice(version);

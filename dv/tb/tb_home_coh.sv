@@ -715,6 +715,40 @@ module tb_home_coh;
     end
   endtask
 
+  // The peer read just requested must be cancelled within 400 cycles, that
+  // is the cancel count must pass the count taken before its request
+  task automatic wait_cancel(input string step, input int unsigned count_before);
+    int unsigned limit;
+    limit = 400;
+    while (cancels == count_before && limit != 0) begin
+      @(negedge clk);
+      limit--;
+    end
+    if (cancels == count_before) fail($sformatf("%s: the peer read was never cancelled", step));
+  endtask
+
+  // A peer read-shared of domain 0 whose set was filled by fill_busy_set
+  // back-invalidates one of the filled lines and is granted S with the data
+  // given, after a shared snoop of the local cluster
+  task automatic expect_retry_grant(input string step, input line_offset_t filled[3],
+                                    input tracker_t tracker, input line_offset_t line,
+                                    input line_data_t data);
+    lc_tx_pkt_t got;
+    lc_snp_body_t snoop;
+    tracker_t victim_htn;
+    wait_tx(got);
+    snoop = lc_snp_body_t'(got.pkt.body);
+    victim_htn = got.pkt.tracker;
+    if (got.domain != 2'd0 || got.pkt.opcode != LC_OP_SNP_INV || !(snoop.line inside {filled})) begin
+      fail($sformatf("%s: back-invalidation opcode %0d line %h", step, got.pkt.opcode,
+                     snoop.line));
+    end
+    expect_grant(step, 2'd0, tracker, LC_RESP_OKAY, LC_GRANT_S, 1'b1, data);
+    expect_local_snoop(step, LC_HOME_SNP_SHARED, line);
+    peer_answer(2'd0, victim_htn, LC_OP_SNP_RSP, LC_ANSWER_CLEAN);
+    expect_quiet(step);
+  endtask
+
   // Lines of the script, each in its own filter set
   localparam line_offset_t LineA = 22'h01234;
   localparam line_offset_t LineB = 22'h05678;
@@ -1220,21 +1254,12 @@ module tb_home_coh;
     // serves a new read of the line, which back-invalidates one of the three.
     begin
       line_offset_t filled[3];
-      lc_tx_pkt_t got;
-      lc_snp_body_t snoop;
-      tracker_t victim_htn;
       int unsigned cancels_before;
-      int unsigned limit;
       filled = '{LineN1, LineN2, LineN3};
       fill_busy_set("the session retry", filled, 34, 20);
       cancels_before = cancels;
       peer_request(2'd0, LC_OP_RD_SHARED, 7'd37, LineN4);
-      limit = 400;
-      while (cancels == cancels_before && limit != 0) begin
-        @(negedge clk);
-        limit--;
-      end
-      if (cancels == cancels_before) fail("session retry: the peer read was never cancelled");
+      wait_cancel("session retry", cancels_before);
       session_reset = 1'b1;
       @(negedge clk);
       session_reset = 1'b0;
@@ -1243,19 +1268,8 @@ module tb_home_coh;
       expect_quiet("session while a cancelled read waits");
 
       peer_request(2'd0, LC_OP_RD_SHARED, 7'd37, LineN4);
-      wait_tx(got);
-      snoop = lc_snp_body_t'(got.pkt.body);
-      victim_htn = got.pkt.tracker;
-      if (got.domain != 2'd0 || got.pkt.opcode != LC_OP_SNP_INV ||
-          !(snoop.line inside {LineN1, LineN2, LineN3})) begin
-        fail($sformatf("read after the session retry: back-invalidation opcode %0d line %h",
-                       got.pkt.opcode, snoop.line));
-      end
-      expect_grant("read after the session retry", 2'd0, 7'd37, LC_RESP_OKAY, LC_GRANT_S, 1'b1,
-                   memory_line(LineN4));
-      expect_local_snoop("read after the session retry", LC_HOME_SNP_SHARED, LineN4);
-      peer_answer(2'd0, victim_htn, LC_OP_SNP_RSP, LC_ANSWER_CLEAN);
-      expect_quiet("read after the session retry");
+      expect_retry_grant("read after the session retry", filled, 7'd37, LineN4,
+                         memory_line(LineN4));
     end
 
     // A new session in the very cycle in which lc_sf cancels a peer read. The
@@ -1326,9 +1340,6 @@ module tb_home_coh;
     // again, so the grant carries the written-back data.
     begin
       line_offset_t filled[3];
-      lc_tx_pkt_t got;
-      lc_snp_body_t snoop;
-      tracker_t victim_htn;
       int unsigned cancels_before;
       int unsigned limit;
       filled = '{LineY1, LineY2, LineY3};
@@ -1356,19 +1367,8 @@ module tb_home_coh;
       if (tx_pkts.size() != 0) fail("write-back before the retry: packet to the peer");
       hold_delivery = 1'b0;
 
-      wait_tx(got);
-      snoop = lc_snp_body_t'(got.pkt.body);
-      victim_htn = got.pkt.tracker;
-      if (got.domain != 2'd0 || got.pkt.opcode != LC_OP_SNP_INV ||
-          !(snoop.line inside {LineY1, LineY2, LineY3})) begin
-        fail($sformatf("write-back retry: back-invalidation opcode %0d line %h", got.pkt.opcode,
-                       snoop.line));
-      end
-      expect_grant("peer read retried after a write-back", 2'd0, 7'd59, LC_RESP_OKAY, LC_GRANT_S,
-                   1'b1, memory_read(LineY4));
-      expect_local_snoop("peer read retried after a write-back", LC_HOME_SNP_SHARED, LineY4);
-      peer_answer(2'd0, victim_htn, LC_OP_SNP_RSP, LC_ANSWER_CLEAN);
-      expect_quiet("peer read retried after a write-back");
+      expect_retry_grant("peer read retried after a write-back", filled, 7'd59, LineY4,
+                         memory_read(LineY4));
     end
 
     // A cancelled peer read whose line is then taken by a local read with its
@@ -1377,9 +1377,6 @@ module tb_home_coh;
     // or the one after, because the retry takes only every other one.
     begin
       line_offset_t filled[3];
-      lc_tx_pkt_t got;
-      lc_snp_body_t snoop;
-      tracker_t victim_htn;
       int unsigned cancels_before;
       int unsigned refused_before;
       int unsigned limit;
@@ -1387,12 +1384,7 @@ module tb_home_coh;
       fill_busy_set("the refused retry", filled, 64, 32);
       cancels_before = cancels;
       peer_request(2'd0, LC_OP_RD_SHARED, 7'd67, LineK4);
-      limit = 400;
-      while (cancels == cancels_before && limit != 0) begin
-        @(negedge clk);
-        limit--;
-      end
-      if (cancels == cancels_before) fail("refused retry: the peer read was never cancelled");
+      wait_cancel("refused retry", cancels_before);
       send_local(2'd0, 7'd35, LC_COH_RD_SHARED, LineK4);
       expect_local("local read of the retry's line", 7'd35, LC_RESP_OKAY, LC_MESI_E,
                    memory_line(LineK4));
@@ -1410,19 +1402,8 @@ module tb_home_coh;
       expect_quiet("local read behind a refused retry");
 
       hold_delivery = 1'b0;
-      wait_tx(got);
-      snoop = lc_snp_body_t'(got.pkt.body);
-      victim_htn = got.pkt.tracker;
-      if (got.domain != 2'd0 || got.pkt.opcode != LC_OP_SNP_INV ||
-          !(snoop.line inside {LineK1, LineK2, LineK3})) begin
-        fail($sformatf("refused retry: back-invalidation opcode %0d line %h", got.pkt.opcode,
-                       snoop.line));
-      end
-      expect_grant("retry once its line is free", 2'd0, 7'd67, LC_RESP_OKAY, LC_GRANT_S, 1'b1,
-                   memory_line(LineK4));
-      expect_local_snoop("retry once its line is free", LC_HOME_SNP_SHARED, LineK4);
-      peer_answer(2'd0, victim_htn, LC_OP_SNP_RSP, LC_ANSWER_CLEAN);
-      expect_quiet("retry once its line is free");
+      expect_retry_grant("retry once its line is free", filled, 7'd67, LineK4,
+                         memory_line(LineK4));
     end
 
     if (errors == 0) $display("TEST PASSED home_coh");
