@@ -642,10 +642,11 @@ the line to memory loses the write-back with the rest of the die's dirty
 data. Memory keeps the data it held at the reset, unless the surviving die
 sends a write-back or orphaned write-back of the line again in the new
 session (see `Sessions and resets`_), which is then written over it. That
-write can carry an older version than one the home had already written,
-because the home's tracker return or confirmation may not have reached the
-surviving die before the reset. An evict of a line homed here ends at the port,
-because the home keeps no record of its own cluster.
+data is never older than a write that the home has made, because the home
+keeps the line closed from the moment it takes data from the peer until the
+peer has dropped its copy (see `Data taken from the peer`_). An evict of a
+line homed here ends at the port, because the home keeps no record of its own
+cluster.
 
 A write-back or evict of a line homed on the peer is sent over the link and
 completes when the peer's home has written the line or taken the evict and
@@ -857,7 +858,7 @@ Sessions and resets
 
 Coherent traffic survives every link failure, because only a die reset
 starts a new session (see `Sessions`_). Coherent requests, snoops, snoop
-answers, grants, done packets and ``ANSWER_WRITTEN`` have no timeout. A
+answers, grants, done packets, ``ANSWER_WRITTEN`` and ``ANSWER_TAKEN`` have no timeout. A
 link-down timeout completes none of them, and when the link comes back the
 session resumes and replay delivers each of them exactly once and in order.
 Only a reset of either die ends them early.
@@ -905,6 +906,64 @@ returned. If the home had received the answer, the read-unique has completed
 and the home die's receiver discards the copy that replay sends again as a
 duplicate. Otherwise the replayed answer completes the read-unique. Either way
 the home sees the answer once.
+
+Data taken from the peer
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The surviving die sends data again only while it cannot know that the old
+home has it. A home therefore keeps a line closed from the moment it takes
+data of the line from the peer until it knows that the peer has dropped its
+copy, so that no later write of the line can reach memory before a resend
+that the peer might still make. The home takes peer data with a write-back,
+with a dirty snoop answer, and with a snoop miss that finds the peer's
+write-back held at the home. The peer drops its copy as follows.
+
+.. list-table:: When the peer drops data that it could send again
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Data
+     - Dropped when the peer receives
+   * - Write-back
+     - The ``COH_DONE`` that returns its tracker number
+   * - Dirty answer to a snoop-shared, kept in an answer buffer
+     - ``ANSWER_WRITTEN`` with the snoop's home transaction number
+   * - Any other dirty answer
+     - The acknowledgement of the link slot that carried it. The home sends
+       ``ANSWER_TAKEN`` for such an answer, so that a slot of the domain
+       carries that acknowledgement and is itself acknowledged
+
+The home keeps the transaction that took the data open until the link has
+acknowledged the slot that carried its ``COH_DONE``, ``ANSWER_WRITTEN`` or
+``ANSWER_TAKEN``. While it is open, every coherent request of the line from
+either die, every peer write-back and evict of it, the home's own write-back
+of it and a recall of it wait at the home, as they do behind any open
+transaction of the line. A write-back of its own cluster that the home holds
+also waits while a write-back of the same line from the peer is held, so a
+snoop miss that passes the peer's data to the local cluster cannot let the
+cluster's next write-back reach memory ahead of the peer's. The response of
+the transaction is not delayed. Only what comes after it on the line is.
+
+With the link up this adds about one round trip of the domain to the next
+request of the line: the wait for a transmit slot of the domain, the trip to
+the peer, the wait for a slot of the domain back and the trip home, as for a
+request and its response. The figure is not specified. While the link
+is down the line stays closed, because the peer may be unable to drop its
+copy, and it opens when the session resumes and the acknowledgement arrives.
+A reset of the peer die opens every such line at once, because the peer has
+lost its copies. A reset of the home die loses the transaction, and the
+peer's resend then carries the newest data of the line, since no later write
+of it was made.
+
+For example, die 0 homes line L, and die 1 holds L in ``M`` with version 1.
+Die 1 writes L back, and die 0's home writes version 1 to memory and sends
+``COH_DONE``. The link then goes down before die 1 has received it. Die 0's
+cluster sends a read-unique of L, which waits at the home. If die 0 now
+resets, the read-unique is lost with the die, die 1 sends the write-back
+again in the new session, and memory holds version 1, the last write of L.
+If the link comes back first, die 1 receives ``COH_DONE`` and drops its copy,
+its acknowledgement reaches die 0, and the read-unique starts and is granted
+with version 1.
 
 The reset die's home holds the resent write-backs and evicts, the orphaned
 write-backs and any new requests of the survivor until software on the reset
@@ -1577,6 +1636,11 @@ data packet's lower 42 bits are zero.
      - ``ANSWER_WRITTEN``
      - header
      - zero. Tracker field holds the home transaction number of a snoop-shared whose dirty answer memory has taken
+     - yes
+   * - 27
+     - ``ANSWER_TAKEN``
+     - header
+     - zero. Tracker field holds the home transaction number of a snoop whose dirty answer the home has taken without an answer buffer. The receiver ignores it (see `Data taken from the peer`_)
      - yes
    * - 24
      - ``SEM_OP``
@@ -2865,6 +2929,8 @@ Meeting points
      - The home's tables in the start cycle decide, and a request they refuse is denied at the normal time with a ``REGION`` fault (see `Tables that disagree`_)
    * - A peer write or write-back held while ``HOME_CTRL.enable`` is 0, and a local access to its line
      - The local access waits. A local read starts after the held write's memory B response, a local write after the held write (see `Clock, reset and initialization`_)
+   * - A coherent request or write-back of a line whose data the home has taken from the peer, before the peer has acknowledged the confirmation
+     - The request waits at the home until that acknowledgement arrives or a die resets (see `Data taken from the peer`_)
    * - A direct write of a shadowed table after ``HOME_CTRL.enable`` was first set
      - PSLVERR, nothing changes, ``CFG_WRITE`` fault, also after ``enable`` was cleared again
    * - A partition whose domain changes at a switch, and its outstanding requests
