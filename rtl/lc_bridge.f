@@ -54,6 +54,7 @@ rtl/lc_home_coh_snoop.sv
 rtl/lc_home_coh_wb.sv
 rtl/lc_home_coh_answer.sv
 rtl/lc_home_coh_tx.sv
+rtl/lc_home_coh_confirm.sv
 rtl/lc_home_coh_hold.sv
 rtl/lc_home_coh.sv
 rtl/lc_home_recall.sv

@@ -83,6 +83,16 @@ module lc_home
     input  lc_sf_pkg::lc_sf_region_walk_t region_walk_i,
     output lc_sf_pkg::lc_sf_region_find_t region_find_o,
 
+    // Fresh slots stored in the replay buffer and the replay windows, for the
+    // acknowledgement of coherent confirmations to the peer
+    input logic                         rply_store_valid_i,
+    input domain_t                      rply_store_domain_i,
+    input seq_t                         rply_store_seq_i,
+    input logic    [BeatIndexWidth-1:0] rply_store_beat_i,
+    input logic    [     DataWidth-1:0] rply_store_data_i,
+    input seq_t    [    MaxDomains-1:0] rply_oldest_seq_i,
+    input seq_t    [    MaxDomains-1:0] rply_next_seq_i,
+
     // Label check, and the check that may start in the next cycle
     output logic       label_req_valid_o,
     output label_req_t label_req_o,
@@ -364,6 +374,10 @@ module lc_home
   );
 
   // Candidates and the prepared operation of the turn's owner
+  logic write_ready;
+  logic coh_write_offer;
+  logic coh_write_started;
+
   lc_home_pick #(
       .Cfg           (Cfg),
       .label_req_t   (label_req_t),
@@ -403,6 +417,8 @@ module lc_home
       .recall_hold_base_i  (recall_hold_base_i),
       .recall_hold_limit_i (recall_hold_limit_i),
       .read_offer_i        (read_ready),
+      .write_offer_i       (write_ready),
+      .write_started_i     (write_start),
       .read_prep_valid_o   (read_prep_valid_q),
       .read_prep_domain_o  (read_prep_domain_q),
       .read_prep_remote_o  (read_prep_remote_q),
@@ -427,9 +443,6 @@ module lc_home
   logic write_path_ready;
   logic coh_offer;
   logic coh_started;
-  logic write_ready;
-  logic coh_write_offer;
-  logic coh_write_started;
   logic coh_write_drop;
   logic plain_write_start;
 
@@ -825,7 +838,14 @@ module lc_home
       .recall_started_o       (recall_started_o),
       .recall_open_o          (recall_open_o),
       .region_walk_i          (region_walk_i),
-      .region_find_o          (region_find_o)
+      .region_find_o          (region_find_o),
+      .rply_store_valid_i     (rply_store_valid_i),
+      .rply_store_domain_i    (rply_store_domain_i),
+      .rply_store_seq_i       (rply_store_seq_i),
+      .rply_store_beat_i      (rply_store_beat_i),
+      .rply_store_data_i      (rply_store_data_i),
+      .rply_oldest_seq_i      (rply_oldest_seq_i),
+      .rply_next_seq_i        (rply_next_seq_i)
   );
 
   // Peer snoops take the domain's rotation cycle when no response is offered,

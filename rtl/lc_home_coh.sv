@@ -145,7 +145,17 @@ module lc_home_coh
 
     // Region recall walk of the filter
     input  lc_sf_pkg::lc_sf_region_walk_t region_walk_i,
-    output lc_sf_pkg::lc_sf_region_find_t region_find_o
+    output lc_sf_pkg::lc_sf_region_find_t region_find_o,
+
+    // Fresh slots stored in the replay buffer and the replay windows, for the
+    // acknowledgement of our confirmations to the peer
+    input logic                         rply_store_valid_i,
+    input domain_t                      rply_store_domain_i,
+    input seq_t                         rply_store_seq_i,
+    input logic    [BeatIndexWidth-1:0] rply_store_beat_i,
+    input logic    [     DataWidth-1:0] rply_store_data_i,
+    input seq_t    [    MaxDomains-1:0] rply_oldest_seq_i,
+    input seq_t    [    MaxDomains-1:0] rply_next_seq_i
 );
 
   localparam int unsigned NumTrackers = Cfg.num_trackers;
@@ -284,6 +294,7 @@ module lc_home_coh
   logic [MaxDomains-1:0] back_inv_take;
   logic sf_init_done;
   logic [MaxDomains-1:0] sweep_busy;
+  logic [MaxDomains-1:0][SfEntries-1:0] confirmed;
 
   // One request port, used by reads in turn cycle 0, writes in 1 and evicts in 2
   always_comb begin
@@ -293,6 +304,7 @@ module lc_home_coh
       sf_req.line = write_head_i.line;
       sf_req.id = {write_kind_i == LC_HOME_WR_PEER_WB, write_head_i.tracker};
       sf_req.htn = htn_t'(write_head_i.tracker);
+      sf_req.after_peer = write_kind_i == LC_HOME_WR_LOCAL_WB;
       if (write_kind_i == LC_HOME_WR_DIRTY) begin
         sf_req.op = lc_sf_pkg::LC_SF_OP_DIRTY_WRITE;
         sf_req.source = lc_sf_pkg::LC_SF_SRC_LOCAL;
@@ -359,6 +371,7 @@ module lc_home_coh
       .back_inv_take_i (back_inv_take),
       .event_valid_i   (event_valid),
       .event_i         (events),
+      .confirmed_i     (confirmed),
       .hold_valid_i    (hold_valid),
       .hold_i          (holds),
       .release_valid_i (release_valid),
@@ -632,8 +645,16 @@ module lc_home_coh
   );
 
   // Coherent packets to the peer
+  //
+  // A dirty answer kept in an answer buffer is confirmed by its answer
+  // written. Any other dirty answer gets an answer taken, so that a slot of
+  // the domain carries the acknowledgement of the answer's own slot.
   logic [NumDomains-1:0] written_sent;
   htn_t [NumDomains-1:0] written_htn;
+  logic taken_push;
+
+  assign taken_push = peer_direct && peer_answer_dirty &&
+      !sf_fields.answer_buffer[{peer_answer_domain, peer_answer_htn}];
 
   lc_home_coh_tx #(
       .Cfg     (Cfg),
@@ -647,6 +668,9 @@ module lc_home_coh
       .written_push_i        (answer_written),
       .written_domain_i      (write_done_domain_i),
       .written_htn_i         (htn_t'(write_done_i.tracker)),
+      .taken_push_i          (taken_push),
+      .taken_domain_i        (peer_answer_domain),
+      .taken_htn_i           (peer_answer_htn),
       .wb_return_i           (wb_return),
       .wb_return_domain_i    (write_done_domain_i),
       .wb_return_tracker_i   (write_done_i.tracker),
@@ -659,6 +683,26 @@ module lc_home_coh
       .tx_first_o            (tx_first_o),
       .written_sent_o        (written_sent),
       .written_htn_o         (written_htn)
+  );
+
+  // Confirmations acknowledged by the link
+  lc_home_coh_confirm #(
+      .Cfg(Cfg)
+  ) u_confirm (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .session_reset_i    (session_reset_i),
+      .wb_return_i        (wb_return),
+      .wb_return_tracker_i(write_done_i.tracker),
+      .wb_return_htn_i    (write_done_htn),
+      .store_valid_i      (rply_store_valid_i),
+      .store_domain_i     (rply_store_domain_i),
+      .store_seq_i        (rply_store_seq_i),
+      .store_beat_i       (rply_store_beat_i),
+      .store_data_i       (rply_store_data_i),
+      .oldest_seq_i       (rply_oldest_seq_i),
+      .next_seq_i         (rply_next_seq_i),
+      .confirmed_o        (confirmed)
   );
 
   // Coherent reads held back and retried
@@ -753,6 +797,7 @@ module lc_home_coh
     events[1].htn = peer_answer_htn;
     events[1].kind = lc_sf_pkg::LC_SF_EV_PEER_ANSWER;
     events[1].dirty = peer_answer_dirty;
+    events[1].confirm = peer_answer_dirty;
     event_valid[2] = coh_delivered_valid_i;
     events[2].domain = coh_delivered_domain_i;
     events[2].htn = delivered_htn;
@@ -765,6 +810,7 @@ module lc_home_coh
     events[4].domain = write_done_domain_i;
     events[4].htn = write_done_htn;
     events[4].kind = lc_sf_pkg::LC_SF_EV_WRITE_DONE;
+    events[4].confirm = wb_return;
     event_valid[5] = |written_sent;
     events[5].domain = written_domain;
     events[5].htn = written_htn[written_domain];

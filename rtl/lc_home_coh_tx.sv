@@ -1,14 +1,15 @@
 // Coherent packets of the home to the peer, one set of queues per domain
 //
-// Each domain sends its answers written first, then its snoops, then done
-// packets with up to two returned tracker numbers (one from a write-back, one
-// from an evict, which can come back in the same cycle). Snoops leave in runs
-// of a full header slot, and answers written for a reset peer are dropped one
-// per cycle.
+// Each domain sends its answers written first, then its answers taken, then
+// its snoops, then done packets with up to two returned tracker numbers (one
+// from a write-back, one from an evict, which can come back in the same
+// cycle). Snoops leave in runs of a full header slot, and answers written for
+// a reset peer are dropped one per cycle.
 
 module lc_home_coh_tx
   import lc_pkg::*;
   import lc_sf_pkg::htn_t;
+  import lc_sf_pkg::SfEntries;
 #(
     parameter lc_cfg_t Cfg = LcDefaultCfg,
     parameter type tx_pkt_t = lc_tx_pkt_t,
@@ -29,6 +30,11 @@ module lc_home_coh_tx
     input logic    written_push_i,
     input domain_t written_domain_i,
     input htn_t    written_htn_i,
+
+    // Dirty answer taken without an answer buffer
+    input logic    taken_push_i,
+    input domain_t taken_domain_i,
+    input htn_t    taken_htn_i,
 
     // Tracker numbers returned by write-backs and evicts
     input logic     wb_return_i,
@@ -99,6 +105,7 @@ module lc_home_coh_tx
     logic evict_return_empty;
     tracker_t evict_return_head;
     logic snoop_pop;
+    logic taken_pop;
     logic done_pop;
     logic [3:0] unused_full;
     lc_grant_body_t done_body;
@@ -174,7 +181,43 @@ module lc_home_coh_tx
     assign written_offered = !written_empty && !written_flush_q[d];
     assign written_pop[d] = written_flush_q[d] ? written_drain[d] : (tx_pop_i[d] && !written_empty);
     assign written_sent_o[d] = written_pop[d];
-    assign snoop_pop = tx_pop_i[d] && !written_offered && !snoop_empty;
+
+    // Answers taken, one bit per table entry, lowest entry first
+    logic [SfEntries-1:0] taken_q;
+    logic taken_any;
+    htn_t taken_htn;
+
+    lc_trk_pick #(
+        .Width(SfEntries)
+    ) u_taken_pick (
+        .request_i(taken_q),
+        .valid_o  (taken_any),
+        .index_o  (taken_htn)
+    );
+
+    assign taken_pop = tx_pop_i[d] && !written_offered && taken_any;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        taken_q <= '0;
+      end else if (peer_reset_i) begin
+        taken_q <= '0;
+      end else begin
+        if (taken_pop) taken_q[taken_htn] <= 1'b0;
+        if (taken_push_i && (taken_domain_i == domain_t'(d))) taken_q[taken_htn_i] <= 1'b1;
+      end
+    end
+
+    assign snoop_pop = tx_pop_i[d] && !written_offered && !taken_any && !snoop_empty;
+
+`ifndef SYNTHESIS
+    // verilator lint_off SYNCASYNCNET
+    a_taken_once :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        taken_push_i && (taken_domain_i == domain_t'(d)) |-> !taken_q[taken_htn_i])
+    else $error("lc_home_coh_tx: a second answer taken for one entry of domain %0d", d);
+    // verilator lint_on SYNCASYNCNET
+`endif
 
     // Snoops leave in runs of a full header slot. Once SlotHeaders of them
     // wait, they go ahead of the domain's responses until the run is queued,
@@ -201,7 +244,7 @@ module lc_home_coh_tx
     end
 
     assign tx_first_o[d] = (run_left_q != '0) || run_start;
-    assign done_pop = tx_pop_i[d] && !written_offered && snoop_empty;
+    assign done_pop = tx_pop_i[d] && !written_offered && !taken_any && snoop_empty;
 
     always_comb begin
       done_body = '0;
@@ -209,7 +252,7 @@ module lc_home_coh_tx
       if (!evict_return_empty) done_body.returned[1] = '{valid: 1'b1, tracker: evict_return_head};
     end
 
-    assign tx_ready_o[d] = written_offered || !snoop_empty || !wb_return_empty ||
+    assign tx_ready_o[d] = written_offered || taken_any || !snoop_empty || !wb_return_empty ||
         !evict_return_empty;
 
     always_comb begin
@@ -218,6 +261,9 @@ module lc_home_coh_tx
       if (written_offered) begin
         tx_pkt_o[d].pkt.opcode  = LC_OP_ANSWER_WRITTEN;
         tx_pkt_o[d].pkt.tracker = tracker_t'(written_htn_o[d]);
+      end else if (taken_any) begin
+        tx_pkt_o[d].pkt.opcode  = LC_OP_ANSWER_TAKEN;
+        tx_pkt_o[d].pkt.tracker = tracker_t'(taken_htn);
       end else if (!snoop_empty) begin
         tx_pkt_o[d].pkt = lc_pkt_t'(snoop_head);
       end else begin

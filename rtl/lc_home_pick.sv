@@ -67,8 +67,10 @@ module lc_home_pick
     input logic [PageWidth-1:0] recall_hold_limit_i,
 
     // A read offered in its read cycle, started or not, which turns the
-    // domain's preference
+    // domain's preference, and the write offered in its write cycle
     input logic read_offer_i,
+    input logic write_offer_i,
+    input logic write_started_i,
 
     // Prepared operations
     output logic                                  read_prep_valid_o,
@@ -95,6 +97,7 @@ module lc_home_pick
 
   // Candidates, one read and one write per domain, registered every cycle
   logic [NumDomains-1:0] read_prefer_remote_q;
+  logic [NumDomains-1:0] write_yield_q;
   logic [NumDomains-1:0] read_cand_valid_q;
   logic [NumDomains-1:0] read_cand_remote_q;
   lc_home_head_t [NumDomains-1:0] read_cand_head_q;
@@ -157,7 +160,12 @@ module lc_home_pick
     ));
     assign write_ok = (local_write_ok || remote_write_ok) && outstanding_room_i[d] &&
         home_enable_i && (write_pick_remote ? write_room_i[d][1] : write_room_i[d][0]);
-    assign coh_write_ok = coh_write_valid_i[d] && outstanding_room_i[d];
+
+    // A local or orphaned write-back that lc_sf refused gives the next write
+    // cycle to the write heads. It may wait for a peer write-back of its line
+    // that is one of them.
+    assign coh_write_ok = coh_write_valid_i[d] && outstanding_room_i[d] &&
+        !(write_yield_q[d] && write_ok && (coh_write_kind_i[d] != LC_HOME_WR_DIRTY));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -191,6 +199,15 @@ module lc_home_pick
       read_prefer_remote_q <= '0;
     end else if (read_offer_i) begin
       read_prefer_remote_q[read_prep_domain_o] <= !read_prep_remote_o;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_yield_q <= '0;
+    end else if (write_offer_i) begin
+      write_yield_q[write_prep_domain_o] <= !write_started_i &&
+          (write_prep_kind_o inside {LC_HOME_WR_LOCAL_WB, LC_HOME_WR_ORPHAN});
     end
   end
 

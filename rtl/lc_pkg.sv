@@ -174,6 +174,7 @@ package lc_pkg;
     LC_OP_COH_DONE    = 5'd21,
     LC_OP_ORPHAN_WB   = 5'd22,
     LC_OP_ANSWER_WRITTEN = 5'd23,
+    LC_OP_ANSWER_TAKEN = 5'd27,
     LC_OP_SEM_OP      = 5'd24,
     LC_OP_SEM_RSP     = 5'd25,
     LC_OP_SEM_NOTIFY  = 5'd26,

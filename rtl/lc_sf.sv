@@ -78,9 +78,10 @@ module lc_sf
     output back_inv_t [MaxDomains-1:0] back_inv_o,
     input  logic      [MaxDomains-1:0] back_inv_take_i,
 
-    // Table events
-    input logic   [EventPorts-1:0] event_valid_i,
-    input event_t [EventPorts-1:0] event_i,
+    // Table events, and the entries whose confirmation the peer has acknowledged
+    input logic   [EventPorts-1:0]              event_valid_i,
+    input event_t [EventPorts-1:0]              event_i,
+    input logic   [MaxDomains-1:0][Entries-1:0] confirmed_i,
 
     // Held write-backs and evicts
     input logic       [HoldPorts-1:0] hold_valid_i,
@@ -177,6 +178,7 @@ module lc_sf
   logic req_read;
   logic lookup_entry_hit;
   logic lookup_hold_hit;
+  logic lookup_peer_hold_hit;
   logic [1:0] free_count;
   logic alloc;
   htn_t alloc_htn;
@@ -207,6 +209,7 @@ module lc_sf
       .start_o      (start_o),
       .entry_hit_i  (lookup_entry_hit),
       .hold_hit_i   (lookup_hold_hit),
+      .peer_hold_hit_i(lookup_peer_hold_hit),
       .free_count_i (free_count),
       .alloc_htn_i  (alloc_htn),
       .legal_o      (req_legal),
@@ -546,6 +549,7 @@ module lc_sf
       .lookup_line_i       (req_i.line),
       .lookup_entry_hit_o  (lookup_entry_hit),
       .lookup_hold_hit_o   (lookup_hold_hit),
+      .lookup_peer_hold_hit_o(lookup_peer_hold_hit),
       .free_count_o        (free_count),
       .alloc_i             (alloc),
       .alloc_entry_i       (alloc_entry),
@@ -577,6 +581,7 @@ module lc_sf
       .back_inv_take_i     (back_inv_take_i[Domains-1:0]),
       .event_valid_i       (event_valid_i),
       .event_i             (event_i),
+      .confirmed_i         (confirmed_i),
       .hold_valid_i        (hold_valid_i),
       .hold_i              (hold_i),
       .release_valid_i     (release_valid_i),

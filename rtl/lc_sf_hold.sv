@@ -28,6 +28,7 @@ module lc_sf_hold
     input  domain_t      lookup_domain_i,
     input  line_offset_t lookup_line_i,
     output logic         lookup_hit_o,
+    output logic         lookup_peer_hit_o,
     input  domain_t      victim_domain_i,
     input  line_offset_t victim_line_i,
     output logic         victim_hit_o,
@@ -45,6 +46,9 @@ module lc_sf_hold
     line_offset_t line;
   } hold_entry_t;
 
+  localparam int unsigned LocalHolds = MaxDomains * SfLocalHolds;
+  localparam int unsigned TrackerHolds = HoldSlots - LocalHolds - MaxDomains * SfOrphanHolds;
+
   hold_entry_t [HoldSlots-1:0] holds_q;
   hold_entry_t [HoldSlots-1:0] holds_d;
 
@@ -58,7 +62,11 @@ module lc_sf_hold
   endfunction
 
   // Searches
-  assign lookup_hit_o = |hold_matches(holds_q, lookup_domain_i, lookup_line_i);
+  logic [HoldSlots-1:0] lookup_found;
+
+  assign lookup_found = hold_matches(holds_q, lookup_domain_i, lookup_line_i);
+  assign lookup_hit_o = |lookup_found;
+  assign lookup_peer_hit_o = |lookup_found[TrackerHolds-1:0];
   assign victim_hit_o = |hold_matches(holds_q, victim_domain_i, victim_line_i);
 
   for (genvar q = 0; q < Queries; q++) begin : g_query
@@ -101,8 +109,6 @@ module lc_sf_hold
 
   // Storage by holder: the peer tracker numbers, the local write lines and
   // the orphan places of each domain
-  localparam int unsigned LocalHolds = MaxDomains * SfLocalHolds;
-  localparam int unsigned TrackerHolds = HoldSlots - LocalHolds - MaxDomains * SfOrphanHolds;
   localparam int unsigned HoldGroups = 2 + MaxDomains;
 
   function automatic int unsigned group_base(int unsigned group);

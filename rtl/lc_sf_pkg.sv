@@ -86,6 +86,8 @@ package lc_sf_pkg;
     line_offset_t          line;
     htn_t                  htn;
     logic [AxiIdWidth-1:0] id;
+    // A local write-back waits while a peer write-back of its line is held
+    logic                  after_peer;
   } lc_sf_req_t;
 
   // Start result, stage 0, same cycle
@@ -143,6 +145,8 @@ package lc_sf_pkg;
     lc_sf_event_e kind;
     logic         dirty;
     logic         miss;
+    // The entry took data from the peer and now waits for its confirmation
+    logic         confirm;
   } lc_sf_event_t;
 
   // Holds
@@ -181,6 +185,7 @@ package lc_sf_pkg;
     logic         back_inv_wait;
     logic         back_inv_next;
     logic         back_inv_probe;
+    logic         confirm;
   } lc_sf_entry_t;
 
   // Fields of all tables that are read at a variable entry, one vector each,

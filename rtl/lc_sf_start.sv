@@ -40,6 +40,7 @@ module lc_sf_start
     // Table lookup of the line
     input logic       entry_hit_i,
     input logic       hold_hit_i,
+    input logic       peer_hold_hit_i,
     input logic [1:0] free_count_i,
     input htn_t       alloc_htn_i,
 
@@ -72,8 +73,13 @@ module lc_sf_start
   assign release_op = req_i.op inside {LC_SF_OP_WRITE_BACK, LC_SF_OP_EVICT};
   assign peer = req_i.source == LC_SF_SRC_PEER;
 
-  // A write-back or evict is held on its own line, so only a table entry stops it
-  assign line_busy = entry_hit_i || (hold_hit_i && !release_op);
+  // A write-back or evict is held on its own line, so only a table entry stops
+  // it. A local write-back also waits for a peer write-back of its line, whose
+  // data a snoop miss may have passed to the local cluster: the peer can send
+  // that write-back again after a reset of this die, and it must not land on
+  // the local one.
+  assign line_busy = entry_hit_i || (hold_hit_i && !release_op) ||
+      (peer_hold_hit_i && req_i.after_peer);
   assign sweep_refused = peer && (sweep_busy_i[req_i.domain] || sweep_kill_i[req_i.domain]);
 
   // Entries needed

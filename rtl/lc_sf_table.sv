@@ -40,6 +40,7 @@ module lc_sf_table
     input  line_offset_t       lookup_line_i,
     output logic               lookup_entry_hit_o,
     output logic               lookup_hold_hit_o,
+    output logic               lookup_peer_hold_hit_o,
     output logic         [1:0] free_count_o,
     input  logic               alloc_i,
     input  entry_t             alloc_entry_i,
@@ -85,6 +86,9 @@ module lc_sf_table
     // Events
     input logic   [EventPorts-1:0] event_valid_i,
     input event_t [EventPorts-1:0] event_i,
+
+    // Entries whose confirmation to the peer the link has acknowledged
+    input logic [MaxDomains-1:0][Entries-1:0] confirmed_i,
 
     // Holds
     input logic       [HoldPorts-1:0] hold_valid_i,
@@ -196,6 +200,7 @@ module lc_sf_table
       .lookup_domain_i(lookup_domain_i),
       .lookup_line_i  (lookup_line_i),
       .lookup_hit_o   (lookup_hold_hit_o),
+      .lookup_peer_hit_o(lookup_peer_hold_hit_o),
       .victim_domain_i(victim_domain_i),
       .victim_line_i  (victim_line_i),
       .victim_hit_o   (victim_hold_hit),
@@ -446,7 +451,7 @@ module lc_sf_table
 
       assign closing = entry.valid && !entry.in_pipe && !entry.local_snoop &&
           !entry.peer_snoop && !entry.write_needed && !entry.write_busy && !entry.rsp_pending &&
-          !entry.back_inv_wait && !entry.back_inv_next;
+          !entry.back_inv_wait && !entry.back_inv_next && !entry.confirm;
       assign finish_hit = finish_i && finish_info_i.domain == domain_t'(d) &&
           finish_info_i.htn == htn_t'(e);
       assign finish_victim_hit = finish_i && finish_info_i.domain == domain_t'(d) &&
@@ -470,6 +475,7 @@ module lc_sf_table
             unique case (event_i[p].kind)
               LC_SF_EV_PEER_ANSWER: begin
                 entry_d.peer_snoop = 1'b0;
+                if (event_i[p].confirm) entry_d.confirm = 1'b1;
                 if (buffer_return[p]) entry_d.answer_buffer = 1'b0;
                 if (event_i[p].dirty && !dirty_as_modified[p]) entry_d.write_needed = 1'b1;
               end
@@ -483,10 +489,14 @@ module lc_sf_table
               default: begin
                 entry_d.write_busy = 1'b0;
                 if (buffer_return[p]) entry_d.answer_buffer = 1'b0;
+                if (event_i[p].confirm) entry_d.confirm = 1'b1;
               end
             endcase
           end
         end
+
+        // Confirmation acknowledged
+        if (confirmed_i[d][e]) entry_d.confirm = 1'b0;
 
         // Stage 3
         if (finish_hit) begin
@@ -520,8 +530,11 @@ module lc_sf_table
           entry_d.peer_snoop = 1'b1;
         end
 
-        // The buffers are gone with a reset peer
-        if (buffer_reset_i[d]) entry_d.answer_buffer = 1'b0;
+        // The buffers and copies are gone with a reset peer
+        if (buffer_reset_i[d]) begin
+          entry_d.answer_buffer = 1'b0;
+          entry_d.confirm = 1'b0;
+        end
 
         // Dirty write start
         if (dirty_hit) begin
@@ -708,6 +721,19 @@ module lc_sf_table
     ) <= int'(buffers_used_q[d]))
     else $error("lc_sf_table: entry holds an answer buffer that is not counted");
   end
+
+  logic [Domains-1:0][Entries-1:0] confirm_flags;
+
+  always_comb begin
+    for (int d = 0; d < Domains; d++) begin
+      for (int e = 0; e < Entries; e++) confirm_flags[d][e] = table_q[d][e].confirm;
+    end
+  end
+
+  a_confirmed_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (confirmed_i[Domains-1:0] & ~confirm_flags) == '0)
+  else $error("lc_sf_table: confirmation for an entry that waits for none");
 
   a_buffer_take_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) buffer_take_i |-> buffer_free_o)

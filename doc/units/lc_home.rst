@@ -47,6 +47,8 @@ The unit is split into a top level and seventeen children.
      - Answer store: dirty answer lines and the merge queues
    * - ``lc_home_coh_tx``
      - Coherent packet queues to the peer
+   * - ``lc_home_coh_confirm``
+     - Acknowledgement of the confirmations of data taken from the peer
    * - ``lc_home_coh_hold``
      - Line buffer entries of coherent reads, response hold-back, retry queues
    * - ``lc_home_recover``
@@ -229,6 +231,11 @@ feeds it and carries out its actions.
    * - ``coh_delivered_valid_i``, ``coh_delivered_domain_i``, ``coh_delivered_tracker_i``
      - in
      - Pulse when the cluster has taken a local coherent response
+   * - ``rply_store_*_i``, ``rply_oldest_seq_i``, ``rply_next_seq_i``
+     - in
+     - The beats of every fresh slot as ``lc_sched`` stores them in the
+       replay buffer, and each domain's replay window, for the
+       acknowledgement of the home's confirmations
 
 Starts
 ~~~~~~
@@ -256,7 +263,10 @@ owner.
    * - 1
      - The prepared write: the dirty write of an open transaction first, then
        the oldest local write-back, then the write heads as before (a peer
-       write-back among them). It goes out only if ``lc_sf`` starts it
+       write-back among them). It goes out only if ``lc_sf`` starts it. A
+       local or orphaned write-back that ``lc_sf`` refused gives the domain's
+       next write cycle to the write heads, because it may wait for a peer
+       write-back among them
    * - 2
      - The oldest peer evict of the owner
    * - 3
@@ -328,7 +338,8 @@ The local snoop leaves on ``home_snp_o`` in stage 3 with the home transaction
 number (HTN). Peer snoops, probes and back-invalidations go into a queue of 32
 per domain and take the domain's rotation cycle on the transmit channel when
 ``lc_home_rsp`` offers nothing there. The same channel carries, in this
-order, ``ANSWER_WRITTEN`` packets, snoops and ``COH_DONE`` packets.
+order, ``ANSWER_WRITTEN`` packets, ``ANSWER_TAKEN`` packets, snoops and
+``COH_DONE`` packets.
 
 A snoop also goes ahead of the response in the rotation cycle right after a
 data response of its domain has gone into the transmit queue, so that it
@@ -372,6 +383,8 @@ The table entry of a local read closes after the delivered pulse, and that of
 a peer read when its grant is taken by the transmit queue. Both also wait for
 the dirty write and, after a kept snoop-shared answer, for ``ANSWER_WRITTEN``
 to be in the transmit queue, so every later packet of the line follows it.
+An entry that took a dirty answer from the peer then also waits for the
+acknowledgement of its confirmation (see `Confirmations`_).
 
 Writes and releases
 ~~~~~~~~~~~~~~~~~~~
@@ -379,7 +392,9 @@ Writes and releases
 A peer write-back or evict is held in ``lc_sf`` from its arrival, and a local
 write-back from its hand-over. At a write-back's B the hold is released, the
 table entry closes and the peer's tracker number (or the local line slot, by a
-pulse on ``local_wb_free_*``) is returned. An evict releases its hold and
+pulse on ``local_wb_free_*``) is returned. A peer write-back's entry stays
+open after its B until its ``COH_DONE`` has been acknowledged (see
+`Confirmations`_). An evict releases its hold and
 returns its number in stage 3. Returned numbers wait in two queues per domain,
 one for write-backs and one for evicts, and leave two at a time in
 ``COH_DONE`` packets. Coherent writes reserve no response queue place and are
@@ -406,6 +421,46 @@ read-unique of line L snoops the local cluster, the cluster writes L back and
 answers miss, and the port hands the write-back over before the answer. The
 miss takes the line, the grant carries it, the dirty write puts it in memory,
 and the write-back then leaves memory unchanged and frees its line slot.
+
+The other way round, a local read-unique whose peer snoop misses on a held
+peer write-back gives the local cluster the peer's data in ``M``, while the
+peer still keeps that write-back to send again until its ``COH_DONE``
+arrives. The cluster's next write-back of the line therefore waits
+(``after_peer``) until the peer's write-back has left its hold, and then
+behind that write-back's open entry, so it never reaches memory before the
+peer's data or before the peer has dropped it.
+
+Confirmations
+~~~~~~~~~~~~~
+
+A transaction that takes data from the peer keeps its entry open until the
+peer has dropped its copy, as the interface specification requires ("Data
+taken from the peer"). A peer answer with dirty data sets the entry's
+``confirm`` flag, and so does the write done of a peer write-back whose
+tracker number goes back. The confirmation is the write-back's ``COH_DONE``,
+a kept answer's ``ANSWER_WRITTEN``, or, for any other dirty answer, an
+``ANSWER_TAKEN`` that ``lc_home_coh_tx`` sends with the entry's HTN. The peer
+ignores ``ANSWER_TAKEN``. It only makes sure that a sequenced slot of the
+domain carries the acknowledgement of the answer's slot.
+
+``lc_home_coh_confirm`` watches the beats that ``lc_sched`` stores in the
+replay buffer. In beat 0 of a header slot, beats 1 to 4 of a header slot and
+the riding packet of a data slot it looks for ``ANSWER_WRITTEN`` and
+``ANSWER_TAKEN``, whose tracker field is the HTN, and for ``COH_DONE``, whose
+returned write-back numbers it maps back to their entries. It keeps the
+sequence number of that slot per entry, and once the number has left the
+domain's replay window (the link has acknowledged it) it raises the entry's
+bit of ``confirmed_i`` for one cycle, which clears ``confirm``. A new session
+drops every confirmation on the way, and a peer die reset clears ``confirm``
+in every entry through the sweep start.
+
+For example, a domain 1 write-back of line L arrives from the peer, starts in
+a write cycle and gets its B from memory. Its tracker number goes into a
+``COH_DONE``, which leaves in the next domain 1 slot as packet 2 of a header
+slot with sequence number 5. The entry stays open, and a local read-unique of
+L is refused as busy, until a domain 1 slot from the peer acknowledges
+sequence number 5. The read-unique then starts in the domain's next read
+cycle.
 
 Units of the coherent home
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -446,10 +501,18 @@ on, and every path named here is combinational unless a cycle is given.
        an overflow. Reads for a response and for a dirty write are answered
        in the next cycle, from the copy of the source that wrote last.
    * - ``lc_home_coh_tx``
-     - Offers each domain's answers written, then snoops, then returned
-       numbers, and pops one packet on ``tx_pop_i``. A peer reset empties the
-       snoop and number queues in its cycle and drops the answers written one
-       per cycle, each reported on ``written_sent_o`` as if sent.
+     - Offers each domain's answers written, then answers taken, then
+       snoops, then returned numbers, and pops one packet on ``tx_pop_i``.
+       Answers taken are one bit per entry, sent lowest entry first. A peer
+       reset empties the snoop and number queues and the answers taken in
+       its cycle and drops the answers written one per cycle, each reported
+       on ``written_sent_o`` as if sent.
+   * - ``lc_home_coh_confirm``
+     - Registers each stored beat and finds the confirmations in it one
+       cycle later. Marks the entry with the slot's sequence number in the
+       next cycle and raises ``confirmed_o`` from a flop in the cycle after
+       the number has left the replay window. Clears everything in the cycle
+       of ``session_reset_i``.
    * - ``lc_home_coh_hold``
      - Owns the line buffer state of coherent reads by ARID. Pushes a
        finished read in the cycle of its last beat when no snoop of its
@@ -546,7 +609,10 @@ cycle we start the clearing sweep of every domain in ``lc_sf``, which also
 cancels the filter writes still in its pipeline and counts every answer
 buffer free, and we empty the domain's queues of snoops and returned tracker
 numbers. The sweep is skipped at the first session after our own reset,
-because the filter can only hold entries of a peer that had a session. Answers written that are still queued are dropped one per cycle and
+because the filter can only hold entries of a peer that had a session. The
+sweep start also clears the ``confirm`` flag of every entry, because the
+peer no longer has anything to send again, and the answers taken still
+queued are dropped. Answers written that are still queued are dropped one per cycle and
 close their entries as if sent.
 
 Every peer snoop outstanding in that cycle is marked in ``lc_home_recover``,

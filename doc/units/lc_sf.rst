@@ -139,6 +139,12 @@ line search over the domain's table and the holds, so ``req_i`` and
      - in
      - ``[EventPorts]`` of ``event_t``
      - Any cycle. Snoop answers, responses delivered, memory writes done
+   * - ``confirmed_i``
+     - in
+     - ``[MaxDomains][Entries]``
+     - Any cycle, one cycle per entry. The link has acknowledged the slot
+       that carried the entry's confirmation to the peer (see `Home
+       transaction table`_)
    * - ``hold_valid_i``, ``hold_i``
      - in
      - ``[2]`` of ``hold_t``
@@ -181,6 +187,9 @@ Starting an operation
    * - ``id``
      - Free for the home (tracker number, queue index). Echoed in the cancel
        and the action
+   * - ``after_peer``
+     - The write-back waits while a peer write-back or evict of its line is
+       held (see below). The home sets it for its local write-backs
 
 The turn cycle decides which operations may be offered. A request offered in
 any other cycle, or by a domain that does not own the turn, does not start,
@@ -204,8 +213,13 @@ sets no flag of ``start_o`` and fires an assertion.
 In stage 0 the line is compared with every valid entry of the domain's table
 and every hold of the domain. A read or recall whose line has an entry or a
 hold is refused with ``busy``. A write-back or evict is refused with ``busy``
-only for a table entry, because its own hold is what brings it here. A dirty
-write is never refused. The unit also refuses every operation before
+only for a table entry, because its own hold is what brings it here. A
+request with ``after_peer`` set (the home sets it on local write-backs) is
+also refused while a peer write-back or evict of its line is held, in one of
+the tracker hold slots. A snoop miss can hand a held peer write-back's data
+to the local cluster, and the cluster's own write-back must not reach memory
+before the peer's, which the peer may send again after a reset of this die.
+A dirty write is never refused. The unit also refuses every operation before
 ``init_done_o``, and, while the domain's sweep runs, every peer operation.
 
 An operation that needs a new entry starts only if enough entries are free,
@@ -463,6 +477,12 @@ source, and the flags below. ``entry_o`` shows them all.
      - The back-invalidation of this line waits until nothing else is
        outstanding, as a probe if the read that took the way was denied.
        Set in stage 3 of that read, cleared when the home takes it
+   * - ``confirm``
+     - The entry took data from the peer and waits until the peer has
+       dropped its copy. Set by an event with ``confirm`` (a dirty peer
+       answer, or the write done of a peer write-back whose tracker number
+       goes back), cleared by ``confirmed_i`` and by a sweep start of the
+       domain
 
 The phases of the Coherence document's entry table are combinations of these
 flags. A local read, for example, is in its peer snoop phase while
@@ -471,8 +491,9 @@ set. A back-invalidation whose answer was dirty waits with ``write_needed``
 and then ``write_busy``.
 
 An entry whose flags ``in_pipe``, ``local_snoop``, ``peer_snoop``,
-``write_needed``, ``write_busy``, ``rsp_pending``, ``back_inv_wait`` and
-``back_inv_next`` are all low in cycle n is free again from cycle n+1. An evict started in cycle s is therefore free from
+``write_needed``, ``write_busy``, ``rsp_pending``, ``back_inv_wait``,
+``back_inv_next`` and ``confirm`` are all low in cycle n is free again from
+cycle n+1. An evict started in cycle s is therefore free from
 cycle s+5, and a read whose done event comes in cycle n is free from n+2 if
 nothing else is outstanding. Events arrive on ``EventPorts`` ports, each
 naming a domain and an HTN, and take effect in the next cycle. An entry has
@@ -489,16 +510,24 @@ return dirty data.
      - Clears ``peer_snoop``. If ``dirty``, sets ``write_needed`` unless the
        entry is a local read with ``writable`` and no ``snoop_shared``, which
        takes the data as ``M``. ``miss`` marks a miss that the home answered
-       with a held write-back's data
+       with a held write-back's data. ``confirm`` sets ``confirm``
    * - local answer
      - Clears ``local_snoop``. If ``dirty``, sets ``write_needed``
    * - done
      - Clears ``rsp_pending``
    * - write done
-     - Clears ``write_busy``
+     - Clears ``write_busy``. ``confirm`` sets ``confirm``
 
 The home takes a snoop miss on a held line as the held write-back's data by
 finding the hold with a query, releasing it and sending the answer as dirty.
+
+The ``confirm`` flag keeps the line closed after the peer has handed over
+data that it could send again after a reset of this die (the interface
+specification, "Data taken from the peer"). The unit only holds the flag.
+``lc_home_coh_confirm`` watches the slots that carry the home's
+confirmations and raises ``confirmed_i`` for the entry once the link has
+acknowledged the slot. A write-back's entry, for example, stays open from its
+start through its B and then for the round trip of its ``COH_DONE``.
 
 Table depth
 ~~~~~~~~~~~
@@ -506,8 +535,10 @@ Table depth
 A domain holding all 16 slots must carry 0.95 x 16/80 = 0.19 lines per cycle.
 A peer read holds its entry from start to its grant, about 100 cycles of
 memory latency plus four beats and the wait for its rotation cycle, call it
-110. A peer write-back holds it from start to its B, about 105. At the full
-link rate that is 0.19 x 110, about 21 entries. Once the domain's ways fill,
+110. At the full link rate that is 0.19 x 110, about 21 entries. A peer
+write-back holds its entry from start to its B, about 105 cycles, and then
+until its ``COH_DONE`` has made the round trip to the peer and back, up to
+about 200 more, so a stream of write-backs at the same rate needs about 58. Once the domain's ways fill,
 most peer reads also back-invalidate a victim, whose entry lives for a link
 round trip of about 100 cycles and for a memory write if the victim was dirty.
 That brings the need to about 40 entries, and local reads come on top. We
