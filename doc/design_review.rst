@@ -232,3 +232,23 @@ other refuses, and at how software configures a die on its own.
      - Medium
      - The first setting of ``HOME_CTRL.enable`` locks direct writes of every shadowed table until a die reset. A switch whose must-match shadows equal the active tables changes only the die's own tables, and that die arms and takes it alone
      - ``agree_direct_write_lock`` (a first configuration by direct writes, then refused direct writes with enable set and cleared again, page tags through their recall, and the lock ended by a die reset) and ``agree_one_die_switch`` (die 1's home calendar switched by die 1 alone under traffic)
+
+Resends after a home die reset
+------------------------------
+
+A reading of the landed design against the single-writer rule found that the
+data a surviving die sends again after a reset of the home die could be older
+than a write the home had made in between.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Die 1 writes back line L (version 1), homed on die 0, and die 0 writes it to memory. The link goes down before die 1 receives the ``COH_DONE``. Die 0's cluster takes L, writes version 2 and writes it back. Die 0 then resets, die 1 sends its write-back again in the new session, and memory ends with version 1. The same holds for a dirty snoop answer that die 1 keeps until its slot is acknowledged or until ``ANSWER_WRITTEN``, and for a snoop miss that hands a held write-back's data to die 0's cluster
+     - High
+     - A home keeps the transaction that took the peer's data open until the link has acknowledged the slot carrying its confirmation (``COH_DONE``, ``ANSWER_WRITTEN``, or the new ``ANSWER_TAKEN`` for other dirty answers), so nothing else happens on the line until the peer has dropped its copy. A local write-back also waits while a peer write-back of its line is held. The old sentence of the specification that allowed the older version is gone
+     - ``coh_resend_wb_d0``, ``coh_resend_wb_d1``, ``coh_resend_dirty_answer`` and ``coh_resend_merged_wb`` at the top level, the confirmation steps of ``home_coh``, ``sf_confirm``, and the home reset run of the Murphi protocol model with a second write of the line
