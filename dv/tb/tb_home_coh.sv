@@ -108,6 +108,14 @@ module tb_home_coh;
   logic [15:0] wstrb;
   logic rready, bready;
 
+  logic rply_store_valid;
+  domain_t rply_store_domain;
+  seq_t rply_store_seq;
+  logic [BeatIndexWidth-1:0] rply_store_beat;
+  logic [DataWidth-1:0] rply_store_data;
+  seq_t [MaxDomains-1:0] rply_oldest_seq;
+  seq_t [MaxDomains-1:0] rply_next_seq;
+
   lc_home #(
       .Cfg(Cfg)
   ) dut (
@@ -152,6 +160,13 @@ module tb_home_coh;
       .recall_open_o          (),
       .region_walk_i          ('0),
       .region_find_o          (),
+      .rply_store_valid_i     (rply_store_valid),
+      .rply_store_domain_i    (rply_store_domain),
+      .rply_store_seq_i       (rply_store_seq),
+      .rply_store_beat_i      (rply_store_beat),
+      .rply_store_data_i      (rply_store_data),
+      .rply_oldest_seq_i      (rply_oldest_seq),
+      .rply_next_seq_i        (rply_next_seq),
       .label_req_valid_o      (label_req_valid),
       .label_req_o            (label_req),
       .label_ahead_valid_o    (label_ahead_valid),
@@ -382,6 +397,140 @@ module tb_home_coh;
     end
   end
 
+  // Transmit side
+  //
+  // Each packet handed over waits in its domain's queue and leaves in the
+  // domain's next slot of the default schedule, packed as lc_sched packs it:
+  // up to five header packets in a header slot, or a data packet with the
+  // next header packet riding in its beat 0. Every beat of a fresh slot goes
+  // to the home as lc_sched stores it, and the link acknowledges each slot
+  // ack_delay cycles after its last beat unless the script holds the domain.
+  localparam int unsigned Beats = Cfg.beats_per_slot;
+  localparam int unsigned ReplayWindow = Cfg.replay_depth;
+
+  int unsigned ack_delay = 64;
+  bit [MaxDomains-1:0] ack_hold = '0;
+  bit [MaxDomains-1:0] slot_hold = '0;
+
+  typedef struct {
+    domain_t domain;
+    lc_pkt_t pkt;
+    seq_t seq;
+    bit rider;
+    bit acked;
+    bit dropped;
+    longint unsigned acked_cycle;
+  } confirmation_t;
+  confirmation_t confirmations[$];
+
+  lc_tx_pkt_t unsent[MaxDomains][$];
+  longint unsigned ack_due[MaxDomains][$];
+  logic [DataWidth-1:0] slot_data[Beats];
+  int unsigned slot_beat;
+
+  function automatic void note_confirmation(input domain_t domain, input lc_pkt_t pkt,
+                                            input seq_t seq, input bit rider);
+    if (pkt.opcode inside {LC_OP_COH_DONE, LC_OP_ANSWER_WRITTEN, LC_OP_ANSWER_TAKEN}) begin
+      confirmations.push_back('{domain, pkt, seq, rider, 1'b0, 1'b0, 0});
+    end
+  endfunction
+
+  function automatic void build_slot(input domain_t domain, input seq_t seq);
+    lc_slot_ctrl_t ctrl;
+    lc_tx_pkt_t first;
+    ctrl = '0;
+    ctrl.seq = seq;
+    first = unsent[domain].pop_front();
+    foreach (slot_data[b]) slot_data[b] = '0;
+    if (first.has_data) begin
+      short_pkt_t rider = '0;
+      ctrl.kind = LC_SLOT_DATA;
+      if (unsent[domain].size() != 0 && !unsent[domain][0].has_data &&
+          lc_pkt_short(unsent[domain][0].pkt)) begin
+        lc_tx_pkt_t following = unsent[domain].pop_front();
+        rider = lc_pkt_to_short(following.pkt);
+        note_confirmation(domain, following.pkt, seq, 1'b1);
+      end
+      slot_data[0] = {ctrl, lc_pkt_to_short(first.pkt), rider};
+      for (int b = 1; b < Beats; b++) slot_data[b] = first.data[(b-1)*DataWidth+:DataWidth];
+    end else begin
+      ctrl.kind = LC_SLOT_HEADER;
+      slot_data[0] = {ctrl, first.pkt};
+      note_confirmation(domain, first.pkt, seq, 1'b0);
+      for (int b = 1; b < Beats; b++) begin
+        if (unsent[domain].size() != 0 && !unsent[domain][0].has_data) begin
+          lc_tx_pkt_t following = unsent[domain].pop_front();
+          slot_data[b] = {SlotCtrlWidth'(0), following.pkt};
+          note_confirmation(domain, following.pkt, seq, 1'b0);
+        end
+      end
+    end
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rply_store_valid <= 1'b0;
+      rply_oldest_seq <= '0;
+      rply_next_seq <= '0;
+      slot_beat = Beats;
+    end else if (session_reset) begin
+      // A new session empties the transmit queues and the replay windows
+      rply_store_valid <= 1'b0;
+      rply_oldest_seq <= '0;
+      rply_next_seq <= '0;
+      slot_beat = Beats;
+      for (int d = 0; d < MaxDomains; d++) begin
+        unsent[d].delete();
+        ack_due[d].delete();
+      end
+      foreach (confirmations[i]) begin
+        if (!confirmations[i].acked) confirmations[i].dropped = 1'b1;
+      end
+    end else begin
+      if (tx_valid) unsent[tx_pkt.domain].push_back(tx_pkt);
+
+      // Cumulative acknowledgements
+      for (int d = 0; d < MaxDomains; d++) begin
+        seq_t oldest;
+        oldest = rply_oldest_seq[d];
+        while (!ack_hold[d] && ack_due[d].size() != 0 && ack_due[d][0] <= cycle) begin
+          void'(ack_due[d].pop_front());
+          foreach (confirmations[i]) begin
+            if (confirmations[i].domain == domain_t'(d) && confirmations[i].seq == oldest &&
+                !confirmations[i].acked && !confirmations[i].dropped) begin
+              confirmations[i].acked = 1'b1;
+              confirmations[i].acked_cycle = cycle;
+            end
+          end
+          oldest = oldest + 1'b1;
+        end
+        rply_oldest_seq[d] <= oldest;
+      end
+
+      // New slot at the first beat of each slot position
+      if (now.beat == '0) begin
+        domain_t owner;
+        owner = tables.slot_owner[now.slot];
+        slot_beat = Beats;
+        if (!slot_hold[owner] && unsent[owner].size() != 0 &&
+            seq_t'(rply_next_seq[owner] - rply_oldest_seq[owner]) < seq_t'(ReplayWindow)) begin
+          build_slot(owner, rply_next_seq[owner]);
+          rply_store_domain <= owner;
+          rply_store_seq <= rply_next_seq[owner];
+          rply_next_seq[owner] <= rply_next_seq[owner] + 1'b1;
+          ack_due[owner].push_back(cycle + 64'(Beats) - 1 + 64'(ack_delay));
+          slot_beat = 0;
+        end
+      end
+      rply_store_valid <= slot_beat < Beats;
+      if (slot_beat < Beats) begin
+        rply_store_beat <= BeatIndexWidth'(slot_beat);
+        rply_store_data <= slot_data[slot_beat];
+        slot_beat++;
+      end
+    end
+  end
+
   // Cancels of the snoop filter, seen from outside to check the retry path ran
   int cancels = 0;
   always_ff @(posedge clk) begin
@@ -575,6 +724,87 @@ module tb_home_coh;
     if (got.domain != domain || got.pkt.opcode != LC_OP_ANSWER_WRITTEN || got.pkt.tracker != htn) begin
       fail($sformatf("%s: answer written opcode %0d htn %0d", step, got.pkt.opcode, got.pkt.tracker
            ));
+    end
+  endtask
+
+  task automatic expect_answer_taken(input string step, input domain_t domain,
+                                     input tracker_t htn);
+    lc_tx_pkt_t got;
+    wait_tx(got);
+    if (got.domain != domain || got.pkt.opcode != LC_OP_ANSWER_TAKEN || got.pkt.tracker != htn ||
+        got.pkt.body != '0 || got.has_data) begin
+      fail($sformatf("%s: answer taken opcode %0d htn %0d", step, got.pkt.opcode, got.pkt.tracker));
+    end
+  endtask
+
+  // The slot of a confirmation that waits for its acknowledgement, as the
+  // transmit model stored it. A COH_DONE is named by its first returned number.
+  task automatic wait_confirmation(input string step, input domain_t domain,
+                                   input lc_opcode_e opcode, input tracker_t tracker,
+                                   output int found);
+    int unsigned limit = 2000;
+    found = -1;
+    while (found < 0 && limit != 0) begin
+      foreach (confirmations[i]) begin
+        lc_grant_body_t body;
+        body = lc_grant_body_t'(confirmations[i].pkt.body);
+        if (!confirmations[i].acked && !confirmations[i].dropped &&
+            confirmations[i].domain == domain && confirmations[i].pkt.opcode == opcode &&
+            (opcode == LC_OP_COH_DONE ? body.returned[0].tracker : confirmations[i].pkt.tracker) ==
+            tracker) begin
+          found = i;
+        end
+      end
+      if (found < 0) begin
+        @(negedge clk);
+        limit--;
+      end
+    end
+    if (found < 0) fail($sformatf("%s: confirmation %0d of %0d never stored in a slot", step,
+                                  opcode, tracker));
+  endtask
+
+  // A line that must stay closed: nothing is read or written there, and the
+  // home answers nothing and sends nothing meanwhile
+  task automatic expect_closed(input string step, input line_offset_t line,
+                               input int unsigned cycles);
+    bit read = 1'b0;
+    bit wrote = 1'b0;
+    repeat (cycles) begin
+      @(negedge clk);
+      read |= arvalid && araddr[27:6] == line;
+      wrote |= awvalid && awaddr[27:6] == line;
+    end
+    if (read) fail($sformatf("%s: line read while closed", step));
+    if (wrote) fail($sformatf("%s: line written while closed", step));
+    if (seen_local.size() != 0) fail($sformatf("%s: local snoop while closed", step));
+    if (tx_pkts.size() != 0) fail($sformatf("%s: packet to the peer while closed", step));
+    if (local_rsps.size() != 0) fail($sformatf("%s: local response while closed", step));
+    if (written.size() != 0) fail($sformatf("%s: memory write while closed", step));
+    if (freed.size() != 0) fail($sformatf("%s: local write line freed while closed", step));
+  endtask
+
+  task automatic wait_write_start(input string step, input line_offset_t line,
+                                  output longint unsigned started);
+    int unsigned limit = 2000;
+    while (!(awvalid && awaddr[27:6] == line) && limit != 0) begin
+      @(negedge clk);
+      limit--;
+    end
+    if (!(awvalid && awaddr[27:6] == line)) fail($sformatf("%s: no write of line %h", step, line));
+    started = cycle;
+  endtask
+
+  // The line may open only after the link has acknowledged the slot of its
+  // confirmation
+  task automatic expect_opened_after(input string step, input int found,
+                                     input longint unsigned opened);
+    if (found < 0) return;
+    if (!confirmations[found].acked) begin
+      fail($sformatf("%s: line opened before its confirmation was acknowledged", step));
+    end else if (confirmations[found].acked_cycle >= opened) begin
+      fail($sformatf("%s: line opened in cycle %0d, acknowledged in %0d", step, opened,
+                     confirmations[found].acked_cycle));
     end
   endtask
 
@@ -795,6 +1025,13 @@ module tb_home_coh;
   localparam line_offset_t LineK3 = 22'h009e7;
   localparam line_offset_t LineK4 = 22'h00de7;
   localparam line_offset_t LineK5 = 22'h000d4;
+  localparam line_offset_t LineHeld = 22'h10301;
+  localparam line_offset_t LineTaken = 22'h10302;
+  localparam line_offset_t LineRider = 22'h10303;
+  localparam line_offset_t LineKept = 22'h10304;
+  localparam line_offset_t LineCrossing = 22'h10305;
+  localparam line_offset_t LineReset = 22'h10306;
+  localparam line_offset_t LinePlain = 22'h20678;
   localparam line_data_t DataT = {16{32'h5a5a_0006}};
   localparam line_data_t DataU = {16{32'h5a5a_0007}};
   localparam line_data_t DataV = {16{32'h5a5a_0001}};
@@ -811,6 +1048,10 @@ module tb_home_coh;
     rx_pkt = '0;
     local_wb_valid = 1'b0;
     local_wb = '0;
+    // The link's round trip is about 70 cycles. Below 8 an acknowledgement
+    // could overtake the home's own look at the slot, which the link never does.
+    void'($value$plusargs("ack_delay=%d", ack_delay));
+    if (ack_delay < 8) fail($sformatf("ack_delay %0d is below 8 cycles", ack_delay));
     read_only_lines[LineC] = 1'b1;
     read_only_lines[LineT] = 1'b1;
     deny_lines[LineD] = 1'b1;
@@ -978,6 +1219,7 @@ module tb_home_coh;
     expect_peer_snoop("local read-unique of dirty U", 2'd0, LC_OP_SNP_INV, LineG, htn);
     peer_answer(2'd0, htn, LC_OP_SNP_RSP_DAT, LC_ANSWER_DIRTY, DataY);
     expect_local("local read-unique of dirty U", 7'd9, LC_RESP_OKAY, LC_MESI_M, DataY);
+    expect_answer_taken("local read-unique of dirty U", 2'd0, htn);
     expect_quiet("local read-unique of dirty U");
 
     // Dirty snoop-shared answer: S with the data, memory write, answer written
@@ -1047,6 +1289,170 @@ module tb_home_coh;
     expect_written("merged peer write-back", LineM, memory_line(LineM));
     expect_done("merged peer write-back", 2'd0, '{valid: 1'b1, tracker: 7'd26}, '0);
     expect_quiet("merged peer write-back");
+
+    // A peer write-back keeps its line closed after its B until the slot of
+    // its COH_DONE is acknowledged. A local read-unique waits for it.
+    begin
+      int found;
+      longint unsigned started;
+      peer_request(2'd0, LC_OP_RD_UNIQUE, 7'd90, LineHeld);
+      expect_grant("owner before a held write-back", 2'd0, 7'd90, LC_RESP_OKAY, LC_GRANT_E, 1'b1,
+                   memory_line(LineHeld));
+      expect_local_snoop("owner before a held write-back", LC_HOME_SNP_INV, LineHeld);
+      expect_quiet("owner before a held write-back");
+      ack_hold[0] = 1'b1;
+      peer_write_back(2'd0, LC_OP_WRITE_BACK, 7'd90, LineHeld, DataV);
+      expect_written("held write-back", LineHeld, DataV);
+      expect_done("held write-back", 2'd0, '{valid: 1'b1, tracker: 7'd90}, '0);
+      wait_confirmation("held write-back", 2'd0, LC_OP_COH_DONE, 7'd90, found);
+      send_local(2'd0, 7'd40, LC_COH_RD_UNIQUE, LineHeld);
+      expect_closed("read behind a held write-back", LineHeld, 800);
+      ack_hold[0] = 1'b0;
+      expect_read_start("read after the done acknowledgement", 2'd0, LineHeld, 3);
+      started = cycle;
+      expect_opened_after("read after the done acknowledgement", found, started);
+      expect_local("read after the done acknowledgement", 7'd40, LC_RESP_OKAY, LC_MESI_E, DataV);
+      expect_quiet("read after the done acknowledgement");
+    end
+
+    // A dirty answer to a snoop-invalidate is confirmed by ANSWER_TAKEN. We
+    // hold the domain's slots until a grant is queued ahead of it, so the
+    // confirmation rides in the grant's data slot. The local read gets M
+    // without waiting, and its write-back waits for the acknowledgement.
+    begin
+      int found;
+      longint unsigned answered;
+      longint unsigned started;
+      peer_request(2'd0, LC_OP_RD_UNIQUE, 7'd91, LineTaken);
+      expect_grant("owner before an answer taken", 2'd0, 7'd91, LC_RESP_OKAY, LC_GRANT_E, 1'b1,
+                   memory_line(LineTaken));
+      expect_local_snoop("owner before an answer taken", LC_HOME_SNP_INV, LineTaken);
+      expect_quiet("owner before an answer taken");
+      send_local(2'd0, 7'd41, LC_COH_RD_UNIQUE, LineTaken);
+      expect_peer_snoop("answer taken", 2'd0, LC_OP_SNP_INV, LineTaken, htn);
+      repeat (100) @(negedge clk);
+      ack_hold[0] = 1'b1;
+      slot_hold[0] = 1'b1;
+      peer_request(2'd0, LC_OP_RD_SHARED, 7'd92, LineRider);
+      expect_grant("grant ahead of an answer taken", 2'd0, 7'd92, LC_RESP_OKAY, LC_GRANT_S, 1'b1,
+                   memory_line(LineRider));
+      expect_local_snoop("grant ahead of an answer taken", LC_HOME_SNP_SHARED, LineRider);
+      peer_answer(2'd0, htn, LC_OP_SNP_RSP_DAT, LC_ANSWER_DIRTY, DataY);
+      answered = cycle;
+      expect_local("answer taken", 7'd41, LC_RESP_OKAY, LC_MESI_M, DataY);
+      // The read's data is back, so the response leaves within three
+      // rotation cycles of the domain, acknowledgement or not
+      if (cycle - answered > 12) begin
+        fail($sformatf("answer taken: response %0d cycles after the answer", cycle - answered));
+      end
+      expect_answer_taken("answer taken", 2'd0, htn);
+      slot_hold[0] = 1'b0;
+      wait_confirmation("answer taken", 2'd0, LC_OP_ANSWER_TAKEN, htn, found);
+      if (found >= 0 && !confirmations[found].rider) begin
+        fail("answer taken: not riding in the grant's data slot");
+      end
+      local_write_back(2'd0, 2'd0, LineTaken, DataW);
+      expect_closed("write-back behind an answer taken", LineTaken, 800);
+      ack_hold[0] = 1'b0;
+      wait_write_start("write-back after the answer acknowledgement", LineTaken, started);
+      expect_opened_after("write-back after the answer acknowledgement", found, started);
+      expect_written("write-back after the answer acknowledgement", LineTaken, DataW);
+      repeat (40) @(negedge clk);
+      if (freed.size() != 1) fail("write-back after the answer acknowledgement: slot not freed once");
+      else if (freed.pop_front() != {2'd0, 2'd0}) begin
+        fail("write-back after the answer acknowledgement: wrong slot freed");
+      end
+      expect_quiet("write-back after the answer acknowledgement");
+    end
+
+    // A dirty answer kept for a snoop-shared is confirmed by ANSWER_WRITTEN,
+    // and the line stays closed until that slot is acknowledged
+    begin
+      int found;
+      longint unsigned started;
+      peer_request(2'd0, LC_OP_RD_UNIQUE, 7'd93, LineKept);
+      expect_grant("owner before a kept answer", 2'd0, 7'd93, LC_RESP_OKAY, LC_GRANT_E, 1'b1,
+                   memory_line(LineKept));
+      expect_local_snoop("owner before a kept answer", LC_HOME_SNP_INV, LineKept);
+      expect_quiet("owner before a kept answer");
+      send_local(2'd0, 7'd42, LC_COH_RD_SHARED, LineKept);
+      expect_peer_snoop("kept answer", 2'd0, LC_OP_SNP_SHARED, LineKept, htn);
+      ack_hold[0] = 1'b1;
+      peer_answer(2'd0, htn, LC_OP_SNP_RSP_DAT, LC_ANSWER_DIRTY, DataZ);
+      expect_local("kept answer", 7'd42, LC_RESP_OKAY, LC_MESI_S, DataZ);
+      expect_written("kept answer", LineKept, DataZ);
+      expect_answer_written("kept answer", 2'd0, htn);
+      wait_confirmation("kept answer", 2'd0, LC_OP_ANSWER_WRITTEN, htn, found);
+      send_local(2'd0, 7'd43, LC_COH_RD_UNIQUE, LineKept);
+      expect_closed("read behind a kept answer", LineKept, 800);
+      ack_hold[0] = 1'b0;
+      expect_read_start("read after the written acknowledgement", 2'd0, LineKept, 3);
+      started = cycle;
+      expect_opened_after("read after the written acknowledgement", found, started);
+      expect_peer_snoop("read after the written acknowledgement", 2'd0, LC_OP_SNP_INV, LineKept,
+                        htn);
+      peer_answer(2'd0, htn, LC_OP_SNP_RSP, LC_ANSWER_CLEAN);
+      expect_local("read after the written acknowledgement", 7'd43, LC_RESP_OKAY, LC_MESI_E, DataZ);
+      expect_quiet("read after the written acknowledgement");
+    end
+
+    // A local read-unique's snoop misses on a held peer write-back and takes
+    // its data as M. The cluster's write-back of the line, handed over at
+    // once, must reach memory after the peer's (written with every strobe
+    // low) and after its COH_DONE is acknowledged. A plain peer write of the
+    // domain behind them still gets its write cycles.
+    begin
+      int found;
+      longint unsigned started;
+      lc_tx_pkt_t got[2];
+      bit responded;
+      bit returned;
+      peer_request(2'd0, LC_OP_RD_UNIQUE, 7'd94, LineCrossing);
+      expect_grant("owner before a crossing", 2'd0, 7'd94, LC_RESP_OKAY, LC_GRANT_E, 1'b1,
+                   memory_line(LineCrossing));
+      expect_local_snoop("owner before a crossing", LC_HOME_SNP_INV, LineCrossing);
+      expect_quiet("owner before a crossing");
+      send_local(2'd0, 7'd44, LC_COH_RD_UNIQUE, LineCrossing);
+      expect_peer_snoop("crossing", 2'd0, LC_OP_SNP_INV, LineCrossing, htn);
+      ack_hold[0] = 1'b1;
+      responded = 1'b0;
+      returned = 1'b0;
+      peer_write_back(2'd0, LC_OP_WRITE_BACK, 7'd94, LineCrossing, DataT);
+      peer_answer(2'd0, htn, LC_OP_SNP_RSP, LC_ANSWER_MISS);
+      expect_local("crossing", 7'd44, LC_RESP_OKAY, LC_MESI_M, DataT);
+      local_write_back(2'd0, 2'd1, LineCrossing, DataU);
+      @(negedge clk);
+      rx_valid = 1'b1;
+      rx_pkt = peer_write(2'd0, 7'd95, LinePlain, DataX);
+      @(negedge clk);
+      rx_valid = 1'b0;
+      expect_written("peer write-back of a crossing", LineCrossing, memory_line(LineCrossing));
+      expect_written("plain write beside a waiting write-back", LinePlain, DataX);
+      // The B responses of the two writes may return in either order
+      wait_tx(got[0]);
+      wait_tx(got[1]);
+      foreach (got[i]) begin
+        lc_grant_body_t body;
+        body = lc_grant_body_t'(got[i].pkt.body);
+        if (got[i].domain == 2'd0 && got[i].pkt.opcode == LC_OP_WR_RSP && got[i].pkt.tracker == 7'd95)
+          responded = 1'b1;
+        if (got[i].domain == 2'd0 && got[i].pkt.opcode == LC_OP_COH_DONE &&
+            body.returned[0] == '{valid: 1'b1, tracker: 7'd94} && !body.returned[1].valid)
+          returned = 1'b1;
+      end
+      if (!responded) fail("plain write beside a waiting write-back: no write response");
+      if (!returned) fail("peer write-back of a crossing: no done packet");
+      wait_confirmation("peer write-back of a crossing", 2'd0, LC_OP_COH_DONE, 7'd94, found);
+      expect_closed("local write-back behind the peer's", LineCrossing, 800);
+      ack_hold[0] = 1'b0;
+      wait_write_start("local write-back after the done acknowledgement", LineCrossing, started);
+      expect_opened_after("local write-back after the done acknowledgement", found, started);
+      expect_written("local write-back after the done acknowledgement", LineCrossing, DataU);
+      repeat (40) @(negedge clk);
+      if (freed.size() != 1) fail("local write-back after a crossing: slot not freed once");
+      else if (freed.pop_front() != {2'd0, 2'd1}) fail("local write-back after a crossing: wrong slot");
+      expect_quiet("local write-back after the done acknowledgement");
+    end
 
     // Domain 0 owns three ways. With a set full of peer copies and the first
     // victim busy under a local read, a fourth peer read is cancelled, tried
@@ -1404,6 +1810,36 @@ module tb_home_coh;
       hold_delivery = 1'b0;
       expect_retry_grant("retry once its line is free", filled, 7'd67, LineK4,
                          memory_line(LineK4));
+    end
+
+    // A peer die reset while a COH_DONE waits for its acknowledgement opens
+    // the line at once, because the peer has nothing left to send again
+    begin
+      int found;
+      peer_request(2'd0, LC_OP_RD_UNIQUE, 7'd96, LineReset);
+      expect_grant("owner before a peer reset", 2'd0, 7'd96, LC_RESP_OKAY, LC_GRANT_E, 1'b1,
+                   memory_line(LineReset));
+      expect_local_snoop("owner before a peer reset", LC_HOME_SNP_INV, LineReset);
+      expect_quiet("owner before a peer reset");
+      ack_hold[0] = 1'b1;
+      peer_write_back(2'd0, LC_OP_WRITE_BACK, 7'd96, LineReset, DataW);
+      expect_written("write-back before a peer reset", LineReset, DataW);
+      expect_done("write-back before a peer reset", 2'd0, '{valid: 1'b1, tracker: 7'd96}, '0);
+      wait_confirmation("write-back before a peer reset", 2'd0, LC_OP_COH_DONE, 7'd96, found);
+      send_local(2'd0, 7'd45, LC_COH_RD_UNIQUE, LineReset);
+      expect_closed("read before a peer reset", LineReset, 400);
+      peer_fresh = 1'b1;
+      session_reset = 1'b1;
+      @(negedge clk);
+      session_reset = 1'b0;
+      peer_fresh = 1'b0;
+      expect_read_start("read across a peer reset", 2'd0, LineReset, 2);
+      if (found >= 0 && confirmations[found].acked) begin
+        fail("read across a peer reset: the done packet was acknowledged");
+      end
+      expect_local("read across a peer reset", 7'd45, LC_RESP_OKAY, LC_MESI_E, DataW);
+      expect_quiet("read across a peer reset");
+      ack_hold[0] = 1'b0;
     end
 
     if (errors == 0) $display("TEST PASSED home_coh");
