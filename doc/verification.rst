@@ -575,6 +575,71 @@ least 40 cycles after its delivery and after the local write was accepted
 (memory AWs are logged), and fails when fewer than one pair in eight does.
 A run prints the count, 85 of 128 pairs with seed 29.
 
+Coherent home bench
+~~~~~~~~~~~~~~~~~~~
+
+``make test-home-coh`` runs the script ``home_coh`` of
+``dv/tb/tb_home_coh.sv`` against ``lc_home`` with ``lc_sf``, outside the
+top-level testbench. The local port, the peer, the label check and memory are
+scripted. Each step checks the exact packets, responses, snoops and memory
+writes it expects, and that nothing else happens in the 200 cycles after.
+
+The bench also models the transmit side of the link, because the home keeps
+a line closed after taking the peer's data until the link has acknowledged
+the slot of its confirmation. Every packet that the home hands over waits in
+its domain's queue and leaves in the domain's next slot of the default
+schedule. Consecutive header packets share a header slot, and a header
+packet behind a data packet rides in the data slot's beat 0. The beats of
+each slot are passed to ``rply_store_*`` as ``lc_sched`` stores them, and the
+slot is acknowledged ``+ack_delay=N`` cycles after its last beat (64 by
+default, at least 8) by moving ``rply_oldest_seq_i``. A domain never has more
+than eight slots unacknowledged, and a new session empties the queues and
+windows. The script can hold a domain's slots or its acknowledgements and
+release them later.
+
+The steps below take data from the peer in domain 0. While the line must stay
+closed, each holds the domain's acknowledgements for 800 cycles (400 in the
+last step) and requires that no AR or AW of the line, no snoop, no response
+and no packet appears. Where the line then opens, the opening AR or AW must
+come after the model acknowledged the confirmation's slot. The earlier step
+in which the peer answers a local read-unique dirty now also expects
+``ANSWER_TAKEN`` with the entry's HTN.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - What it checks
+   * - Peer write-back held
+     - The peer owns the line and writes it back. After the memory write and
+       ``COH_DONE`` returning tracker 90, a local read-unique of the line
+       waits. Once the acknowledgements are released it starts within three
+       read cycles of the domain and gets ``E`` with the written data
+   * - Answer taken
+     - A local read-unique snoop-invalidates the peer, which answers dirty.
+       The domain's slots are held until a peer grant is queued ahead of the
+       confirmation, so ``ANSWER_TAKEN`` (opcode 27, the entry's HTN) rides in
+       the grant's data slot. The read gets ``M`` with the answer's data
+       within 12 cycles of the answer, and the cluster's write-back of the
+       line reaches memory only after the acknowledgement
+   * - Answer written
+     - A local read-shared takes a dirty snoop-shared answer. The read gets
+       ``S``, memory is written and ``ANSWER_WRITTEN`` carries the HTN. A
+       local read-unique of the line waits until that slot is acknowledged
+       and then snoop-invalidates the peer
+   * - Crossing write-back
+     - A local read-unique's snoop misses on a held peer write-back and
+       gets ``M`` with its data. The cluster hands its own write-back of the
+       line over at once, and a plain peer write of the domain follows.
+       Memory takes the peer's write-back (every strobe low) and then the
+       plain write while the acknowledgements are held, and the cluster's
+       write-back only after the ``COH_DONE`` slot is acknowledged
+   * - Peer reset
+     - A peer write-back's ``COH_DONE`` is unacknowledged and a local
+       read-unique waits. A new session with ``peer_fresh_i`` opens the line,
+       and the read starts within two read cycles of the domain and gets
+       ``E`` with the written data
+
 Cover points
 ~~~~~~~~~~~~
 

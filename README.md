@@ -111,7 +111,7 @@ command is `make ci`, which `.ci/run` calls.
 | `make test` | The link-layer testbench (`dv/link`), the snoop filter testbench (`dv/sf`), the top-level two-die testbench (`dv/tb`), every listed test except those named in the list's `outside_ci.txt`, and the three directed checks below |
 | `make test-full` | `make test` with every listed test, outside CI |
 | `make test-coh-smoke` | A directed check of the coherent requester side (`lc_port` and `lc_trk`) against behavioral homes (`dv/coh_smoke`) |
-| `make test-home-coh` | A directed check of the coherent home (`lc_home` with `lc_sf`) against a scripted port, peer, label check and memory (`dv/tb/tb_home_coh.sv`) |
+| `make test-home-coh` | A directed check of the coherent home (`lc_home` with `lc_sf`) against a scripted port, peer, label check and memory, with a model of the transmit slots and their acknowledgements (`dv/tb/tb_home_coh.sv`) |
 | `make test-recall` | A directed check of the tag and region recall sequencer (`lc_home_recall`) with `lc_cfg`: recalled pages and lines against a reference, refused starts and open transactions, every refusal of `REGION_RECALL`, the arm's reason 6, release, and the end of the hold at a switch (`dv/recall`) |
 | `make elab` | Yosys elaboration of the full design with checks for latches, loops, undriven and multiply driven nets |
 | `make mutants` | Every row of the planted-fault table except those in `dv/mutants/outside_ci.txt`: each fault selected in the test build of its bench and run against its test, or its equivalence proof run with eqy, and the counts |
