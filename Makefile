@@ -186,7 +186,7 @@ formal:
 
 # Protocol models, outside CI
 model:
-	bash dv/murphi/run_models.sh
+	bash dv/murphi/run_models.sh $(abspath $(BUILD))/murphi
 
 clean:
 	rm -rf $(BUILD)

@@ -18,6 +18,7 @@ const
   TO_PEER_LOSS: false;
   READ_ONLY_TAG: true;
   RECALL_IN_RECOVERY_ONLY: false;
+  HOLD_UNTIL_CONFIRMED: true;
 
 type
   LineId: scalarset(LINES);
@@ -35,7 +36,7 @@ type
   Die: enum {DIE_HOME, DIE_PEER};
 
   Opcode: enum {OP_REQUEST, OP_SNOOP_RESPONSE, OP_ORPHAN_WRITE, OP_RECOVERY_DONE,
-                OP_GRANT, OP_ERROR, OP_DONE, OP_SNOOP, OP_ANSWER_WRITTEN};
+                OP_GRANT, OP_ERROR, OP_DONE, OP_SNOOP, OP_ANSWER_WRITTEN, OP_ANSWER_TAKEN};
   Snoop: enum {SNOOP_SHARED, SNOOP_INVALIDATE, SNOOP_PROBE};
   SnoopAnswer: enum {ANSWER_MISS, ANSWER_CLEAN, ANSWER_DIRTY, ANSWER_PROBE};
   Grant: enum {GRANT_S, GRANT_E, GRANT_M, GRANT_UNIQUE_NO_DATA};
@@ -105,6 +106,7 @@ type
     busy: boolean;
     request: Request;
     line: LineId;
+    data: Version;
   end;
 
   SnoopEntry: record
@@ -133,6 +135,8 @@ var
   local_write_back: array[LineId] of StagedWrite;
   local_response: array[LineId] of Response;
   remote: array[TrackerId] of RemoteEntry;
+  -- peer data taken, its confirmation not yet at the peer
+  unconfirmed: array[LineId] of boolean;
 
   -- peer die port
   tracker: array[TrackerId] of PeerTracker;
@@ -191,10 +195,17 @@ begin
   end;
 end;
 
+function PeerWriteBackHeld(l: LineId): boolean;
+begin
+  return exists t: TrackerId do
+    remote[t].valid & remote[t].request = WRITE_BACK & remote[t].line = l
+  end;
+end;
+
 function LineFree(l: LineId): boolean;
 begin
   return home[l].kind = TX_NONE & !local_write_back[l].valid & !orphan[l].valid
-    & !PeerReleasePending(l);
+    & !PeerReleasePending(l) & !unconfirmed[l];
 end;
 
 function WaysInUse(): 0..LINES;
@@ -277,6 +288,26 @@ begin
   Push(to_peer, p);
 end;
 
+procedure SendAnswerTaken(l: LineId);
+var p: Packet;
+begin
+  undefine p;
+  p.opcode := OP_ANSWER_TAKEN;
+  p.line := l;
+  Push(to_peer, p);
+end;
+
+-- The peer resends data after a home die reset until it has the
+-- confirmation, so the line stays closed until then. Delivery stands for the
+-- link ack of the confirmation's slot.
+procedure AwaitConfirmation(l: LineId);
+begin
+  if HOLD_UNTIL_CONFIRMED then
+    assert !unconfirmed[l] "second confirmation outstanding for one line";
+    unconfirmed[l] := true;
+  end;
+end;
+
 procedure ClearEntry(l: LineId);
 begin
   undefine home[l];
@@ -353,6 +384,7 @@ begin
       if remote[t].request = WRITE_BACK then
         home[l].dirty := true;
         home[l].data := remote[t].data;
+        AwaitConfirmation(l);
       end;
       undefine remote[t];
       remote[t].valid := false;
@@ -383,6 +415,9 @@ begin
   elsif p.opcode = OP_DONE then
     assert tracker[p.tracker].busy & IsRelease(tracker[p.tracker].request)
       "done for a tracker without a release";
+    if tracker[p.tracker].request = WRITE_BACK then
+      unconfirmed[tracker[p.tracker].line] := false;
+    end;
     undefine tracker[p.tracker];
     tracker[p.tracker].busy := false;
   elsif p.opcode = OP_SNOOP then
@@ -397,6 +432,9 @@ begin
     assert kept_answer[p.line].valid "answer written for no kept answer";
     undefine kept_answer[p.line];
     kept_answer[p.line].valid := false;
+    unconfirmed[p.line] := false;
+  elsif p.opcode = OP_ANSWER_TAKEN then
+    unconfirmed[p.line] := false;
   else
     error "unexpected packet at the peer";
   end;
@@ -444,6 +482,11 @@ begin
       if p.answer = ANSWER_DIRTY then
         home[l].dirty := true;
         home[l].data := p.data;
+        AwaitConfirmation(l);
+        -- a kept snoop-shared answer is confirmed by answer written instead
+        if HOLD_UNTIL_CONFIRMED & home[l].peer_kind != SNOOP_SHARED then
+          SendAnswerTaken(l);
+        end;
       else
         if p.answer = ANSWER_MISS then
           MergePeerRelease(l, took_orphan);
@@ -470,7 +513,7 @@ begin
     & !home_recovery & !peer_cleaning
     & (forall l: LineId do
          home[l].kind = TX_NONE & local_request[l] = REQ_NONE & !local_write_back[l].valid
-         & !orphan[l].valid & !kept_answer[l].valid
+         & !orphan[l].valid & !kept_answer[l].valid & !unconfirmed[l]
          & !local_response[l].valid & home_cache[l].request = REQ_NONE
          & peer_cache[l].request = REQ_NONE
        end)
@@ -522,6 +565,7 @@ begin
     local_write_back[l].valid := false;
     undefine local_response[l];
     local_response[l].valid := false;
+    unconfirmed[l] := false;
     recalled[l] := false;
     undefine orphan[l];
     orphan[l].valid := false;
@@ -660,6 +704,7 @@ ruleset l: LineId; t: TrackerId do
     tracker[t].busy := true;
     tracker[t].request := WRITE_BACK;
     tracker[t].line := l;
+    tracker[t].data := p.data;
     Push(to_home, p);
   end;
 end;
@@ -797,9 +842,13 @@ begin
     to_home.sent := to_home.sent - 1;
   end;
   if p.opcode = OP_REQUEST & IsRelease(p.request) then
-    -- releases complete on link ack
-    assert peer_cache[p.line].request = p.request "ack for a release the cluster is not waiting on";
-    peer_cache[p.line].request := REQ_NONE;
+    -- Releases complete on link ack. One resent after a home die reset may
+    -- have completed before the reset.
+    if peer_cache[p.line].request = p.request then
+      peer_cache[p.line].request := REQ_NONE;
+    else
+      assert peer_cleaning "ack for a release the cluster is not waiting on";
+    end;
   end;
   HomeReceive(p);
 end;
@@ -1031,6 +1080,7 @@ ruleset t: TrackerId do
 
   rule "home takes a peer write-back or evict"
     remote[t].valid & IsRelease(remote[t].request) & home[remote[t].line].kind = TX_NONE
+    & !unconfirmed[remote[t].line]
   ==>
   var l: LineId;
   begin
@@ -1039,6 +1089,7 @@ ruleset t: TrackerId do
       assert filter[l] = FILTER_U | home_recovery "write-back from a peer the filter does not show as owner";
       assert permission[DIE_PEER] = PERM_WRITE "write-back denied, dirty data lost";
       memory[l] := remote[t].data;
+      AwaitConfirmation(l);
     else
       assert filter[l] != FILTER_I | home_recovery "evict from a peer the filter does not show as holder";
     end;
@@ -1051,7 +1102,8 @@ end;
 
 ruleset l: LineId do
   rule "home writes a local write-back"
-    local_write_back[l].valid & home[l].kind = TX_NONE
+    local_write_back[l].valid & home[l].kind = TX_NONE & !unconfirmed[l]
+    & (!HOLD_UNTIL_CONFIRMED | !PeerWriteBackHeld(l))
   ==>
   begin
     assert permission[DIE_HOME] = PERM_WRITE "write-back denied, dirty data lost";
@@ -1266,12 +1318,78 @@ begin
        end);
 end;
 
+function NewestInStream(s: Stream; l: LineId; v: Version): Version;
+var n: Version;
+begin
+  n := v;
+  for i: SlotIndex do
+    if i < s.count & s.slot[i].opcode != OP_DONE & s.slot[i].opcode != OP_RECOVERY_DONE then
+      if s.slot[i].line = l
+         & ((s.slot[i].opcode = OP_REQUEST & s.slot[i].request = WRITE_BACK)
+            | (s.slot[i].opcode = OP_SNOOP_RESPONSE & s.slot[i].answer = ANSWER_DIRTY)
+            | s.slot[i].opcode = OP_ORPHAN_WRITE
+            | (s.slot[i].opcode = OP_GRANT & s.slot[i].grant != GRANT_UNIQUE_NO_DATA)) then
+        if s.slot[i].data > n then n := s.slot[i].data; end;
+      end;
+    end;
+  end;
+  return n;
+end;
+
+-- newest version of a line left anywhere, memory included
+function NewestLeft(l: LineId): Version;
+var n: Version;
+begin
+  n := NewestInStream(to_peer, l, NewestInStream(to_home, l, memory[l]));
+  if home_cache[l].state != CACHE_I then
+    if home_cache[l].data > n then n := home_cache[l].data; end;
+  end;
+  if peer_cache[l].state != CACHE_I then
+    if peer_cache[l].data > n then n := peer_cache[l].data; end;
+  end;
+  if local_write_back[l].valid then
+    if local_write_back[l].data > n then n := local_write_back[l].data; end;
+  end;
+  if orphan[l].valid then
+    if orphan[l].data > n then n := orphan[l].data; end;
+  end;
+  if kept_answer[l].valid then
+    if kept_answer[l].data > n then n := kept_answer[l].data; end;
+  end;
+  if home[l].kind != TX_NONE then
+    if home[l].dirty then
+      if home[l].data > n then n := home[l].data; end;
+    end;
+  end;
+  if local_response[l].valid then
+    if !local_response[l].failed then
+      if local_response[l].data > n then n := local_response[l].data; end;
+    end;
+  end;
+  for t: TrackerId do
+    if remote[t].valid then
+      if remote[t].request = WRITE_BACK & remote[t].line = l then
+        if remote[t].data > n then n := remote[t].data; end;
+      end;
+    end;
+    if peer_response[t].valid then
+      if !peer_response[t].failed & tracker[t].line = l
+         & peer_response[t].grant != GRANT_UNIQUE_NO_DATA then
+        if peer_response[t].data > n then n := peer_response[t].data; end;
+      end;
+    end;
+  end;
+  return n;
+end;
+
+-- Only dirty data held by the reset die may be lost. The last write then
+-- falls back to the newest version left, which a resend from the survivor
+-- may carry, so a resend older than a write that reached memory still fails.
 procedure SettleLastWrite(lost: array[LineId] of boolean);
 begin
-  -- only dirty data held by the reset die may be lost
   for l: LineId do
-    if lost[l] & !DirtyAnywhere(l) then
-      last_write[l] := memory[l];
+    if lost[l] then
+      last_write[l] := NewestLeft(l);
     end;
   end;
 end;
@@ -1336,8 +1454,10 @@ begin
     end;
   end;
 
-  -- answer peer snoops and probes as misses and drop answer buffers
+  -- answer peer snoops and probes as misses, drop answer buffers and open
+  -- lines waiting for a confirmation
   for m: LineId do
+    unconfirmed[m] := false;
     if home[m].kind != TX_NONE then
       home[m].answer_buffer := false;
     end;
@@ -1359,7 +1479,7 @@ rule "home die resets"
 ==>
 var old: Stream;
 var p: Packet;
-var resend: boolean;
+var queued: boolean;
 var lost: array[LineId] of boolean;
 begin
   resets := resets + 1;
@@ -1378,6 +1498,7 @@ begin
     undefine local_response[l];
     local_response[l].valid := false;
     ClearEntry(l);
+    unconfirmed[l] := false;
     filter[l] := FILTER_I;
     way_held[l] := false;
     undefine orphan[l];
@@ -1396,24 +1517,34 @@ begin
   old := to_home;
   ClearStream(to_home);
   for t: TrackerId do
-    if tracker[t].busy then
-      resend := exists i: SlotIndex do
+    if tracker[t].busy & IsCoherentRead(tracker[t].request) & !peer_response[t].valid then
+      peer_cache[tracker[t].line].request := REQ_NONE;
+      undefine tracker[t];
+      tracker[t].busy := false;
+    end;
+  end;
+
+  -- releases the home received but has not confirmed
+  for t: TrackerId do
+    if tracker[t].busy & IsRelease(tracker[t].request) then
+      queued := exists i: SlotIndex do
         i < old.count & old.slot[i].opcode = OP_REQUEST & old.slot[i].tracker = t
       end;
-      if IsCoherentRead(tracker[t].request) then
-        if !peer_response[t].valid then
-          peer_cache[tracker[t].line].request := REQ_NONE;
-          undefine tracker[t];
-          tracker[t].busy := false;
+      if !queued then
+        undefine p;
+        p.opcode := OP_REQUEST;
+        p.request := tracker[t].request;
+        p.line := tracker[t].line;
+        p.tracker := t;
+        if p.request = WRITE_BACK then
+          p.data := tracker[t].data;
         end;
-      elsif !resend then
-        undefine tracker[t];
-        tracker[t].busy := false;
+        Push(to_home, p);
       end;
     end;
   end;
 
-  -- resend unreceived releases and dirty answers
+  -- unreceived releases and dirty answers
   for i: SlotIndex do
     if i < old.count then
       p := old.slot[i];

@@ -4,7 +4,7 @@ set -euo pipefail
 
 root="$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)"
 src="$root/dv/murphi"
-out="$root/build/murphi"
+out="${1:-$root/build/murphi}"
 limit=300
 threads="${MURPHI_THREADS:-2}"
 
@@ -23,6 +23,7 @@ configs=(
   "protocol_buffers|lc_protocol.m|WAYS=2 MAX_VERSION=1"
   "protocol_reset|lc_protocol.m|MAX_ACQUIRES=2 MAX_TAG_WRITES=1 MAX_RESETS=1 MAX_VERSION=1 READ_ONLY_TAG=false RECALL_IN_RECOVERY_ONLY=true"
   "protocol_outage|lc_protocol.m|MAX_ACQUIRES=2 MAX_OUTAGES=1 TO_HOME_LOSS=true TO_PEER_LOSS=true"
+  "protocol_resend|lc_protocol.m|MAX_ACQUIRES=2 MAX_RESETS=1"
   "pipeline|lc_pipeline.m|"
 )
 
