@@ -189,6 +189,10 @@ starts with the 5-bit opcode.
    * - answer written
      - home transaction number of a snoop-shared whose dirty answer memory
        has taken
+   * - answer taken
+     - home transaction number of a snoop whose dirty answer the home has
+       taken without an answer buffer. The peer ignores it, and only the
+       link ack of its slot matters
    * - probe
      - home transaction number
 
@@ -255,6 +259,11 @@ peer write-back or evict from its arrival in its remote entry, and an
 orphaned write-back. No new transaction starts on a blocked line. An open
 transaction that snoops the holder and gets a miss takes the held
 write-back's data (or the evict) as its snoop answer instead.
+
+A transaction that took data from the peer keeps its line closed after it
+has finished, until the link has acknowledged the slot that carried the
+peer's confirmation (``COH_DONE``, answer written or answer taken). Its
+response is not delayed. See the hold rule under `Design rules`_.
 
 .. list-table:: Snoop filter entry
    :header-rows: 1
@@ -595,10 +604,11 @@ The protocol rests on the rules below, each given with its reason.
    filter writes still in the pipeline.
 #. When the home die resets, the surviving peer completes its reads that
    have no response with SLVERR. It sends again the write-backs and evicts
-   the home has not received. It sends the dirty snoop-invalidate answers
-   whose link slots the home had not acknowledged, and every kept
-   snoop-shared answer, as orphaned write-backs. The reset die's home starts
-   none of them until its software has written the tables and set
+   whose tracker numbers the home has not returned. It sends the dirty
+   snoop-invalidate answers whose link slots the home had not acknowledged,
+   and every kept snoop-shared answer, as orphaned write-backs. The reset
+   die's home starts none of them until its software has written the tables
+   and set
    ``HOME_CTRL.enable``, and it has a place for every orphaned write-back the
    peer can send. The reset die's home runs in recovery mode until recovery
    done arrives. In recovery mode every local coherent request
@@ -612,18 +622,37 @@ The protocol rests on the rules below, each given with its reason.
    invalidates its copies of the reset die's lines and makes no coherent
    read of them until it sets recovery done. The port sends recovery done
    once its trackers are free.
+#. A home that has taken data of a line from the peer keeps the line closed
+   until the peer holds the confirmation that lets it drop its copy. That is
+   ``COH_DONE`` for a write-back, merged or not, answer written for a kept
+   snoop-shared answer, and answer taken for any other dirty answer. The
+   hold ends when the link acknowledges the slot that carried the
+   confirmation. Until then, requests of the line from either die, peer
+   write-backs and evicts, the home's own write-back and a recall all wait,
+   and a held local write-back also waits while a peer write-back of its line
+   is held. Whatever the survivor resends after a home die reset is
+   therefore never older than a write that reached memory. A peer die reset
+   ends every hold at once, and a link outage only makes it longer (tests
+   ``coh_resend_wb_d0`` and ``coh_resend_merged_wb``).
 #. A die reset loses only the dirty data held on that die. For the home die
-   that includes write-backs and snoop-invalidate data it had received and
-   not yet written, because the survivor keeps only what the link has not
-   acknowledged. Snoop-shared data is not lost, because the survivor keeps it
-   until it is written. For the peer die it is the peer's own dirty lines,
-   unsent write-backs and unsent snoop answers. The models allow exactly
-   these losses and no others.
+   that is its own cluster's dirty lines and write-backs not yet in memory,
+   and snoop-invalidate data it had received and not yet written once the
+   link had acknowledged the answer's slot. Write-backs from the peer are not
+   lost, because the survivor keeps them until ``COH_DONE``, which the home
+   sends after the write. Snoop-shared data is not lost either, because the
+   survivor keeps it until answer written. The newest version of a line can
+   therefore be lost while the survivor resends an older one, which then
+   becomes the line's last write. For example, a snoop miss passes the
+   peer's write-back of version 1 to the home's cluster, which writes
+   version 2, and its write-back of version 2 waits behind the hold. After a
+   home die reset memory ends with version 1 from the resend. For the peer
+   die the loss is the peer's own dirty lines, unsent write-backs and unsent
+   snoop answers. The models allow exactly these losses and no others.
 
 Hazards
 -------
 
-The five hazards below are easy to miss. Each has its own directed test.
+The six hazards below are easy to miss. Each has its own directed test.
 
 A tracker number must not be reused too early. Write-backs and evicts
 still complete at the cluster on link ack, which keeps the home's
@@ -665,13 +694,26 @@ write-back (test ``coh_home_reset_dirty_answer``). A link failure alone
 loses nothing, because the session resumes and replay delivers the answer
 (test ``coh_session_timeout_dirty_answer``).
 
+Resent data must not overwrite a later write. The survivor of a home die
+reset resends what it has no confirmation for, and the old home may already
+have written that data. If the line were free again at that point, the
+home's own cluster could read it, write it and write it back to memory
+before the confirmation reached the peer, and the resend would then put the
+older version back over the newer one. A snoop miss that passes a held peer
+write-back to the local cluster opens the same window. The home therefore
+keeps the line closed until the link has acknowledged the confirmation's
+slot, and a local write-back waits behind a held peer write-back of its line
+(tests ``coh_resend_wb_d0``, ``coh_resend_wb_d1``,
+``coh_resend_dirty_answer`` and ``coh_resend_merged_wb``).
+
 Models
 ------
 
 Two Murphi models in ``dv/murphi`` are run by ``make model``
 (``dv/murphi/run_models.sh``) with the Debian package of rumur. The script
-generates each verifier for two threads (``MURPHI_THREADS`` sets another
-count), compiles it with ``cc -O2 -mcx16`` and fails on any error,
+generates each verifier in ``$(BUILD)/murphi`` for two threads
+(``MURPHI_THREADS`` sets another count), compiles it with
+``cc -O2 -mcx16`` and fails on any error,
 deadlock, timeout past 300 s or unparsed result. Both models check
 the following properties:
 
@@ -683,6 +725,12 @@ the following properties:
 - freedom from deadlock.
 
 A message that a state does not expect is an assertion failure.
+
+A die reset may lose the dirty data that the reset die held, and nothing
+else (see `Design rules`_). For each line whose dirty data the reset die
+held, the model then takes the newest version left anywhere, memory
+included, as the line's last write. A resend that is older than a write
+already in memory therefore still fails.
 
 The protocol model has two dies, one home, two lines on one page, one
 filter way (so a second line forces a back-invalidation), two tracker
@@ -698,7 +746,7 @@ only delays a stream that stays in order, and their free delivery order
 already covers any delay, so they lose no behaviour by it and save the count
 of slots sent. Each cluster issues a bounded number of read and upgrade
 requests. Every run therefore ends, and a state where nothing can fire must
-be quiet. The model runs in five configurations, each cut down until it
+be quiet. The model runs in six configurations, each cut down until it
 finishes within the script's five minutes on a loaded machine.
 
 .. list-table:: Protocol model configurations
@@ -730,6 +778,32 @@ finishes within the script's five minutes on a loaded machine.
      - two requests per cluster, two writes per line, slot loss in both
        directions, and one link outage that resumes the session
      - a third request, tag writes and resets
+   * - resend
+     - two requests per cluster, two writes per line, and one reset of
+       either die
+     - a third request, tag writes, slot loss and outages
+
+The resend run checks the hold after peer data (see `Design rules`_).
+After a home die reset the model's survivor resends every write-back and
+evict whose ``COH_DONE`` it has not received, every kept snoop-shared answer
+and every dirty answer still on the link. The home keeps a line that took
+peer data closed until the packet with its confirmation is delivered. The
+constant ``HOLD_UNTIL_CONFIRMED`` leaves the hold out. We check that by hand
+on a copy of the model with the resend run's sizes, outside ``make model``.
+Without the hold the run fails on "memory holds the last write unless a
+dirty copy exists" with the 21-step sequence of ``coh_resend_wb_d0`` (see
+`Tests from the models`_). On one thread it stops there after 212,338
+states in 8 s. Two threads stop earlier, after a count that differs from run
+to run.
+
+Two parts of the hold never change what the model reaches, and we keep them
+only to match the RTL. Delivery stands for the link ack, so the peer drops a
+dirty snoop-invalidate answer the moment the home has it, and the hold
+behind answer taken has nothing to protect (607,083 states and no error
+without it). The snoop miss of the model frees the peer's write-back when it
+takes the data, so a local write-back never finds one held (648,669 states
+with or without that wait). The directed test ``coh_resend_dirty_answer``
+covers the first part.
 
 The pipeline model runs the home pipeline cycle by cycle with a two-turn
 calendar, both turns owned by the domain, and the same clusters and streams
@@ -751,81 +825,93 @@ state).
      - time, two threads (s)
    * - protocol base
      - pass
-     - 1,131,987
-     - 4,088,467
-     - 98
+     - 1,154,467
+     - 4,157,628
+     - 24
    * - protocol recall
      - pass
-     - 1,046,735
-     - 4,247,428
-     - 88
+     - 999,232
+     - 4,029,670
+     - 23
    * - protocol buffers
      - pass
-     - 943,335
-     - 3,304,859
-     - 74
+     - 892,916
+     - 3,100,495
+     - 23
    * - protocol reset
      - pass
-     - 1,225,618
-     - 5,131,637
-     - 58
+     - 1,509,731
+     - 6,290,027
+     - 45
    * - protocol outage
      - pass
-     - 1,178,821
-     - 5,136,438
-     - 34
+     - 1,169,652
+     - 5,026,027
+     - 31
+   * - protocol resend
+     - pass
+     - 648,669
+     - 2,454,562
+     - 16
    * - pipeline
      - pass
      - 944,290
      - 3,335,557
-     - 135
+     - 54
 
 Times are the verifiers' own, without generation and compilation, from one
 run of ``make model`` with ``MURPHI_THREADS=2`` on an 8-core machine whose
-load average other builds held between about 35 and 60. The whole script
-took 14 minutes, most of it in rumur and the compiler (rumur 2025.02.02, gcc
-12). The outage and pipeline runs reach the same states as before the cuts.
-The reset run changed only by the to-home slot count it no longer keeps
-(2,937,424 states before). With two writes per line the buffers run reached
-the 300 s limit after 1.2 million states at that load.
+load average other builds held between about 9 and 16. The whole script
+took 7 minutes, most of it in rumur and the compiler (rumur 2025.02.02, gcc
+12). The protocol runs changed with the resends and the hold (the reset run
+had 1,225,618 states before). The unchanged pipeline model took 135 s in an
+earlier run at a load average of 35 to 60, about 2.5 times as long as here,
+so at that load the slowest protocol run should still take about two
+minutes. With two writes per line the buffers run reached the 300 s limit
+after 1.2 million states at that load.
 
 Both models cover one domain, because no other domain can touch its lines or
 ways. The protocol model gives each cluster a bounded number of reads and at
 most two writes per line, models one tag write and one reset, and merges the
-link ack with delivery, so a sender frees a slot when it is delivered.
-Slot loss and the outage are only in the outage run, which has no die reset
-and no tag write. Two writes to a line are also only in the outage run, with
-two requests per cluster, because the base, buffers and recall runs with
-them (5,609,717, 4,255,265 and 4,013,319 states) no longer finished within
-five minutes on the loaded machine. A stale write-back that overwrites a
-newer one therefore has no run with three requests per cluster, a tag write
-or a reset. An outage together with a die reset
-does not finish within five minutes (the reset run with an outage and
-to-peer loss had passed 2.8 million states at 285 s), so a reset during an
-outage is left out. The local snoop is one step at some
-time after issue, and memory acts at once. A home die reset after a peer
-read's grant has left and before the B of the dirty local data it carries is
-therefore not modelled. The reset run only recalls during recovery, so a
-recall meeting a reset in other orders is left out. Each run has at most one
-reset, so a second home die reset while the orphaned write-backs of the
-first are in flight is left out. The reset run has one filter way and never
-reaches the answer buffer limit. The home never waits for room in the
-to-peer stream, which holds five packets. The pipeline model leaves out
-clean-unique, local denials, the recall, both resets and the filter sweep,
-link loss and tracker numbers (its remote entries are indexed by line). It
-always finds an answer buffer free and leaves out answer written, which
-matter only to the buffer count and to a home die reset. It uses one write
-per line, four read requests in all, a snoop bound of two cycles and memory
-that answers in one cycle. Table switch handovers, semaphores, non-coherent
-traffic and partial writes are outside both models. Neither model has the
-back-invalidation that waits behind the victim's own peer read.
+link ack with delivery, so a sender frees a slot and a home ends a hold when
+the packet is delivered. Slot loss and the outage are only in the outage
+run, which has no die reset and no tag write. Two writes to a line are only
+in the outage and resend runs, with two requests per cluster, because the
+base, buffers and recall runs with them (5,609,717, 4,255,265 and 4,013,319
+states) no longer finished within five minutes on the loaded machine. A
+stale write-back that overwrites a newer one therefore has no run with three
+requests per cluster or a tag write. On a lightly loaded machine the resend
+run passed with a third request in 239 s (10,333,159 states), and with the
+reset run's tag write in 85 s (3,804,927 states), both too close to the
+limit under load. One line with three or four requests per cluster takes
+seconds, but has no back-invalidation, so the resend run keeps two lines. An
+outage together with a die reset does not finish within five minutes (the
+reset run with an outage and to-peer loss had passed 2.8 million states at
+285 s), so a reset during an outage is left out. The local snoop is one step
+at some time after issue, and memory acts at once. A home die reset after a
+peer read's grant has left and before the B of the dirty local data it
+carries is therefore not modelled. The reset run only recalls during
+recovery, so a recall meeting a reset in other orders is left out. Each run
+has at most one reset, so a second home die reset while the orphaned
+write-backs of the first are in flight is left out. The reset run has one
+filter way and never reaches the answer buffer limit. The home never waits
+for room in the to-peer stream, which holds five packets. The pipeline model
+leaves out clean-unique, local denials, the recall, both resets and the
+filter sweep, link loss and tracker numbers (its remote entries are indexed
+by line). It always finds an answer buffer free and leaves out answer
+written, which matter only to the buffer count and to a home die reset. It
+uses one write per line, four read requests in all, a snoop bound of two
+cycles and memory that answers in one cycle. Table switch handovers,
+semaphores, non-coherent traffic and partial writes are outside both models.
+Neither model has the back-invalidation that waits behind the victim's own
+peer read.
 
 Tests from the models
 ---------------------
 
 Each sequence below is a counterexample that the models report when the
 rule in the last column is left out. All of them become directed tests of
-the top-level testbench, together with two that no model reports. The
+the top-level testbench, together with three that no model reports. The
 first is ``coh_session_timeout_dirty_answer`` (a dirty snoop answer in the
 replay buffer when the link times out). It checks that the session resumes,
 which the model takes as given, because in the model an outage only delays.
@@ -833,7 +919,11 @@ The second is ``coh_peer_reset_stale_filter_write`` (a local
 read-shared reads the filter as ``S``, the peer die resets, and the read
 writes ``S`` back when it ends). It tests rule 1 at the filter sweep. The
 protocol model accepts the stale ``S`` it leaves, because an ``S`` entry
-may outlive the peer's copy, and the pipeline model has no resets.
+may outlive the peer's copy, and the pipeline model has no resets. The
+third is ``coh_resend_dirty_answer`` (the home takes a dirty
+snoop-invalidate answer, its cluster writes the line back before the
+answer's slot is acknowledged, and the home die resets). In the model the
+ack comes with delivery, so the peer never resends an answer the home has.
 
 .. list-table:: Directed tests from the models
    :header-rows: 1
@@ -919,6 +1009,18 @@ may outlive the peer's copy, and the pipeline model has no resets.
      - a dirty snoop answer sits in the replay buffer when the home die
        resets
      - resent as an orphaned write-back
+   * - ``coh_resend_wb_d0``, ``coh_resend_wb_d1``
+     - the peer writes a line back, the home writes it and sends
+       ``COH_DONE``, the home's cluster reads the line, writes it and writes
+       it back before ``COH_DONE`` arrives, the home die resets, and the
+       resent write-back puts the older version in memory
+     - line held until the confirmation is acknowledged
+   * - ``coh_resend_merged_wb``
+     - a local read-unique snoops the peer while the peer's write-back is on
+       its way, the miss passes the write-back's data to the local cluster,
+       which writes the line and writes it back before ``COH_DONE`` arrives,
+       and the home die resets
+     - line held after a merged write-back until ``COH_DONE`` is acknowledged
    * - ``coh_shared_answer_write_after_delivery``
      - a local read-shared takes a dirty snoop-shared answer, the port
        delivers the response while the memory write is in the pipeline, and
@@ -931,3 +1033,11 @@ may outlive the peer's copy, and the pipeline model has no resets.
    * - ``coh_victim_busy``
      - a peer read picks a victim whose line has an open transaction
      - cancel and retry in a later turn
+
+Leaving out only the hold until answer written gives one more sequence,
+which no directed test covers yet. A local read-shared takes the peer's
+dirty snoop-shared answer, and the peer evicts its ``S`` copy before answer
+written arrives. The evict sets the filter to ``I``, so the home's cluster
+upgrades with a clean-unique that does not snoop the peer, writes the line
+and writes it back. The home die then resets, and the kept answer's
+orphaned write-back puts the older version in memory.

@@ -261,19 +261,23 @@ Verilator's own.
 
 `make model` checks the cross-die protocol model of one domain (two dies, one
 home, the per-domain ordered link with slot loss in both directions and
-go-back-N replay) in five configurations (base, two filter ways, page-tag
-recall, die reset, and a link outage that resumes the session) and the home
-and snoop filter pipeline model with a two-turn calendar. So that each run
+go-back-N replay) in six configurations (base, two filter ways, page-tag
+recall, die reset, a link outage that resumes the session, and resend, a die
+reset after which the survivor resends data the home's cluster may have
+written again) and the home and snoop filter pipeline model with a two-turn
+calendar. The verifiers are built in `$(BUILD)/murphi`. So that each run
 finishes within five minutes on a loaded machine, only the outage run loses
-slots (a loss only delays a stream in order) and has two writes per line.
-In the last `make model` run on two threads, at a load average of 35 to 60,
-every configuration passed: base 1,131,987 states in 98 s, recall 1,046,735
-in 88 s, two filter ways 943,335 in 74 s, die reset 1,225,618 in 58 s,
-outage 1,178,821 in 34 s and the pipeline model 944,290 in 135 s. The main
-things left out are a die reset during an outage, a second write to a line
-together with three requests per cluster, a tag write or a reset, and
-clean-unique, recall and resets in the pipeline model. `doc/coherence.rst`
-gives the details.
+slots (a loss only delays a stream in order), and only the outage and resend
+runs have two writes per line. In the last `make model` run on two threads,
+at a load average of 9 to 16, every configuration passed: base 1,154,467
+states in 24 s, recall 999,232 in 23 s, two filter ways 892,916 in 23 s, die
+reset 1,509,731 in 45 s, outage 1,169,652 in 31 s, resend 648,669 in 16 s and
+the pipeline model 944,290 in 54 s. With the home's hold after peer data left
+out by hand, the resend run reports a write-back resent after a home die
+reset that puts an older version over a later write. The main things left
+out are a die reset during an outage, a second write to a line together
+with three requests per cluster or a tag write, and clean-unique, recall and
+resets in the pipeline model. `doc/coherence.rst` gives the details.
 
 ## Measured results
 
