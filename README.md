@@ -67,7 +67,10 @@ synthesized netlist has not run (see the known issues).
   page's lines before its tag changes, the recall of a coherent region's lines
   before a table switch that revokes it (`REGION_RECALL`), and both sides of
   die resets (recovery mode, answer buffers, orphaned write-backs, recovery
-  done, clearing after a peer reset).
+  done, clearing after a peer reset). A home keeps a line closed after it
+  takes a write-back or dirty answer from the peer until the link has
+  acknowledged the confirmation that lets the peer drop its copy, so what the
+  peer sends again after a home die reset is never older than memory.
 - Responses and snoops that the cluster stalls on the coherent port are kept
   and sent in order, and each stall is logged as a `PORT` fault.
 - 64 hardware semaphores, 32 homed on each die, reached by single-beat AXI
