@@ -32,6 +32,7 @@ module lc_sf_tb_bench
   lc_sf_act_t act;
   logic [EventPorts-1:0] event_valid;
   lc_sf_event_t [EventPorts-1:0] events;
+  logic [MaxDomains-1:0][Entries-1:0] confirmed;
   logic [HoldPorts-1:0] hold_valid;
   lc_sf_hold_t [HoldPorts-1:0] holds;
   logic [HoldPorts-1:0] release_valid;
@@ -70,6 +71,7 @@ module lc_sf_tb_bench
       .back_inv_take_i(back_inv_take),
       .event_valid_i  (event_valid),
       .event_i        (events),
+      .confirmed_i    (confirmed),
       .hold_valid_i   (hold_valid),
       .hold_i         (holds),
       .release_valid_i(release_valid),
@@ -135,14 +137,14 @@ module lc_sf_tb_bench
                              r.back_inv_next, r.back_inv_probe, m.back_inv_wait, m.back_inv_next,
                              m.back_inv_probe));
         if ({r.in_pipe, r.local_snoop, r.peer_snoop, r.write_needed, r.write_busy, r.rsp_pending,
-             r.snoop_shared, r.answer_buffer} !==
+             r.snoop_shared, r.answer_buffer, r.confirm} !==
             {m.in_pipe, m.local_snoop, m.peer_snoop, m.write_needed, m.write_busy, m.rsp_pending,
-             m.snoop_shared, m.answer_buffer})
+             m.snoop_shared, m.answer_buffer, m.confirm})
           mismatch($sformatf(
-                   "%s flags in_pipe/local/peer/wneed/wbusy/rsp/shared/buffer %b%b%b%b%b%b%b%b, model %b%b%b%b%b%b%b%b",
+                   "%s flags in_pipe/local/peer/wneed/wbusy/rsp/shared/buffer/confirm %b%b%b%b%b%b%b%b%b, model %b%b%b%b%b%b%b%b%b",
                    entry_name(d, e), r.in_pipe, r.local_snoop, r.peer_snoop, r.write_needed, r.write_busy, r.rsp_pending,
-                   r.snoop_shared, r.answer_buffer, m.in_pipe, m.local_snoop, m.peer_snoop, m.write_needed,
-                   m.write_busy, m.rsp_pending, m.snoop_shared, m.answer_buffer));
+                   r.snoop_shared, r.answer_buffer, r.confirm, m.in_pipe, m.local_snoop, m.peer_snoop, m.write_needed,
+                   m.write_busy, m.rsp_pending, m.snoop_shared, m.answer_buffer, m.confirm));
         if (m.kind == LC_SF_KIND_BACK_INV) continue;
         if (r.op !== m.op || r.source !== m.source || r.recovery !== m.recovery)
           mismatch($sformatf("%s op %s source %s recovery %b, model %s %s %b", entry_name(d, e), r.op.name(),
@@ -271,6 +273,7 @@ module lc_sf_tb_bench
     label = '0;
     event_valid = '0;
     events = '0;
+    confirmed = '0;
     hold_valid = '0;
     holds = '0;
     release_valid = '0;
@@ -322,6 +325,7 @@ module lc_sf_tb_bench
       label = in.label;
       event_valid = in.event_valid;
       events = in.events;
+      confirmed = in.confirmed;
       hold_valid = in.hold_valid;
       holds = in.holds;
       release_valid = in.release_valid;
@@ -338,6 +342,8 @@ module lc_sf_tb_bench
         if (in.label != 0) $display("%0d label %b", cycle, in.label);
         if (in.sweep_start != 0) $display("%0d sweep start %b", cycle, in.sweep_start);
         for (int p = 0; p < EventPorts; p++) if (in.event_valid[p]) $display("%0d event %p", cycle, in.events[p]);
+        for (int d = 0; d < MaxDomains; d++)
+          if (in.confirmed[d] != 0) $display("%0d confirmed d%0d %h", cycle, d, in.confirmed[d]);
       end
       exp = model.step(in);
       check_outputs();

@@ -148,6 +148,7 @@ package lc_sf_tb_pkg;
     lc_sf_label_t                           label;
     logic [EventPorts-1:0]                  event_valid;
     lc_sf_event_t [EventPorts-1:0]          events;
+    logic [MaxDomains-1:0][Entries-1:0]     confirmed;
     logic [HoldPorts-1:0]                   hold_valid;
     lc_sf_hold_t [HoldPorts-1:0]            holds;
     logic [HoldPorts-1:0]                   release_valid;
@@ -329,7 +330,14 @@ package lc_sf_tb_pkg;
 
     function bit idle_entry(lc_sf_entry_t c);
       return !(c.in_pipe | c.local_snoop | c.peer_snoop | c.write_needed | c.write_busy | c.rsp_pending |
-               c.back_inv_wait | c.back_inv_next);
+               c.back_inv_wait | c.back_inv_next | c.confirm);
+    endfunction
+
+    // Open only because the peer has not yet dropped its copy
+    function bit confirm_alone(lc_sf_entry_t c);
+      lc_sf_entry_t rest = c;
+      rest.confirm = 1'b0;
+      return c.valid && c.confirm && idle_entry(rest);
     endfunction
 
     // Lowest entry of the domain whose back-invalidation may leave now
@@ -345,6 +353,13 @@ package lc_sf_tb_pkg;
 
     function int line_hold(int d, line_offset_t line);
       for (int s = 0; s < HoldSlots; s++)
+        if (hold_valid[s] && hold_domain[s] == d && hold_line[s] == line) return s;
+      return -1;
+    endfunction
+
+    // Held write-back or evict from the peer, in a tracker slot
+    function int peer_hold(int d, line_offset_t line);
+      for (int s = 0; s < 128; s++)
         if (hold_valid[s] && hold_domain[s] == d && hold_line[s] == line) return s;
       return -1;
     endfunction
@@ -368,6 +383,13 @@ package lc_sf_tb_pkg;
         q.hold_slot = hold_slot_t'(s);
       end
       return q;
+    endfunction
+
+    // The home gives an entry one confirm event at most, so a confirmation
+    // never meets a second event in one cycle
+    function void confirm_event(int d, int e);
+      if (entry[d][e].confirm) fail($sformatf("test sent a second confirm event to entry d%0d htn %0d", d, e));
+      hit("confirm set");
     endfunction
 
     // Decision table
@@ -634,6 +656,13 @@ package lc_sf_tb_pkg;
           bit busy = line_entry(d, in.req.line) >= 0;
           if (!(in.req.op inside {LC_SF_OP_WRITE_BACK, LC_SF_OP_EVICT}) && line_hold(d, in.req.line) >= 0)
             busy = 1'b1;
+          if (in.req.after_peer && peer_hold(d, in.req.line) >= 0) begin
+            if (!busy) hit("refused after a peer hold");
+            busy = 1'b1;
+          end else if (in.req.op == LC_SF_OP_WRITE_BACK && in.req.source == LC_SF_SRC_LOCAL &&
+                       peer_hold(d, in.req.line) >= 0 && !busy) begin
+            hit("local write-back beside a peer hold");
+          end
           if (is_peer_read(in.req)) need++;
           if (pipe[1].valid && pipe[1].req.domain == d && (is_peer_read(pipe[1].req) || pipe[1].drain)) need++;
           exp.busy_care = 1'b1;
@@ -840,6 +869,10 @@ package lc_sf_tb_pkg;
               end else if (in.events[p].dirty) begin
                 hit("dirty peer answer taken as M");
               end
+              if (in.events[p].confirm) begin
+                confirm_event(d, e);
+                next[d][e].confirm = 1'b1;
+              end
               if (entry[d][e].answer_buffer && (!in.events[p].dirty || in.events[p].miss)) begin
                 next[d][e].answer_buffer = 1'b0;
                 answer_delta[d]--;
@@ -853,6 +886,10 @@ package lc_sf_tb_pkg;
             LC_SF_EV_DONE: next[d][e].rsp_pending = 1'b0;
             default: begin
               next[d][e].write_busy = 1'b0;
+              if (in.events[p].confirm) begin
+                confirm_event(d, e);
+                next[d][e].confirm = 1'b1;
+              end
               if (entry[d][e].answer_buffer) begin
                 next[d][e].answer_buffer = 1'b0;
                 answer_delta[d]--;
@@ -860,6 +897,16 @@ package lc_sf_tb_pkg;
               end
             end
           endcase
+        end
+      end
+
+      // Confirmations
+      for (int d = 0; d < MaxDomains; d++) begin
+        for (int e = 0; e < Entries; e++) begin
+          if (!in.confirmed[d][e]) continue;
+          if (!entry[d][e].confirm) fail($sformatf("test confirmed entry d%0d htn %0d, which waits for none", d, e));
+          next[d][e].confirm = 1'b0;
+          hit(confirm_alone(entry[d][e]) ? "confirmed_i closes an entry" : "confirmed_i with more outstanding");
         end
       end
 
@@ -919,7 +966,13 @@ package lc_sf_tb_pkg;
           sweep_end[d] = -1;
           foreach (filt[key]) if (owns(d, key % Ways)) filt[key] = '0;
           answer_reset[d] = 1'b1;
-          for (int e = 0; e < Entries; e++) next[d][e].answer_buffer = 1'b0;
+          for (int e = 0; e < Entries; e++) begin
+            if (next[d][e].confirm && !entry[d][e].confirm)
+              fail($sformatf("test gave a confirm event of domain %0d in its sweep start cycle", d));
+            if (entry[d][e].confirm) hit("confirm cleared by a sweep start");
+            next[d][e].answer_buffer = 1'b0;
+            next[d][e].confirm = 1'b0;
+          end
           hit("sweep start");
         end
       end
@@ -1171,6 +1224,7 @@ package lc_sf_tb_pkg;
       in.req = '0;
       in.event_valid = '0;
       in.events = '0;
+      in.confirmed = '0;
       in.hold_valid = '0;
       in.holds = '0;
       in.release_valid = '0;
