@@ -85,6 +85,17 @@ write-back is released with its write done, and a held evict after its
 action. A back-invalidation that ``back_inv_o`` offers is taken in about
 half of the cycles it is ready, from a generator of its own.
 
+In the random tests half of the dirty peer answers and half of the write
+done events of peer write-backs carry ``confirm``. The home raises
+``confirmed_i`` for such an entry up to 160 cycles after the flag shows in
+the model's table. In ``sf_random_sweep`` a domain holds a fifth of its
+confirmations back in the 3,000 cycles before its peer reset, and those
+entries stay open until the sweep start clears the flag. Three quarters of
+the local write-backs have ``after_peer`` set. Half of them come in a pair
+with a peer write-back of the same line, whose hold is placed first while
+the local write-back is queued ahead of it, so the local one is offered
+while only the peer hold exists.
+
 Each domain draws from its own random generator, so a domain's stimulus is a
 function of the seed and of that domain's own results only. The paired runs
 rely on this.
@@ -126,6 +137,11 @@ The scoreboard compares in every cycle:
    * - ``drained_o``
      - Every cycle, every way
 
+The model keeps an entry open while ``confirm`` is set, and refuses a
+request with ``after_peer`` as busy while a hold of its line and domain sits
+in one of the slots 0 to 127. Holds in the local and orphan slots do not
+count for that rule.
+
 Decisions the contract leaves open are taken as follows. Refusals before
 ``init_done_o`` and in a sweep are checked only as not started. A cancelled
 read's entry is free from the next cycle. The victim pointer moves past a
@@ -135,6 +151,11 @@ count at zero. The home offers no operation of a domain from its
 second-to-last sweep turn until 8 cycles after the last one, and none at all
 in the same window of the initialization sweep. Tests place sweep starts in
 cycles without an offer of the domain and without a read-shared in stage 1.
+The home gives an entry at most one event with ``confirm``, only to a dirty
+peer answer or the write done of a peer write-back, and never in a sweep
+start cycle of the domain, where a set and a clear of the flag would meet.
+``confirmed_i`` is raised only for an entry that shows ``confirm``, because
+the unit asserts that.
 
 The drain bits of the bench's tables change only at the point where the
 model steps, so the unit and the model see a new value from the same cycle.
@@ -178,13 +199,13 @@ Tests
      - For each domain d, paired runs with d's stimulus equal in both, other domains on the same sets and lines at other rates and seeds, and a peer reset of another domain in ``u_pair`` only. d's requests, ``start_o``, ``cancel_o``, every field of ``act_o``, its table and ``sweep_busy_o`` equal in every cycle
      - 9
    * - ``sf_random_1`` to ``sf_random_4``
-     - 40,000 cycles of random operations on three sets and six tags, the same lines in every domain, 10% denied, recovery toggled, calendar holds, then every queue and table drained
+     - 40,000 cycles of random operations on three sets and six tags, the same lines in every domain, 10% denied, recovery toggled, calendar holds, confirmations and ``after_peer`` as above, then every queue and table drained. An entry closed by ``confirmed_i`` and a write-back refused for a peer hold must be seen
      - 11 to 14
    * - ``sf_random_crowded``
      - As above over 60,000 cycles with five times the rate, 40 tags on eight sets and answers up to 1,200 cycles late, so tables fill and victims are busy
      - 18
    * - ``sf_random_sweep``
-     - As above over 60,000 cycles, with a peer reset of each domain in turn, started in its turn cycle 3
+     - As above over 60,000 cycles, with a peer reset of each domain in turn, started in its turn cycle 3. At least one held confirmation must be cleared by a sweep start
      - 15
    * - ``coh_answer_buffers_full``
      - Domain 2, events held back. Two local read-shared of ``U`` lines send snoop-shared, the third sends snoop-invalidate
@@ -195,6 +216,9 @@ Tests
    * - ``sf_drain``
      - Domain 1 drains ways 3 and 4, which hold two lines in each of three sets. The walk waits on a line with an open transaction, a peer read into a full set takes its victim from the other ways, and exactly the six lines are back-invalidated. Adding way 5 restarts the walk while ways 3 and 4 stay drained, and clearing the bits clears ``drained_o``
      - 19
+   * - ``sf_confirm``
+     - Domain 1. A dirty peer answer taken as ``M`` with ``confirm`` leaves the entry open on that flag alone, a local read and a peer write-back of the line are refused busy until ``confirmed_i``, and both start after it. A local write-back without ``after_peer`` starts beside a peer hold of its line, one with it is refused until the hold is released, and one beside an orphan hold and another domain's peer hold starts at once. Last, a peer write-back waits with ``confirm`` until a sweep start frees it, and a local read refused on its line then starts
+     - 22
    * - ``sf_drain_random``
      - 96,000 cycles of random operations on three low sets in every domain with calendar holds, while the drain bits of ways in all four domains change every 12,000 cycles. At least three walks end, with busy lines and 12 or more back-invalidations
      - 20
@@ -213,3 +237,5 @@ domain at least three. Offers outside the allowed turn cycle and events for
 idle entries fire the unit's own assertions and are not tested. Peer
 operations of a domain are not offered near the end of its sweep, so the
 exact cycle of the first accepted one is not checked.
+The home gives ``confirm`` only where the real home does, so a clean peer
+answer, a local answer or a done event with ``confirm`` set is not tested.

@@ -1065,11 +1065,20 @@ package lc_sf_tb_pkg;
     int set_pool[MaxDomains][$];
     int tag_count[MaxDomains];
 
+    // Confirmations and after_peer
+    int confirm_rate[MaxDomains];
+    int confirm_wait[MaxDomains];
+    bit confirm_release[MaxDomains];
+    int confirm_delay[MaxDomains];
+    int after_peer_rate[MaxDomains];
+    int pair_rate[MaxDomains];
+
     // Per entry bookkeeping
     longint due_local[MaxDomains][Entries];
     longint due_peer[MaxDomains][Entries];
     longint due_done[MaxDomains][Entries];
     longint due_write[MaxDomains][Entries];
+    longint due_confirm[MaxDomains][Entries];
     bit dirty_given[MaxDomains][Entries];
     bit dirty_queued[MaxDomains][Entries];
     lc_sf_snoop_e snoop_local_kind[MaxDomains][Entries];
@@ -1101,6 +1110,12 @@ package lc_sf_tb_pkg;
         dirty_rate[d] = 25;
         delay_max[d] = 12;
         tag_count[d] = 4;
+        confirm_rate[d] = 0;
+        confirm_wait[d] = 0;
+        confirm_release[d] = 1'b0;
+        confirm_delay[d] = 160;
+        after_peer_rate[d] = 0;
+        pair_rate[d] = 0;
         next_id[d] = 0;
         sync_slot[d] = -1;
         for (int e = 0; e < Entries; e++) begin
@@ -1108,6 +1123,7 @@ package lc_sf_tb_pkg;
           due_peer[d][e] = -1;
           due_done[d][e] = -1;
           due_write[d][e] = -1;
+          due_confirm[d][e] = -1;
           dirty_given[d][e] = 1'b0;
           dirty_queued[d][e] = 1'b0;
           entry_slot[d][e] = -1;
@@ -1154,7 +1170,7 @@ package lc_sf_tb_pkg;
 
     // Queue an operation, placing its hold first for a write-back or evict
     function int push(int d, lc_sf_op_e op, lc_sf_src_e source, line_offset_t line, bit allow = 1'b1,
-                      bit write_allow = 1'b1, bit with_hold = 1'b1);
+                      bit write_allow = 1'b1, bit with_hold = 1'b1, bit after_peer = 1'b0);
       spec_t s;
       s.req = '0;
       s.req.domain = domain_t'(d);
@@ -1162,6 +1178,7 @@ package lc_sf_tb_pkg;
       s.req.source = source;
       s.req.line = line;
       s.req.id = AxiIdWidth'(next_id[d]++);
+      s.req.after_peer = after_peer;
       s.allow = allow;
       s.write_allow = allow && write_allow;
       s.hold_slot = -1;
@@ -1184,6 +1201,16 @@ package lc_sf_tb_pkg;
 
     function void push_release(int d, int slot);
       release_todo[d].push_back(slot);
+    endfunction
+
+    // A peer write-back of the line is held first, and the local write-back
+    // is queued ahead of it, so it is offered while only the peer hold exists
+    function void push_behind_peer(int d, line_offset_t line, bit allow, bit write_allow, bit after_peer);
+      spec_t local_wb;
+      if (push(d, LC_SF_OP_WRITE_BACK, LC_SF_SRC_PEER, line, allow, write_allow) < 0) return;
+      if (push(d, LC_SF_OP_WRITE_BACK, LC_SF_SRC_LOCAL, line, allow, write_allow, 1'b1, after_peer) < 0) return;
+      local_wb = queue[d].pop_back();
+      queue[d].insert(queue[d].size() - 1, local_wb);
     endfunction
 
     // Random operation on the domain's set pool
@@ -1210,6 +1237,15 @@ package lc_sf_tb_pkg;
       else if (pick < 94) {op, source} = {LC_SF_OP_WRITE_BACK, LC_SF_SRC_ORPHAN};
       else {op, source} = {LC_SF_OP_RECALL, LC_SF_SRC_LOCAL};
       if (op inside {LC_SF_OP_WRITE_BACK, LC_SF_OP_EVICT} && line_held(d, line)) return;
+      if (op == LC_SF_OP_WRITE_BACK && source == LC_SF_SRC_LOCAL && (after_peer_rate[d] > 0 || pair_rate[d] > 0)) begin
+        bit after_peer = draw(d, 100) < after_peer_rate[d];
+        if (draw(d, 100) < pair_rate[d]) begin
+          push_behind_peer(d, line, allow, draw(d, 2) == 1, after_peer);
+          return;
+        end
+        void'(push(d, op, source, line, allow, draw(d, 2) == 1, 1'b1, after_peer));
+        return;
+      end
       void'(push(d, op, source, line, allow, draw(d, 2) == 1));
     endfunction
 
@@ -1267,6 +1303,7 @@ package lc_sf_tb_pkg;
               due_peer[d][e] = -1;
               due_done[d][e] = -1;
               due_write[d][e] = -1;
+              due_confirm[d][e] = -1;
               continue;
             end
             if (c.write_needed && !dirty_queued[d][e]) begin
@@ -1294,6 +1331,16 @@ package lc_sf_tb_pkg;
             else if (due_done[d][e] < 0) due_done[d][e] = cycle + draw(d, 2 * delay_max[d]);
             if (!c.write_busy) due_write[d][e] = -1;
             else if (due_write[d][e] < 0) due_write[d][e] = cycle + draw(d, 2 * delay_max[d]);
+
+            // Confirmations, some held back until a sweep start (-2)
+            if (!c.confirm) due_confirm[d][e] = -1;
+            else if (due_confirm[d][e] == -1)
+              due_confirm[d][e] = draw(d, 100) < confirm_wait[d] ? -2 : cycle + draw(d, confirm_delay[d]);
+            else if (due_confirm[d][e] == -2 && confirm_release[d])
+              due_confirm[d][e] = cycle + draw(d, confirm_delay[d]);
+            if (c.confirm && !frozen[d] && due_confirm[d][e] >= 0 && due_confirm[d][e] <= cycle)
+              in.confirmed[d][e] = 1'b1;
+
             if (frozen[d] || (shared_ports ? ports_used == EventPorts : sent)) continue;
             ev = '0;
             if (c.local_snoop && due_local[d][e] <= cycle) begin
@@ -1305,10 +1352,14 @@ package lc_sf_tb_pkg;
               ev.dirty = snoop_peer_kind[d][e] != LC_SF_SNP_PROBE && !dirty_given[d][e] &&
                   draw(d, 100) < dirty_rate[d];
               ev.miss = snoop_peer_kind[d][e] != LC_SF_SNP_PROBE && draw(d, 3) == 0;
+              ev.confirm = confirm_rate[d] > 0 && ev.dirty && !c.confirm && !in.sweep_start[d] &&
+                  draw(d, 100) < confirm_rate[d];
             end else if (c.rsp_pending && !c.local_snoop && !c.peer_snoop && due_done[d][e] <= cycle) begin
               ev.kind = LC_SF_EV_DONE;
             end else if (c.write_busy && due_write[d][e] <= cycle) begin
               ev.kind = LC_SF_EV_WRITE_DONE;
+              ev.confirm = confirm_rate[d] > 0 && c.kind == LC_SF_KIND_WRITE_BACK && c.source == LC_SF_SRC_PEER &&
+                  !c.confirm && !in.sweep_start[d] && draw(d, 100) < confirm_rate[d];
               if (entry_slot[d][e] >= 0) begin
                 release_todo[d].push_back(entry_slot[d][e]);
                 entry_slot[d][e] = -1;

@@ -196,6 +196,17 @@ module tb_sf;
 
   // Tests
 
+  task automatic wait_confirm_alone(int d, line_offset_t line);
+    int n = 0;
+    forever begin
+      int e = u_main.model.line_entry(d, line);
+      if (e >= 0 && u_main.model.confirm_alone(u_main.model.entry[d][e])) break;
+      tick();
+      n++;
+      if (n > 2000) fail($sformatf("line %h of domain %0d not waiting on its confirmation alone", line, d));
+    end
+  endtask
+
   task automatic test_init();
     lc_sf_state_e states[3] = '{LC_SF_I, LC_SF_S, LC_SF_U};
     for (int d = 0; d < MaxDomains; d++) u_main.home.dirty_rate[d] = 0;
@@ -651,6 +662,9 @@ module tb_sf;
       u_main.home.tag_count[d] = 6;
       u_main.home.set_pool[d].delete();
       for (int i = 0; i < 3; i++) u_main.home.set_pool[d].push_back(int'((salt * 37 + i * 5) % 1024));
+      u_main.home.confirm_rate[d] = 50;
+      u_main.home.after_peer_rate[d] = 75;
+      u_main.home.pair_rate[d] = 50;
     end else begin
       u_pair.home.rate[d] = rate;
       u_pair.home.deny_rate[d] = 10;
@@ -658,6 +672,9 @@ module tb_sf;
       u_pair.home.tag_count[d] = 6;
       u_pair.home.set_pool[d].delete();
       for (int i = 0; i < 3; i++) u_pair.home.set_pool[d].push_back(int'((salt * 37 + i * 5) % 1024));
+      u_pair.home.confirm_rate[d] = 50;
+      u_pair.home.after_peer_rate[d] = 75;
+      u_pair.home.pair_rate[d] = 50;
     end
   endtask
 
@@ -735,12 +752,26 @@ module tb_sf;
         for (int i = 0; i < 5; i++) u_main.home.set_pool[d].push_back(int'((seed * 11 + i * 7) % 1024));
       end
     end
+    // In the 3,000 cycles before its peer reset a domain holds a fifth of its
+    // confirmations back, and the sweep start clears them
     for (int i = 0; i < cycles / 1000; i++) begin
       tick(1000);
-      if (with_sweep && i % 12 == 3) u_main.sweep_when_tc[(i / 12) % MaxDomains] = 3;
+      if (with_sweep && i % 12 == 0) u_main.home.confirm_wait[(i / 12) % MaxDomains] = 20;
+      if (with_sweep && i % 12 == 3) begin
+        u_main.sweep_when_tc[(i / 12) % MaxDomains] = 3;
+        u_main.home.confirm_wait[(i / 12) % MaxDomains] = 0;
+      end
     end
-    for (int d = 0; d < MaxDomains; d++) u_main.home.rate[d] = 0;
-    if (with_sweep) require_key("sweep start", 4);
+    for (int d = 0; d < MaxDomains; d++) begin
+      u_main.home.rate[d] = 0;
+      u_main.home.confirm_release[d] = 1'b1;
+    end
+    if (with_sweep) begin
+      require_key("sweep start", 4);
+      require_key("confirm cleared by a sweep start");
+    end
+    require_key("confirmed_i closes an entry");
+    require_key("refused after a peer hold");
     wait_all_idle();
     $display("figure: starts %0d refused %0d cancels %0d actions %0d victims %0d", u_main.home.n_started,
              u_main.home.n_refused, u_main.home.n_cancelled, u_main.home.n_acts, u_main.model.count("victim"));
@@ -851,6 +882,95 @@ module tb_sf;
     require(u_main.home.n_acts > 1500, "too few actions for the random run");
   endtask
 
+  // Domain 1 keeps entries open for confirm, and a local write-back with
+  // after_peer waits behind a peer hold of its line
+  task automatic test_confirm();
+    int d = 1;
+    int base;
+    int refused;
+    int slot;
+    int orphan_slot;
+    int other_slot;
+    line_offset_t a = line_of(900, 120);
+    line_offset_t b = line_of(901, 121);
+    line_offset_t c = line_of(902, 122);
+    line_offset_t e = line_of(903, 123);
+    wait_init();
+    u_main.home.dirty_rate[d] = 100;
+    u_main.home.confirm_rate[d] = 100;
+    u_main.home.confirm_wait[d] = 100;
+    u_main.home.confirm_delay[d] = 40;
+
+    // Dirty peer answer taken as M, then a read and a peer write-back of the line
+    set_filter(d, a, LC_SF_U);
+    base = u_main.home.n_started;
+    refused = u_main.home.n_refused;
+    void'(u_main.home.push(d, LC_SF_OP_READ_UNIQUE, LC_SF_SRC_LOCAL, a));
+    wait_confirm_alone(d, a);
+    void'(u_main.home.push(d, LC_SF_OP_READ_SHARED, LC_SF_SRC_LOCAL, a));
+    void'(u_main.home.push(d, LC_SF_OP_WRITE_BACK, LC_SF_SRC_PEER, a));
+    tick(300);
+    require(u_main.model.confirm_alone(u_main.model.entry[d][u_main.model.line_entry(d, a)]),
+            "entry of the dirty answer no longer waits on confirm alone");
+    require(u_main.home.n_started == base + 1, "a request of a line waiting for its confirmation started");
+    require(u_main.home.n_refused >= refused + 4, "requests of a line waiting for its confirmation not offered");
+    u_main.home.confirm_release[d] = 1'b1;
+    wait_idle(d);
+    require(u_main.home.n_started == base + 3, "requests of a confirmed line did not start");
+    require_key("confirmed_i closes an entry", 2);
+    u_main.home.confirm_release[d] = 1'b0;
+
+    // Local write-back without after_peer beside a peer hold of its line
+    slot = u_main.home.free_slot(d, LC_SF_SRC_PEER);
+    u_main.home.push_hold(d, slot, c);
+    tick(4);
+    base = u_main.home.n_started;
+    refused = u_main.home.n_refused;
+    run_op(d, LC_SF_OP_WRITE_BACK, LC_SF_SRC_LOCAL, c);
+    require(u_main.home.n_started == base + 1 && u_main.home.n_refused == refused,
+            "local write-back without after_peer refused beside a peer hold");
+    require_key("local write-back beside a peer hold");
+
+    // With after_peer it waits for the release of the peer hold
+    void'(u_main.home.push(d, LC_SF_OP_WRITE_BACK, LC_SF_SRC_LOCAL, c, 1'b1, 1'b1, 1'b1, 1'b1));
+    tick(300);
+    require(u_main.home.n_started == base + 1, "local write-back with after_peer started beside a peer hold");
+    require_key("refused after a peer hold", 4);
+    u_main.home.push_release(d, slot);
+    wait_idle(d);
+    require(u_main.home.n_started == base + 2, "local write-back with after_peer did not start after the release");
+
+    // Orphan holds and peer holds of another domain do not count
+    orphan_slot = u_main.home.free_slot(d, LC_SF_SRC_ORPHAN);
+    other_slot = u_main.home.free_slot(0, LC_SF_SRC_PEER);
+    u_main.home.push_hold(d, orphan_slot, e);
+    u_main.home.push_hold(0, other_slot, e);
+    tick(8);
+    refused = u_main.home.n_refused;
+    void'(u_main.home.push(d, LC_SF_OP_WRITE_BACK, LC_SF_SRC_LOCAL, e, 1'b1, 1'b1, 1'b1, 1'b1));
+    wait_idle(d);
+    require(u_main.home.n_started == base + 3 && u_main.home.n_refused == refused,
+            "local write-back with after_peer refused for an orphan hold or another domain's hold");
+    u_main.home.push_release(d, orphan_slot);
+    u_main.home.push_release(0, other_slot);
+    wait_idle(0);
+    wait_idle(d);
+
+    // Peer write-back waiting for its COH_DONE, cleared by a peer reset
+    set_filter(d, b, LC_SF_U);
+    base = u_main.home.n_started;
+    void'(u_main.home.push(d, LC_SF_OP_WRITE_BACK, LC_SF_SRC_PEER, b));
+    wait_confirm_alone(d, b);
+    void'(u_main.home.push(d, LC_SF_OP_READ_UNIQUE, LC_SF_SRC_LOCAL, b));
+    tick(200);
+    require(u_main.home.n_started == base + 1, "read of a line waiting for its confirmation started");
+    u_main.sweep_when_tc[d] = 3;
+    wait_idle(d);
+    require(u_main.home.n_started == base + 2, "read did not start after the peer reset");
+    require_key("confirm cleared by a sweep start");
+    require_key("confirm set", 3);
+  endtask
+
   task automatic test_isolation();
     u_pair.setup("u_pair", seed + 5);
     tick(5);
@@ -908,6 +1028,7 @@ module tb_sf;
         test_sweep();
       end
       "sf_isolation": test_isolation();
+      "sf_confirm": test_confirm();
       "sf_packed_words": test_packed_words();
       "sf_drain": test_drain();
       "sf_drain_random": begin
