@@ -229,6 +229,12 @@ failed on the unit's word assertion, and with assertions off
 (``+verilator+noassert``) on the reference model, where the write-back of
 the first read's line came back as untracked three steps later.
 
+We also ran ``sf_confirm`` once against each of three broken copies of the
+reference model: one that closes an entry with ``confirm`` set, one that
+ignores ``after_peer`` and one whose sweep start leaves ``confirm`` set. Every
+run failed on the scoreboard, at the entry's ``valid``, at ``start_o`` of the
+write-back and at the entry's flags.
+
 Limits
 ------
 
