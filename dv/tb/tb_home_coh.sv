@@ -737,6 +737,31 @@ module tb_home_coh;
     end
   endtask
 
+  // The peer takes a line unique from memory, and the local cluster is snooped
+  task automatic peer_takes_unique(input string step, input tracker_t tracker,
+                                   input line_offset_t line);
+    peer_request(2'd0, LC_OP_RD_UNIQUE, tracker, line);
+    expect_grant(step, 2'd0, tracker, LC_RESP_OKAY, LC_GRANT_E, 1'b1, memory_line(line));
+    expect_local_snoop(step, LC_HOME_SNP_INV, line);
+    expect_quiet(step);
+  endtask
+
+  // The peer owns a line and writes it back while its acknowledgements are
+  // held. A local read-unique of the line then waits behind the COH_DONE.
+  task automatic held_write_back(input string step, input tracker_t tracker,
+                                 input line_offset_t line, input line_data_t data,
+                                 input tracker_t reader, input int unsigned cycles,
+                                 output int found);
+    peer_takes_unique({"owner before ", step}, tracker, line);
+    ack_hold[0] = 1'b1;
+    peer_write_back(2'd0, LC_OP_WRITE_BACK, tracker, line, data);
+    expect_written(step, line, data);
+    expect_done(step, 2'd0, '{valid: 1'b1, tracker: tracker}, '0);
+    wait_confirmation(step, 2'd0, LC_OP_COH_DONE, tracker, found);
+    send_local(2'd0, reader, LC_COH_RD_UNIQUE, line);
+    expect_closed({"read behind ", step}, line, cycles);
+  endtask
+
   // The slot of a confirmation that waits for its acknowledgement, as the
   // transmit model stored it. A COH_DONE is named by its first returned number.
   task automatic wait_confirmation(input string step, input domain_t domain,
@@ -1295,18 +1320,7 @@ module tb_home_coh;
     begin
       int found;
       longint unsigned started;
-      peer_request(2'd0, LC_OP_RD_UNIQUE, 7'd90, LineHeld);
-      expect_grant("owner before a held write-back", 2'd0, 7'd90, LC_RESP_OKAY, LC_GRANT_E, 1'b1,
-                   memory_line(LineHeld));
-      expect_local_snoop("owner before a held write-back", LC_HOME_SNP_INV, LineHeld);
-      expect_quiet("owner before a held write-back");
-      ack_hold[0] = 1'b1;
-      peer_write_back(2'd0, LC_OP_WRITE_BACK, 7'd90, LineHeld, DataV);
-      expect_written("held write-back", LineHeld, DataV);
-      expect_done("held write-back", 2'd0, '{valid: 1'b1, tracker: 7'd90}, '0);
-      wait_confirmation("held write-back", 2'd0, LC_OP_COH_DONE, 7'd90, found);
-      send_local(2'd0, 7'd40, LC_COH_RD_UNIQUE, LineHeld);
-      expect_closed("read behind a held write-back", LineHeld, 800);
+      held_write_back("a held write-back", 7'd90, LineHeld, DataV, 7'd40, 800, found);
       ack_hold[0] = 1'b0;
       expect_read_start("read after the done acknowledgement", 2'd0, LineHeld, 3);
       started = cycle;
@@ -1323,11 +1337,7 @@ module tb_home_coh;
       int found;
       longint unsigned answered;
       longint unsigned started;
-      peer_request(2'd0, LC_OP_RD_UNIQUE, 7'd91, LineTaken);
-      expect_grant("owner before an answer taken", 2'd0, 7'd91, LC_RESP_OKAY, LC_GRANT_E, 1'b1,
-                   memory_line(LineTaken));
-      expect_local_snoop("owner before an answer taken", LC_HOME_SNP_INV, LineTaken);
-      expect_quiet("owner before an answer taken");
+      peer_takes_unique("owner before an answer taken", 7'd91, LineTaken);
       send_local(2'd0, 7'd41, LC_COH_RD_UNIQUE, LineTaken);
       expect_peer_snoop("answer taken", 2'd0, LC_OP_SNP_INV, LineTaken, htn);
       repeat (100) @(negedge clk);
@@ -1370,11 +1380,7 @@ module tb_home_coh;
     begin
       int found;
       longint unsigned started;
-      peer_request(2'd0, LC_OP_RD_UNIQUE, 7'd93, LineKept);
-      expect_grant("owner before a kept answer", 2'd0, 7'd93, LC_RESP_OKAY, LC_GRANT_E, 1'b1,
-                   memory_line(LineKept));
-      expect_local_snoop("owner before a kept answer", LC_HOME_SNP_INV, LineKept);
-      expect_quiet("owner before a kept answer");
+      peer_takes_unique("owner before a kept answer", 7'd93, LineKept);
       send_local(2'd0, 7'd42, LC_COH_RD_SHARED, LineKept);
       expect_peer_snoop("kept answer", 2'd0, LC_OP_SNP_SHARED, LineKept, htn);
       ack_hold[0] = 1'b1;
@@ -1407,11 +1413,7 @@ module tb_home_coh;
       lc_tx_pkt_t got[2];
       bit responded;
       bit returned;
-      peer_request(2'd0, LC_OP_RD_UNIQUE, 7'd94, LineCrossing);
-      expect_grant("owner before a crossing", 2'd0, 7'd94, LC_RESP_OKAY, LC_GRANT_E, 1'b1,
-                   memory_line(LineCrossing));
-      expect_local_snoop("owner before a crossing", LC_HOME_SNP_INV, LineCrossing);
-      expect_quiet("owner before a crossing");
+      peer_takes_unique("owner before a crossing", 7'd94, LineCrossing);
       send_local(2'd0, 7'd44, LC_COH_RD_UNIQUE, LineCrossing);
       expect_peer_snoop("crossing", 2'd0, LC_OP_SNP_INV, LineCrossing, htn);
       ack_hold[0] = 1'b1;
@@ -1816,18 +1818,8 @@ module tb_home_coh;
     // the line at once, because the peer has nothing left to send again
     begin
       int found;
-      peer_request(2'd0, LC_OP_RD_UNIQUE, 7'd96, LineReset);
-      expect_grant("owner before a peer reset", 2'd0, 7'd96, LC_RESP_OKAY, LC_GRANT_E, 1'b1,
-                   memory_line(LineReset));
-      expect_local_snoop("owner before a peer reset", LC_HOME_SNP_INV, LineReset);
-      expect_quiet("owner before a peer reset");
-      ack_hold[0] = 1'b1;
-      peer_write_back(2'd0, LC_OP_WRITE_BACK, 7'd96, LineReset, DataW);
-      expect_written("write-back before a peer reset", LineReset, DataW);
-      expect_done("write-back before a peer reset", 2'd0, '{valid: 1'b1, tracker: 7'd96}, '0);
-      wait_confirmation("write-back before a peer reset", 2'd0, LC_OP_COH_DONE, 7'd96, found);
-      send_local(2'd0, 7'd45, LC_COH_RD_UNIQUE, LineReset);
-      expect_closed("read before a peer reset", LineReset, 400);
+      held_write_back("a write-back before a peer reset", 7'd96, LineReset, DataW, 7'd45, 400,
+                      found);
       peer_fresh = 1'b1;
       session_reset = 1'b1;
       @(negedge clk);
