@@ -250,5 +250,5 @@ than a write the home had made in between.
      - Covered by
    * - Die 1 writes back line L (version 1), homed on die 0, and die 0 writes it to memory. The link goes down before die 1 receives the ``COH_DONE``. Die 0's cluster takes L, writes version 2 and writes it back. Die 0 then resets, die 1 sends its write-back again in the new session, and memory ends with version 1. The same holds for a dirty snoop answer that die 1 keeps until its slot is acknowledged or until ``ANSWER_WRITTEN``, and for a snoop miss that hands a held write-back's data to die 0's cluster
      - High
-     - A home keeps the transaction that took the peer's data open until the link has acknowledged the slot carrying its confirmation (``COH_DONE``, ``ANSWER_WRITTEN``, or the new ``ANSWER_TAKEN`` for other dirty answers), so nothing else happens on the line until the peer has dropped its copy. A local write-back also waits while a peer write-back of its line is held. The old sentence of the specification that allowed the older version is gone
-     - ``coh_resend_wb_d0``, ``coh_resend_wb_d1``, ``coh_resend_dirty_answer`` and ``coh_resend_merged_wb`` at the top level, the confirmation steps of ``home_coh``, ``sf_confirm``, and the home reset run of the Murphi protocol model with a second write of the line
+     - A home keeps the transaction that took the peer's data open until the link has acknowledged the slot carrying its confirmation (``COH_DONE``, ``ANSWER_WRITTEN``, or the new ``ANSWER_TAKEN`` for other dirty answers), so nothing else happens on the line until the peer has dropped its copy. A local write-back also waits while a peer write-back of its line is held
+     - ``coh_resend_wb_d0``, ``coh_resend_wb_d1``, ``coh_resend_dirty_answer`` and ``coh_resend_merged_wb`` at the top level, the confirmation steps of ``home_coh``, ``sf_confirm``, and the resend run of the Murphi protocol model
