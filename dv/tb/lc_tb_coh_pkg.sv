@@ -57,6 +57,7 @@ package lc_tb_coh_pkg;
     int next_version;
     bit uncertain;
     int choices[$];
+    int floor;
     bit local_write_back;
     int kept_answers[$];
     lc_mesi_e state[2];
@@ -328,6 +329,9 @@ package lc_tb_coh_pkg;
           if (e.choices.size() > 0 && !(version inside {e.choices}))
             fail($sformatf("%s: data of v%0d, a reset left only %s: %s", what, version,
                            e.choice_list(), e.describe()));
+          else if (version < e.floor)
+            fail($sformatf("%s: data of v%0d, older than v%0d that memory held at the home's reset: %s",
+                           what, version, e.floor, e.describe()));
           e.latest = version;
           e.uncertain = 1'b0;
           e.choices.delete();
@@ -352,10 +356,14 @@ package lc_tb_coh_pkg;
         e = entries[l];
         if (e.busy[0] || e.busy[1]) continue;
         if (e.state[0] == LC_MESI_M || e.state[1] == LC_MESI_M) continue;
-        if (e.uncertain && e.choices.size() == 0) continue;
         line = memory_line(e.home, e.line);
         version = e.version_of(line);
-        if (e.uncertain && !(version inside {e.choices})) begin
+        if (e.uncertain && version < e.floor) begin
+          bad++;
+          if (bad <= 4)
+            fail($sformatf("memory of die%0d holds v%0d, older than v%0d that it held at the home's reset: %s",
+                           e.home, version, e.floor, e.describe()));
+        end else if (e.uncertain && e.choices.size() > 0 && !(version inside {e.choices})) begin
           bad++;
           if (bad <= 4)
             fail($sformatf("memory of die%0d holds v%0d, a reset left only %s: %s", e.home, version,
@@ -372,12 +380,15 @@ package lc_tb_coh_pkg;
 
     // A die reset loses that die's copies and its dirty data. Lines the die
     // held dirty, or homes with dirty snoop data unsettled, may come back at
-    // any earlier version.
+    // any earlier version, but never at one older than what memory holds at
+    // a reset of the home, because a resend is never older than a write the
+    // home has made.
     function void die_reset(int die);
       foreach (entries[l]) begin
         lc_tb_coh_entry e;
         bit any_version;
         e = entries[l];
+        if (e.home == die) e.floor = e.version_of(memory_line(e.home, e.line));
         any_version = e.state[die] == LC_MESI_M || (e.busy[die] && e.busy_op[die] == OpWriteBack) ||
                       (e.home == die && (e.dirty_taken[0] || e.dirty_taken[1]));
         if (any_version) begin
@@ -401,19 +412,20 @@ package lc_tb_coh_pkg;
     // have it yet. The line then holds what memory holds now, or a version that
     // the surviving die sends again in the new session: its write-back still
     // outstanding, or a dirty snoop-shared answer the old home had not
-    // confirmed written.
+    // confirmed written. A resend older than memory cannot happen.
     function void lost_write_back(lc_tb_coh_entry e);
       int survivor;
       int version;
       survivor = 1 - e.home;
-      version = e.version_of(memory_line(e.home, e.line));
+      version = e.floor;
       if (version < 0)
         fail($sformatf("memory of die%0d holds no written version at the reset: %s", e.home,
                        e.describe()));
       e.choices.delete();
       if (version >= 0) e.add_choice(version);
-      if (e.busy[survivor] && e.busy_op[survivor] == OpWriteBack) e.add_choice(e.held[survivor]);
-      foreach (e.kept_answers[i]) e.add_choice(e.kept_answers[i]);
+      if (e.busy[survivor] && e.busy_op[survivor] == OpWriteBack && e.held[survivor] >= version)
+        e.add_choice(e.held[survivor]);
+      foreach (e.kept_answers[i]) if (e.kept_answers[i] >= version) e.add_choice(e.kept_answers[i]);
       if (e.choices.size() == 1 && e.choices[0] == e.latest) begin
         e.choices.delete();
         return;

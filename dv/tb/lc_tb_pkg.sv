@@ -48,6 +48,7 @@ package lc_tb_pkg;
   localparam bit [4:0] OpSemOp = 5'd24;
   localparam bit [4:0] OpSemRsp = 5'd25;
   localparam bit [4:0] OpSemNotify = 5'd26;
+  localparam bit [4:0] OpAnswerTaken = 5'd27;
   localparam bit [4:0] OpRecovered = 5'd30;
 
   // Opcode sets of the packet table
@@ -68,19 +69,19 @@ package lc_tb_pkg;
     return opcode inside {OpRd, OpWmask, OpWrRsp, OpSemOp, OpSemRsp, OpSemNotify,
                           OpRdShared, OpRdUnique, OpCleanUniq, OpEvictPacket, OpSnpShared, OpSnpInv,
                           OpSnpRsp, OpCohRsp, OpProbe, OpProbeRsp, OpCohDone, OpAnswerWritten,
-                          OpRecovered};
+                          OpAnswerTaken, OpRecovered};
   endfunction
 
   function automatic bit data_opcode(bit [4:0] opcode);
     return opcode inside {OpWr, OpRdRsp, OpWriteBackPacket, OpSnpRspDat, OpCohRspDat, OpOrphanWb};
   endfunction
 
-  // Snoops, probes, their answers and answer written carry a home transaction
+  // Snoops, probes, their answers, answer written and answer taken carry a home transaction
   // number in the tracker field, an orphaned write-back its answer buffer, and
   // done packets carry their tracker numbers in the body
   function automatic bit untracked_opcode(bit [4:0] opcode);
     return opcode inside {OpSnpShared, OpSnpInv, OpSnpRsp, OpSnpRspDat, OpProbe, OpProbeRsp,
-                          OpCohDone, OpOrphanWb, OpAnswerWritten, OpRecovered};
+                          OpCohDone, OpOrphanWb, OpAnswerWritten, OpAnswerTaken, OpRecovered};
   endfunction
 
   localparam bit [31:0] TrainSync = 32'h4C43_5452;
