@@ -18,5 +18,6 @@ dv/tb/lc_tb_resume_tests.sv
 dv/tb/lc_tb_retry_tests.sv
 dv/tb/lc_tb_agree_tests.sv
 dv/tb/lc_tb_coh4_tests.sv
+dv/tb/lc_tb_resend_tests.sv
 dv/tb/lc_tb_ctl_tests.sv
 dv/tb/tb_top.sv

@@ -13,6 +13,7 @@ module tb_top;
   import lc_tb_retry_tests_pkg::*;
   import lc_tb_agree_tests_pkg::*;
   import lc_tb_coh4_tests_pkg::*;
+  import lc_tb_resend_tests_pkg::*;
   import lc_tb_ctl_tests_pkg::*;
 
   bit clk;
@@ -39,6 +40,7 @@ module tb_top;
   lc_tb_retry_switch_tests retry_switch_tests;
   lc_tb_agree_tests agree_tests;
   lc_tb_coh4_tests coh4_tests;
+  lc_tb_resend_tests resend_tests;
   lc_tb_ctl_tests ctl_tests;
 
   lc_tb_system #(
@@ -197,10 +199,12 @@ module tb_top;
     retry_switch_tests = new(seed);
     agree_tests = new(seed);
     coh4_tests = new(seed);
+    resend_tests = new(seed);
     ctl_tests = new(seed);
     count_mem_reads = retry_tests.owns_retry(test_name);
     if (sem_tests.owns(test_name)) tests = sem_tests;
     else if (coh4_tests.owns_coh4(test_name)) tests = coh4_tests;
+    else if (resend_tests.owns_resend(test_name)) tests = resend_tests;
     else if (resume_tests.owns_resume(test_name)) tests = resume_tests;
     else if (resume_sem_tests.owns_resume_sem(test_name)) tests = resume_sem_tests;
     else if (retry_tests.owns_retry(test_name)) tests = retry_tests;
@@ -221,6 +225,7 @@ module tb_top;
 
     fork
       if (coh4_tests.owns_coh4(test_name)) coh4_tests.run_coh4(test_name);
+      else if (resend_tests.owns_resend(test_name)) resend_tests.run_resend(test_name);
       else if (resume_tests.owns_resume(test_name)) resume_tests.run_resume(test_name);
       else if (resume_sem_tests.owns_resume_sem(test_name)) resume_sem_tests.run_resume_sem(test_name);
       else if (retry_tests.owns_retry(test_name)) retry_tests.run_retry(test_name);
