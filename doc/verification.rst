@@ -192,7 +192,12 @@ with no dirty copy once every agent has been idle for 600 cycles, because a
 write-back completes at the cluster before its memory write. A die reset
 drops the die's copies. A line the reset die held dirty or was writing back,
 or a line homed there whose dirty snoop data had not settled, may then come
-back at any earlier version, and the first data read afterwards sets it.
+back at an earlier version, and the first data read afterwards sets it.
+After a reset of the line's home that version is never older than the one
+memory held at the reset, because the surviving die sends again only data
+that is at least as new as every write the home has made (see "Data taken
+from the peer" in the interface specification). A read or a quiet-period
+memory comparison that finds an older version fails.
 A dirty snoop answer of the peer die is lost with the peer until the home
 has it. When the peer resets after such a snoop and before the line's next
 grant or the next quiet period, the first data read must return either the
@@ -202,7 +207,8 @@ completed since the last quiet period, unless memory already held it. The
 first data read after the reset must then return the version that memory held
 at the reset or a version that the surviving die writes again in the new
 session, which is that of its outstanding write-back or of a dirty
-snoop-shared answer it gave since the last quiet period. In both cases memory
+snoop-shared answer it gave since the last quiet period, provided it is not
+older than the version memory held. In both cases memory
 must hold one of the allowed versions at the next quiet period.
 
 The model reads a line's initial contents from the home's memory, at the
@@ -424,6 +430,12 @@ each line from both dies.
      - Page tag writes that recall a page with owned and shared lines and with read-uniques in flight. No dirty data may be lost. Each tag write first waits for ``RECALL_STATUS.tag`` to clear, and at least one must set it
    * - ``coh_home_reset_after_shared_snoop``, ``coh_orphan_meets_clean_answer``, ``coh_home_reset_dirty_answer``, ``coh_recovery_done_crosses_snoop``, ``coh_recall_in_recovery``
      - Home die reset around a dirty snoop answer or a recall, the survivor's clean-up and ``COH_RECOVERY``
+   * - ``coh_resend_wb_d0``, ``coh_resend_wb_d1``
+     - Domain 3, the home on die 0 (or die 1). The other die takes a line unique, stores v1 and writes it back, and the link goes down as soon as the home's ``COH_DONE`` for it leaves, after memory holds v1. A read-unique of the home's own cluster sent during the 2,000-cycle outage must not be granted. In a first trial the link then comes back, the write-back completes and the read-unique gets v1. In a second the home die resets during the outage, the write-back must be sent again in the new session, and after recovery both dies must read v1
+   * - ``coh_resend_dirty_answer``
+     - Domain 3, the home on die 0. Die 1 holds a line in ``M`` with v1, die 0's read-unique snoops it, and the link goes down 24 cycles after the dirty answer's slot left die 1, so the home has the answer and its acknowledgement cannot have reached die 1. The read-unique must be granted ``M`` with v1 during the outage, and die 0's cluster stores v2 and writes the line back, which must not reach memory while the link is down. With the link back, v2 must be written and an ``ANSWER_TAKEN`` with the snoop's home transaction number sent. With a reset of die 0 in the outage instead, v2 is lost with the die, die 1 must send an orphaned write-back, and both dies must read v1
+   * - ``coh_resend_merged_wb``
+     - Domain 3, the home on die 0. Die 1 holds a line in ``M`` with v1 and writes it back as soon as die 0's snoop-invalidate for a local read-unique is on the wire, so the snoop misses and the home passes the held write-back's data to its cluster. The link goes down 24 cycles after the miss left die 1, before the return of the write-back's tracker number can reach it. The read-unique must be granted with v1 during the outage, and die 0's cluster stores v2 and writes the line back, which must not reach memory while the link is down. With the link back, v2 must be written. With a reset of die 0 in the outage instead, die 1 must send its write-back again and both dies must read v1
    * - ``coh_peer_reset_answer_written``, ``coh_peer_reset_stale_filter_write``
      - Peer die reset while a local read-shared snoops it or has read the filter
    * - ``coh_peer_reset_snoop_d0``
@@ -656,7 +668,7 @@ and reset tests once more from state 2 (the entries ending in ``_state2``).
 test. A test named in ``dv/tb/outside_ci.txt`` (or ``dv/sf/outside_ci.txt``
 for the snoop filter list) runs only in ``make test-full``, so a new test in
 a list runs in CI until its name is put in that file. CI must pass within
-100 minutes on two cores, so it runs 75 of the 156 top-level entries and 14
+100 minutes on two cores, so it runs 79 of the 160 top-level entries and 14
 of the 27 snoop filter entries. It leaves out the second initial states and
 extra seeds of the random and reset tests, the isolation tests of domains 1
 to 3, the long random runs of the snoop filter, and every directed test whose
@@ -892,6 +904,9 @@ scoreboard check in every test are not repeated here.
    * - Page tag change with accesses to the page in flight
      - ``label_tag_in_flight`` (plain reads and writes), ``coh_tag_change_in_flight``, ``coh_recall_read_unique_wb``, ``resume_recall_wb``, ``apb_timing_recall``
      - All but ``apb_timing_recall``
+   * - A line whose data the home took from the peer stays closed until the peer has dropped its copy, so a resend after a home die reset is never older than a write the home made
+     - ``coh_resend_wb_d0``, ``coh_resend_wb_d1``, ``coh_resend_dirty_answer``, ``coh_resend_merged_wb``, and the home die reset tests through the coherence model
+     - All
    * - Reset of one die alone in mid-traffic
      - ``reset_die0``, ``reset_die1``, ``coh_reset_die0``, ``coh_reset_die1``, ``coh_clear_local_reads``, ``realign_local``
      - ``reset_die0``, ``coh_reset_die1``, ``coh_clear_local_reads``

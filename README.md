@@ -186,7 +186,7 @@ is installed, with its store in `$(BUILD)/ccache`.
 CI runs a subset of the test lists, sized so that `.ci/run` fits in 100
 minutes on two cores, and `make test-full` runs all of them. The entries
 named in `dv/tb/outside_ci.txt` and `dv/sf/outside_ci.txt` are left out of
-CI, so CI runs 75 of the 156 top-level entries, 14 of the 27 snoop filter
+CI, so CI runs 79 of the 160 top-level entries, 14 of the 27 snoop filter
 entries and all 20 link entries. Left out are the extra seeds and second
 initial states of the random and reset tests, the isolation tests of
 domains 1 to 3, the long random runs of the snoop filter (`sf_random_2` to
