@@ -45,10 +45,10 @@ package lc_tb_pkg;
   localparam bit [4:0] OpCohDone = 5'd21;
   localparam bit [4:0] OpOrphanWb = 5'd22;
   localparam bit [4:0] OpAnswerWritten = 5'd23;
+  localparam bit [4:0] OpAnswerTaken = 5'd27;
   localparam bit [4:0] OpSemOp = 5'd24;
   localparam bit [4:0] OpSemRsp = 5'd25;
   localparam bit [4:0] OpSemNotify = 5'd26;
-  localparam bit [4:0] OpAnswerTaken = 5'd27;
   localparam bit [4:0] OpRecovered = 5'd30;
 
   // Opcode sets of the packet table
@@ -76,7 +76,7 @@ package lc_tb_pkg;
     return opcode inside {OpWr, OpRdRsp, OpWriteBackPacket, OpSnpRspDat, OpCohRspDat, OpOrphanWb};
   endfunction
 
-  // Snoops, probes, their answers, answer written and answer taken carry a home transaction
+  // Snoops, probes, their answers and answers written or taken carry a home transaction
   // number in the tracker field, an orphaned write-back its answer buffer, and
   // done packets carry their tracker numbers in the body
   function automatic bit untracked_opcode(bit [4:0] opcode);
