@@ -431,7 +431,7 @@ each line from both dies.
    * - ``coh_home_reset_after_shared_snoop``, ``coh_orphan_meets_clean_answer``, ``coh_home_reset_dirty_answer``, ``coh_recovery_done_crosses_snoop``, ``coh_recall_in_recovery``
      - Home die reset around a dirty snoop answer or a recall, the survivor's clean-up and ``COH_RECOVERY``
    * - ``coh_resend_wb_d0``, ``coh_resend_wb_d1``
-     - Domain 3, the home on die 0 (or die 1). The other die takes a line unique, stores v1 and writes it back, and the link goes down as soon as the home's ``COH_DONE`` for it leaves, after memory holds v1. A read-unique of the home's own cluster sent during the 2,000-cycle outage must not be granted. In a first trial the link then comes back, the write-back completes and the read-unique gets v1. In a second the home die resets during the outage, the write-back must be sent again in the new session, and after recovery both dies must read v1
+     - Domain 3, the home on die 0 (or die 1). The other die takes a line unique, stores v1 and writes it back, and the link goes down as soon as the home's ``COH_DONE`` for it leaves, after memory holds v1. A read-unique of the home's own cluster sent during the 1,000-cycle outage must not be granted. In a first trial the link then comes back, the write-back completes and the read-unique gets v1. In a second the home die resets during the outage, the write-back must be sent again in the new session, and after recovery both dies must read v1
    * - ``coh_resend_dirty_answer``
      - Domain 3, the home on die 0. Die 1 holds a line in ``M`` with v1, die 0's read-unique snoops it, and the link goes down 24 cycles after the dirty answer's slot left die 1, so the home has the answer and its acknowledgement cannot have reached die 1. The read-unique must be granted ``M`` with v1 during the outage, and die 0's cluster stores v2 and writes the line back, which must not reach memory while the link is down. With the link back, v2 must be written and an ``ANSWER_TAKEN`` with the snoop's home transaction number sent. With a reset of die 0 in the outage instead, v2 is lost with the die, die 1 must send an orphaned write-back, and both dies must read v1
    * - ``coh_resend_merged_wb``
