@@ -512,7 +512,10 @@ on, and every path named here is combinational unless a cycle is given.
        cycle later. Marks the entry with the slot's sequence number in the
        next cycle and raises ``confirmed_o`` from a flop in the cycle after
        the number has left the replay window. Clears everything in the cycle
-       of ``session_reset_i``.
+       of ``session_reset_i``. It relies on no slot being acknowledged
+       within two cycles of its last stored beat, which the link's round
+       trip of at least 40 cycles gives, and ``a_marked_in_window`` checks
+       it.
    * - ``lc_home_coh_hold``
      - Owns the line buffer state of coherent reads by ARID. Pushes a
        finished read in the cycle of its last beat when no snoop of its
