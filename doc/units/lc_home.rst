@@ -514,7 +514,7 @@ on, and every path named here is combinational unless a cycle is given.
        the number has left the replay window. Clears everything in the cycle
        of ``session_reset_i``. It relies on no slot being acknowledged
        within two cycles of its last stored beat, which the link's round
-       trip of at least 40 cycles gives, and ``a_marked_in_window`` checks
+       trip (two PHY delays and a slot at the least) gives, and ``a_marked_in_window`` checks
        it.
    * - ``lc_home_coh_hold``
      - Owns the line buffer state of coherent reads by ARID. Pushes a
