@@ -526,3 +526,17 @@ Each task has an hour, and a task that runs out of time fails.
   peer reset a local non-coherent read may pass a held peer write of its
   line. The specification leaves a read and a write in flight together
   free to order either way, and coherent lines stay held by the filter.
+- The hold of a line after the home takes peer data is checked at the top
+  level for write-backs, dirty snoop-invalidate answers and a snoop miss
+  that takes a held write-back (`coh_resend_*`). The kept snoop-shared
+  answer, whose line stays closed until `ANSWER_WRITTEN` is acknowledged,
+  is checked only by a `home_coh` step, and no top-level test drops the link
+  before `ANSWER_WRITTEN` reaches the peer. In the Murphi protocol model the
+  link acknowledgement is the delivery itself, so the hold behind
+  `ANSWER_TAKEN` and the wait of a local write-back behind a held peer
+  write-back never change what the model reaches (`doc/coherence.rst`,
+  "Models").
+- While the link is down, a line whose peer data the home has taken stays
+  closed, so the home's own cluster waits for it too, and after a long
+  outage such transactions fill the domain's home transaction table. This
+  is the price of never putting back older data after a home die reset.
