@@ -536,7 +536,7 @@ Each task has an hour, and a task that runs out of time fails.
   `ANSWER_TAKEN` and the wait of a local write-back behind a held peer
   write-back never change what the model reaches (`doc/coherence.rst`,
   "Models").
-- While the link is down, a line whose peer data the home has taken stays
-  closed, so the home's own cluster waits for it too, and after a long
-  outage such transactions fill the domain's home transaction table. This
-  is the price of never putting back older data after a home die reset.
+- While the link is down, a line whose peer data the home has taken and
+  not yet seen confirmed stays closed, so requests of the home's own
+  cluster for that line wait for as long as the outage lasts. No latency
+  of the next request of such a line is specified or measured.
