@@ -586,14 +586,16 @@ Results
 Bottom-up run
 ~~~~~~~~~~~~~
 
-The latest ``make synth SYN_JOBS=3`` ran on a clean clone of commit bb5315d,
-whose RTL is that of this tree, with the 30 ps minimum input delay. It took
-28 minutes of wall time on the 8-core machine, beside a unit layout and test
-runs, with a peak of 6.6 GB. The table gives each unit timed alone and
-inside the joined design. The earlier runs on commits 2e1d5f6 and 6658d31
-were of older RTL with the 94 ps minimum input delay.
+The latest ``make synth SYN_JOBS=3`` ran on commit 4a163aa, whose RTL is
+that of this tree, with the 30 ps minimum input delay. It took 66 minutes of
+wall time on the 8-core machine, beside test builds and runs that held the
+load average near 12, with a peak of 3.7 GB in one step. The table gives
+each unit timed alone and inside the joined design. The run before it, on
+commit bb5315d, had 1,267,028 cells and setup slack -2,314.1 ps joined. The
+earlier runs on commits 2e1d5f6 and 6658d31 were of older RTL with the 94 ps
+minimum input delay.
 
-.. list-table:: Joined design at 533 MHz (``make synth``, commit bb5315d)
+.. list-table:: Joined design at 533 MHz (``make synth``, commit 4a163aa)
    :header-rows: 1
 
    * - unit
@@ -611,15 +613,15 @@ were of older RTL with the 94 ps minimum input delay.
      - 9,914.2
      - 0.0
      - -83.5
-     - -2,055.4
+     - -2,594.3
    * - ``lc_sf``
-     - 258,695
-     - 21,834
+     - 264,546
+     - 22,090
      - 32
-     - 34,277.0
+     - 34,819.2
      - 8,988.7
-     - -2,174.1
-     - -2,194.2
+     - -2,090.0
+     - -2,668.6
    * - ``lc_bridge`` (top and small units)
      - 189,316
      - 13,551
@@ -627,23 +629,23 @@ were of older RTL with the 94 ps minimum input delay.
      - 22,834.1
      - 27,936.4
      - +244.9
-     - -954.4
+     - -924.8
    * - ``lc_home_coh``
-     - 259,413
-     - 36,351
+     - 280,451
+     - 39,106
      - 128
-     - 33,019.3
+     - 35,864.3
      - 31,664.6
-     - -324.0
-     - -2,314.1
+     - -308.8
+     - -2,545.3
    * - ``lc_home``
-     - 126,230
-     - 19,875
+     - 125,668
+     - 19,879
      - 38
-     - 16,838.3
+     - 16,788.7
      - 8,350.3
-     - +57.0
-     - -2,254.5
+     - +55.2
+     - -2,822.3
    * - ``lc_trk``
      - 225,143
      - 26,046
@@ -651,7 +653,7 @@ were of older RTL with the 94 ps minimum input delay.
      - 28,007.9
      - 9,269.6
      - -186.7
-     - -1,193.1
+     - -1,185.1
    * - ``lc_port``
      - 125,996
      - 20,400
@@ -661,13 +663,23 @@ were of older RTL with the 94 ps minimum input delay.
      - +70.1
      - +149.4
 
-The whole design has 1,267,028 cells, 147,271 flops and 350 macros, with
-setup slack -2,314.1 ps at WC on 64,467 failing endpoints. Its hold slack at
+The whole design has 1,293,355 cells, 150,286 flops and 350 macros, with
+setup slack -2,822.3 ps at WC on 64,949 failing endpoints. Its hold slack at
 BC is -20.0 ps on 1,120 endpoints, each an input port of ``lc_port`` wired
 straight to a write pin of a RAM macro, where the 30 ps minimum input delay
 meets the macro's 50 ps hold time. The same kind of path fails hold in
 ``lc_trk``, ``lc_home`` and ``lc_home_coh`` timed alone. Synthesis does not
 repair hold, and a layout buffers these pins as it did in ``lc_rply``.
+
+The worst joined path is of the same kind as in the run before: from the
+receive delivery index of ``lc_link`` through the peer answer decode, the
+hold query of ``lc_sf`` and the merge of a held write-back into the home's
+response queue, 63 levels. Two gates on it, with fanouts of 49 and 30, take
+1.47 ns of the 4.69 ns. Against the run on bb5315d the design has 26,327
+cells more, 21,038 of them in ``lc_home_coh`` (the confirmation unit and the
+answers taken) and 5,851 in ``lc_sf`` (the ``confirm`` flag of every table
+entry), and this path is 508 ps longer. The old report was not kept, so
+which gates grew was not compared.
 
 A unit's joined figure is the worst path ending in it. Most of the joined
 misses start in another unit: the receive delivery index of ``lc_link``

@@ -307,7 +307,7 @@ With the PHY model at 16 cycles each way and memory at 100 cycles.
 
 Synthesis with the stock OpenROAD flow on ASAP7 (`make synth`, timing of
 the synthesized netlist before placement, ideal clocks, no wire
-parasitics, commit bb5315d, whose RTL is that of this tree). The coherent
+parasitics, commit 4a163aa, whose RTL is that of this tree). The coherent
 design is synthesized bottom-up, and each unit is timed alone with the
 SDC's port budgets on its own ports. The joined design follows the table.
 
@@ -316,24 +316,24 @@ SDC's port budgets on its own ports. The joined design follows the table.
 | `lc_bridge` without `lc_home`, `lc_trk` and `lc_port` | 189,316 | 13,551 | 63 | +244.9 ps | +7.2 ps |
 | `lc_port` | 125,996 | 20,400 | 56 | +70.1 ps | -20.0 ps, 1,120 endpoints |
 | `lc_trk` | 225,143 | 26,046 | 33 | -186.7 ps, 310 endpoints, all from input ports (missed) | -20.0 ps, 1,056 endpoints |
-| `lc_home` without `lc_home_coh` | 126,230 | 19,875 | 38 | +57.0 ps | -20.0 ps, 1,177 endpoints |
-| `lc_home_coh` without `lc_sf` and `lc_home_coh_hold` | 259,413 | 36,351 | 128 | -324.0 ps, 481 endpoints, all from input ports (missed) | -20.0 ps, 4,060 endpoints |
+| `lc_home` without `lc_home_coh` | 125,668 | 19,879 | 38 | +55.2 ps | -20.0 ps, 1,177 endpoints |
+| `lc_home_coh` without `lc_sf` and `lc_home_coh_hold` | 280,451 | 39,106 | 128 | -308.8 ps, 481 endpoints, all from input ports (missed) | -20.0 ps, 4,060 endpoints |
 | `lc_home_coh_hold` | 82,235 | 9,214 | 0 | -83.5 ps, 6 endpoints, all from an input to an output port | +29.3 ps |
-| `lc_sf` | 258,695 | 21,834 | 32 | -2,174.1 ps, 12,555 endpoints (missed) | +29.9 ps |
-| Sum of the units | 1,267,028 | 147,271 | 350 | | |
+| `lc_sf` | 264,546 | 22,090 | 32 | -2,090.0 ps, 12,783 endpoints (missed) | +30.2 ps |
+| Sum of the units | 1,293,355 | 150,286 | 350 | | |
 
-The units hold 161,966 um2 of standard cells and 101,191 um2 of macros in
+The units hold 165,304 um2 of standard cells and 101,191 um2 of macros in
 all. Every hold failure in the table is an input port wired straight to a
 write address or data pin of a RAM macro, where the 30 ps minimum input
 delay meets the macro's 50 ps hold time with no logic between. Synthesis
 does not repair hold, and the layouts buffer such pins, as in `lc_rply`
 below, so these figures are no sign-off result.
 
-Timed as one design at both corners (`make synth`, commit bb5315d, 28
-minutes of wall time with `SYN_JOBS=3` on the 8-core machine beside a unit
-layout and test runs, peak 6.6 GB), the joined netlist has 1,267,028 cells,
-147,271 flops and 350 macros. Its setup slack at WC is -2,314.1 ps on
-64,467 failing endpoints, and its hold slack at BC is -20.0 ps on 1,120
+Timed as one design at both corners (`make synth`, commit 4a163aa, 66
+minutes of wall time with `SYN_JOBS=3` on the 8-core machine beside test
+builds and runs at a load average near 12, peak 3.7 GB), the joined netlist
+has 1,293,355 cells, 150,286 flops and 350 macros. Its setup slack at WC is
+-2,822.3 ps on 64,949 failing endpoints, and its hold slack at BC is -20.0 ps on 1,120
 endpoints, the input-to-macro paths of `lc_port`.
 
 Unit layouts with the same flow (`make pnr PNR_UNITS=<unit>`) are signed
@@ -428,14 +428,15 @@ Each task has an hour, and a task that runs out of time fails.
   670 and `lc_trk` about 650 after its split into `lc_trk_state` and
   `lc_trk_respond`, over the style's guide of about 600.
 - The coherent design misses 533 MHz. In the `make synth` run of commit
-  bb5315d the joined design has setup slack -2,314.1 ps at WC on 64,467
-  failing endpoints. The worst paths cross unit boundaries: the link's
+  4a163aa the joined design has setup slack -2,822.3 ps at WC on 64,949
+  failing endpoints, 508 ps worse than the run before the home's hold after
+  peer data was added, on the same path. The worst paths cross unit boundaries: the link's
   delivery index into the home's orphan table, read queues, filter table
   and hold-back state (44 to 63 levels), and the calendar of `lc_lctl`
   (turn cycle, `run_q` and the session reset) into `lc_trk` and the home
-  (25 to 60 levels). Inside units, `lc_sf` keeps -2,174.1 ps from its stage
+  (25 to 60 levels). Inside units, `lc_sf` keeps -2,090.0 ps from its stage
   3 register to the table entries. Timed alone, `lc_home_coh_hold` misses
-  by 83.5 ps, `lc_home_coh` by 324.0 ps and `lc_trk` by 186.7 ps, all from
+  by 83.5 ps, `lc_home_coh` by 308.8 ps and `lc_trk` by 186.7 ps, all from
   input ports, and `lc_home`, `lc_port` and the top pass. These need
   registers at the unit boundaries, which move the latencies that the
   specification states, so they have not been made. The synthesis hold
