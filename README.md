@@ -424,8 +424,8 @@ Each task has an hour, and a task that runs out of time fails.
   write-back or evict outside recovery, because a back-invalidation that
   crosses an evict looks the same.
 - Counted as lines that are neither blank nor comments, ahead of the
-  assertions, `lc_home` holds about 740 lines of logic, `lc_home_coh` about
-  670 and `lc_trk` about 650 after its split into `lc_trk_state` and
+  assertions, `lc_home` holds about 760 lines of logic, `lc_home_coh` about
+  710 and `lc_trk` about 650 after its split into `lc_trk_state` and
   `lc_trk_respond`, over the style's guide of about 600.
 - The coherent design misses 533 MHz. In the `make synth` run of commit
   4a163aa the joined design has setup slack -2,822.3 ps at WC on 64,949
