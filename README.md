@@ -206,17 +206,24 @@ its cycle watchdog), and row 64, which cannot be selected at run time and
 needs a top-level bench build of its own. `make mutants-full` runs them
 too, and all seven were killed on commit 4da6c2e, as described above.
 
-Every entry of the full lists last ran on commit 62fe4b9, whose RTL and
-tests are those of this tree. `.ci/run` ran the 75 top-level, 14 snoop
+Every entry of the full lists last ran on commit 1e82d06, whose RTL and
+tests are those of this tree. `.ci/run` ran the 79 top-level, 15 snoop
 filter and 20 link entries of the CI subset, and the other 81 top-level and
 13 snoop filter entries ran with `scripts/run_tests.sh` on the same builds
-(95.8 CPU minutes for the top-level entries). Every entry passed.
+on six cores (138.2 CPU minutes for the top-level entries, 35.8 for the snoop
+filter entries). Every entry passed.
 
-`.ci/run` passed on a clean clone of commit 62fe4b9 with an empty `HOME` on
-the 8-core machine, with nothing else running, in 17.2 minutes of wall time
-and 125.2 CPU minutes (122.5 user and 2.7 system). The top-level list took
-67.1 CPU minutes, the snoop filter list 8.2 and the link list 0.4. Line and
-branch coverage were 98.4% (5,532 of 5,621) and 97.8% (3,689 of 3,771).
+`.ci/run` passed on a clean clone of commit 1e82d06 with an empty `HOME` on
+the 8-core machine, beside a `make synth` run with three jobs, in 32.6
+minutes of wall time and 212.4 CPU minutes (208.7 user and 3.7 system). The
+top-level list took 106.1 CPU minutes, the snoop filter list 10.1 and the
+link list 0.9. Line and branch coverage were 98.4% (5,612 of 5,701) and
+97.9% (3,736 of 3,818). The machine of this run is slower than the one of
+the earlier figures below: on it, with nothing else running, `w_before_aw`
+took 269 CPU seconds on the CI build of this tree and 287 on a top-level
+bench of the RTL before the hold after peer data, against 346 in the loaded
+`.ci/run`, so the rise against the earlier figures comes from the machine
+and its load, not from the design.
 This tree has not been run on two cores. On two cores (`taskset -c 0,1`,
 a clean clone of commit 71686d8, with an empty `HOME`) `.ci/run` of the
 previous tree passed in 56.3 minutes of wall time and 112.2 CPU minutes,
