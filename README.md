@@ -485,7 +485,8 @@ Each task has an hour, and a task that runs out of time fails.
   (`XCHECK_UNITS=lc_bridge`, 22 control outputs, no `X` in 33 checks, in
   5.7 minutes with a peak of 14.2 GB), on the `lc_rply`, `lc_home_recall`
   and `lc_lctl` layout netlists and on the `lc_home_coh_hold` split
-  netlist. `make netlist-test` fails because it cannot be built on this
+  netlist. It has not been run on the joined netlist of commit 4a163aa,
+  which adds the home's hold after peer data. `make netlist-test` fails because it cannot be built on this
   machine. On commit ee77974 its first Verilator run, which reads the whole
   netlist, was stopped twice by a memory guard while still linking, at
   11.2 GB and at 17.2 GB, so the test never ran
