@@ -162,14 +162,14 @@ failing the run. A drawn row that has never run, or more than two waived
 rows, fails the run, and rows whose lines are gone are only counted. The run
 ends with one line of counts.
 
-The table has 65 rows. In the `.ci/run` of commit 62fe4b9, 45 of the rows
+The table has 65 rows. In the `.ci/run` of commit 1e82d06, 45 of the rows
 in CI were killed by their tests, 5 proved equivalent with eqy (24, 39, 43,
 53 and 54) and 2 are waived on argument (23 and 57, whose proofs would need
 `lc_bridge` as the top). None survived and 6 have lost their lines. The
-seven rows outside CI last ran on commit 4da6c2e, with
+seven rows outside CI last ran on commit 1e82d06, with
 `scripts/mutants.py run --only` on the builds of its `.ci/run`, and all
-seven were killed, row 64 on its own top-level bench build. Of their lines,
-only that of row 64 (`lc_home_pick`) is in a module changed since. Rows 37, 59 and 63 run against `home_coh`, the script of
+seven were killed, row 64 on its own top-level bench build. Rows 37, 59 and
+63 run against `home_coh`, the script of
 `dv/tb/tb_home_coh.sv`, on the build of `make test-home-coh`. Rows 59 to 62
 and 65 bring back the faults of rows 13, 49, 50, 58 and 38 on the lines that
 do their jobs now (`doc/verification.rst`, "Planted faults"). Row 64 removes
@@ -204,7 +204,7 @@ to a list runs in CI, and it is left out by adding its name to the list's
 whose tests run longest before the kill (row 31's `sem_isolation` runs to
 its cycle watchdog), and row 64, which cannot be selected at run time and
 needs a top-level bench build of its own. `make mutants-full` runs them
-too, and all seven were killed on commit 4da6c2e, as described above.
+too, and all seven were killed on commit 1e82d06, as described above.
 
 Every entry of the full lists last ran on commit 1e82d06, whose RTL and
 tests are those of this tree. `.ci/run` ran the 79 top-level, 15 snoop
@@ -485,8 +485,9 @@ Each task has an hour, and a task that runs out of time fails.
   (`XCHECK_UNITS=lc_bridge`, 22 control outputs, no `X` in 33 checks, in
   5.7 minutes with a peak of 14.2 GB), on the `lc_rply`, `lc_home_recall`
   and `lc_lctl` layout netlists and on the `lc_home_coh_hold` split
-  netlist. It has not been run on the joined netlist of commit 4a163aa,
-  which adds the home's hold after peer data. `make netlist-test` fails because it cannot be built on this
+  netlist. It passed again on the joined netlist of commit 4a163aa (22
+  control outputs, no `X` in 33 checks, 10.5 minutes beside other runs,
+  peak 14.5 GB). `make netlist-test` fails because it cannot be built on this
   machine. On commit ee77974 its first Verilator run, which reads the whole
   netlist, was stopped twice by a memory guard while still linking, at
   11.2 GB and at 17.2 GB, so the test never ran
