@@ -733,8 +733,8 @@ and reset tests once more from state 2 (the entries ending in ``_state2``).
 test. A test named in ``dv/tb/outside_ci.txt`` (or ``dv/sf/outside_ci.txt``
 for the snoop filter list) runs only in ``make test-full``, so a new test in
 a list runs in CI until its name is put in that file. CI must pass within
-100 minutes on two cores, so it runs 79 of the 160 top-level entries and 14
-of the 27 snoop filter entries. It leaves out the second initial states and
+100 minutes on two cores, so it runs 77 of the 160 top-level entries and 15
+of the 28 snoop filter entries. It leaves out the second initial states and
 extra seeds of the random and reset tests, the isolation tests of domains 1
 to 3, the long random runs of the snoop filter, and every directed test whose
 features and review findings another CI test also reaches (the
@@ -968,7 +968,7 @@ scoreboard check in every test are not repeated here.
      - All
    * - Page tag change with accesses to the page in flight
      - ``label_tag_in_flight`` (plain reads and writes), ``coh_tag_change_in_flight``, ``coh_recall_read_unique_wb``, ``resume_recall_wb``, ``apb_timing_recall``
-     - All but ``apb_timing_recall``
+     - All but ``coh_recall_read_unique_wb`` and ``apb_timing_recall``
    * - A line whose data the home took from the peer stays closed until the peer has dropped its copy, so a resend after a home die reset is never older than a write the home made
      - ``coh_resend_wb_d0``, ``coh_resend_wb_d1``, ``coh_resend_dirty_answer``, ``coh_resend_merged_wb``, and the home die reset tests through the coherence model
      - All

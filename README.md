@@ -189,7 +189,7 @@ is installed, with its store in `$(BUILD)/ccache`.
 CI runs a subset of the test lists, sized so that `.ci/run` fits in 100
 minutes on two cores, and `make test-full` runs all of them. The entries
 named in `dv/tb/outside_ci.txt` and `dv/sf/outside_ci.txt` are left out of
-CI, so CI runs 79 of the 160 top-level entries, 15 of the 28 snoop filter
+CI, so CI runs 77 of the 160 top-level entries, 15 of the 28 snoop filter
 entries and all 20 link entries. Left out are the extra seeds and second
 initial states of the random and reset tests, the isolation tests of
 domains 1 to 3, the long random runs of the snoop filter (`sf_random_2` to
@@ -208,7 +208,7 @@ too, and all seven were killed on commit 1e82d06, as described above.
 
 Every entry of the full lists last ran on commit 1e82d06, whose RTL and
 tests are those of this tree. `.ci/run` ran the 79 top-level, 15 snoop
-filter and 20 link entries of the CI subset, and the other 81 top-level and
+filter and 20 link entries that were its CI subset then, and the other 81 top-level and
 13 snoop filter entries ran with `scripts/run_tests.sh` on the same builds
 on six cores (138.2 CPU minutes for the top-level entries, 35.8 for the snoop
 filter entries). Every entry passed.
@@ -224,7 +224,15 @@ took 269 CPU seconds on the CI build of this tree and 287 on a top-level
 bench of the RTL before the hold after peer data, against 346 in the loaded
 `.ci/run`, so the rise against the earlier figures comes from the machine
 and its load, not from the design.
-This tree has not been run on two cores. On two cores (`taskset -c 0,1`,
+On two cores of the same machine (`taskset -c 0,1`, a clean clone of commit
+e5080e2, which differs from 1e82d06 in the README only, with an empty
+`HOME`), while the other six cores ran the tests and mutant rows outside CI
+and the X check of the joined netlist, `.ci/run` passed in 130.4 minutes
+of wall time and 259.2 CPU minutes (255.4 user and 3.7 system), with the
+top-level list at 141.3 CPU minutes. That misses the 100 minutes that CI
+aims at on two cores (see the known issues). After it,
+`coh_recall_read_unique_wb` and `resume_peer_reset_inflight` (546 CPU
+seconds there) left CI. On two cores (`taskset -c 0,1`,
 a clean clone of commit 71686d8, with an empty `HOME`) `.ci/run` of the
 previous tree passed in 56.3 minutes of wall time and 112.2 CPU minutes,
 while the other six cores ran the tests outside CI. Earlier, on an older tree,
@@ -546,6 +554,14 @@ Each task has an hour, and a task that runs out of time fails.
   `ANSWER_TAKEN` and the wait of a local write-back behind a held peer
   write-back never change what the model reaches (`doc/coherence.rst`,
   "Models").
+- `.ci/run` on two cores of the current machine took 130.4 minutes of wall
+  time (commit e5080e2), past the 100 minutes CI aims at and the 120 after
+  which a run does not land. Per test the machine is slower than the one of
+  the earlier 56-minute figure, and the top-level bench, with four
+  `lc_bridge` instances, costs about half an hour of two cores to build.
+  Two long tests have left CI since, which saves about 5 minutes there, so
+  the list still needs trimming, or the bench a lighter build, before CI
+  fits two cores of this speed.
 - While the link is down, a line whose peer data the home has taken and
   not yet seen confirmed stays closed, so requests of the home's own
   cluster for that line wait for as long as the outage lasts. No latency
