@@ -777,7 +777,7 @@ behaves as the product. The run checks this by passing the first row's test
 with no row selected, and every test of ``make test`` runs on the same
 builds. A row in ``dv/mutants/outside_ci.txt`` runs only in ``make
 mutants-full`` and keeps the status of the last run that held it. The file
-names rows 8, 31, 42, 45, 60 and 61, whose tests run longest before the
+names rows 8, 31, 42, 45, 46, 60 and 61, whose tests run longest before the
 kill, and row 64, which needs a top-level bench build of its own, so that CI
 fits two cores.
 

@@ -162,13 +162,16 @@ failing the run. A drawn row that has never run, or more than two waived
 rows, fails the run, and rows whose lines are gone are only counted. The run
 ends with one line of counts.
 
-The table has 65 rows. In the `.ci/run` of commit 1e82d06, 45 of the rows
+The table has 65 rows. In the `.ci/run` of commit fd8be76, 45 of the rows
 in CI were killed by their tests, 5 proved equivalent with eqy (24, 39, 43,
 53 and 54) and 2 are waived on argument (23 and 57, whose proofs would need
-`lc_bridge` as the top). None survived and 6 have lost their lines. The
-seven rows outside CI last ran on commit 1e82d06, with
-`scripts/mutants.py run --only` on the builds of its `.ci/run`, and all
-seven were killed, row 64 on its own top-level bench build. Rows 37, 59 and
+`lc_bridge` as the top). None survived and 6 have lost their lines. Row 46
+was among the killed rows there and has left CI since, because its test
+runs 400,000 cycles into a hang before the kill, about 15 CPU minutes at
+the end of that run. The seven other rows outside CI last ran on commit
+1e82d06, with `scripts/mutants.py run --only` on the builds of its
+`.ci/run`, and all seven were killed, row 64 on its own top-level bench
+build. Rows 37, 59 and
 63 run against `home_coh`, the script of
 `dv/tb/tb_home_coh.sv`, on the build of `make test-home-coh`. Rows 59 to 62
 and 65 bring back the faults of rows 13, 49, 50, 58 and 38 on the lines that
@@ -200,11 +203,11 @@ tests of each feature run in CI. Each feature and each finding of
 `doc/design_review.rst` keeps at least one of its tests in CI. A test added
 to a list runs in CI, and it is left out by adding its name to the list's
 `outside_ci.txt`. Mutant rows leave CI in the same way through
-`dv/mutants/outside_ci.txt`, which names rows 8, 31, 42, 45, 60 and 61,
+`dv/mutants/outside_ci.txt`, which names rows 8, 31, 42, 45, 46, 60 and 61,
 whose tests run longest before the kill (row 31's `sem_isolation` runs to
 its cycle watchdog), and row 64, which cannot be selected at run time and
 needs a top-level bench build of its own. `make mutants-full` runs them
-too, and all seven were killed on commit 1e82d06, as described above.
+too, and each was killed in its last run, as described above.
 
 Every entry of the full lists last ran on commit 1e82d06, whose RTL and
 tests are those of this tree. `.ci/run` ran the 79 top-level, 15 snoop
@@ -212,6 +215,16 @@ filter and 20 link entries that were its CI subset then, and the other 81 top-le
 13 snoop filter entries ran with `scripts/run_tests.sh` on the same builds
 on six cores (138.2 CPU minutes for the top-level entries, 35.8 for the snoop
 filter entries). Every entry passed.
+
+The last `.ci/run` passed on a clean clone of commit fd8be76 (the CI subset
+of this tree with row 46 still in it) with an empty `HOME` on the 8-core
+machine with nothing else running, in 49.2 minutes of wall time and 276.9
+CPU minutes (271.8 user and 5.1 system). The top-level list of 77 entries
+took 127.4 CPU minutes, the snoop filter list 15.7 and the link list 1.4,
+and coverage was the same as below. That is slower per test than the run
+below, on the same machine an hour earlier with more work beside it, so the
+machine's speed varied by about a third between the two runs, and row 46
+alone ran the last 15 minutes.
 
 `.ci/run` passed on a clean clone of commit 1e82d06 with an empty `HOME` on
 the 8-core machine, beside a `make synth` run with three jobs, in 32.6
@@ -556,11 +569,12 @@ Each task has an hour, and a task that runs out of time fails.
   "Models").
 - `.ci/run` on two cores of the current machine took 130.4 minutes of wall
   time (commit e5080e2), past the 100 minutes CI aims at and the 120 after
-  which a run does not land. Per test the machine is slower than the one of
+  which a run does not land, and on eight quiet cores 49.2 minutes (commit
+  fd8be76), past the 30 minutes it must fit. Per test the machine is slower than the one of
   the earlier 56-minute figure, and the top-level bench, with four
   `lc_bridge` instances, costs about half an hour of two cores to build.
-  Two long tests have left CI since, which saves about 5 minutes there, so
-  the list still needs trimming, or the bench a lighter build, before CI
+  Two long tests and mutant row 46 have left CI since, which saves about
+  5 and 8 minutes there, so the list still needs trimming, or the bench a lighter build, before CI
   fits two cores of this speed.
 - While the link is down, a line whose peer data the home has taken and
   not yet seen confirmed stays closed, so requests of the home's own
