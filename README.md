@@ -216,8 +216,14 @@ filter and 20 link entries that were its CI subset then, and the other 81 top-le
 on six cores (138.2 CPU minutes for the top-level entries, 35.8 for the snoop
 filter entries). Every entry passed.
 
-The last `.ci/run` passed on a clean clone of commit fd8be76 (the CI subset
-of this tree with row 46 still in it) with an empty `HOME` on the 8-core
+The last `.ci/run` passed on a clean clone of commit d873bfe, whose RTL,
+tests and CI lists are those of this tree, with an empty `HOME` on the
+8-core machine with nothing else running, in 43.6 minutes of wall time and
+260.6 CPU minutes (255.6 user and 5.0 system). The top-level list took 129.8
+CPU minutes, the snoop filter list 15.2 and the link list 1.3, coverage was
+the same as below, and the mutant rows in CI gave 44 killed, 5 proved, 2
+waived and 6 gone. The run before it, on a clean clone of commit fd8be76
+(the same tree with row 46 still in CI) with an empty `HOME` on the 8-core
 machine with nothing else running, in 49.2 minutes of wall time and 276.9
 CPU minutes (271.8 user and 5.1 system). The top-level list of 77 entries
 took 127.4 CPU minutes, the snoop filter list 15.7 and the link list 1.4,
@@ -569,8 +575,8 @@ Each task has an hour, and a task that runs out of time fails.
   "Models").
 - `.ci/run` on two cores of the current machine took 130.4 minutes of wall
   time (commit e5080e2), past the 100 minutes CI aims at and the 120 after
-  which a run does not land, and on eight quiet cores 49.2 minutes (commit
-  fd8be76), past the 30 minutes it must fit. Per test the machine is slower than the one of
+  which a run does not land, and on eight quiet cores 43.6 minutes (commit
+  d873bfe), past the 30 minutes it must fit. Per test the machine is slower than the one of
   the earlier 56-minute figure, and the top-level bench, with four
   `lc_bridge` instances, costs about half an hour of two cores to build.
   Two long tests and mutant row 46 have left CI since, which saves about
