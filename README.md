@@ -223,9 +223,9 @@ tests and CI lists are those of this tree, with an empty `HOME` on the
 CPU minutes, the snoop filter list 15.2 and the link list 1.3, coverage was
 the same as below, and the mutant rows in CI gave 44 killed, 5 proved, 2
 waived and 6 gone. The run before it, on a clean clone of commit fd8be76
-(the same tree with row 46 still in CI) with an empty `HOME` on the 8-core
-machine with nothing else running, in 49.2 minutes of wall time and 276.9
-CPU minutes (271.8 user and 5.1 system). The top-level list of 77 entries
+(the same tree with row 46 still in CI), passed under the same conditions
+in 49.2 minutes of wall time and 276.9 CPU minutes (271.8 user and 5.1
+system). The top-level list of 77 entries
 took 127.4 CPU minutes, the snoop filter list 15.7 and the link list 1.4,
 and coverage was the same as below. That is slower per test than the run
 below, on the same machine an hour earlier with more work beside it, so the
