@@ -171,8 +171,7 @@ runs 400,000 cycles into a hang before the kill, about 15 CPU minutes at
 the end of that run. The seven other rows outside CI last ran on commit
 1e82d06, with `scripts/mutants.py run --only` on the builds of its
 `.ci/run`, and all seven were killed, row 64 on its own top-level bench
-build. Rows 37, 59 and
-63 run against `home_coh`, the script of
+build. Rows 37, 59 and 63 run against `home_coh`, the script of
 `dv/tb/tb_home_coh.sv`, on the build of `make test-home-coh`. Rows 59 to 62
 and 65 bring back the faults of rows 13, 49, 50, 58 and 38 on the lines that
 do their jobs now (`doc/verification.rst`, "Planted faults"). Row 64 removes
@@ -211,8 +210,8 @@ too, and each was killed in its last run, as described above.
 
 Every entry of the full lists last ran on commit 1e82d06, whose RTL and
 tests are those of this tree. `.ci/run` ran the 79 top-level, 15 snoop
-filter and 20 link entries that were its CI subset then, and the other 81 top-level and
-13 snoop filter entries ran with `scripts/run_tests.sh` on the same builds
+filter and 20 link entries that were its CI subset then, and the other 81
+top-level and 13 snoop filter entries ran with `scripts/run_tests.sh` on the same builds
 on six cores (138.2 CPU minutes for the top-level entries, 35.8 for the snoop
 filter entries). Every entry passed.
 
@@ -225,8 +224,7 @@ the same as below, and the mutant rows in CI gave 44 killed, 5 proved, 2
 waived and 6 gone. The run before it, on a clean clone of commit fd8be76
 (the same tree with row 46 still in CI), passed under the same conditions
 in 49.2 minutes of wall time and 276.9 CPU minutes (271.8 user and 5.1
-system). The top-level list of 77 entries
-took 127.4 CPU minutes, the snoop filter list 15.7 and the link list 1.4,
+system). The top-level list of 77 entries took 127.4 CPU minutes, the snoop filter list 15.7 and the link list 1.4,
 and coverage was the same as below. That is slower per test than the run
 below, on the same machine an hour earlier with more work beside it, so the
 machine's speed varied by about a third between the two runs, and row 46
@@ -573,15 +571,15 @@ Each task has an hour, and a task that runs out of time fails.
   `ANSWER_TAKEN` and the wait of a local write-back behind a held peer
   write-back never change what the model reaches (`doc/coherence.rst`,
   "Models").
-- `.ci/run` on two cores of the current machine took 130.4 minutes of wall
-  time (commit e5080e2), past the 100 minutes CI aims at and the 120 after
-  which a run does not land, and on eight quiet cores 43.6 minutes (commit
-  d873bfe), past the 30 minutes it must fit. Per test the machine is slower than the one of
-  the earlier 56-minute figure, and the top-level bench, with four
-  `lc_bridge` instances, costs about half an hour of two cores to build.
-  Two long tests and mutant row 46 have left CI since, which saves about
-  5 and 8 minutes there, so the list still needs trimming, or the bench a lighter build, before CI
-  fits two cores of this speed.
+- On the current machine `.ci/run` misses both its time limits: the 30
+  minutes on eight cores and the 120 after which a run does not land on
+  two (the figures are under "Building and testing"). Per test the machine
+  is slower than the one of the earlier 56-minute two-core figure, and the
+  top-level bench, with four `lc_bridge` instances, costs about half an hour
+  of two cores to build. Two long tests and mutant row 46 have left CI since
+  the two-core run, which saves about 5 and 8 minutes there, so the list
+  still needs trimming, or the bench a lighter build, before CI fits this
+  machine.
 - While the link is down, a line whose peer data the home has taken and
   not yet seen confirmed stays closed, so requests of the home's own
   cluster for that line wait for as long as the outage lasts. No latency
