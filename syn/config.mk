@@ -40,7 +40,19 @@ export VERILOG_TOP_PARAMS = $(TOP_PARAMS_$(UNIT))
 
 export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(shell grep -v '^[-+]' $(REPO_DIR)/rtl/lc_bridge.f))
 ifeq ($(FLOW_VARIANT),pnr)
-export VERILOG_FILES += $(wildcard $(SYN_DIR)units/*.sv)
+export VERILOG_FILES += $(wildcard $(SYN_DIR)reduced/*.sv)
+endif
+
+# Reduced-size layouts
+# A top in syn/reduced/ lays out a unit with a smaller configuration struct.
+# Where a size comes from a constant of lc_pkg instead, REDUCED_PKG_<top>
+# lists the constants and their values (name=value), and the run compiles a
+# copy of rtl/lc_pkg.sv with those values, which syn/synth.mk writes into the
+# build folder. Every module body is still the product's own file.
+ifeq ($(FLOW_VARIANT),pnr)
+ifneq ($(REDUCED_PKG_$(UNIT)),)
+export VERILOG_FILES := $(patsubst $(REPO_DIR)/rtl/lc_pkg.sv,$(WORK_HOME)/reduced/$(UNIT)/lc_pkg.sv,$(VERILOG_FILES))
+endif
 endif
 export SDC_FILE = $(SYN_DIR)constraint.sdc
 export LAYOUT_TIMING = $(if $(filter pnr,$(FLOW_VARIANT)),1,0)

@@ -68,8 +68,24 @@ PNR_JOBS ?= 1
 
 .PHONY: pnr
 
+# The copy of lc_pkg for a reduced top with REDUCED_PKG_<top> set. Each
+# constant must be found exactly once, or the copy is not written.
+REDUCED_PKG = $(shell sed -n 's/^REDUCED_PKG_$(1) = //p' syn/config.mk)
+
+$(SYN_BUILD)/reduced/%/lc_pkg.sv: rtl/lc_pkg.sv syn/config.mk
+	mkdir -p $(@D)
+	cp $< $@.tmp
+	for pair in $(call REDUCED_PKG,$*); do \
+		name=$${pair%%=*}; value=$${pair#*=}; \
+		test "$$(grep -c "^  localparam int unsigned $$name = " $@.tmp)" -eq 1 || \
+			{ echo "lc_pkg has no single constant $$name"; exit 1; }; \
+		sed -i "s/^\(  localparam int unsigned $$name = \).*;/\1$$value;/" $@.tmp; \
+	done
+	mv $@.tmp $@
+
 pnr-unit-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point to the OpenROAD flow"; exit 1; }
+	$(if $(call REDUCED_PKG,$*),$(MAKE) --no-print-directory $(SYN_BUILD)/reduced/$*/lc_pkg.sv)
 	TMPDIR=/tmp $(SYN_FLOW) UNIT=$* FLOW_VARIANT=pnr $(SYN_BUILD)/logs/asap7/$*/pnr/6_report.log \
 		$(SYN_RESULTS)/$*/pnr/6_final.sdc
 	TMPDIR=/tmp $(SYN_FLOW) UNIT=$* FLOW_VARIANT=pnr run \
