@@ -147,3 +147,13 @@ PNR_UTILIZATION_lc_home_recall = 25
 # lc_link has 2,623 port bits and 1,509 um2 of cells. At 40% its core holds
 # 2,588 pins, at 30% about 3,000.
 PNR_UTILIZATION_lc_link = 30
+
+# Macro columns
+# A unit whose macros RTLMP packs edge to edge gets them in columns of
+# back-to-back pairs instead (syn/macro_columns.tcl), so that every macro pin
+# faces a channel of rows. In lc_label the packed macros left the resizer's
+# buffers at the pins of a bottom-edge macro with no legal site.
+MACRO_COLUMNS_lc_label = 1
+ifeq ($(FLOW_VARIANT)-$(MACRO_COLUMNS_$(UNIT)),pnr-1)
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)macro_columns.tcl
+endif
