@@ -209,6 +209,24 @@ buffer macro of ``lc_rply`` is 84 um tall, which does not fit the square core
 of 40%, so that unit gets a core twice as tall as it is wide at 30%
 (``PNR_ASPECT_RATIO_lc_rply``).
 
+Every fakeram macro has all of its pins on its left edge. The flow's macro
+placer packs macros edge to edge with only their 2 um halos between them,
+and the rows are cut 2 um around each macro, so a pin can end up facing the
+back of the next macro with no row within reach. In ``lc_label`` the
+resizer put its slew buffers at such pins of a macro on the bottom edge of
+the core, and detailed placement found no legal site for 20 of them within
+its window of 27 um (``DPL-0036``). A unit with ``MACRO_COLUMNS_<unit>`` set
+in ``syn/config.mk`` therefore has its macros placed by
+``syn/macro_columns.tcl`` (the flow's ``MACRO_PLACEMENT_TCL``) instead. The
+script takes the macros in name order, so that the tiles of one RAM stay
+together, and pairs them back to back, the left one as it is and the right
+one mirrored, so that both pin edges face outwards. The pairs are stacked
+into columns from the bottom of the core, and the columns share the width
+that is left as channels of rows between them and at both core edges. A
+channel narrower than 18 um stops the floorplan, because rows under about
+14 um beside a macro get no tap cells. ``lc_label``'s 36 macros fill four
+columns of its 40% core with channels of 20 um.
+
 .. list-table:: Port bits of the layout units
    :header-rows: 1
 
@@ -216,39 +234,6 @@ of 40%, so that unit gets a core twice as tall as it is wide at 30%
      - Port bits
    * - ``lc_cfg``
      - 4,158
-   * - ``lc_home_recall``
-     - 5,426
-     - 2,042.8
-     - +577.7, 0
-     - +37.1, 0
-     - 0
-     - Yes, 6,273 nets
-     - 27 min
-     - 3,085 MB
-     - ``dc5e968``
-     - Passed
-   * - ``lc_home_recall``, core of 40%
-     - Not reached
-     - 1,276.0
-     - Not reached
-     - Not reached
-     - Not reached
-     - No
-     - 3 min to the failure
-     - 339 MB
-     - ``7e9fecd``
-     - Failed in pin placement
-   * - ``lc_lctl``
-     - 14,214 after global routing
-     - 7,572.6
-     - +235.2, 0 after global routing
-     - +40.2, 0 after global routing
-     - Not reached
-     - No, detailed routing killed
-     - 65 min to the kill
-     - 6,389 MB (detailed routing)
-     - ``7e9fecd``
-     - Not finished
    * - ``lc_sched``
      - 3,724
    * - ``lc_lctl``
@@ -1038,6 +1023,39 @@ on the netlists of the four routed layouts of this table (for the second
      - 3,183 MB
      - ``6658d31``
      - Passed
+   * - ``lc_home_recall``
+     - 5,426
+     - 2,042.8
+     - +577.7, 0
+     - +37.1, 0
+     - 0
+     - Yes, 6,273 nets
+     - 27 min
+     - 3,085 MB
+     - ``dc5e968``
+     - Passed
+   * - ``lc_home_recall``, core of 40%
+     - Not reached
+     - 1,276.0
+     - Not reached
+     - Not reached
+     - Not reached
+     - No
+     - 3 min to the failure
+     - 339 MB
+     - ``7e9fecd``
+     - Failed in pin placement
+   * - ``lc_lctl``
+     - 14,214 after global routing
+     - 7,572.6
+     - +235.2, 0 after global routing
+     - +40.2, 0 after global routing
+     - Not reached
+     - No, detailed routing killed
+     - 65 min to the kill
+     - 6,389 MB (detailed routing)
+     - ``7e9fecd``
+     - Not finished
    * - ``lc_sched``
      - 31,535 and 26 after global routing
      - 15,098.8
