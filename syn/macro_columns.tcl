@@ -84,10 +84,37 @@ if { $channel < $min_channel } {
 puts [format "Macro columns: %d macros in %d columns, channels of %.1f um" \
   [llength $macros] [llength $columns] $channel]
 
-# Placement, snapped down to the placement grid
+# Placement grid
+# A macro goes down on a placement site in x, and in y where its pins meet
+# the tracks of their layer. A pin between two tracks has no access point
+# that the router can reach, and the router then searches ever larger boxes
+# for a path until the machine runs out of memory.
 set site_width [expr { [[lindex [$block getRows] 0] getSpacing] / $dbu }]
 proc snap { value step } {
   return [expr { floor($value / $step + 1e-6) * $step }]
+}
+
+proc pin_track_y { inst block dbu y } {
+  set master [$inst getMaster]
+  foreach mterm [$master getMTerms] {
+    foreach mpin [$mterm getMPins] {
+      foreach box [$mpin getGeometry] {
+        set layer [$box getTechLayer]
+        if { $layer eq "NULL" || [$layer getDirection] ne "HORIZONTAL" } {
+          continue
+        }
+        set grid [$block findTrackGrid $layer]
+        set tracks [$grid getGridY]
+        set origin [lindex $tracks 0]
+        set pitch [expr { [lindex $tracks 1] - [lindex $tracks 0] }]
+        set center [expr { ([$box yMin] + [$box yMax]) / 2 }]
+        set target [expr { round($y * $dbu) + $center - $origin }]
+        set steps [expr { ($target + $pitch - 1) / $pitch }]
+        return [expr { ($steps * $pitch + $origin - $center) / $dbu }]
+      }
+    }
+  }
+  error "macro_columns.tcl: [$inst getName] has no pin on a horizontal layer"
 }
 
 set x [expr { $core_lx + $channel }]
@@ -99,15 +126,22 @@ foreach column $columns {
   set y $core_ly
   foreach pair $column {
     lassign $pair left right width height
+    set y [pin_track_y $left $block $dbu $y]
+    if { $y + $height > $core_ly + $core_h } {
+      error "macro_columns.tcl: a column of [llength $column] pairs does not fit the core"
+    }
     set left_x [snap $x $site_width]
     $left setOrient R0
-    $left setLocation [expr { round($left_x * $dbu) }] [expr { round([snap $y 0.001] * $dbu) }]
+    $left setLocation [expr { round($left_x * $dbu) }] [expr { round($y * $dbu) }]
     $left setPlacementStatus FIRM
     if { $right ne "" } {
+      if { [pin_track_y $right $block $dbu $y] != $y } {
+        error "macro_columns.tcl: the pins of [$right getName] miss the tracks beside its pair"
+      }
       lassign [macro_size $left $dbu] left_width left_height
       set right_x [snap [expr { $x + $left_width + $stack_gap }] $site_width]
       $right setOrient MY
-      $right setLocation [expr { round($right_x * $dbu) }] [expr { round([snap $y 0.001] * $dbu) }]
+      $right setLocation [expr { round($right_x * $dbu) }] [expr { round($y * $dbu) }]
       $right setPlacementStatus FIRM
     }
     set y [expr { $y + $height + $stack_gap }]
