@@ -40,7 +40,7 @@ export VERILOG_TOP_PARAMS = $(TOP_PARAMS_$(UNIT))
 
 export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(shell grep -v '^[-+]' $(REPO_DIR)/rtl/lc_bridge.f))
 ifeq ($(FLOW_VARIANT),pnr)
-export VERILOG_FILES += $(wildcard $(SYN_DIR)units/*.sv)
+export VERILOG_FILES += $(wildcard $(SYN_DIR)reduced/*.sv)
 endif
 export SDC_FILE = $(SYN_DIR)constraint.sdc
 export LAYOUT_TIMING = $(if $(filter pnr,$(FLOW_VARIANT)),1,0)
@@ -135,3 +135,8 @@ PNR_UTILIZATION_lc_home_recall = 25
 # lc_link has 2,623 port bits and 1,509 um2 of cells. At 40% its core holds
 # 2,588 pins, at 30% about 3,000.
 PNR_UTILIZATION_lc_link = 30
+
+# lc_cfg is laid out as lc_cfg_reduced, with 4 region and 4 partition entries.
+# It keeps the 4,158 port bits of the full size and has 4,758 um2 of cells
+# after synthesis. Its core at 40% holds about 4,470 pins, at 35% about 4,780.
+PNR_UTILIZATION_lc_cfg_reduced = 35
