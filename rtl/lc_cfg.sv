@@ -283,7 +283,11 @@ module lc_cfg
   assign write_denied = check_done && !lbl_rsp_allow_i;
   assign tag_cmd_write = addr_q == OffsetTagCmd && wdata_q == TagCmdWrite;
   assign tag_cmd_read = addr_q == OffsetTagCmd && wdata_q == TagCmdRead;
-  assign follow_up = write_allowed && !write_refused &&
+
+  // The arm and region recall refusals are left out of the follow-up, because
+  // they only refuse writes to SWITCH_CTRL and REGION_RECALL, which never take
+  // a second trip. This keeps time_i off the path to lbl_req_valid_o.
+  assign follow_up = write_allowed && !(write_blocked || tag_refused || lock_refused) &&
       (write_decode.is_label || write_decode.is_partition || tag_cmd_write ||
        tag_cmd_read);
   assign reg_write = write_allowed && !write_refused && !follow_up;
@@ -707,6 +711,14 @@ module lc_cfg
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       reg_write_q |-> state_q == StDone && apb_pready_o && !apb_pslverr_o)
   else $error("lc_cfg: register written outside the completion cycle of its transfer");
+
+  // A write that takes a second trip is never refused by the arm or the
+  // region recall, which the follow-up leaves out
+  a_follow_up_not_refused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_allowed && (write_decode.is_label || write_decode.is_partition ||
+                        tag_cmd_write || tag_cmd_read) |-> !arm_refused && !region_refused)
+  else $error("lc_cfg: arm or region recall refusal on a write with a follow-up");
 
   // Retrain pulse
   a_retrain_pulse :
