@@ -274,15 +274,47 @@ some slots to spare.
    * - Unit
      - Size
      - Configuration
-   * - ``lc_lctl``, ``lc_link``, ``lc_home_recall``, ``lc_rply``, ``lc_sem``, ``lc_cfg``, ``lc_sched``, ``lc_label``
+   * - ``lc_lctl``, ``lc_link``, ``lc_home_recall``, ``lc_rply``, ``lc_sem``, ``lc_sched``, ``lc_label``
      - Full
-     - ``LcDefaultCfg``, with ``NumFaultSources`` 10 for ``lc_cfg`` and ``NumProducers`` 3 for ``lc_sched`` as in ``lc_bridge``
+     - ``LcDefaultCfg``, with ``NumProducers`` 3 for ``lc_sched`` as in ``lc_bridge``
+   * - ``lc_cfg``, laid out as ``lc_cfg_reduced``
+     - Reduced
+     - ``LcDefaultCfg`` with ``region_entries`` 4 (full size 16) and ``partition_entries`` 4 (full size 16), and ``NumFaultSources`` 10 as in ``lc_bridge``
    * - ``lc_port``, ``lc_trk``
      - None
      - Not laid out, see below
    * - ``lc_home`` with ``lc_home_coh``, ``lc_home_coh_hold`` and ``lc_sf``
      - None
      - Not laid out
+
+``lc_cfg`` is laid out at reduced size. At full size it has 47,792 cells
+and 6,009 um2 after synthesis (``FLOW_VARIANT = pnr``, commit ``7fb04ef``),
+twice the cells of ``lc_lctl``, whose detailed routing alone took 14.3 GB.
+The machine has 24 GB, shared by up to four layouts at a time, so a
+full-size run would not fit beside the others. The small top ``syn/reduced/lc_cfg_reduced.sv`` instantiates the
+product's ``lc_cfg`` with the configuration in the table above and wires
+every port straight through. Only two values differ from the full size:
+``region_entries`` and ``partition_entries`` are 4 instead of 16. The tables
+keep their full width at the ports, so the top has the same 4,158 port bits,
+and the entries past the fourth are never written. Yosys keeps most of their
+flops anyway, because they load from the shadow copy at a commit, so the
+reduced unit still has 37,091 cells and 4,753 um2 (``3f3d26a``). Its core at
+35% (``PNR_UTILIZATION_lc_cfg_reduced``) has 4,872 pin slots.
+
+The longest path of the full-size unit ran from ``time_i`` through the arm
+checks of ``lc_cfg_arm`` to ``lbl_req_valid_o`` in 19 levels and missed by
+25.9 ps before the flow's sizing (``syn/report_timing.tcl`` on the
+synthesized full-size netlist of ``7fb04ef``). The reduced unit had the same
+path at +23.3 ps. The arm and region recall refusals only refuse writes to
+``SWITCH_CTRL`` and ``REGION_RECALL``, which never take the second trip
+through the label port, so the follow-up term of ``lc_cfg`` now leaves them
+out (``3f3d26a``). The ports behave exactly as before, and
+``a_follow_up_not_refused`` checks in simulation that no such refusal meets
+a write with a follow-up. A check by hand of ``lc_cfg`` before and after the
+change (yosys ``equiv_make`` and ``equiv_simple`` with the flops matched by
+name, ``NumFaultSources`` 10) proved all 31,200 equivalence points, and
+``make test-recall``, ``make lint`` and ``make elab`` passed. After this
+change ``time_i`` no longer reaches an output port through the arm.
 
 The coherent home is far too large for one layout, and a smaller
 configuration struct would not help much. The 256 transaction IDs of
