@@ -1020,6 +1020,17 @@ no longer count for sign-off.
      - 10,522 MB (detailed routing, at the kill)
      - ``f529099``
      - Not finished
+   * - ``lc_cfg_reduced``
+     - 44,901 after global routing
+     - 13,548.3
+     - +63.5, 0 after global routing
+     - +21.4, 0 after global routing
+     - Not reached
+     - No, killed in detailed routing
+     - 53 min to the kill
+     - 11,036 MB (detailed routing, at the kill)
+     - ``3f3d26a``
+     - Not finished
 
 The four hold failures of the zero-margin ``lc_rply`` run were write data
 inputs of its replay macro (``store_data_i`` bits 123 to 127), which routing
@@ -1166,6 +1177,20 @@ laid out further. The same partial run of ``lc_cfg`` gave 47,167 cells and
 units, larger than ``lc_sched``, and its detailed routing will likely need
 more than the 7.8 GB at which ``lc_sched`` was stopped. ``lc_sem`` and
 ``lc_label`` have not been run at all.
+
+``lc_cfg`` is laid out as ``lc_cfg_reduced`` (see "Layout"). Its run of
+``3f3d26a`` took 26 minutes from synthesis to global routing, with
+``NUM_CORES`` 2. The pin placer found 4,872 slots for the 4,158 pins, CTS
+inserted 7 hold buffers and global routing none. Timing after global routing
+(``syn/report_layout.tcl`` run by hand on ``5_1_grt.odb`` with global route
+parasitics, not a sign-off figure) is +63.5 ps of setup at WC and +21.4 ps of
+hold at BC. The worst setup paths run from ``time_i`` through the arm checks
+into the first fault register of ``lc_cfg_log`` (``first_fault_q``). The
+same paths had +267.0 ps in the synthesis of the reduced unit and +208.6 ps
+in that of the full size, so a full-size layout would leave them only a few
+ps. Detailed routing started with 21 GB free, and the kernel's out-of-memory
+killer ended it at 50% of the first pass (3,164 violations), after 27
+minutes at 11.0 GB, while another layout was routing beside it.
 
 ``make netlist-xcheck`` passes on the netlists that these layouts started
 from. ``lc_lctl`` did not route, but its netlist was checked as well.

@@ -380,7 +380,11 @@ on). `lc_rply`, `lc_home_recall` and `lc_lctl` pass. `lc_sched` did not
 finish detailed routing in either of its two runs, and the timing of the
 first was taken by hand with `syn/report_layout.tcl` on the global route
 database, with global route parasitics, so it is not a sign-off figure.
-`lc_sem`, `lc_link`, `lc_label` and `lc_cfg` have not been laid out.
+`lc_sem`, `lc_link` and `lc_label` have not been laid out. `lc_cfg` is
+laid out at reduced size as `lc_cfg_reduced`, the product's `lc_cfg` with 4
+region and 4 partition entries instead of 16 each and every port wired
+through (`doc/synthesis.rst`, "Layout"), because the full size has 47,792
+cells after synthesis, twice the cells of `lc_lctl`.
 
 | Unit | Cells and macros | Core | Setup at WC (WNS, TNS) | Hold at BC (WNS, TNS) | DRC | Routed | Wall time | Peak memory | Commit | Sign-off |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -389,6 +393,7 @@ database, with global route parasitics, so it is not a sign-off figure.
 | `lc_lctl` | 23,360 | 16,462 um2 | +326.8 ps, 0 | +30.0 ps, 0 | 0 | Yes | 32 min | 14.3 GB | 1fb6a26 | Passed |
 | `lc_sched` | 31,535 and 26 | 15,099 um2 | +35.6 ps, 0 (global route) | +42.3 ps, 0 (global route) | Not reached | No, stopped for time | 68 min | 7.8 GB | 7e9fecd | Not finished |
 | `lc_sched`, second run | | | | | Not reached | No, killed in the first pass at 80% when the machine ran out of memory | 23 min to the kill | 10.5 GB | f529099 | Not finished |
+| `lc_cfg_reduced` | 44,901 (global route) | 13,548 um2 | +63.5 ps, 0 (global route) | +21.4 ps, 0 (global route) | Not reached | No, killed in the first pass at 50% when the machine ran out of memory | 53 min to the kill | 11.0 GB | 3f3d26a | Not finished |
 
 The `lc_home_recall` run repaired hold to zero margin, before
 `HOLD_SLACK_MARGIN` was set. `lc_lctl` was laid out again at commit 1fb6a26,
