@@ -499,15 +499,19 @@ Each task has an hour, and a task that runs out of time fails.
   killed by the kernel at 80% of its first pass (10,481 violations, 10.5 GB)
   when test builds beside it ran the machine out of memory. `lc_lctl` took
   12.3 GB in detailed routing, so such a layout needs most of the machine
-  to itself. `lc_sem`, `lc_link`,
-  `lc_label` and `lc_cfg` have not been laid out. A unit whose port bits
+  to itself. `lc_sem`, `lc_link` and
+  `lc_label` have not been laid out. A unit whose port bits
   do not fit the edge of a 40% core at the default pin spacing gets a
   sparser core in `syn/config.mk` (`lc_lctl`, `lc_home_recall` and
-  `lc_link` so far). `lc_cfg` fits at 40%, and `lc_sem` (3,174 port bits)
-  has not been checked. `lc_cfg` has 47,167 cells after synthesis, more
-  than `lc_sched`, so its detailed routing will likely need the machine to
-  itself. No reduced-size top exists for the units too large
-  for a full-size layout (`lc_port`, `lc_trk` and the coherent home), and
+  `lc_link` so far), and `lc_sem` (3,174 port bits) has not been checked.
+  `lc_cfg` is laid out at reduced size (`lc_cfg_reduced`), which still has
+  37,091 cells after synthesis, because the flops of the unused region and
+  partition entries stay. Its first run was killed by the kernel in
+  detailed routing at 11.0 GB, beside another layout. Its worst paths after
+  global routing, from `time_i` into the fault log, kept +63.5 ps, and the
+  same paths are 58 ps longer in the full-size synthesis, so a full-size
+  layout would have little margin there. No reduced-size top exists for
+  the units too large for a full-size layout (`lc_port`, `lc_trk` and the coherent home), and
   the tracker number width that sizes the home's per-ID state comes from
   `lc_pkg`, not from the configuration struct, so a smaller struct would
   not shrink them.
