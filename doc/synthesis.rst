@@ -1031,6 +1031,17 @@ no longer count for sign-off.
      - 11,036 MB (detailed routing, at the kill)
      - ``3f3d26a``
      - Not finished
+   * - ``lc_cfg_reduced``, second routing
+     - Not reached
+     - 13,548.3
+     - Not reached
+     - Not reached
+     - Not reached
+     - No, killed in detailed routing
+     - 37 min to the kill
+     - 12,821 MB (detailed routing, at the kill)
+     - ``3f3d26a``
+     - Not finished
 
 The four hold failures of the zero-margin ``lc_rply`` run were write data
 inputs of its replay macro (``store_data_i`` bits 123 to 127), which routing
@@ -1190,7 +1201,13 @@ same paths had +267.0 ps in the synthesis of the reduced unit and +208.6 ps
 in that of the full size, so a full-size layout would leave them only a few
 ps. Detailed routing started with 21 GB free, and the kernel's out-of-memory
 killer ended it at 50% of the first pass (3,164 violations), after 27
-minutes at 11.0 GB, while another layout was routing beside it.
+minutes at 11.0 GB, while another layout was routing beside it. We started
+detailed routing again on the same global routing with 14 GB free, and it
+was killed in the same way at 70% of the first pass (6,125 violations),
+after 37 minutes at 12.8 GB, when another layout had started routing. The unit
+has no DRC count, no post-route slack and no sign-off. Its detailed
+routing needs about 13 GB and some 45 minutes for the first pass on
+two threads, so it should run when no other layout is routing.
 
 ``make netlist-xcheck`` passes on the netlists that these layouts started
 from. ``lc_lctl`` did not route, but its netlist was checked as well.

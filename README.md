@@ -384,7 +384,8 @@ database, with global route parasitics, so it is not a sign-off figure.
 laid out at reduced size as `lc_cfg_reduced`, the product's `lc_cfg` with 4
 region and 4 partition entries instead of 16 each and every port wired
 through (`doc/synthesis.rst`, "Layout"), because the full size has 47,792
-cells after synthesis, twice the cells of `lc_lctl`.
+cells after synthesis, twice the cells of `lc_lctl`. Its layout has not
+finished (see the known issues).
 
 | Unit | Cells and macros | Core | Setup at WC (WNS, TNS) | Hold at BC (WNS, TNS) | DRC | Routed | Wall time | Peak memory | Commit | Sign-off |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -394,6 +395,7 @@ cells after synthesis, twice the cells of `lc_lctl`.
 | `lc_sched` | 31,535 and 26 | 15,099 um2 | +35.6 ps, 0 (global route) | +42.3 ps, 0 (global route) | Not reached | No, stopped for time | 68 min | 7.8 GB | 7e9fecd | Not finished |
 | `lc_sched`, second run | | | | | Not reached | No, killed in the first pass at 80% when the machine ran out of memory | 23 min to the kill | 10.5 GB | f529099 | Not finished |
 | `lc_cfg_reduced` | 44,901 (global route) | 13,548 um2 | +63.5 ps, 0 (global route) | +21.4 ps, 0 (global route) | Not reached | No, killed in the first pass at 50% when the machine ran out of memory | 53 min to the kill | 11.0 GB | 3f3d26a | Not finished |
+| `lc_cfg_reduced`, second routing | | | | | Not reached | No, killed in the first pass at 70% when the machine ran out of memory | 37 min of detailed routing to the kill | 12.8 GB | 3f3d26a | Not finished |
 
 The `lc_home_recall` run repaired hold to zero margin, before
 `HOLD_SLACK_MARGIN` was set. `lc_lctl` was laid out again at commit 1fb6a26,
@@ -506,8 +508,10 @@ Each task has an hour, and a task that runs out of time fails.
   `lc_link` so far), and `lc_sem` (3,174 port bits) has not been checked.
   `lc_cfg` is laid out at reduced size (`lc_cfg_reduced`), which still has
   37,091 cells after synthesis, because the flops of the unused region and
-  partition entries stay. Its first run was killed by the kernel in
-  detailed routing at 11.0 GB, beside another layout. Its worst paths after
+  partition entries stay. Both of its detailed routings were killed by the
+  kernel in the first pass (at 11.0 and 12.8 GB) while other layouts were
+  routing beside them, so it has no sign-off and `make pnr` fails on it.
+  It needs about 13 GB to itself. Its worst paths after
   global routing, from `time_i` into the fault log, kept +63.5 ps, and the
   same paths are 58 ps longer in the full-size synthesis, so a full-size
   layout would have little margin there. No reduced-size top exists for
