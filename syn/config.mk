@@ -137,6 +137,6 @@ PNR_UTILIZATION_lc_home_recall = 25
 PNR_UTILIZATION_lc_link = 30
 
 # lc_cfg is laid out as lc_cfg_reduced, with 4 region and 4 partition entries.
-# It keeps the 4,158 port bits of the full size and has 4,758 um2 of cells
+# It keeps the 4,158 port bits of the full size and has 4,753 um2 of cells
 # after synthesis. Its core at 40% holds about 4,470 pins, at 35% about 4,780.
 PNR_UTILIZATION_lc_cfg_reduced = 35
