@@ -138,5 +138,6 @@ PNR_UTILIZATION_lc_link = 30
 
 # lc_cfg is laid out as lc_cfg_reduced, with 4 region and 4 partition entries.
 # It keeps the 4,158 port bits of the full size and has 4,753 um2 of cells
-# after synthesis. Its core at 40% holds about 4,470 pins, at 35% about 4,780.
+# after synthesis. Its core at 40% holds about 4,470 pins, and at 35% the pin
+# placer found 4,872 slots.
 PNR_UTILIZATION_lc_cfg_reduced = 35
