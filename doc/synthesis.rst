@@ -291,9 +291,9 @@ some slots to spare.
 and 6,009 um2 after synthesis (``FLOW_VARIANT = pnr``, commit ``7fb04ef``),
 twice the cells of ``lc_lctl``, whose detailed routing alone took 14.3 GB.
 The machine has 24 GB, shared by up to four layouts at a time, so a
-full-size run would not fit beside the others. The small top ``syn/reduced/lc_cfg_reduced.sv`` instantiates the
-product's ``lc_cfg`` with the configuration in the table above and wires
-every port straight through. Only two values differ from the full size:
+full-size run would not fit beside the others. The small top
+``syn/reduced/lc_cfg_reduced.sv`` instantiates the product's ``lc_cfg`` with
+the configuration in the table above and wires every port straight through. Only two values differ from the full size:
 ``region_entries`` and ``partition_entries`` are 4 instead of 16. The tables
 keep their full width at the ports, so the top has the same 4,158 port bits,
 and the entries past the fourth are never written. Yosys keeps most of their
@@ -303,8 +303,9 @@ reduced unit still has 37,091 cells and 4,753 um2 (``3f3d26a``). Its core at
 
 The longest path of the full-size unit ran from ``time_i`` through the arm
 checks of ``lc_cfg_arm`` to ``lbl_req_valid_o`` in 19 levels and missed by
-25.9 ps before the flow's sizing (``syn/report_timing.tcl`` on the
-synthesized full-size netlist of ``7fb04ef``). The reduced unit had the same
+25.9 ps before the flow's sizing (``syn/report_timing.tcl`` run by hand
+through the flow's ``run`` target on the synthesized full-size netlist of
+``7fb04ef``). The reduced unit had the same
 path at +23.3 ps. The arm and region recall refusals only refuse writes to
 ``SWITCH_CTRL`` and ``REGION_RECALL``, which never take the second trip
 through the label port, so the follow-up term of ``lc_cfg`` now leaves them
@@ -313,8 +314,9 @@ out (``3f3d26a``). The ports behave exactly as before, and
 a write with a follow-up. A check by hand of ``lc_cfg`` before and after the
 change (yosys ``equiv_make`` and ``equiv_simple`` with the flops matched by
 name, ``NumFaultSources`` 10) proved all 31,200 equivalence points, and
-``make test-recall``, ``make lint`` and ``make elab`` passed. After this
-change ``time_i`` no longer reaches an output port through the arm.
+``make test-recall``, ``make lint`` and ``make elab`` passed. The top-level
+tests have not been run on this change. After it, ``time_i`` no longer
+reaches an output port through the arm.
 
 The coherent home is far too large for one layout, and a smaller
 configuration struct would not help much. The 256 transaction IDs of
