@@ -259,15 +259,49 @@ some slots to spare.
    * - Unit
      - Size
      - Configuration
-   * - ``lc_lctl``, ``lc_link``, ``lc_home_recall``, ``lc_rply``, ``lc_sem``, ``lc_cfg``, ``lc_sched``, ``lc_label``
+   * - ``lc_lctl``, ``lc_link``, ``lc_home_recall``, ``lc_rply``, ``lc_sem``, ``lc_sched``, ``lc_label``
      - Full
-     - ``LcDefaultCfg``, with ``NumFaultSources`` 10 for ``lc_cfg`` and ``NumProducers`` 3 for ``lc_sched`` as in ``lc_bridge``
+     - ``LcDefaultCfg``, with ``NumProducers`` 3 for ``lc_sched`` as in ``lc_bridge``
+   * - ``lc_cfg``, laid out as ``lc_cfg_reduced``
+     - Reduced
+     - ``LcDefaultCfg`` with ``region_entries`` 4 (full size 16) and ``partition_entries`` 4 (full size 16), and ``NumFaultSources`` 10 as in ``lc_bridge``
    * - ``lc_port``, ``lc_trk``
      - None
      - Not laid out, see below
    * - ``lc_home`` with ``lc_home_coh``, ``lc_home_coh_hold`` and ``lc_sf``
      - None
      - Not laid out
+
+``lc_cfg`` is laid out at reduced size. At full size it has 47,792 cells
+and 6,009 um2 after synthesis (``FLOW_VARIANT = pnr``, commit ``7fb04ef``),
+twice the cells of ``lc_lctl``, whose detailed routing alone took 14.3 GB.
+The machine has 24 GB, shared by up to four layouts at a time, so a
+full-size run would not fit beside the others. The small top
+``syn/reduced/lc_cfg_reduced.sv`` instantiates the product's ``lc_cfg`` with
+the configuration in the table above and wires every port straight through. Only two values differ from the full size:
+``region_entries`` and ``partition_entries`` are 4 instead of 16. The tables
+keep their full width at the ports, so the top has the same 4,158 port bits,
+and the entries past the fourth are never written. Yosys keeps most of their
+flops anyway, because they load from the shadow copy at a commit, so the
+reduced unit still has 37,091 cells and 4,753 um2 (``3f3d26a``). Its core at
+35% (``PNR_UTILIZATION_lc_cfg_reduced``) has 4,872 pin slots.
+
+The longest path of the full-size unit ran from ``time_i`` through the arm
+checks of ``lc_cfg_arm`` to ``lbl_req_valid_o`` in 19 levels and missed by
+25.9 ps before the flow's sizing (``syn/report_timing.tcl`` run by hand
+through the flow's ``run`` target on the synthesized full-size netlist of
+``7fb04ef``). The reduced unit had the same
+path at +23.3 ps. The arm and region recall refusals only refuse writes to
+``SWITCH_CTRL`` and ``REGION_RECALL``, which never take the second trip
+through the label port, so the follow-up term of ``lc_cfg`` now leaves them
+out (``3f3d26a``). The ports behave exactly as before, and
+``a_follow_up_not_refused`` checks in simulation that no such refusal meets
+a write with a follow-up. A check by hand of ``lc_cfg`` before and after the
+change (yosys ``equiv_make`` and ``equiv_simple`` with the flops matched by
+name, ``NumFaultSources`` 10) proved all 31,200 equivalence points, and
+``make test-recall``, ``make lint`` and ``make elab`` passed. The top-level
+tests have not been run on this change. After it, ``time_i`` no longer
+reaches an output port through the arm.
 
 The coherent home is far too large for one layout, and a smaller
 configuration struct would not help much. The 256 transaction IDs of
@@ -973,6 +1007,28 @@ no longer count for sign-off.
      - 10,522 MB (detailed routing, at the kill)
      - ``f529099``
      - Not finished
+   * - ``lc_cfg_reduced``
+     - 44,901 after global routing
+     - 13,548.3
+     - +63.5, 0 after global routing
+     - +21.4, 0 after global routing
+     - Not reached
+     - No, killed in detailed routing
+     - 53 min to the kill
+     - 11,036 MB (detailed routing, at the kill)
+     - ``3f3d26a``
+     - Not finished
+   * - ``lc_cfg_reduced``, second routing
+     - Not reached
+     - 13,548.3
+     - Not reached
+     - Not reached
+     - Not reached
+     - No, killed in detailed routing
+     - 37 min to the kill
+     - 12,821 MB (detailed routing, at the kill)
+     - ``3f3d26a``
+     - Not finished
 
 The four hold failures of the zero-margin ``lc_rply`` run were write data
 inputs of its replay macro (``store_data_i`` bits 123 to 127), which routing
@@ -1152,6 +1208,26 @@ laid out further. The same partial run of ``lc_cfg`` gave 47,167 cells and
 units, larger than ``lc_sched``, and its detailed routing will likely need
 more than the 7.8 GB at which ``lc_sched`` was stopped. ``lc_sem`` and
 ``lc_label`` have not been run at all.
+
+``lc_cfg`` is laid out as ``lc_cfg_reduced`` (see "Layout"). Its run of
+``3f3d26a`` took 26 minutes from synthesis to global routing, with
+``NUM_CORES`` 2. The pin placer found 4,872 slots for the 4,158 pins, CTS
+inserted 7 hold buffers and global routing none. Timing after global routing
+(``syn/report_layout.tcl`` run by hand on ``5_1_grt.odb`` with global route
+parasitics, not a sign-off figure) is +63.5 ps of setup at WC and +21.4 ps of
+hold at BC. The worst setup paths run from ``time_i`` through the arm checks
+into the first fault register of ``lc_cfg_log`` (``first_fault_q``). The
+same paths had +267.0 ps in the synthesis of the reduced unit and +208.6 ps
+in that of the full size, so a full-size layout would leave them only a few
+ps. Detailed routing started with 21 GB free, and the kernel's out-of-memory
+killer ended it at 50% of the first pass (3,164 violations), after 27
+minutes at 11.0 GB, while another layout was routing beside it. We started
+detailed routing again on the same global routing with 14 GB free, and it
+was killed in the same way at 70% of the first pass (6,125 violations),
+after 37 minutes at 12.8 GB, when another layout had started routing. The unit
+has no DRC count, no post-route slack and no sign-off. Its detailed
+routing needs about 13 GB and some 45 minutes for the first pass on
+two threads, so it should run when no other layout is routing.
 
 ``make netlist-xcheck`` passes on the netlists that these layouts started
 from. ``lc_lctl`` did not route, but its netlist was checked as well.

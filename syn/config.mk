@@ -148,6 +148,12 @@ PNR_UTILIZATION_lc_home_recall = 25
 # 2,588 pins, at 30% about 3,000.
 PNR_UTILIZATION_lc_link = 30
 
+# lc_cfg is laid out as lc_cfg_reduced, with 4 region and 4 partition entries.
+# It keeps the 4,158 port bits of the full size and has 4,753 um2 of cells
+# after synthesis. Its core at 40% holds about 4,470 pins, and at 35% the pin
+# placer found 4,872 slots.
+PNR_UTILIZATION_lc_cfg_reduced = 35
+
 # Macro columns
 # A unit whose macros RTLMP packs edge to edge gets them in columns of
 # back-to-back pairs instead (syn/macro_columns.tcl), so that every macro pin
