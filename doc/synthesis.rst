@@ -224,7 +224,12 @@ one mirrored, so that both pin edges face outwards. The pairs are stacked
 into columns from the bottom of the core, and the columns share the width
 that is left as channels of rows between them and at both core edges. A
 channel narrower than 18 um stops the floorplan, because rows under about
-14 um beside a macro get no tap cells. ``lc_label``'s 36 macros fill four
+14 um beside a macro get no tap cells. Each pair is also moved up until the
+pins meet the M4 tracks (origin 12 nm, pitch 48 nm). The first version put
+the macros on the placement grid only, the pins of the label table macros
+then lay between two tracks, and the router, which found no path to them,
+searched ever larger boxes until it had taken 18.6 GB and stopped with
+``DRT-0255``. ``lc_label``'s 36 macros fill four
 columns of its 40% core with channels of 20 um.
 
 .. list-table:: Port bits of the layout units
