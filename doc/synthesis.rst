@@ -209,6 +209,13 @@ buffer macro of ``lc_rply`` is 84 um tall, which does not fit the square core
 of 40%, so that unit gets a core twice as tall as it is wide at 30%
 (``PNR_ASPECT_RATIO_lc_rply``).
 
+Every pin of a ``fakeregfile_32x46`` sits on its left edge, and at the 2 um
+halo the macro placer packs such macros 4 um apart, a gap without rows.
+``lc_sched`` therefore places its 26 macros with a halo of 6 um in x
+(``MACRO_PLACE_HALO`` set for that unit alone), which leaves 12 um between
+two macros with 8 um of rows, and its core is sized for 30% so that the
+macros and their wider halos still fit. The other units keep the 2 um halo.
+
 .. list-table:: Port bits of the layout units
    :header-rows: 1
 
@@ -988,19 +995,94 @@ no longer count for sign-off.
      - 10,522 MB (detailed routing, at the kill)
      - ``f529099``
      - Not finished
+   * - ``lc_sched``, core of 30% and macro halo of 6 um in x
+     - 32,642 and 26
+     - 20,116.0
+     - -13.4, -13.4
+     - +28.0, 0
+     - 0
+     - Yes, 35,985 nets
+     - 136 min
+     - 14,031 MB (detailed routing)
+     - ``75c40a2``
+     - Failed on setup
+   * - ``lc_link``
+     - 12,383
+     - 5,050.1
+     - +139.3, 0
+     - +20.9, 0
+     - 0
+     - Yes, 12,733 nets
+     - 30 min
+     - 4,864 MB (detailed routing)
+     - ``75c40a2``
+     - Passed
 
 The four hold failures of the zero-margin ``lc_rply`` run were write data
 inputs of its replay macro (``store_data_i`` bits 123 to 127), which routing
 made 1.1 to 5.3 ps faster than the repair after CTS had counted. The
-``lc_sched`` run was in the first pass of detailed routing, at 80% of the
-core with 10,481 violations, when the kernel's out-of-memory killer ended it
-while four test benches were being compiled beside it. ``lc_lctl`` is larger
+first ``lc_sched`` run of this table was in the first pass of detailed
+routing, at 80% of the core with 10,481 violations, when the kernel's
+out-of-memory killer ended it while four test benches were being compiled
+beside it. ``lc_lctl`` is larger
 than before because its table checksums are now parity trees, and its
 detailed routing took 12.3 GB. The second ``lc_lctl`` run is of the RTL of
 this tree, in which the fresh bit clears at the first good slot from the
 peer, and its detailed routing took 14.3 GB. ``make netlist-xcheck`` passes
 on the netlists of the four routed layouts of this table (for the second
 ``lc_lctl`` netlist, five control outputs and no ``X`` in 33 checks).
+
+The second ``lc_sched`` run of this table is the first to finish detailed
+routing. In the earlier runs the macro placer had packed the 26
+``fakeregfile_32x46`` macros at their 2 um halos, 4 um apart, in a row along
+the bottom, a row along the top, a column at the left and a block of nine at
+the right. Every pin of that macro sits on its left edge, 153 M4 pins on
+15 um, and the 4 um gaps hold no rows, so every pin had to turn onto M5
+inside its gap. In two gaps the pin edges of two macros faced each other.
+The standard cells shared the remaining 9,650 um2 of a core of 40%, about
+3.5 cells per um2. The run of ``75c40a2`` gives these macros a halo of 6 um
+in x and the unit a core of 30% (see "Layout"). The macros then stand 12 um
+apart with 8 um of rows between them, and three gaps have two facing pin
+edges. Global routing had no overflow (26.8% of the resources used, M3 the
+fullest at 41.3%). Detailed routing went from 14,580 violations after the
+first pass to 2,641, 2,129, 30, 1, 1 and none after the seventh, in 95
+minutes of ``detailed_route`` with three threads and a peak of 14.0 GB. Most
+violations of the first pass were M2 end-of-line keep-outs at cell pins
+rather than at the macros, so we cannot tell how much of the gain came from
+the halo and how much from the sparser core. CTS inserted 818 hold buffers,
+and global routing needed none.
+
+That layout misses setup at WC on one endpoint by 13.4 ps. The path starts
+at ``time_i[42]``, bit 0 of the slot index, which selects the owner of slot
+s+2 from ``tables_i.slot_owner``. The owner picks the domain whose queue head
+is read, and the read address goes to all 13 macros of bank 0, here to
+``raddr_in[2]`` of the macro of column 5. The placer put six macros of that
+bank at the bottom left and seven along the top edge, so the address net
+crosses the core, and its buffers take about 290 ps. The macros also hang on
+a branch of the clock tree of their own, which reaches them 39 ps before the
+flop that the port budgets count from. The next endpoints are two more read
+address pins of the bank at +1.6 and +2.8 ps and ``rply_store_data_o[70]``,
+fed from ``time_i`` through the compose stage, at +2.0 ps. We have not laid
+out a fix. A macro placement that keeps each bank in one group would
+shorten the address net without touching the RTL. Taking the owner lookup
+out of the decision cycle is harder. The calendar only counts or stands
+still, so the slot index of the decision is already known a cycle earlier,
+but the active tables can be written directly until they are locked, and an
+owner registered a cycle early would then differ at the ports.
+
+``lc_link`` routes clean at 30% on the first try. Its pin placer found 2,984
+slots for 2,623 pins, and detailed routing went from 1,896 violations after
+the first pass to none after the fourth, in 15 minutes of ``detailed_route``
+at 4.9 GB. Its worst setup path has 139.3 ps to spare. ``make
+netlist-xcheck`` passes on the netlists of both new layouts
+(``XCHECK_UNITS=lc_sched`` and ``lc_link``).
+
+Both runs went through the flow's targets of ``make pnr-unit-<unit>`` with
+``NUM_CORES=3`` beside other layouts, and their wall times are the sums of
+the step logs. Their synthesis had run before on its own. For ``lc_sched``
+it came from a start of the same flow on ``07c08c0`` (whose RTL and
+synthesis settings are those of ``75c40a2``), which we stopped in global
+placement to change the floorplan.
 
 .. list-table:: Unit layouts (``make pnr PNR_UNITS=<unit>``)
    :header-rows: 1
@@ -1127,13 +1209,13 @@ flow does not track the variable and would reuse the old floorplan.
 
 ``lc_link`` fails the same way at 40% (2,588 slots for 2,623 pins, from a run
 of the flow up to ``3_2_place_iop.odb`` only). At 30% its core of 5,050 um2
-has 2,984 slots, and the pin placement passed, but the unit has not been
-laid out further. The same partial run of ``lc_cfg`` gave 47,167 cells and
-5,981 um2 after synthesis, a core of 14,914 um2 at 40% and 5,112 slots for its
+has 2,984 slots, and the later run of ``75c40a2`` above passes sign-off.
+The same partial run of ``lc_cfg`` gave 47,167 cells and 5,981 um2 after
+synthesis, a core of 14,914 um2 at 40% and 5,112 slots for its
 4,158 pins, so it needs no sparser core. It is the largest of the small
 units, larger than ``lc_sched``, and its detailed routing will likely need
-more than the 7.8 GB at which ``lc_sched`` was stopped. ``lc_sem`` and
-``lc_label`` have not been run at all.
+more than the 7.8 GB at which ``lc_sched`` was stopped. ``lc_label`` has
+not been run at all.
 
 ``make netlist-xcheck`` passes on the netlists that these layouts started
 from. ``lc_lctl`` did not route, but its netlist was checked as well.
@@ -1152,6 +1234,12 @@ from. ``lc_lctl`` did not route, but its netlist was checked as well.
      - Passed, no ``X`` in 33 checks
    * - ``lc_lctl``
      - ``phy_deskew_req_o``, ``link_up_o``, ``session_reset_o``, ``fault_valid_o``, ``fault_o``
+     - Passed, no ``X`` in 33 checks
+   * - ``lc_sched``
+     - ``prod_ready_o``, ``rply_store_valid_o``, ``rply_load_valid_o``, ``rply_resent_valid_o``, ``build_valid_o``
+     - Passed, no ``X`` in 33 checks
+   * - ``lc_link``
+     - ``phy_tx_data_o``, ``rx_ctl_valid_o``, ``rx_train_valid_o``, ``rx_slot_done_o``, ``ack_valid_o``, ``peer_ack_valid_o``, ``rx_valid_o``, ``crc_error_o``
      - Passed, no ``X`` in 33 checks
 
 Earlier layouts

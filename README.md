@@ -376,11 +376,14 @@ clock at one of the unit's flops (`doc/synthesis.rst`, "Constraints"), so
 these runs do not compare with earlier ones. The minimum input delay is
 30 ps, below the fastest clock-to-output of the fast-corner flops, and hold
 is repaired with 20 ps to spare (`HOLD_SLACK_MARGIN`, from commit 089515e
-on). `lc_rply`, `lc_home_recall` and `lc_lctl` pass. `lc_sched` did not
-finish detailed routing in either of its two runs, and the timing of the
+on). `lc_rply`, `lc_home_recall`, `lc_lctl` and `lc_link` pass. `lc_sched`
+did not finish detailed routing in its first two runs, and the timing of the
 first was taken by hand with `syn/report_layout.tcl` on the global route
-database, with global route parasitics, so it is not a sign-off figure.
-`lc_sem`, `lc_link`, `lc_label` and `lc_cfg` have not been laid out.
+database, with global route parasitics, so it is not a sign-off figure. Its
+third run, with a sparser core and a wider macro halo, is routed without a
+DRC violation and meets hold, but one path misses setup at WC by 13.4 ps, so
+it fails sign-off (`doc/synthesis.rst`, "Unit layouts").
+`lc_sem`, `lc_label` and `lc_cfg` have not been laid out.
 
 | Unit | Cells and macros | Core | Setup at WC (WNS, TNS) | Hold at BC (WNS, TNS) | DRC | Routed | Wall time | Peak memory | Commit | Sign-off |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -389,6 +392,8 @@ database, with global route parasitics, so it is not a sign-off figure.
 | `lc_lctl` | 23,360 | 16,462 um2 | +326.8 ps, 0 | +30.0 ps, 0 | 0 | Yes | 32 min | 14.3 GB | 1fb6a26 | Passed |
 | `lc_sched` | 31,535 and 26 | 15,099 um2 | +35.6 ps, 0 (global route) | +42.3 ps, 0 (global route) | Not reached | No, stopped for time | 68 min | 7.8 GB | 7e9fecd | Not finished |
 | `lc_sched`, second run | | | | | Not reached | No, killed in the first pass at 80% when the machine ran out of memory | 23 min to the kill | 10.5 GB | f529099 | Not finished |
+| `lc_sched`, third run, 30% core and 6 um macro halo in x | 32,642 and 26 | 20,116 um2 | -13.4 ps, -13.4 ps (1 endpoint) | +28.0 ps, 0 | 0 | Yes | 136 min | 14.0 GB | 75c40a2 | Failed on setup |
+| `lc_link` | 12,383 | 5,050 um2 | +139.3 ps, 0 | +20.9 ps, 0 | 0 | Yes | 30 min | 4.9 GB | 75c40a2 | Passed |
 
 The `lc_home_recall` run repaired hold to zero margin, before
 `HOLD_SLACK_MARGIN` was set. `lc_lctl` was laid out again at commit 1fb6a26,
@@ -488,20 +493,21 @@ Each task has an hour, and a task that runs out of time fails.
   describe, and die 0 sends a proposal for one slot that it withdraws at
   once. Both were seen in `ctl_session_relock`, which allows for them, and
   neither has been traced further.
-- Of the unit layouts only `lc_rply`, `lc_home_recall` and `lc_lctl` pass
-  sign-off. `lc_sched` did not finish detailed routing in two runs: the
-  first was stopped in its first pass for lack of time, and the second was
-  killed by the kernel at 80% of its first pass (10,481 violations, 10.5 GB)
-  when test builds beside it ran the machine out of memory. `lc_lctl` took
-  12.3 GB in detailed routing, so such a layout needs most of the machine
-  to itself. `lc_sem`, `lc_link`,
+- Of the unit layouts only `lc_rply`, `lc_home_recall`, `lc_lctl` and
+  `lc_link` pass sign-off. `lc_sched` now routes without a DRC violation,
+  but one path misses setup at WC by 13.4 ps, from the slot index in
+  `time_i` through the owner lookup of the slot decision to a read address
+  pin of a transmit queue macro. No fix of that path has been laid out yet
+  (`doc/synthesis.rst`, "Unit layouts"). Its detailed routing took
+  14.0 GB and `lc_lctl`'s 12.3 GB, so such a layout needs most of the
+  machine to itself. `lc_sem`,
   `lc_label` and `lc_cfg` have not been laid out. A unit whose port bits
   do not fit the edge of a 40% core at the default pin spacing gets a
   sparser core in `syn/config.mk` (`lc_lctl`, `lc_home_recall` and
-  `lc_link` so far). `lc_cfg` fits at 40%, and `lc_sem` (3,174 port bits)
-  has not been checked. `lc_cfg` has 47,167 cells after synthesis, more
-  than `lc_sched`, so its detailed routing will likely need the machine to
-  itself. No reduced-size top exists for the units too large
+  `lc_link` so far). `lc_cfg` and `lc_sem` (3,174 port bits) fit at 40%.
+  `lc_sem` has 65,092 cells after synthesis, twice as many as `lc_sched`,
+  and `lc_cfg` has 47,167, so the detailed routing of either will likely
+  need the machine to itself. No reduced-size top exists for the units too large
   for a full-size layout (`lc_port`, `lc_trk` and the coherent home), and
   the tracker number width that sizes the home's per-ID state comes from
   `lc_pkg`, not from the configuration struct, so a smaller struct would
