@@ -1017,6 +1017,17 @@ no longer count for sign-off.
      - 4,864 MB (detailed routing)
      - ``75c40a2``
      - Passed
+   * - ``lc_sem``
+     - 64,493 after global routing
+     - 17,898.4
+     - +3.3, 0 after global routing
+     - +22.4, 0 after global routing
+     - Not reached
+     - No, stopped after global routing
+     - 38 min to global routing
+     - 1,814 MB (global routing)
+     - ``75c40a2``
+     - Not finished
 
 The four hold failures of the zero-margin ``lc_rply`` run were write data
 inputs of its replay macro (``store_data_i`` bits 123 to 127), which routing
@@ -1083,6 +1094,17 @@ the step logs. Their synthesis had run before on its own. For ``lc_sched``
 it came from a start of the same flow on ``07c08c0`` (whose RTL and
 synthesis settings are those of ``75c40a2``), which we stopped in global
 placement to change the floorplan.
+
+``lc_sem`` fits its pins at 40%, where the pin placer found 5,600 slots for
+its 3,174 pins. It has 65,092 cells (7,177 um2) after synthesis and 64,493
+after global routing, twice as many as ``lc_sched``. Global routing had no
+overflow (M2 the fullest at 49.0%). Its timing there, taken by hand on
+``5_1_grt.odb`` with global route parasitics, has +3.3 ps of setup at WC and
++22.4 ps of hold at BC. The worst setup paths run from ``reg_raddr_i`` to
+``reg_rdata_o``, an input to an output port through the register read, with
+3.3 to 14.6 ps to spare, so the routed layout may well miss there. We did
+not start its detailed routing. ``lc_sched`` had needed 14.0 GB for half as
+many cells, and 12 GB of the machine were free at the time.
 
 .. list-table:: Unit layouts (``make pnr PNR_UNITS=<unit>``)
    :header-rows: 1

@@ -382,8 +382,9 @@ first was taken by hand with `syn/report_layout.tcl` on the global route
 database, with global route parasitics, so it is not a sign-off figure. Its
 third run, with a sparser core and a wider macro halo, is routed without a
 DRC violation and meets hold, but one path misses setup at WC by 13.4 ps, so
-it fails sign-off (`doc/synthesis.rst`, "Unit layouts").
-`lc_sem`, `lc_label` and `lc_cfg` have not been laid out.
+it fails sign-off (`doc/synthesis.rst`, "Unit layouts"). `lc_sem` was
+taken to global routing only, where its timing by hand on the global route
+database is met, and `lc_label` and `lc_cfg` have not been laid out.
 
 | Unit | Cells and macros | Core | Setup at WC (WNS, TNS) | Hold at BC (WNS, TNS) | DRC | Routed | Wall time | Peak memory | Commit | Sign-off |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -394,6 +395,7 @@ it fails sign-off (`doc/synthesis.rst`, "Unit layouts").
 | `lc_sched`, second run | | | | | Not reached | No, killed in the first pass at 80% when the machine ran out of memory | 23 min to the kill | 10.5 GB | f529099 | Not finished |
 | `lc_sched`, third run, 30% core and 6 um macro halo in x | 32,642 and 26 | 20,116 um2 | -13.4 ps, -13.4 ps (1 endpoint) | +28.0 ps, 0 | 0 | Yes | 136 min | 14.0 GB | 75c40a2 | Failed on setup |
 | `lc_link` | 12,383 | 5,050 um2 | +139.3 ps, 0 | +20.9 ps, 0 | 0 | Yes | 30 min | 4.9 GB | 75c40a2 | Passed |
+| `lc_sem` | 64,493 | 17,898 um2 | +3.3 ps, 0 (global route) | +22.4 ps, 0 (global route) | Not reached | No, stopped after global routing | 38 min to global routing | 1.8 GB | 75c40a2 | Not finished |
 
 The `lc_home_recall` run repaired hold to zero margin, before
 `HOLD_SLACK_MARGIN` was set. `lc_lctl` was laid out again at commit 1fb6a26,
@@ -500,14 +502,16 @@ Each task has an hour, and a task that runs out of time fails.
   pin of a transmit queue macro. No fix of that path has been laid out yet
   (`doc/synthesis.rst`, "Unit layouts"). Its detailed routing took
   14.0 GB and `lc_lctl`'s 12.3 GB, so such a layout needs most of the
-  machine to itself. `lc_sem`,
-  `lc_label` and `lc_cfg` have not been laid out. A unit whose port bits
+  machine to itself. `lc_sem` has been laid out only to global routing,
+  and `lc_label` and `lc_cfg` not at all. A unit whose port bits
   do not fit the edge of a 40% core at the default pin spacing gets a
   sparser core in `syn/config.mk` (`lc_lctl`, `lc_home_recall` and
   `lc_link` so far). `lc_cfg` and `lc_sem` (3,174 port bits) fit at 40%.
-  `lc_sem` has 65,092 cells after synthesis, twice as many as `lc_sched`,
-  and `lc_cfg` has 47,167, so the detailed routing of either will likely
-  need the machine to itself. No reduced-size top exists for the units too large
+  `lc_sem` has 64,493 cells after global routing, twice as many as
+  `lc_sched`, and `lc_cfg` has 47,167 after synthesis, so the detailed
+  routing of either will likely need the machine to itself. The worst
+  setup path of `lc_sem` after global routing, from `reg_raddr_i` to
+  `reg_rdata_o` through the register read, has only 3.3 ps to spare. No reduced-size top exists for the units too large
   for a full-size layout (`lc_port`, `lc_trk` and the coherent home), and
   the tracker number width that sizes the home's per-ID state comes from
   `lc_pkg`, not from the configuration struct, so a smaller struct would
