@@ -1073,8 +1073,9 @@ crosses the core, and its buffers take about 290 ps. The macros also hang on
 a branch of the clock tree of their own, which reaches them 39 ps before the
 flop that the port budgets count from. The next endpoints are two more read
 address pins of the bank at +1.6 and +2.8 ps and ``rply_store_data_o[70]``,
-fed from ``time_i`` through the compose stage, at +2.0 ps. We have not laid
-out a fix. A macro placement that keeps each bank in one group would
+fed from ``time_i`` through the compose stage, at +2.0 ps. Timed by hand on
+``5_1_grt.odb`` with global route parasitics, the failing endpoint still had
++3.5 ps, so the routed wires cost it 17 ps. We have not laid out a fix. A macro placement that keeps each bank in one group would
 shorten the address net without touching the RTL. Taking the owner lookup
 out of the decision cycle is harder. The calendar only counts or stands
 still, so the slot index of the decision is already known a cycle earlier,
@@ -1102,7 +1103,9 @@ overflow (M2 the fullest at 49.0%). Its timing there, taken by hand on
 ``5_1_grt.odb`` with global route parasitics, has +3.3 ps of setup at WC and
 +22.4 ps of hold at BC. The worst setup paths run from ``reg_raddr_i`` to
 ``reg_rdata_o``, an input to an output port through the register read, with
-3.3 to 14.6 ps to spare, so the routed layout may well miss there. We did
+3.3 to 14.6 ps to spare, and ``lc_sched`` lost 17 ps on its worst path
+between global and detailed routing, so the routed layout may well miss
+there. We did
 not start its detailed routing. ``lc_sched`` had needed 14.0 GB for half as
 many cells, and 12 GB of the machine were free at the time.
 
