@@ -138,11 +138,11 @@ PNR_UTILIZATION_lc_link = 30
 
 # lc_sched, lc_sem and lc_link
 # Every pin of a fakeregfile_32x46 sits on its left edge, 153 pins on 15 um of
-# M4. At the 2 um halo the macro placer left 4 um channels with no rows
-# between the 26 queue macros of lc_sched, often two pin edges facing each
-# other, so every pin escaped vertically through that gap. We give these
-# macros 6 um in x, which leaves a channel of 12 um with 8 um of rows, and
-# a core of 30% so that the macros and their halos still fit.
+# M4. At the 2 um halo the macro placer left gaps of 4 um with no rows
+# between the 26 queue macros of lc_sched, two of them between facing pin
+# edges, and every pin had to turn onto M5 inside its gap. We give these
+# macros 6 um in x, which leaves gaps of 12 um with 8 um of rows, and a core
+# of 30% so that the macros and their halos still fit.
 PNR_UTILIZATION_lc_sched = 30
 ifeq ($(UNIT),lc_sched)
 export MACRO_PLACE_HALO = 6 2
