@@ -214,7 +214,7 @@ halo the macro placer packs such macros 4 um apart, a gap without rows.
 ``lc_sched`` therefore places its 26 macros with a halo of 6 um in x
 (``MACRO_PLACE_HALO`` set for that unit alone), which leaves 12 um between
 two macros with 8 um of rows, and its core is sized for 30% so that the
-macros and their wider halos still fit. The other units keep the 2 um halo.
+macros and their wider halos still fit.
 
 .. list-table:: Port bits of the layout units
    :header-rows: 1
