@@ -376,8 +376,8 @@ clock at one of the unit's flops (`doc/synthesis.rst`, "Constraints"), so
 these runs do not compare with earlier ones. The minimum input delay is
 30 ps, below the fastest clock-to-output of the fast-corner flops, and hold
 is repaired with 20 ps to spare (`HOLD_SLACK_MARGIN`, from commit 089515e
-on). `lc_rply`, `lc_home_recall` and `lc_lctl` pass. `lc_sched` did not
-finish detailed routing in either of its two runs, and the timing of the
+on). `lc_rply`, `lc_home_recall`, `lc_lctl` and `lc_link` pass. `lc_sched`
+did not finish detailed routing in its first two runs, and the timing of the
 first was taken by hand with `syn/report_layout.tcl` on the global route
 database, with global route parasitics, so it is not a sign-off figure.
 `lc_sem`, `lc_link` and `lc_label` have not been laid out. `lc_cfg` is
@@ -386,6 +386,12 @@ region and 4 partition entries instead of 16 each and every port wired
 through (`doc/synthesis.rst`, "Layout"), because the full size has 47,792
 cells after synthesis, twice the cells of `lc_lctl`. Its layout has not
 finished (see the known issues).
+database, with global route parasitics, so it is not a sign-off figure. Its
+third run, with a sparser core and a wider macro halo, is routed without a
+DRC violation and meets hold, but one path misses setup at WC by 13.4 ps, so
+it fails sign-off (`doc/synthesis.rst`, "Unit layouts"). `lc_sem` was
+taken to global routing only, where its timing by hand on the global route
+database is met, and `lc_label` and `lc_cfg` have not been laid out.
 
 | Unit | Cells and macros | Core | Setup at WC (WNS, TNS) | Hold at BC (WNS, TNS) | DRC | Routed | Wall time | Peak memory | Commit | Sign-off |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -396,6 +402,9 @@ finished (see the known issues).
 | `lc_sched`, second run | | | | | Not reached | No, killed in the first pass at 80% when the machine ran out of memory | 23 min to the kill | 10.5 GB | f529099 | Not finished |
 | `lc_cfg_reduced` | 44,901 (global route) | 13,548 um2 | +63.5 ps, 0 (global route) | +21.4 ps, 0 (global route) | Not reached | No, killed in the first pass at 50% when the machine ran out of memory | 53 min to the kill | 11.0 GB | 3f3d26a | Not finished |
 | `lc_cfg_reduced`, second routing | | | | | Not reached | No, killed in the first pass at 70% when the machine ran out of memory | 37 min of detailed routing to the kill | 12.8 GB | 3f3d26a | Not finished |
+| `lc_sched`, third run, 30% core and 6 um macro halo in x | 32,642 and 26 | 20,116 um2 | -13.4 ps, -13.4 ps (1 endpoint) | +28.0 ps, 0 | 0 | Yes | 136 min | 14.0 GB | 75c40a2 | Failed on setup |
+| `lc_link` | 12,383 | 5,050 um2 | +139.3 ps, 0 | +20.9 ps, 0 | 0 | Yes | 30 min | 4.9 GB | 75c40a2 | Passed |
+| `lc_sem` | 64,493 | 17,898 um2 | +3.3 ps, 0 (global route) | +22.4 ps, 0 (global route) | Not reached | No, stopped after global routing | 38 min to global routing | 1.8 GB | 75c40a2 | Not finished |
 
 The `lc_home_recall` run repaired hold to zero margin, before
 `HOLD_SLACK_MARGIN` was set. `lc_lctl` was laid out again at commit 1fb6a26,
@@ -516,6 +525,24 @@ Each task has an hour, and a task that runs out of time fails.
   same paths are 58 ps longer in the full-size synthesis, so a full-size
   layout would have little margin there. No reduced-size top exists for
   the units too large for a full-size layout (`lc_port`, `lc_trk` and the coherent home), and
+- Of the unit layouts only `lc_rply`, `lc_home_recall`, `lc_lctl` and
+  `lc_link` pass sign-off. `lc_sched` now routes without a DRC violation,
+  but one path misses setup at WC by 13.4 ps, from the slot index in
+  `time_i` through the owner lookup of the slot decision to a read address
+  pin of a transmit queue macro. No fix of that path has been laid out yet
+  (`doc/synthesis.rst`, "Unit layouts"). Its detailed routing took
+  14.0 GB and `lc_lctl`'s 12.3 GB, so such a layout needs most of the
+  machine to itself. `lc_sem` has been laid out only to global routing,
+  and `lc_label` and `lc_cfg` not at all. A unit whose port bits
+  do not fit the edge of a 40% core at the default pin spacing gets a
+  sparser core in `syn/config.mk` (`lc_lctl`, `lc_home_recall` and
+  `lc_link` so far). `lc_cfg` and `lc_sem` (3,174 port bits) fit at 40%.
+  `lc_sem` has 64,493 cells after global routing, twice as many as
+  `lc_sched`, and `lc_cfg` has 47,167 after synthesis, so the detailed
+  routing of either will likely need the machine to itself. The worst
+  setup path of `lc_sem` after global routing, from `reg_raddr_i` to
+  `reg_rdata_o` through the register read, has only 3.3 ps to spare. No reduced-size top exists for the units too large
+  for a full-size layout (`lc_port`, `lc_trk` and the coherent home), and
   the tracker number width that sizes the home's per-ID state comes from
   `lc_pkg`, not from the configuration struct, so a smaller struct would
   not shrink them.
