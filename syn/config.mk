@@ -43,6 +43,11 @@ ifeq ($(FLOW_VARIANT),pnr)
 export VERILOG_FILES += $(wildcard $(SYN_DIR)reduced/*.sv)
 endif
 
+# lc_trk_reduced takes a PeerSnoopLimit of 8, because its snoop answer pools
+# and dirty line slots are sized by it and not by the trackers. This line must
+# stay above the test below, which make reads as it parses the file.
+REDUCED_PKG_lc_trk_reduced = PeerSnoopLimit=8
+
 # Reduced-size layouts
 # A top in syn/reduced/ lays out a unit with a smaller configuration struct.
 # Where a size comes from a constant of lc_pkg instead, REDUCED_PKG_<top>
