@@ -76,6 +76,10 @@ module lc_trk_coh_rsp
 
   localparam int unsigned NumDomains = Cfg.num_domains;
   localparam int unsigned DomainListWidth = (NumDomains > 1) ? $clog2(NumDomains) : 1;
+  localparam int unsigned GroupSize = Cfg.tracker_group;
+  localparam int unsigned NumGroups = (NumTrackers + GroupSize - 1) / GroupSize;
+  localparam int unsigned OffsetWidth = (GroupSize > 1) ? $clog2(GroupSize) : 1;
+  localparam int unsigned GroupPickWidth = (NumGroups > 1) ? $clog2(NumGroups) : 1;
   localparam logic [TurnCycleWidth-1:0] LastCycle = TurnCycleWidth'(Cfg.turn_cycles - 1);
   localparam logic [TurnCycleWidth-1:0] SelectCycle = TurnCycleWidth'(Cfg.turn_cycles - 2);
 
@@ -129,11 +133,12 @@ module lc_trk_coh_rsp
   // cluster to take it once the port has. The inbound buffer's read port is
   // free in turn cycle 1.
   logic coh_select_cycle;
-  logic [NumTrackers-1:0] coh_pick_request;
   logic coh_found;
   index_t coh_found_index;
+  logic coh_found_data;
   logic [NumDomains-1:0] grant_nonempty;
   index_t [NumDomains-1:0] grant_head;
+  index_t list_head;
   logic [NumTrackers-1:0] coh_listed_q;
   logic [NumDomains-1:0] prefer_list_q;
   logic list_ready;
@@ -152,28 +157,64 @@ module lc_trk_coh_rsp
 
   assign coh_select_cycle = time_i.run && (time_i.turn_cycle == SelectCycle - 1'b1);
 
-  always_comb begin
-    for (int t = 0; t < NumTrackers; t++) begin
-      coh_pick_request[t] = done_i[t] && coh_i[t] &&
-          (tracker_domain_i[t] == select_domain_i) && !coh_listed_q[t];
+  // The lowest-number pick is made in two steps. Every group picks its own
+  // lowest tracker from flops alone, so only the pick among the groups of the
+  // selected domain waits for the ownership table, which is an input. Every
+  // tracker of a group has the group's owner.
+  logic [NumGroups-1:0] group_request;
+  index_t [NumGroups-1:0] group_index;
+  logic [NumGroups-1:0] group_has_data;
+  logic [GroupPickWidth-1:0] found_group;
+
+  for (genvar g = 0; g < NumGroups; g++) begin : g_group
+    localparam int unsigned First = g * GroupSize;
+    localparam int unsigned Size = (First + GroupSize <= NumTrackers) ? GroupSize :
+        NumTrackers - First;
+
+    logic [GroupSize-1:0] request;
+    logic [GroupSize-1:0] has_data;
+    logic found;
+    logic [OffsetWidth-1:0] offset;
+
+    always_comb begin
+      request  = '0;
+      has_data = '0;
+      for (int i = 0; i < Size; i++) begin
+        request[i]  = done_i[First+i] && coh_i[First+i] && !coh_listed_q[First+i];
+        has_data[i] = coh_has_data_i[First+i];
+      end
     end
+
+    lc_trk_pick #(
+        .Width(GroupSize)
+    ) u_pick (
+        .request_i(request),
+        .valid_o  (found),
+        .index_o  (offset)
+    );
+
+    assign group_request[g]  = found && tracker_domain_i[First] == select_domain_i;
+    assign group_index[g]    = index_t'(First) + index_t'(offset);
+    assign group_has_data[g] = has_data[offset];
   end
 
   lc_trk_pick #(
-      .Width(NumTrackers)
+      .Width(NumGroups)
   ) u_coh_pick (
-      .request_i(coh_pick_request),
+      .request_i(group_request),
       .valid_o  (coh_found),
-      .index_o  (coh_found_index)
+      .index_o  (found_group)
   );
 
-  assign list_ready = grant_nonempty[domain_list_t'(select_domain_i)] &&
-      done_i[grant_head[domain_list_t'(select_domain_i)]];
+  assign coh_found_index = group_index[found_group];
+  assign coh_found_data = group_has_data[found_group];
+
+  assign list_head = grant_head[domain_list_t'(select_domain_i)];
+  assign list_ready = grant_nonempty[domain_list_t'(select_domain_i)] && done_i[list_head];
   assign use_list = list_ready && (!coh_found || prefer_list_q[domain_list_t'(select_domain_i)]);
-  assign coh_choice_index = use_list ? grant_head[domain_list_t'(select_domain_i)] :
-      coh_found_index;
+  assign coh_choice_index = use_list ? list_head : coh_found_index;
   assign coh_pick = coh_select_cycle && domain_live(select_domain_i) && (list_ready || coh_found);
-  assign coh_read = coh_pick && coh_has_data_i[coh_choice_index];
+  assign coh_read = coh_pick && (use_list ? coh_has_data_i[list_head] : coh_found_data);
   assign coh_rsp_valid_o = coh_sel_q && present_cycle;
   assign coh_take = coh_rsp_valid_o && coh_rsp_ready_i[coh_domain_q];
 
@@ -265,5 +306,39 @@ module lc_trk_coh_rsp
   assign coh_index_o = coh_index_q;
   assign port_valid_o = port_valid_q;
   assign port_index_o = port_index_q;
+
+`ifndef SYNTHESIS
+  // The two-step pick against a pick over every tracker
+  logic [NumTrackers-1:0] flat_request;
+  logic flat_found;
+  index_t flat_index;
+
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      flat_request[t] = done_i[t] && coh_i[t] && (tracker_domain_i[t] == select_domain_i) &&
+          !coh_listed_q[t];
+    end
+  end
+
+  lc_trk_pick #(
+      .Width(NumTrackers)
+  ) u_flat_pick (
+      .request_i(flat_request),
+      .valid_o  (flat_found),
+      .index_o  (flat_index)
+  );
+
+  a_group_pick :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      coh_found == flat_found && (!flat_found || coh_found_index == flat_index))
+  else $error("lc_trk_coh_rsp: group pick differs from the pick over every tracker");
+
+  for (genvar t = 0; t < NumTrackers; t++) begin : g_group_owner
+    a_group_owner :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        tracker_domain_i[t] == tracker_domain_i[(t/GroupSize)*GroupSize])
+    else $error("lc_trk_coh_rsp: tracker %0d has an owner other than its group", t);
+  end
+`endif
 
 endmodule
