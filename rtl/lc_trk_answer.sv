@@ -57,27 +57,35 @@ module lc_trk_answer
     // The flag is registered from the next pool and count, so the pick starts
     // at a flop. A release sent this cycle moves every entry one step closer,
     // and ready(behind - 1) is ready(behind) except at 128, or behind == 1.
+    // The flag of a new answer is worked out once, beside those of the
+    // entries, so that the push only selects it.
     logic [AnswerDepth-1:0] ready_q;
     logic [AnswerDepth-1:0] ready_d;
     logic step;
+    logic new_ready;
 
     assign step = release_sent_i && pop_domain_i == domain_t'(d);
+
+    function automatic logic entry_ready(logic [7:0] releases, logic [7:0] sent, logic stepped);
+      logic [7:0] behind;
+      logic stay_ready;
+      logic step_ready;
+      behind = releases - sent;
+      stay_ready = behind == '0 || behind[7];
+      step_ready = behind == 8'd1 || (stay_ready && behind != 8'h80);
+      return stepped ? step_ready : stay_ready;
+    endfunction
+
+    assign new_ready = entry_ready(push_answer_i.releases, sent_q, step);
 
     always_comb begin
       for (int i = 0; i < AnswerDepth; i++) begin
         logic taken;
-        logic [7:0] releases;
-        logic [7:0] behind;
-        logic stay_ready;
-        logic step_ready;
-        taken = !peer_reset_i && push && free_index == answer_ptr_t'(i);
-        releases = taken ? push_answer_i.releases : pool_q[i].releases;
-        behind = releases - sent_q;
-        stay_ready = behind == '0 || behind[7];
-        step_ready = behind == 8'd1 || (stay_ready && behind != 8'h80);
-        ready_d[i] = !peer_reset_i && (taken ||
-            (valid_q[i] && !(pop && pop_index_i == answer_ptr_t'(i)))) &&
-            (step ? step_ready : stay_ready);
+        logic kept;
+        taken = push && free_index == answer_ptr_t'(i);
+        kept = valid_q[i] && !(pop && pop_index_i == answer_ptr_t'(i)) &&
+            entry_ready(pool_q[i].releases, sent_q, step);
+        ready_d[i] = !peer_reset_i && (taken ? new_ready : kept);
       end
     end
 
