@@ -43,10 +43,10 @@ ifeq ($(FLOW_VARIANT),pnr)
 export VERILOG_FILES += $(wildcard $(SYN_DIR)reduced/*.sv)
 endif
 
-# lc_trk_reduced takes a PeerSnoopLimit of 8, because its snoop answer pools
+# lc_trk_reduced takes a PeerSnoopLimit of 4, because its snoop answer pools
 # and dirty line slots are sized by it and not by the trackers. This line must
 # stay above the test below, which make reads as it parses the file.
-REDUCED_PKG_lc_trk_reduced = PeerSnoopLimit=8
+REDUCED_PKG_lc_trk_reduced = PeerSnoopLimit=4
 
 # Reduced-size layouts
 # A top in syn/reduced/ lays out a unit with a smaller configuration struct.
@@ -152,3 +152,12 @@ PNR_UTILIZATION_lc_home_recall = 25
 # lc_link has 2,623 port bits and 1,509 um2 of cells. At 40% its core holds
 # 2,588 pins, at 30% about 3,000.
 PNR_UTILIZATION_lc_link = 30
+
+# lc_trk_reduced has 6,832 port bits and 8,082 um2 of cells and macros. At
+# 22% its core is about 192 um on a side, whose edge holds about 7,850 pins.
+# Its 37 macros are fakeregfile_32x46 with every pin on the left edge, so
+# they get 6 um in x, as in lc_sched.
+PNR_UTILIZATION_lc_trk_reduced = 22
+ifeq ($(UNIT),lc_trk_reduced)
+export MACRO_PLACE_HALO = 6 2
+endif

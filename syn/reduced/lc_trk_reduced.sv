@@ -1,4 +1,4 @@
-// lc_trk with 8 trackers for its layout
+// lc_trk with 12 trackers for its layout
 
 module lc_trk_reduced
   import lc_pkg::*;
@@ -82,17 +82,18 @@ module lc_trk_reduced
     input  seq_t    [    MaxDomains-1:0] rply_next_seq_i
 );
 
-  // Four groups of two trackers, so every domain can own one. A replay
-  // depth of 4 and the PeerSnoopLimit of 8 set in syn/config.mk shrink the
+  // Four groups of three trackers, so every domain can own one. Twelve lines
+  // of the inbound buffer still take a RAM macro, as at full size. A replay
+  // depth of 2 and the PeerSnoopLimit of 4 set in syn/config.mk shrink the
   // dirty line slots and snoop answer pools, which do not scale with the
   // trackers.
   localparam lc_cfg_t ReducedCfg = '{
       num_domains: 4,
       slots_per_frame: 16,
       beats_per_slot: 5,
-      num_trackers: 8,
-      tracker_group: 2,
-      replay_depth: 4,
+      num_trackers: 12,
+      tracker_group: 3,
+      replay_depth: 2,
       tx_queue_depth: 16,
       home_turns: 20,
       turn_cycles: 4,
