@@ -48,6 +48,10 @@ endif
 # stay above the test below, which make reads as it parses the file.
 REDUCED_PKG_lc_trk_reduced = PeerSnoopLimit=4
 
+# lc_port_reduced takes a PeerSnoopLimit of 4 as well, for its snoop queues.
+# This line must stay above the test below too.
+REDUCED_PKG_lc_port_reduced = PeerSnoopLimit=4
+
 # Reduced-size layouts
 # A top in syn/reduced/ lays out a unit with a smaller configuration struct.
 # Where a size comes from a constant of lc_pkg instead, REDUCED_PKG_<top>
