@@ -110,7 +110,7 @@ module lc_port_reduced
 
   // Two domains, eight staging lines per domain, four region and four
   // partition entries, and the PeerSnoopLimit of 4 set in syn/config.mk for
-  // the snoop queues. Most of the unit is per-domain line data, which only
+  // the snoop queues. Most of the unit is per-domain state, which only
   // the domain count shrinks.
   localparam lc_cfg_t ReducedCfg = '{
       num_domains: 2,
