@@ -161,7 +161,14 @@ PNR_UTILIZATION_lc_link = 30
 # 22% its core is about 192 um on a side, whose edge holds about 7,850 pins.
 # Its 37 macros are fakeregfile_32x46 with every pin on the left edge, so
 # they get 6 um in x, as in lc_sched.
+#
+# The clock tree of lc_trk_reduced gets a buffer every 10 um. At the default
+# spacing its macro clocks arrived up to 210 ps apart at BC, and the hold
+# repair of the inputs wired straight to the macro data pins stopped at its
+# buffer limit (RSZ-0060) with -58 ps left. At 10 um, before any repair, the
+# worst hold slack after CTS was -43.5 ps at BC instead of -162.6 ps.
 PNR_UTILIZATION_lc_trk_reduced = 22
 ifeq ($(UNIT),lc_trk_reduced)
 export MACRO_PLACE_HALO = 6 2
+export CTS_BUF_DISTANCE = 10
 endif
