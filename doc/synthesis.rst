@@ -263,6 +263,10 @@ of 40%, so that unit gets a core twice as tall as it is wide at 30%
      - 1,607
    * - ``lc_label``
      - 1,587
+   * - ``lc_trk_reduced``
+     - 6,832
+   * - ``lc_port_reduced``
+     - 7,668
 
 At two tracks the edge holds about 10.2 pins per micron of its length, so a
 square core of side ``a`` um takes about ``41 * a`` pins, and the placer wants
@@ -277,9 +281,12 @@ some slots to spare.
    * - ``lc_lctl``, ``lc_link``, ``lc_home_recall``, ``lc_rply``, ``lc_sem``, ``lc_cfg``, ``lc_sched``, ``lc_label``
      - Full
      - ``LcDefaultCfg``, with ``NumFaultSources`` 10 for ``lc_cfg`` and ``NumProducers`` 3 for ``lc_sched`` as in ``lc_bridge``
-   * - ``lc_port``, ``lc_trk``
-     - None
-     - Not laid out, see below
+   * - ``lc_trk``, as ``lc_trk_reduced``
+     - Reduced
+     - ``num_trackers`` 12, ``tracker_group`` 3, ``replay_depth`` 2 and ``PeerSnoopLimit`` 4 (full size 128, 8, 8 and 32)
+   * - ``lc_port``, as ``lc_port_reduced``
+     - Reduced, synthesized only
+     - ``num_domains`` 2, ``staging_lines`` 8, ``region_entries`` 4, ``partition_entries`` 4 and ``PeerSnoopLimit`` 4 (full size 4, 64, 16, 16 and 32)
    * - ``lc_home`` with ``lc_home_coh``, ``lc_home_coh_hold`` and ``lc_sf``
      - None
      - Not laid out
@@ -291,10 +298,49 @@ configuration struct would not help much. The 256 transaction IDs of
 (``sf_sets``, ``sf_ways``) and the tracker count scale with the struct. A
 reduced layout of these units needs either a small top with its own struct
 (for ``lc_sf``) or its own ``lc_home_coh_hold`` layout, and neither has been
-written. ``lc_port`` and ``lc_trk`` each hold more than 20,000 flop bits in a
-generic yosys count, well past what the machine lays out at full size. Their
-reduced tops (fewer trackers through ``num_trackers``) have not been written
-either, so they are not in ``PNR_UNITS``.
+written.
+
+``lc_trk`` and ``lc_port`` are laid out through small tops in
+``syn/reduced``, which instantiate the unit with a smaller configuration
+struct and wire every port of the unit to a port of their own, so both have
+the unit's full port list. Where a size comes from a constant of ``lc_pkg``,
+``REDUCED_PKG_<top>`` in ``syn/config.mk`` names it, and the run compiles a
+copy of ``lc_pkg`` with that value from the build folder. ``PeerSnoopLimit``
+is such a constant. It sizes the snoop answer pools and the dirty line slots
+of ``lc_trk`` and the link snoop queues of ``lc_port``, none of which scale
+with the trackers. At 16 trackers and the full ``PeerSnoopLimit`` the pools
+and slots alone took 66,051 of the 97,645 cells of ``lc_trk``.
+
+``lc_trk_reduced`` keeps four domains and gives each a group of three
+trackers. At 8 trackers the inbound buffer (8 lines of 512 bits) would fall
+under ``RamFlopMaxBits`` and go into 21,079 cells of flops, where the unit
+has a RAM macro, and 12 lines keep it a macro. The synthesized top has 39,943
+cells and 37 ``fakeregfile_32x46`` macros (8,082 um2 in all). Its 6,832 port
+bits set the core, so it is laid out at 22%, and its macros get 6 um halos in
+x as in ``lc_sched``.
+
+The clock tree of ``lc_trk_reduced`` is built with a buffer every 10 um
+(``CTS_BUF_DISTANCE``). With the flow's default spacing the macro clock net
+got three levels of buffers with long wires, the macro clocks arrived from
+264 to 474 ps after the edge at BC, and the hold repair of the inputs wired
+straight to macro data pins (the line data of ``coh_req_i`` to the dirty
+line RAM and of ``home_rsp_i`` to the inbound RAM, among others) found 1,618 endpoints at up to -162.7 ps. It inserted 11,204
+buffers and stopped at its limit (``RSZ-0060``) with -58.3 ps left. On the
+same placement, CTS at 10, 15 and 20 um gave a worst hold slack at BC of
+-43.5, -96.3 and -111.9 ps before any repair, against -162.6 ps at the
+default.
+
+Most of ``lc_port`` is per-domain state: the coherent request, answer and
+write-back queues of ``lc_port_coh``, whose write-back holds a whole line per
+domain, and the snoop queues and entries of ``lc_port_snp``. The tracker
+count does not size it, and the other fields shrink it little. With four
+domains, 8 staging lines, 4 region and partition entries and a
+``PeerSnoopLimit`` of 4 it still has 97,425 cells after synthesis, and with
+two domains 63,827 (14,278 um2 with its 42 macros). Both are well past the
+30,000 cells or so that the machine lays out in an hour, so ``lc_port`` has
+not been laid out and is not in ``PNR_UNITS``. A layout will have to take
+it unit by unit, ``lc_port_coh`` and ``lc_port_snp`` each on their own and
+the rest together, or with the machine to itself.
 
 ``syn/report_layout.tcl`` then loads the final database with the parasitics
 that the final report extracted and writes ``6_layout_check.rpt`` with three
@@ -587,7 +633,8 @@ Bottom-up run
 ~~~~~~~~~~~~~
 
 The latest ``make synth SYN_JOBS=3`` ran on commit 4a163aa, whose RTL is
-that of this tree, with the 30 ps minimum input delay. It took 66 minutes of
+that of this tree apart from the two ``lc_trk`` changes under "Tracker
+dispatch", with the 30 ps minimum input delay. It took 66 minutes of
 wall time on the 8-core machine, beside test builds and runs that held the
 load average near 12, with a peak of 3.7 GB in one step. The table gives
 each unit timed alone and inside the joined design. The run before it, on
@@ -2017,6 +2064,31 @@ that join has not run:
      - 8
      - 24
      - ``tables_i`` to the read enables of ``u_respond/u_inbound_buffer``
+
+The first and third groups run through the coherent response pick of
+``lc_trk_coh_rsp``. Each tracker's request compared its group's owner from
+``tables_i`` with the selected domain, and a pick over all 128 trackers and
+a 128-to-1 select of the tracker's data flag followed. The pick is now made
+in two steps. Every group of eight picks its lowest ready tracker and that
+tracker's data flag from flops alone, and the owner compare only qualifies
+the 16 group results, so a pick over 16 groups and a 16-to-1 select are left
+behind the input. ``a_group_pick`` checks the result against a pick over
+every tracker in every cycle, and ``a_group_owner`` checks that the trackers
+of a group share its owner.
+
+The second group ended at the registered ready flags of the answer pools. A
+new answer's flag was worked out from the entry's release count after the
+push decode had chosen between the new answer and the stored one, so the
+subtraction of the sent count sat behind ``coh_req_valid_i``. Each domain of
+``lc_trk_answer`` now works out the new answer's flag once, beside those of
+the stored entries, and the push decode only selects it. Both changes give
+the same value in every cycle, so the unit's ports behave as before.
+
+With both changes ``make lint``, ``make elab``, ``make test-coh-smoke``, the
+four ``lc_trk`` tasks of ``formal/lc_ni.sby`` (``safe_trk``, ``ni_trk``,
+``safe_trk_wr`` and ``cal_trk``) and the Verilator run of the same
+properties (``tb_ni``, three seeds) passed. No top-level test has run on
+them, and the unit has not been timed at full size with them.
 
 The earlier runs failed in ``lc_link`` and at the page tag store. These are
 the changes that closed them.

@@ -208,15 +208,18 @@ its cycle watchdog), and row 64, which cannot be selected at run time and
 needs a top-level bench build of its own. `make mutants-full` runs them
 too, and each was killed in its last run, as described above.
 
-Every entry of the full lists last ran on commit 1e82d06, whose RTL and
-tests are those of this tree. `.ci/run` ran the 79 top-level, 15 snoop
+Every entry of the full lists last ran on commit 1e82d06, whose tests are
+those of this tree and whose RTL differs from it only in the coherent
+response pick of `lc_trk_coh_rsp` and the ready flags of `lc_trk_answer`
+(see the known issues). `.ci/run` ran the 79 top-level, 15 snoop
 filter and 20 link entries that were its CI subset then, and the other 81
 top-level and 13 snoop filter entries ran with `scripts/run_tests.sh` on the same builds
 on six cores (138.2 CPU minutes for the top-level entries, 35.8 for the snoop
 filter entries). Every entry passed.
 
-The last `.ci/run` passed on a clean clone of commit d873bfe, whose RTL,
-tests and CI lists are those of this tree, with an empty `HOME` on the
+The last `.ci/run` passed on a clean clone of commit d873bfe, whose tests
+and CI lists are those of this tree and whose RTL differs only in those two
+`lc_trk` modules, with an empty `HOME` on the
 8-core machine with nothing else running, in 43.6 minutes of wall time and
 260.6 CPU minutes (255.6 user and 5.0 system). The top-level list took 129.8
 CPU minutes, the snoop filter list 15.2 and the link list 1.3, coverage was
@@ -339,7 +342,8 @@ With the PHY model at 16 cycles each way and memory at 100 cycles.
 
 Synthesis with the stock OpenROAD flow on ASAP7 (`make synth`, timing of
 the synthesized netlist before placement, ideal clocks, no wire
-parasitics, commit 4a163aa, whose RTL is that of this tree). The coherent
+parasitics, commit 4a163aa, whose RTL differs from this tree only in those
+two `lc_trk` modules). The coherent
 design is synthesized bottom-up, and each unit is timed alone with the
 SDC's port budgets on its own ports. The joined design follows the table.
 
@@ -471,7 +475,14 @@ Each task has an hour, and a task that runs out of time fails.
   by 83.5 ps, `lc_home_coh` by 308.8 ps and `lc_trk` by 186.7 ps, all from
   input ports, and `lc_home`, `lc_port` and the top pass. These need
   registers at the unit boundaries, which move the latencies that the
-  specification states, so they have not been made. The synthesis hold
+  specification states, so they have not been made. In `lc_trk` the
+  coherent response pick now takes the ownership table only at its pick
+  among the groups, and the answer pools work out a new answer's ready
+  flag beside the push decode, which shortens both failing groups without
+  changing a cycle (`doc/synthesis.rst`, "Tracker dispatch"). The unit has
+  not been timed at full size since, and of the tests only
+  `test-coh-smoke`, `lint`, `elab` and the `lc_trk` proofs of `formal`
+  have run on this RTL, no top-level test. The synthesis hold
   failures of -20.0 ps are input ports wired straight to RAM macro pins,
   which synthesis does not repair (see "Measured results").
 - When both dies have reset and one of them enters the first new session
