@@ -1035,6 +1035,43 @@ no longer count for sign-off.
      - 10,522 MB (detailed routing, at the kill)
      - ``f529099``
      - Not finished
+   * - ``lc_trk_reduced``, clock buffers every 10 um
+     - 49,902 and 37 after global routing
+     - 39,866.1
+     - +10.9, 0 after global routing
+     - +20.0, 0 after global routing
+     - Not reached
+     - No, killed in detailed routing
+     - 56 min to the kill
+     - 15,312 MB (detailed routing, at the kill)
+     - ``917735e``
+     - Not finished
+   * - ``lc_trk_reduced``, default clock buffer spacing
+     - Not reached
+     - 39,866.1
+     - Not reached
+     - -58.3 after the flow's hold repair (with the 20 ps margin)
+     - Not reached
+     - No
+     - 26 min to the failure
+     - 892 MB (CTS)
+     - ``e435f6b``
+     - Failed in CTS
+
+Both ``lc_trk_reduced`` runs went through ``make pnr-unit-lc_trk_reduced
+BUILD=<build> NUM_CORES=2`` beside other engineers' layouts. The first
+stopped in CTS at the hold buffer limit, as described under "Layout". The
+second needed 2,934 hold buffers for 738 endpoints after CTS and 38 more
+after global routing. Detailed routing was at 20% of its first pass with no
+violation reported yet when the process was ended by signal 9 after 20
+minutes at 15.3 GB, while up to three other detailed routings ran on the
+machine. We did not stop it, and the cause was not traced. Its timing was
+then taken by hand with ``syn/report_layout.tcl`` loading ``5_1_grt.odb``
+through the flow's ``run`` target, with global route parasitics, so it is
+no sign-off figure. The worst setup path at WC runs from ``rst_ni`` to the
+reset of a flop, and no input path fails. The reduced top has the input
+paths of both failing groups of the full-size unit, with 12 trackers and 4
+answers per pool instead of 128 and 32.
 
 The four hold failures of the zero-margin ``lc_rply`` run were write data
 inputs of its replay macro (``store_data_i`` bits 123 to 127), which routing

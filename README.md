@@ -385,6 +385,13 @@ finish detailed routing in either of its two runs, and the timing of the
 first was taken by hand with `syn/report_layout.tcl` on the global route
 database, with global route parasitics, so it is not a sign-off figure.
 `lc_sem`, `lc_link`, `lc_label` and `lc_cfg` have not been laid out.
+`lc_trk` is laid out as `lc_trk_reduced` (12 trackers, `doc/synthesis.rst`,
+"Layout"). Its first run failed in CTS, where the hold repair stopped at its
+buffer limit, and its second, with a clock buffer every 10 um, was ended by
+a kill signal in the first pass of detailed routing, so its timing was
+taken by hand on the global route database like that of `lc_sched`.
+`lc_port` has no layout, because even its two-domain reduced top has 63,827
+cells after synthesis.
 
 | Unit | Cells and macros | Core | Setup at WC (WNS, TNS) | Hold at BC (WNS, TNS) | DRC | Routed | Wall time | Peak memory | Commit | Sign-off |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -393,6 +400,8 @@ database, with global route parasitics, so it is not a sign-off figure.
 | `lc_lctl` | 23,360 | 16,462 um2 | +326.8 ps, 0 | +30.0 ps, 0 | 0 | Yes | 32 min | 14.3 GB | 1fb6a26 | Passed |
 | `lc_sched` | 31,535 and 26 | 15,099 um2 | +35.6 ps, 0 (global route) | +42.3 ps, 0 (global route) | Not reached | No, stopped for time | 68 min | 7.8 GB | 7e9fecd | Not finished |
 | `lc_sched`, second run | | | | | Not reached | No, killed in the first pass at 80% when the machine ran out of memory | 23 min to the kill | 10.5 GB | f529099 | Not finished |
+| `lc_trk_reduced` | 49,902 and 37 | 39,866 um2 | +10.9 ps, 0 (global route) | +20.0 ps, 0 (global route) | Not reached | No, killed in the first pass at 20% | 56 min to the kill | 15.3 GB | 917735e | Not finished |
+| `lc_trk_reduced`, first run | | | | | Not reached | No, CTS stopped at its hold buffer limit | 26 min to the failure | 0.9 GB | e435f6b | Failed in CTS |
 
 The `lc_home_recall` run repaired hold to zero margin, before
 `HOLD_SLACK_MARGIN` was set. `lc_lctl` was laid out again at commit 1fb6a26,
@@ -512,11 +521,18 @@ Each task has an hour, and a task that runs out of time fails.
   `lc_link` so far). `lc_cfg` fits at 40%, and `lc_sem` (3,174 port bits)
   has not been checked. `lc_cfg` has 47,167 cells after synthesis, more
   than `lc_sched`, so its detailed routing will likely need the machine to
-  itself. No reduced-size top exists for the units too large
-  for a full-size layout (`lc_port`, `lc_trk` and the coherent home), and
+  itself. No reduced-size top exists for the coherent home, and
   the tracker number width that sizes the home's per-ID state comes from
   `lc_pkg`, not from the configuration struct, so a smaller struct would
-  not shrink them.
+  not shrink it. `lc_trk_reduced` has not passed sign-off. Its detailed
+  routing was ended by a kill signal at 20% of the first pass, at 15.3 GB
+  with three other layouts routing beside it, so it needs the machine
+  largely to itself. After global routing it met setup at WC by 10.9 ps
+  and hold at BC by 20.0 ps, with global route parasitics. `lc_port` has
+  a reduced top (`lc_port_reduced`, two domains) but no layout and is not
+  in `PNR_UNITS`, so `make pnr` does not cover it yet. Most of the unit is
+  per-domain state that only the domain count shrinks, and the top still
+  has 63,827 cells, so it will have to be laid out unit by unit.
 - `make netlist-xcheck` passed on the joined netlist of commit bb5315d
   (`XCHECK_UNITS=lc_bridge`, 22 control outputs, no `X` in 33 checks, in
   5.7 minutes with a peak of 14.2 GB), on the `lc_rply`, `lc_home_recall`
