@@ -43,6 +43,15 @@ ifeq ($(FLOW_VARIANT),pnr)
 export VERILOG_FILES += $(wildcard $(SYN_DIR)reduced/*.sv)
 endif
 
+# lc_trk_reduced takes a PeerSnoopLimit of 4, because its snoop answer pools
+# and dirty line slots are sized by it and not by the trackers. This line must
+# stay above the test below, which make reads as it parses the file.
+REDUCED_PKG_lc_trk_reduced = PeerSnoopLimit=4
+
+# lc_port_reduced takes a PeerSnoopLimit of 4 as well, for its snoop queues.
+# This line must stay above the test below too.
+REDUCED_PKG_lc_port_reduced = PeerSnoopLimit=4
+
 # Reduced-size layouts
 # A top in syn/reduced/ lays out a unit with a smaller configuration struct.
 # Where a size comes from a constant of lc_pkg instead, REDUCED_PKG_<top>
@@ -174,4 +183,20 @@ endif
 PNR_UTILIZATION_lc_sched = 30
 ifeq ($(UNIT),lc_sched)
 export MACRO_PLACE_HALO = 6 2
+endif
+
+# lc_trk_reduced has 6,832 port bits and 8,082 um2 of cells and macros. At
+# 22% its core is about 192 um on a side, whose edge holds about 7,850 pins.
+# Its 37 macros are fakeregfile_32x46 with every pin on the left edge, so
+# they get 6 um in x, as in lc_sched.
+#
+# The clock tree of lc_trk_reduced gets a buffer every 10 um. At the default
+# spacing its macro clocks arrived up to 210 ps apart at BC, and the hold
+# repair of the inputs wired straight to the macro data pins stopped at its
+# buffer limit (RSZ-0060) with -58 ps left. At 10 um, before any repair, the
+# worst hold slack after CTS was -43.5 ps at BC instead of -162.6 ps.
+PNR_UTILIZATION_lc_trk_reduced = 22
+ifeq ($(UNIT),lc_trk_reduced)
+export MACRO_PLACE_HALO = 6 2
+export CTS_BUF_DISTANCE = 10
 endif

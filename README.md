@@ -208,15 +208,18 @@ its cycle watchdog), and row 64, which cannot be selected at run time and
 needs a top-level bench build of its own. `make mutants-full` runs them
 too, and each was killed in its last run, as described above.
 
-Every entry of the full lists last ran on commit 1e82d06, whose RTL and
-tests are those of this tree. `.ci/run` ran the 79 top-level, 15 snoop
+Every entry of the full lists last ran on commit 1e82d06, whose tests are
+those of this tree and whose RTL differs from it only in the coherent
+response pick of `lc_trk_coh_rsp` and the ready flags of `lc_trk_answer`
+(see the known issues). `.ci/run` ran the 79 top-level, 15 snoop
 filter and 20 link entries that were its CI subset then, and the other 81
 top-level and 13 snoop filter entries ran with `scripts/run_tests.sh` on the same builds
 on six cores (138.2 CPU minutes for the top-level entries, 35.8 for the snoop
 filter entries). Every entry passed.
 
-The last `.ci/run` passed on a clean clone of commit d873bfe, whose RTL,
-tests and CI lists are those of this tree, with an empty `HOME` on the
+The last `.ci/run` passed on a clean clone of commit d873bfe, whose tests
+and CI lists are those of this tree and whose RTL differs only in those two
+`lc_trk` modules, with an empty `HOME` on the
 8-core machine with nothing else running, in 43.6 minutes of wall time and
 260.6 CPU minutes (255.6 user and 5.0 system). The top-level list took 129.8
 CPU minutes, the snoop filter list 15.2 and the link list 1.3, coverage was
@@ -339,7 +342,8 @@ With the PHY model at 16 cycles each way and memory at 100 cycles.
 
 Synthesis with the stock OpenROAD flow on ASAP7 (`make synth`, timing of
 the synthesized netlist before placement, ideal clocks, no wire
-parasitics, commit 4a163aa, whose RTL is that of this tree). The coherent
+parasitics, commit 4a163aa, whose RTL differs from this tree only in those
+two `lc_trk` modules). The coherent
 design is synthesized bottom-up, and each unit is timed alone with the
 SDC's port budgets on its own ports. The joined design follows the table.
 
@@ -392,6 +396,14 @@ DRC violation and meets hold, but one path misses setup at WC by 13.4 ps, so
 it fails sign-off (`doc/synthesis.rst`, "Unit layouts"). `lc_sem` was
 taken to global routing only, where its timing by hand on the global route
 database is met, and `lc_label` and `lc_cfg` have not been laid out.
+`lc_sem`, `lc_link`, `lc_label` and `lc_cfg` have not been laid out.
+`lc_trk` is laid out as `lc_trk_reduced` (12 trackers, `doc/synthesis.rst`,
+"Layout"). Its first run failed in CTS, where the hold repair stopped at its
+buffer limit, and its second, with a clock buffer every 10 um, was ended by
+a kill signal in the first pass of detailed routing, so its timing was
+taken by hand on the global route database like that of `lc_sched`.
+`lc_port` has no layout, because even its two-domain reduced top has 63,827
+cells after synthesis.
 
 | Unit | Cells and macros | Core | Setup at WC (WNS, TNS) | Hold at BC (WNS, TNS) | DRC | Routed | Wall time | Peak memory | Commit | Sign-off |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -405,6 +417,8 @@ database is met, and `lc_label` and `lc_cfg` have not been laid out.
 | `lc_sched`, third run, 30% core and 6 um macro halo in x | 32,642 and 26 | 20,116 um2 | -13.4 ps, -13.4 ps (1 endpoint) | +28.0 ps, 0 | 0 | Yes | 136 min | 14.0 GB | 75c40a2 | Failed on setup |
 | `lc_link` | 12,383 | 5,050 um2 | +139.3 ps, 0 | +20.9 ps, 0 | 0 | Yes | 30 min | 4.9 GB | 75c40a2 | Passed |
 | `lc_sem` | 64,493 | 17,898 um2 | +3.3 ps, 0 (global route) | +22.4 ps, 0 (global route) | Not reached | No, stopped after global routing | 38 min to global routing | 1.8 GB | 75c40a2 | Not finished |
+| `lc_trk_reduced` | 49,902 and 37 | 39,866 um2 | +10.9 ps, 0 (global route) | +20.0 ps, 0 (global route) | Not reached | No, killed in the first pass at 20% | 56 min to the kill | 15.3 GB | 917735e | Not finished |
+| `lc_trk_reduced`, first run | | | | | Not reached | No, CTS stopped at its hold buffer limit | 26 min to the failure | 0.9 GB | e435f6b | Failed in CTS |
 
 The `lc_home_recall` run repaired hold to zero margin, before
 `HOLD_SLACK_MARGIN` was set. `lc_lctl` was laid out again at commit 1fb6a26,
@@ -487,7 +501,14 @@ Each task has an hour, and a task that runs out of time fails.
   by 83.5 ps, `lc_home_coh` by 308.8 ps and `lc_trk` by 186.7 ps, all from
   input ports, and `lc_home`, `lc_port` and the top pass. These need
   registers at the unit boundaries, which move the latencies that the
-  specification states, so they have not been made. The synthesis hold
+  specification states, so they have not been made. In `lc_trk` the
+  coherent response pick now takes the ownership table only at its pick
+  among the groups, and the answer pools work out a new answer's ready
+  flag beside the push decode, which shortens both failing groups without
+  changing a cycle (`doc/synthesis.rst`, "Tracker dispatch"). The unit has
+  not been timed at full size since, and of the tests only
+  `test-coh-smoke`, `lint`, `elab` and the `lc_trk` proofs of `formal`
+  have run on this RTL, no top-level test. The synthesis hold
   failures of -20.0 ps are input ports wired straight to RAM macro pins,
   which synthesis does not repair (see "Measured results").
 - When both dies have reset and one of them enters the first new session
@@ -543,9 +564,21 @@ Each task has an hour, and a task that runs out of time fails.
   setup path of `lc_sem` after global routing, from `reg_raddr_i` to
   `reg_rdata_o` through the register read, has only 3.3 ps to spare. No reduced-size top exists for the units too large
   for a full-size layout (`lc_port`, `lc_trk` and the coherent home), and
+  `lc_link` so far). `lc_cfg` fits at 40%, and `lc_sem` (3,174 port bits)
+  has not been checked. `lc_cfg` has 47,167 cells after synthesis, more
+  than `lc_sched`, so its detailed routing will likely need the machine to
+  itself. No reduced-size top exists for the coherent home, and
   the tracker number width that sizes the home's per-ID state comes from
   `lc_pkg`, not from the configuration struct, so a smaller struct would
-  not shrink them.
+  not shrink it. `lc_trk_reduced` has not passed sign-off. Its detailed
+  routing was ended by a kill signal at 20% of the first pass, at 15.3 GB
+  with three other layouts routing beside it, so it needs the machine
+  largely to itself. After global routing it met setup at WC by 10.9 ps
+  and hold at BC by 20.0 ps, with global route parasitics. `lc_port` has
+  a reduced top (`lc_port_reduced`, two domains) but no layout and is not
+  in `PNR_UNITS`, so `make pnr` does not cover it yet. Most of the unit is
+  per-domain state that only the domain count shrinks, and the top still
+  has 63,827 cells, so it will have to be laid out unit by unit.
 - `make netlist-xcheck` passed on the joined netlist of commit bb5315d
   (`XCHECK_UNITS=lc_bridge`, 22 control outputs, no `X` in 33 checks, in
   5.7 minutes with a peak of 14.2 GB), on the `lc_rply`, `lc_home_recall`
