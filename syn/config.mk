@@ -49,10 +49,15 @@ endif
 # lists the constants and their values (name=value), and the run compiles a
 # copy of rtl/lc_pkg.sv with those values, which syn/synth.mk writes into the
 # build folder. Every module body is still the product's own file.
+# Constants of lc_sf_pkg and lc_home_pkg are set the same way, since the
+# table and hold sizes of the home live there.
+REDUCED_PACKAGES = lc_pkg lc_sf_pkg lc_home_pkg
+# The list is expanded when used, because the REDUCED_PKG_<top> settings
+# come further down in this file.
 ifeq ($(FLOW_VARIANT),pnr)
-ifneq ($(REDUCED_PKG_$(UNIT)),)
-export VERILOG_FILES := $(patsubst $(REPO_DIR)/rtl/lc_pkg.sv,$(WORK_HOME)/reduced/$(UNIT)/lc_pkg.sv,$(VERILOG_FILES))
-endif
+PRODUCT_FILES := $(VERILOG_FILES)
+REDUCED_FILES = $(patsubst %,$(REPO_DIR)/rtl/%.sv,$(REDUCED_PACKAGES))
+export VERILOG_FILES = $(foreach file,$(PRODUCT_FILES),$(if $(and $(REDUCED_PKG_$(UNIT)),$(filter $(REDUCED_FILES),$(file))),$(WORK_HOME)/reduced/$(UNIT)/$(notdir $(file)),$(file)))
 endif
 export SDC_FILE = $(SYN_DIR)constraint.sdc
 export LAYOUT_TIMING = $(if $(filter pnr,$(FLOW_VARIANT)),1,0)
@@ -147,3 +152,14 @@ PNR_UTILIZATION_lc_home_recall = 25
 # lc_link has 2,623 port bits and 1,509 um2 of cells. At 40% its core holds
 # 2,588 pins, at 30% about 3,000.
 PNR_UTILIZATION_lc_link = 30
+
+# Reduced snoop filter
+# The home transaction tables and the hold slots of the peer tracker numbers
+# are sized by lc_sf_pkg, so the reduced top takes 16 entries per domain and
+# 16 tracker holds from there. The filter itself keeps its full 1,024 sets.
+REDUCED_PKG_lc_sf_reduced = SfEntries=16 SfHoldSlots=200
+
+# Reduced hold-back table of the coherent home
+# Its per-ID state is sized by TrackerWidth of lc_pkg (2^(TrackerWidth+1)
+# transaction IDs), and the packet width follows the tracker field.
+REDUCED_PKG_lc_home_coh_hold_reduced = TrackerWidth=5 PktWidth=82 SfEntries=16

@@ -68,20 +68,23 @@ PNR_JOBS ?= 1
 
 .PHONY: pnr
 
-# The copy of lc_pkg for a reduced top with REDUCED_PKG_<top> set. Each
-# constant must be found exactly once, or the copy is not written.
+# The copies of the packages for a reduced top with REDUCED_PKG_<top> set.
+# Each constant must be found exactly once in the packages of
+# REDUCED_PACKAGES, or no copy is written. Every package of the list is
+# copied, changed or not, and lc_pkg.sv stands for the set.
 REDUCED_PKG = $(shell sed -n 's/^REDUCED_PKG_$(1) = //p' syn/config.mk)
+REDUCED_PACKAGES := $(shell sed -n 's/^REDUCED_PACKAGES = //p' syn/config.mk)
 
-$(SYN_BUILD)/reduced/%/lc_pkg.sv: rtl/lc_pkg.sv syn/config.mk
+$(SYN_BUILD)/reduced/%/lc_pkg.sv: $(addprefix rtl/,$(addsuffix .sv,$(REDUCED_PACKAGES))) syn/config.mk
 	mkdir -p $(@D)
-	cp $< $@.tmp
+	for package in $(REDUCED_PACKAGES); do cp rtl/$$package.sv $(@D)/$$package.sv.tmp; done
 	for pair in $(call REDUCED_PKG,$*); do \
 		name=$${pair%%=*}; value=$${pair#*=}; \
-		test "$$(grep -c "^  localparam int unsigned $$name = " $@.tmp)" -eq 1 || \
-			{ echo "lc_pkg has no single constant $$name"; exit 1; }; \
-		sed -i "s/^\(  localparam int unsigned $$name = \).*;/\1$$value;/" $@.tmp; \
+		test "$$(cat $(@D)/*.sv.tmp | grep -c "^  localparam int unsigned $$name = ")" -eq 1 || \
+			{ echo "the reduced packages have no single constant $$name"; exit 1; }; \
+		sed -i "s/^\(  localparam int unsigned $$name = \).*;/\1$$value;/" $(@D)/*.sv.tmp; \
 	done
-	mv $@.tmp $@
+	for package in $(filter-out lc_pkg,$(REDUCED_PACKAGES)) lc_pkg; do mv $(@D)/$$package.sv.tmp $(@D)/$$package.sv; done
 
 pnr-unit-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point to the OpenROAD flow"; exit 1; }
