@@ -39,8 +39,10 @@ TOP_PARAMS_lc_cfg = NumFaultSources 10
 export VERILOG_TOP_PARAMS = $(TOP_PARAMS_$(UNIT))
 
 export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(shell grep -v '^[-+]' $(REPO_DIR)/rtl/lc_bridge.f))
+# A reduced top reads only its own file, so editing one top does not rerun
+# the synthesis of every other layout
 ifeq ($(FLOW_VARIANT),pnr)
-export VERILOG_FILES += $(wildcard $(SYN_DIR)reduced/*.sv)
+export VERILOG_FILES += $(wildcard $(SYN_DIR)reduced/$(UNIT).sv)
 endif
 
 # Reduced-size layouts
@@ -157,9 +159,15 @@ PNR_UTILIZATION_lc_link = 30
 # The home transaction tables and the hold slots of the peer tracker numbers
 # are sized by lc_sf_pkg, so the reduced top takes 16 entries per domain and
 # 16 tracker holds from there. The filter itself keeps its full 1,024 sets.
-REDUCED_PKG_lc_sf_reduced = SfEntries=16 SfHoldSlots=200
+REDUCED_PKG_lc_sf_reduced = SfEntries=4 SfOrphanHolds=4 SfHoldSlots=40
 
 # Reduced hold-back table of the coherent home
 # Its per-ID state is sized by TrackerWidth of lc_pkg (2^(TrackerWidth+1)
 # transaction IDs), and the packet width follows the tracker field.
 REDUCED_PKG_lc_home_coh_hold_reduced = TrackerWidth=5 PktWidth=82 SfEntries=16
+
+# Reduced home, with lc_home_coh, lc_home_coh_hold and lc_sf inside
+# Sixteen tracker numbers (TrackerWidth 4) size the per-ID state, four peer
+# snoops per domain the orphan buffers, and the hold slots of lc_sf must
+# start the local write-back holds where lc_home_pkg puts them.
+REDUCED_PKG_lc_home_reduced = TrackerWidth=4 PktWidth=81 PeerSnoopLimit=4 SfEntries=4 SfHoldSlots=88 LocalHoldBase=16

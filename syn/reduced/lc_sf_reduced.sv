@@ -20,7 +20,7 @@ module lc_sf_reduced
         label_entries: 256,
         tag_entries: 65536,
         sf_sets: 1024,
-        sf_ways: 16,
+        sf_ways: 8,
         num_sems: 64,
         snoop_bound: 32
     },
