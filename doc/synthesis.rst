@@ -280,18 +280,80 @@ some slots to spare.
    * - ``lc_port``, ``lc_trk``
      - None
      - Not laid out, see below
-   * - ``lc_home`` with ``lc_home_coh``, ``lc_home_coh_hold`` and ``lc_sf``
+   * - ``lc_sf`` (top ``lc_sf_reduced``)
+     - Reduced
+     - 8 filter ways of 1,024 sets, 4 table entries per domain (``SfEntries``), 40 hold slots (``SfHoldSlots``, 8 of them for tracker numbers) with 4 orphan places per domain (``SfOrphanHolds``), and ``EventPorts`` 9 as in ``lc_bridge``
+   * - ``lc_home_coh_hold`` (top ``lc_home_coh_hold_reduced``)
+     - Reduced
+     - 32 trackers with ``TrackerWidth`` 5, so 64 transaction IDs and 64 line buffer entries, 16 table entries per domain, and ``PktWidth`` 82 for the narrower tracker field
+   * - ``lc_home``, ``lc_home_coh``
      - None
-     - Not laid out
+     - Not laid out, see below
 
-The coherent home is far too large for one layout, and a smaller
-configuration struct would not help much. The 256 transaction IDs of
-``lc_home_coh_hold`` and the 128 remote IDs of ``lc_home_coh`` are sized by
-``TrackerWidth`` in ``lc_pkg``, not by ``Cfg``. Only the snoop filter
-(``sf_sets``, ``sf_ways``) and the tracker count scale with the struct. A
-reduced layout of these units needs either a small top with its own struct
-(for ``lc_sf``) or its own ``lc_home_coh_hold`` layout, and neither has been
-written. ``lc_port`` and ``lc_trk`` each hold more than 20,000 flop bits in a
+A unit too large for a layout at full size is laid out through a small top
+in ``syn/reduced/``, named after the unit (``lc_sf_reduced``), which
+instantiates the product's own module with a smaller configuration and
+brings every port of the unit out to a port of its own. A pnr run reads only
+the top of its own unit from that folder. Most of the home's sizes are not
+in the configuration struct. The 256 transaction IDs of
+``lc_home_coh_hold`` and the remote IDs of ``lc_home_coh`` follow
+``TrackerWidth`` of ``lc_pkg``, and the home transaction tables and hold
+slots of ``lc_sf`` follow ``SfEntries``, ``SfOrphanHolds`` and
+``SfHoldSlots`` of ``lc_sf_pkg``. ``REDUCED_PKG_<top>`` in
+``syn/config.mk`` names such constants and their values, and
+``syn/synth.mk`` then writes copies of ``lc_pkg``, ``lc_sf_pkg`` and
+``lc_home_pkg`` with those values into the build folder, which the run
+compiles in place of the packages in ``rtl/``. A constant that is not found
+exactly once in the three packages stops the run. A derived constant that
+the packages state as a plain number must be listed as well, such as
+``PktWidth``, which is the opcode, the tracker field and the 72 body bits.
+
+We picked each reduced size from the cell count of the pnr variant's
+synthesis alone (the flow target ``synth`` with ``UNIT=<top>
+FLOW_VARIANT=pnr``, commit ``dfcaead`` for the first two rows and
+``abf7362`` for the last two). The third row ran on the tree of ``dfcaead``
+with the package copies edited by hand to its values, so no commit holds
+that setting. Every size keeps the unit's structure, four domains, and the
+failing path of its split run.
+
+.. list-table:: Synthesized size of reduced configurations
+   :header-rows: 1
+
+   * - Top
+     - Configuration
+     - Cells
+   * - ``lc_home_coh_hold_reduced``
+     - ``TrackerWidth`` 5, 32 trackers, 16 table entries per domain
+     - 23,452
+   * - ``lc_sf_reduced``
+     - 16 ways, 16 table entries per domain, 200 hold slots
+     - 112,922
+   * - ``lc_sf_reduced``
+     - 16 ways, 8 table entries per domain, 40 hold slots with 4 orphan places per domain
+     - 51,125
+   * - ``lc_sf_reduced``
+     - 8 ways, 4 table entries per domain, 40 hold slots with 4 orphan places per domain
+     - 32,120
+   * - ``lc_home_reduced``
+     - ``TrackerWidth`` 4, 16 trackers, 4 peer snoops per domain, 8 ways, 4 table entries per domain, 88 hold slots
+     - 274,832
+
+In ``lc_sf`` the hold slots cost far more per slot than the table entries,
+because every slot is compared on the stage 0 lookup, the victim search and
+both queries. At 8 table entries and 40 slots the table took 19,327 cells,
+the holds 10,802 and the filter 15,126, and halving the ways and the entries
+brought the unit to 32,120 cells. Both reduced tops keep the default core of
+40%, whose edge holds their pins (3,092 port bits in ``lc_sf_reduced`` and
+2,533 in ``lc_home_coh_hold_reduced``). ``lc_home_reduced`` holds all four home
+units and shrinks badly. At 16 trackers each bank of the home read buffer
+falls under the 4,096 bits from which a RAM wrapper takes a macro, so the
+four banks become flops of 20,053 cells each, and the response queues
+(26,009 cells), the merge queues of the answer store (10,659 each) and the
+88 hold slots of ``lc_sf`` (23,164) keep most of their size. We found no
+configuration of ``lc_home`` or ``lc_home_coh`` near the 35,000 cells that
+the machine routes, and neither is laid out.
+
+``lc_port`` and ``lc_trk`` each hold more than 20,000 flop bits in a
 generic yosys count, well past what the machine lays out at full size. Their
 reduced tops (fewer trackers through ``num_trackers``) have not been written
 either, so they are not in ``PNR_UNITS``.
@@ -988,6 +1050,28 @@ no longer count for sign-off.
      - 10,522 MB (detailed routing, at the kill)
      - ``f529099``
      - Not finished
+   * - ``lc_home_coh_hold_reduced``
+     - 23,776
+     - 7,488.3
+     - +6.1, 0
+     - +32.6, 0
+     - 0
+     - Yes, 24,114 nets
+     - 90 min
+     - 7,714 MB (detailed routing)
+     - ``dfcaead``
+     - Passed
+   * - ``lc_sf_reduced``
+     - 32,120 and 16 after synthesis
+     - 21,916.1
+     - -952.3, -656,616 after CTS (placement parasitics)
+     - Not taken
+     - Not reached
+     - No, stopped in global routing
+     - 53 min to the stop
+     - 1,011 MB (global placement)
+     - ``abf7362``
+     - Not finished
 
 The four hold failures of the zero-margin ``lc_rply`` run were write data
 inputs of its replay macro (``store_data_i`` bits 123 to 127), which routing
@@ -1001,6 +1085,47 @@ this tree, in which the fresh bit clears at the first good slot from the
 peer, and its detailed routing took 14.3 GB. ``make netlist-xcheck`` passes
 on the netlists of the four routed layouts of this table (for the second
 ``lc_lctl`` netlist, five control outputs and no ``X`` in 33 checks).
+
+The two reduced tops ran with ``NUM_CORES=2`` beside other layouts. Each
+went through the flow targets of ``make pnr-unit-<top>`` in two parts, up to
+``5_1_grt.odb`` and then the rest, so that detailed routing could wait until
+10 GB of memory were free. The wall time is that of the flow steps from the
+step logs, without the waits between the parts, and the peak memory is that
+of the largest step.
+
+``lc_home_coh_hold_reduced`` passes. Its worst setup path is the one its
+split run missed, from an input port to an output port with 40% of the
+cycle between them: ``peer_answer_domain_i`` selects the answer's table
+entry in ``fields_i`` and decides whether the finished read's response is
+pushed as M (``push_o`` bit 0). That path missed by 6.5 ps after global
+routing and meets with 6.1 ps after detailed routing and the final repair.
+At full size the same select covers 256 table entries instead of 64, so
+this layout does not show that the full-size path meets. The run took 19
+minutes to global routing and 72 for the rest, 49 of them in detailed
+routing, which came down from 6,420 violations after its first pass to
+none. The commit of the row is ``dfcaead``, and ``abf7362`` and later change
+neither the top nor its settings.
+
+``lc_sf_reduced`` misses setup by far. After CTS its timing with placement
+parasitics (``4_cts.odb``, checked by hand) is -952.3 ps at WC on 895
+endpoints. The setup repair after CTS could not move the worst slack
+(``RSZ-0062``), and the hold repair put in 1,151 buffers for 644 endpoints
+and ended at +20.0 ps. The two repairs took 30 minutes. The worst endpoint
+is ``cancel_valid_o``, an output reached from the stage 3 register through
+stage 1. The table entries follow
+at -902.3 ps from ``sweep_start_i``, and at -429.6 ps from ``s3_q`` itself,
+which is the register-to-register path of the split run. Its 2.1 ns of
+logic divide into about 0.8 ns in ``lc_sf_filter`` (the stage 3 write
+enable, the forwarding into the set, the victim way and its tag), 0.7 ns in
+``lc_sf_hold`` (the victim line against every hold slot) and 0.6 ns in
+``lc_sf_table`` (busy, cancel and the update of every entry). We stopped the
+run in global routing so that the hold-back layout could be routed while
+memory was free, because only one flow runs at a time, and it was not taken
+up again in the time left. Its 21,916 um2 core is larger
+than that of ``lc_lctl``, whose detailed routing took 14.3 GB. The path
+needs a change in the RTL, which has not been made. At full size the
+victim search covers 64 entries per domain and 312 hold slots instead of 4
+and 40, so the reduced layout shows a shorter version of the same path.
 
 .. list-table:: Unit layouts (``make pnr PNR_UNITS=<unit>``)
    :header-rows: 1

@@ -156,9 +156,10 @@ PNR_UTILIZATION_lc_home_recall = 25
 PNR_UTILIZATION_lc_link = 30
 
 # Reduced snoop filter
-# The home transaction tables and the hold slots of the peer tracker numbers
-# are sized by lc_sf_pkg, so the reduced top takes 16 entries per domain and
-# 16 tracker holds from there. The filter itself keeps its full 1,024 sets.
+# The home transaction tables and the hold slots are sized by lc_sf_pkg, so
+# the reduced top takes 4 entries per domain and 40 hold slots from there,
+# 8 of them for tracker numbers and 4 orphan places per domain. Its filter
+# keeps 1,024 sets in 8 ways, which the top sets in its struct.
 REDUCED_PKG_lc_sf_reduced = SfEntries=4 SfOrphanHolds=4 SfHoldSlots=40
 
 # Reduced hold-back table of the coherent home

@@ -63,7 +63,7 @@ ram-equiv: $(SYN_EQUIV)/obj/Vtb_ram_equiv
 	$< +verilator+rand+reset+2
 
 # Unit layouts, outside CI
-PNR_UNITS ?= lc_lctl lc_link lc_home_recall lc_rply lc_sem lc_cfg lc_sched lc_label
+PNR_UNITS ?= lc_lctl lc_link lc_home_recall lc_rply lc_sem lc_cfg lc_sched lc_label lc_sf_reduced lc_home_coh_hold_reduced
 PNR_JOBS ?= 1
 
 .PHONY: pnr

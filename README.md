@@ -376,7 +376,8 @@ clock at one of the unit's flops (`doc/synthesis.rst`, "Constraints"), so
 these runs do not compare with earlier ones. The minimum input delay is
 30 ps, below the fastest clock-to-output of the fast-corner flops, and hold
 is repaired with 20 ps to spare (`HOLD_SLACK_MARGIN`, from commit 089515e
-on). `lc_rply`, `lc_home_recall` and `lc_lctl` pass. `lc_sched` did not
+on). `lc_rply`, `lc_home_recall` and `lc_lctl` pass, and so does
+`lc_home_coh_hold` at a reduced size. `lc_sched` did not
 finish detailed routing in either of its two runs, and the timing of the
 first was taken by hand with `syn/report_layout.tcl` on the global route
 database, with global route parasitics, so it is not a sign-off figure.
@@ -389,6 +390,8 @@ database, with global route parasitics, so it is not a sign-off figure.
 | `lc_lctl` | 23,360 | 16,462 um2 | +326.8 ps, 0 | +30.0 ps, 0 | 0 | Yes | 32 min | 14.3 GB | 1fb6a26 | Passed |
 | `lc_sched` | 31,535 and 26 | 15,099 um2 | +35.6 ps, 0 (global route) | +42.3 ps, 0 (global route) | Not reached | No, stopped for time | 68 min | 7.8 GB | 7e9fecd | Not finished |
 | `lc_sched`, second run | | | | | Not reached | No, killed in the first pass at 80% when the machine ran out of memory | 23 min to the kill | 10.5 GB | f529099 | Not finished |
+| `lc_home_coh_hold` (`lc_home_coh_hold_reduced`) | 23,776 | 7,488 um2 | +6.1 ps, 0 | +32.6 ps, 0 | 0 | Yes | 90 min | 7.7 GB | dfcaead | Passed |
+| `lc_sf` (`lc_sf_reduced`) | 32,120 and 16 after synthesis | 21,916 um2 | -952.3 ps, -656.6 ns after CTS (placement parasitics) | Not taken | Not reached | No, stopped in global routing | 53 min to the stop | 1.0 GB | abf7362 | Not finished |
 
 The `lc_home_recall` run repaired hold to zero margin, before
 `HOLD_SLACK_MARGIN` was set. `lc_lctl` was laid out again at commit 1fb6a26,
@@ -398,6 +401,23 @@ routing. The first `lc_rply` run of this round (commit b1a4401, zero margin)
 was routed without DRC violations but kept four write data inputs of its
 replay macro 1.1 to 5.3 ps short of hold at BC, which the 20 ps margin
 mended. Later commits change no RTL of these three units.
+
+`lc_sf` and `lc_home_coh_hold` are laid out at reduced sizes, through the
+tops `lc_sf_reduced` and `lc_home_coh_hold_reduced` in `syn/reduced/`. The
+hold-back table has 64 transaction IDs (`TrackerWidth` 5, 32 trackers)
+instead of 256 and 16 table entries per domain instead of 64. The snoop
+filter has 8 ways of 1,024 sets instead of 16, 4 table entries per domain and 40
+hold slots instead of 312. `doc/synthesis.rst` ("Layout") lists every value
+that differs from the full size and the candidates we synthesized.
+`lc_home_coh_hold_reduced` passes, with 6.1 ps of setup slack on the input
+to output path that its split run missed, which at full size selects among
+four times as many table entries.
+`lc_sf_reduced` misses setup by 952.3 ps after CTS on the logic of stage 1
+(by 429.6 ps from the stage 3 register itself, by more from the ports that
+feed the same logic). That needs an RTL change, which has not been made,
+and the layout was stopped in global routing. `lc_home` and `lc_home_coh` have no
+layout. The smallest `lc_home` top we tried, with all four units inside,
+still had 274,832 cells after synthesis.
 
 `make netlist-xcheck` passes on the synthesized netlists of the `lc_rply`,
 `lc_lctl` and `lc_home_recall` layouts of the table (`XCHECK_UNITS=<unit>`),
@@ -488,9 +508,9 @@ Each task has an hour, and a task that runs out of time fails.
   describe, and die 0 sends a proposal for one slot that it withdraws at
   once. Both were seen in `ctl_session_relock`, which allows for them, and
   neither has been traced further.
-- Of the unit layouts only `lc_rply`, `lc_home_recall` and `lc_lctl` pass
-  sign-off. `lc_sched` did not finish detailed routing in two runs: the
-  first was stopped in its first pass for lack of time, and the second was
+- Of the unit layouts only `lc_rply`, `lc_home_recall`, `lc_lctl` and the
+  reduced `lc_home_coh_hold` pass sign-off. `lc_sched` did not finish
+  detailed routing in two runs: the first was stopped in its first pass for lack of time, and the second was
   killed by the kernel at 80% of its first pass (10,481 violations, 10.5 GB)
   when test builds beside it ran the machine out of memory. `lc_lctl` took
   12.3 GB in detailed routing, so such a layout needs most of the machine
@@ -501,11 +521,16 @@ Each task has an hour, and a task that runs out of time fails.
   `lc_link` so far). `lc_cfg` fits at 40%, and `lc_sem` (3,174 port bits)
   has not been checked. `lc_cfg` has 47,167 cells after synthesis, more
   than `lc_sched`, so its detailed routing will likely need the machine to
-  itself. No reduced-size top exists for the units too large
-  for a full-size layout (`lc_port`, `lc_trk` and the coherent home), and
-  the tracker number width that sizes the home's per-ID state comes from
-  `lc_pkg`, not from the configuration struct, so a smaller struct would
-  not shrink them.
+  itself. No reduced-size top exists for `lc_port` and `lc_trk`. Of the
+  coherent home, `lc_home_coh_hold` and `lc_sf` are laid out at reduced
+  sizes through copies of `lc_pkg` and `lc_sf_pkg` with smaller constants
+  (`REDUCED_PKG_<top>` in `syn/config.mk`). `lc_home_coh_hold_reduced`
+  passes sign-off. `lc_sf_reduced` misses setup by 952.3 ps after CTS on
+  the stage 1 path of `lc_sf`, and its layout has not been routed. `lc_home` and `lc_home_coh` have no layout.
+  At 16 tracker numbers the read buffer banks of `lc_home` fall under the
+  macro threshold and turn into flops, so a reduced `lc_home` with all four
+  units had 274,832 cells, and no configuration near 35,000 cells has been
+  found for either unit.
 - `make netlist-xcheck` passed on the joined netlist of commit bb5315d
   (`XCHECK_UNITS=lc_bridge`, 22 control outputs, no `X` in 33 checks, in
   5.7 minutes with a peak of 14.2 GB), on the `lc_rply`, `lc_home_recall`
