@@ -1064,12 +1064,12 @@ no longer count for sign-off.
    * - ``lc_sf_reduced``
      - 32,120 and 16 after synthesis
      - 21,916.1
-     - -952.3, -656,616 after CTS (placement parasitics)
-     - Not taken
+     - -960.6, -677,120 after global routing
+     - +20.3, 0 after global routing
      - Not reached
-     - No, stopped in global routing
-     - 53 min to the stop
-     - 1,011 MB (global placement)
+     - No, not taken past global routing
+     - 91 min to global routing
+     - 1,497 MB (global routing)
      - ``abf7362``
      - Not finished
 
@@ -1120,8 +1120,11 @@ enable, the forwarding into the set, the victim way and its tag), 0.7 ns in
 ``lc_sf_hold`` (the victim line against every hold slot) and 0.6 ns in
 ``lc_sf_table`` (busy, cancel and the update of every entry). We stopped the
 run in global routing so that the hold-back layout could be routed while
-memory was free, because only one flow runs at a time, and it was not taken
-up again in the time left. Its 21,916 um2 core is larger
+memory was free, because only one flow runs at a time. Taken up again, its
+global routing ended at -960.6 ps of setup on 951 endpoints and +20.3 ps of
+hold, as the repair after global routing reported them with global route
+parasitics, so neither is a sign-off figure. Detailed routing was not
+started for lack of time. Its 21,916 um2 core is larger
 than that of ``lc_lctl``, whose detailed routing took 14.3 GB. The path
 needs a change in the RTL, which has not been made. At full size the
 victim search covers 64 entries per domain and 312 hold slots instead of 4

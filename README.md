@@ -391,7 +391,7 @@ database, with global route parasitics, so it is not a sign-off figure.
 | `lc_sched` | 31,535 and 26 | 15,099 um2 | +35.6 ps, 0 (global route) | +42.3 ps, 0 (global route) | Not reached | No, stopped for time | 68 min | 7.8 GB | 7e9fecd | Not finished |
 | `lc_sched`, second run | | | | | Not reached | No, killed in the first pass at 80% when the machine ran out of memory | 23 min to the kill | 10.5 GB | f529099 | Not finished |
 | `lc_home_coh_hold` (`lc_home_coh_hold_reduced`) | 23,776 | 7,488 um2 | +6.1 ps, 0 | +32.6 ps, 0 | 0 | Yes | 90 min | 7.7 GB | dfcaead | Passed |
-| `lc_sf` (`lc_sf_reduced`) | 32,120 and 16 after synthesis | 21,916 um2 | -952.3 ps, -656.6 ns after CTS (placement parasitics) | Not taken | Not reached | No, stopped in global routing | 53 min to the stop | 1.0 GB | abf7362 | Not finished |
+| `lc_sf` (`lc_sf_reduced`) | 32,120 and 16 after synthesis | 21,916 um2 | -960.6 ps, -677.1 ns (global route) | +20.3 ps, 0 (global route) | Not reached | No, not taken past global routing | 91 min | 1.5 GB | abf7362 | Not finished |
 
 The `lc_home_recall` run repaired hold to zero margin, before
 `HOLD_SLACK_MARGIN` was set. `lc_lctl` was laid out again at commit 1fb6a26,
@@ -415,7 +415,8 @@ four times as many table entries.
 `lc_sf_reduced` misses setup by 952.3 ps after CTS on the logic of stage 1
 (by 429.6 ps from the stage 3 register itself, by more from the ports that
 feed the same logic). That needs an RTL change, which has not been made,
-and the layout was stopped in global routing. `lc_home` and `lc_home_coh` have no
+and the layout was not taken past global routing, where the repair
+reported -960.6 ps. `lc_home` and `lc_home_coh` have no
 layout. The smallest `lc_home` top we tried, with all four units inside,
 still had 274,832 cells after synthesis.
 
