@@ -39,17 +39,17 @@ TOP_PARAMS_lc_cfg = NumFaultSources 10
 export VERILOG_TOP_PARAMS = $(TOP_PARAMS_$(UNIT))
 
 export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(shell grep -v '^[-+]' $(REPO_DIR)/rtl/lc_bridge.f))
+# A reduced top reads only its own file, so editing one top does not rerun
+# the synthesis of every other layout
 ifeq ($(FLOW_VARIANT),pnr)
-export VERILOG_FILES += $(wildcard $(SYN_DIR)reduced/*.sv)
+export VERILOG_FILES += $(wildcard $(SYN_DIR)reduced/$(UNIT).sv)
 endif
 
 # lc_trk_reduced takes a PeerSnoopLimit of 4, because its snoop answer pools
-# and dirty line slots are sized by it and not by the trackers. This line must
-# stay above the test below, which make reads as it parses the file.
+# and dirty line slots are sized by it and not by the trackers.
 REDUCED_PKG_lc_trk_reduced = PeerSnoopLimit=4
 
 # lc_port_reduced takes a PeerSnoopLimit of 4 as well, for its snoop queues.
-# This line must stay above the test below too.
 REDUCED_PKG_lc_port_reduced = PeerSnoopLimit=4
 
 # Reduced-size layouts
@@ -58,10 +58,15 @@ REDUCED_PKG_lc_port_reduced = PeerSnoopLimit=4
 # lists the constants and their values (name=value), and the run compiles a
 # copy of rtl/lc_pkg.sv with those values, which syn/synth.mk writes into the
 # build folder. Every module body is still the product's own file.
+# Constants of lc_sf_pkg and lc_home_pkg are set the same way, since the
+# table and hold sizes of the home live there.
+REDUCED_PACKAGES = lc_pkg lc_sf_pkg lc_home_pkg
+# The list is expanded when used, because the REDUCED_PKG_<top> settings
+# come further down in this file.
 ifeq ($(FLOW_VARIANT),pnr)
-ifneq ($(REDUCED_PKG_$(UNIT)),)
-export VERILOG_FILES := $(patsubst $(REPO_DIR)/rtl/lc_pkg.sv,$(WORK_HOME)/reduced/$(UNIT)/lc_pkg.sv,$(VERILOG_FILES))
-endif
+PRODUCT_FILES := $(VERILOG_FILES)
+REDUCED_FILES = $(patsubst %,$(REPO_DIR)/rtl/%.sv,$(REDUCED_PACKAGES))
+export VERILOG_FILES = $(foreach file,$(PRODUCT_FILES),$(if $(and $(REDUCED_PKG_$(UNIT)),$(filter $(REDUCED_FILES),$(file))),$(WORK_HOME)/reduced/$(UNIT)/$(notdir $(file)),$(file)))
 endif
 export SDC_FILE = $(SYN_DIR)constraint.sdc
 export LAYOUT_TIMING = $(if $(filter pnr,$(FLOW_VARIANT)),1,0)
@@ -200,3 +205,21 @@ ifeq ($(UNIT),lc_trk_reduced)
 export MACRO_PLACE_HALO = 6 2
 export CTS_BUF_DISTANCE = 10
 endif
+
+# Reduced snoop filter
+# The home transaction tables and the hold slots are sized by lc_sf_pkg, so
+# the reduced top takes 4 entries per domain and 40 hold slots from there,
+# 8 of them for tracker numbers and 4 orphan places per domain. Its filter
+# keeps 1,024 sets in 8 ways, which the top sets in its struct.
+REDUCED_PKG_lc_sf_reduced = SfEntries=4 SfOrphanHolds=4 SfHoldSlots=40
+
+# Reduced hold-back table of the coherent home
+# Its per-ID state is sized by TrackerWidth of lc_pkg (2^(TrackerWidth+1)
+# transaction IDs), and the packet width follows the tracker field.
+REDUCED_PKG_lc_home_coh_hold_reduced = TrackerWidth=5 PktWidth=82 SfEntries=16
+
+# Reduced home, with lc_home_coh, lc_home_coh_hold and lc_sf inside
+# Sixteen tracker numbers (TrackerWidth 4) size the per-ID state, four peer
+# snoops per domain the orphan buffers, and the hold slots of lc_sf must
+# start the local write-back holds where lc_home_pkg puts them.
+REDUCED_PKG_lc_home_reduced = TrackerWidth=4 PktWidth=81 PeerSnoopLimit=4 SfEntries=4 SfHoldSlots=88 LocalHoldBase=16
