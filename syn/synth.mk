@@ -96,8 +96,16 @@ pnr-unit-%:
 		RUN_SCRIPT=$(abspath syn/report_layout.tcl) RUN_LOG_NAME_STEM=6_layout_check
 	python3 syn/check_layout.py $(SYN_BUILD)/reports/asap7/$*/pnr
 
+# Units of lc_bridge without a layout that the flow can finish here. make pnr
+# names each of them and fails, so that it always covers every unit.
+PNR_MISSING ?= lc_port lc_home lc_home_coh
+
+pnr-missing-%:
+	@echo "$*: no layout, see the known issues in README.md"; exit 1
+
 pnr:
-	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-unit-,$(PNR_UNITS))
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-unit-,$(PNR_UNITS)) \
+		$(addprefix pnr-missing-,$(PNR_MISSING))
 
 # Reset X check of synthesized netlists, outside CI
 # lc_bridge checks the joined netlist, any other split unit its own netlist
