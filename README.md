@@ -11,7 +11,8 @@ die against per-page information-flow labels.
 This is version 0.9. Every feature of the requirements is in the RTL and
 exercised at the top level (`doc/verification.rst`, "Features and their
 top-level tests"). It is not a release: the whole design misses 533 MHz,
-most unit layouts have not passed sign-off, and the top-level test on the
+six of the unit layouts pass sign-off and the others miss or have not
+finished, and the top-level test on the
 synthesized netlist has not run (see the known issues).
 
 ```
@@ -123,7 +124,7 @@ command is `make ci`, which `.ci/run` calls.
 | `make coverage` | Line and branch coverage of the RTL (Verilator `--coverage-line`) merged over the last runs of the three test lists, against 90% each |
 | `make model` | The Murphi models of the coherence protocol (`dv/murphi`, needs the `rumur` package), outside CI |
 | `make synth` | Bottom-up synthesis of the full-size design with the OpenROAD flow on ASAP7 (`FLOW_HOME` set): the large units side by side, then the top, then timing of the joined netlist at both corners and a table of units, outside CI |
-| `make pnr` | Layout of each unit in `PNR_UNITS` with the OpenROAD flow, each checked for unrouted nets, router DRC violations and negative setup or hold slack at 533 MHz, outside CI |
+| `make pnr` | Layout of each unit in `PNR_UNITS` with the OpenROAD flow, at full or reduced size (tops in `syn/reduced/`), each checked for unrouted nets, router DRC violations and negative setup or hold slack at 533 MHz, and a failure for each unit in `PNR_MISSING`, which has no layout yet. One unit at a time (`PNR_JOBS`), several hours in all, outside CI |
 | `make netlist-xcheck` | A synthesized netlist (`XCHECK_UNITS`, the joined design by default) started from X in Icarus must leave reset with every control output known, outside CI |
 | `make netlist-test` | The top-level test `coh_netlist_smoke` on the joined netlist in Verilator, each split unit verilated as a hierarchical block, outside CI |
 | `make ram-equiv` | The macro-mapped RAM wrappers against the behavioral ones, outside CI |
@@ -372,90 +373,88 @@ has 1,293,355 cells, 150,286 flops and 350 macros. Its setup slack at WC is
 -2,822.3 ps on 64,949 failing endpoints, and its hold slack at BC is -20.0 ps on 1,120
 endpoints, the input-to-macro paths of `lc_port`.
 
-Unit layouts with the same flow (`make pnr PNR_UNITS=<unit>`) are signed
-off by `syn/check_layout.py` on the routed design: every net routed, no
-router DRC violation, and no negative setup slack at WC or hold slack at BC
-with the extracted parasitics. In a layout the port budgets count from the
-clock at one of the unit's flops (`doc/synthesis.rst`, "Constraints"), so
-these runs do not compare with earlier ones. The minimum input delay is
-30 ps, below the fastest clock-to-output of the fast-corner flops, and hold
-is repaired with 20 ps to spare (`HOLD_SLACK_MARGIN`, from commit 089515e
-on). `lc_rply`, `lc_home_recall`, `lc_lctl` and `lc_link` pass. `lc_sched`
-did not finish detailed routing in its first two runs, and the timing of the
-on). `lc_rply`, `lc_home_recall` and `lc_lctl` pass, and so does
-`lc_home_coh_hold` at a reduced size. `lc_sched` did not
-finish detailed routing in either of its two runs, and the timing of the
-first was taken by hand with `syn/report_layout.tcl` on the global route
-database, with global route parasitics, so it is not a sign-off figure.
-`lc_sem`, `lc_link` and `lc_label` have not been laid out. `lc_cfg` is
-laid out at reduced size as `lc_cfg_reduced`, the product's `lc_cfg` with 4
-region and 4 partition entries instead of 16 each and every port wired
-through (`doc/synthesis.rst`, "Layout"), because the full size has 47,792
-cells after synthesis, twice the cells of `lc_lctl`. Its layout has not
-finished (see the known issues).
-database, with global route parasitics, so it is not a sign-off figure. Its
-third run, with a sparser core and a wider macro halo, is routed without a
-DRC violation and meets hold, but one path misses setup at WC by 13.4 ps, so
-it fails sign-off (`doc/synthesis.rst`, "Unit layouts"). `lc_sem` was
-taken to global routing only, where its timing by hand on the global route
-database is met, and `lc_label` and `lc_cfg` have not been laid out.
-`lc_sem`, `lc_link`, `lc_label` and `lc_cfg` have not been laid out.
-`lc_trk` is laid out as `lc_trk_reduced` (12 trackers, `doc/synthesis.rst`,
-"Layout"). Its first run failed in CTS, where the hold repair stopped at its
-buffer limit, and its second, with a clock buffer every 10 um, was ended by
-a kill signal in the first pass of detailed routing, so its timing was
-taken by hand on the global route database like that of `lc_sched`.
-`lc_port` has no layout, because even its two-domain reduced top has 63,827
-cells after synthesis.
+Unit layouts with the same flow (`make pnr`, or one unit with
+`make pnr-unit-<unit>`) are signed off by `syn/check_layout.py` on the
+routed design: every net routed, no router DRC violation, and no negative
+setup slack at WC or hold slack at BC with the extracted parasitics. In a
+layout the port budgets count from the clock at one of the unit's flops
+(`doc/synthesis.rst`, "Constraints"). The minimum input delay is 30 ps,
+below the fastest clock-to-output of the fast-corner flops, and hold is
+repaired with 20 ps to spare (`HOLD_SLACK_MARGIN`, from commit 089515e on).
+
+Each unit of `lc_bridge` is its own layout, so the top, which holds only
+instances and wiring, has none. A unit past 40,000 cells is laid out at a
+reduced size through a small top in `syn/reduced/` that instantiates the
+product's module with a smaller configuration struct and, where a size comes
+from a package constant, a copy of that package written into the build
+folder with the values changed. `doc/synthesis.rst` ("Layout", table
+"Layout units") lists every value that differs from the full size. The units
+and their layouts:
+
+| Unit | Layout | Size |
+|---|---|---|
+| `lc_rply`, `lc_home_recall`, `lc_lctl`, `lc_link`, `lc_label`, `lc_sched`, `lc_sem` | the unit | Full |
+| `lc_cfg` | `lc_cfg_reduced` | 4 region and 4 partition entries instead of 16 |
+| `lc_trk` | `lc_trk_reduced` | 12 trackers in groups of 3, replay depth 2, 4 peer snoops per domain |
+| `lc_home_coh_hold` | `lc_home_coh_hold_reduced` | `TrackerWidth` 5 (64 transaction IDs instead of 256), 16 table entries per domain |
+| `lc_sf` | `lc_sf_reduced` | 8 ways of 1,024 sets instead of 16, 4 table entries per domain, 40 hold slots |
+| `lc_port`, `lc_home`, `lc_home_coh` | None | `make pnr` names them and fails |
+
+`lc_rply`, `lc_home_recall`, `lc_lctl`, `lc_link`, `lc_label` and
+`lc_home_coh_hold_reduced` pass sign-off. `lc_sched` routes without a DRC
+violation but misses setup by 13.4 ps. `lc_cfg_reduced` and
+`lc_trk_reduced` lost their detailed routing to the kernel's out-of-memory
+killer while other layouts routed beside them, `lc_sf_reduced` misses
+setup by 960.6 ps after global routing and was not routed further, and
+`lc_sem` (64,493 cells at full size) was taken to global routing only. So
+`make pnr` fails, and the known issues give each miss. Each row below is one
+run at the commit it names. `lc_rply`, `lc_home_recall` and `lc_lctl` were
+not laid out again after later changes of `lc_pkg` (a packet opcode) and of
+the flow settings of other units, and `lc_trk_reduced` and
+`lc_cfg_reduced` ran on the RTL of this tree.
 
 | Unit | Cells and macros | Core | Setup at WC (WNS, TNS) | Hold at BC (WNS, TNS) | DRC | Routed | Wall time | Peak memory | Commit | Sign-off |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `lc_rply` | 2,417 and 1 | 5,411 um2 | +65.4 ps, 0 | +12.2 ps, 0 | 0 | Yes | 9 min | 2.6 GB | 089515e | Passed |
 | `lc_home_recall` | 5,426 | 2,043 um2 | +577.7 ps, 0 | +21.2 ps, 0 | 0 | Yes | 12 min | 2.5 GB | f529099 | Passed |
 | `lc_lctl` | 23,360 | 16,462 um2 | +326.8 ps, 0 | +30.0 ps, 0 | 0 | Yes | 32 min | 14.3 GB | 1fb6a26 | Passed |
-| `lc_sched` | 31,535 and 26 | 15,099 um2 | +35.6 ps, 0 (global route) | +42.3 ps, 0 (global route) | Not reached | No, stopped for time | 68 min | 7.8 GB | 7e9fecd | Not finished |
-| `lc_sched`, second run | | | | | Not reached | No, killed in the first pass at 80% when the machine ran out of memory | 23 min to the kill | 10.5 GB | f529099 | Not finished |
-| `lc_cfg_reduced` | 44,901 (global route) | 13,548 um2 | +63.5 ps, 0 (global route) | +21.4 ps, 0 (global route) | Not reached | No, killed in the first pass at 50% when the machine ran out of memory | 53 min to the kill | 11.0 GB | 3f3d26a | Not finished |
-| `lc_cfg_reduced`, second routing | | | | | Not reached | No, killed in the first pass at 70% when the machine ran out of memory | 37 min of detailed routing to the kill | 12.8 GB | 3f3d26a | Not finished |
-| `lc_sched`, third run, 30% core and 6 um macro halo in x | 32,642 and 26 | 20,116 um2 | -13.4 ps, -13.4 ps (1 endpoint) | +28.0 ps, 0 | 0 | Yes | 136 min | 14.0 GB | 75c40a2 | Failed on setup |
 | `lc_link` | 12,383 | 5,050 um2 | +139.3 ps, 0 | +20.9 ps, 0 | 0 | Yes | 30 min | 4.9 GB | 75c40a2 | Passed |
-| `lc_sem` | 64,493 | 17,898 um2 | +3.3 ps, 0 (global route) | +22.4 ps, 0 (global route) | Not reached | No, stopped after global routing | 38 min to global routing | 1.8 GB | 75c40a2 | Not finished |
-| `lc_trk_reduced` | 49,902 and 37 | 39,866 um2 | +10.9 ps, 0 (global route) | +20.0 ps, 0 (global route) | Not reached | No, killed in the first pass at 20% | 56 min to the kill | 15.3 GB | 917735e | Not finished |
-| `lc_trk_reduced`, first run | | | | | Not reached | No, CTS stopped at its hold buffer limit | 26 min to the failure | 0.9 GB | e435f6b | Failed in CTS |
-| `lc_home_coh_hold` (`lc_home_coh_hold_reduced`) | 23,776 | 7,488 um2 | +6.1 ps, 0 | +32.6 ps, 0 | 0 | Yes | 90 min | 7.7 GB | dfcaead | Passed |
-| `lc_sf` (`lc_sf_reduced`) | 32,120 and 16 after synthesis | 21,916 um2 | -960.6 ps, -677.1 ns (global route) | +20.3 ps, 0 (global route) | Not reached | No, not taken past global routing | 91 min | 1.5 GB | abf7362 | Not finished |
+| `lc_label`, macro columns | 13,715 and 36 | 62,416 um2 | +156.5 ps, 0 | +29.4 ps, 0 | 0 | Yes | 55 min | 14.9 GB | f080062 | Passed |
+| `lc_home_coh_hold_reduced` | 23,776 | 7,488 um2 | +6.1 ps, 0 | +32.6 ps, 0 | 0 | Yes | 90 min | 7.7 GB | dfcaead | Passed |
+| `lc_sched`, 30% core and 6 um macro halo in x | 32,642 and 26 | 20,116 um2 | -13.4 ps, -13.4 ps (1 endpoint) | +28.0 ps, 0 | 0 | Yes | 136 min | 14.0 GB | 75c40a2 | Failed on setup |
+| `lc_cfg_reduced` | 44,901 (global route) | 13,548 um2 | +63.5 ps, 0 (global route) | +21.4 ps, 0 (global route) | Not reached | No, killed at 50% of the first pass when the machine ran out of memory | 53 min to the kill | 11.0 GB | 3f3d26a | Not finished |
+| `lc_cfg_reduced`, second routing | | | | | Not reached | No, killed at 70% of the first pass when the machine ran out of memory | 37 min of detailed routing | 12.8 GB | 3f3d26a | Not finished |
+| `lc_trk_reduced`, clock buffer every 10 um | 49,902 and 37 (global route) | 39,866 um2 | +10.9 ps, 0 (global route) | +20.0 ps, 0 (global route) | Not reached | No, killed at 20% of the first pass when the machine ran out of memory | 56 min to the kill | 15.3 GB | 917735e | Not finished |
+| `lc_trk_reduced`, first run | | | | | Not reached | No, the CTS hold repair stopped at its buffer limit | 26 min to the failure | 0.9 GB | e435f6b | Failed in CTS |
+| `lc_sf_reduced` | 32,120 and 16 after synthesis | 21,916 um2 | -960.6 ps, -677.1 ns (global route) | +20.3 ps, 0 (global route) | Not reached | No, not taken past global routing | 91 min | 1.5 GB | abf7362 | Not finished |
+| `lc_sem` | 64,493 (global route) | 17,898 um2 | +3.3 ps, 0 (global route) | +22.4 ps, 0 (global route) | Not reached | No, stopped after global routing | 38 min to global routing | 1.8 GB | 75c40a2 | Not finished |
 
-The `lc_home_recall` run repaired hold to zero margin, before
-`HOLD_SLACK_MARGIN` was set. `lc_lctl` was laid out again at commit 1fb6a26,
-after its fresh bit was changed to clear at the first good slot from the
-peer, with the 20 ps margin, and its peak memory is that of detailed
-routing. The first `lc_rply` run of this round (commit b1a4401, zero margin)
-was routed without DRC violations but kept four write data inputs of its
-replay macro 1.1 to 5.3 ps short of hold at BC, which the 20 ps margin
-mended. Later commits change no RTL of these three units.
+Figures marked global route were taken by hand with `syn/report_layout.tcl`
+on `5_1_grt.odb`, with global route parasitics, so they are no sign-off
+figures. The runs ran beside each other on the 8-core machine, with
+`NUM_CORES` of 2 to 4, and the earlier runs of these units, which no longer
+count, are in `doc/synthesis.rst` ("Unit layouts").
 
-`lc_sf` and `lc_home_coh_hold` are laid out at reduced sizes, through the
-tops `lc_sf_reduced` and `lc_home_coh_hold_reduced` in `syn/reduced/`. The
-hold-back table has 64 transaction IDs (`TrackerWidth` 5, 32 trackers)
-instead of 256 and 16 table entries per domain instead of 64. The snoop
-filter has 8 ways of 1,024 sets instead of 16, 4 table entries per domain and 40
-hold slots instead of 312. `doc/synthesis.rst` ("Layout") lists every value
-that differs from the full size and the candidates we synthesized.
-`lc_home_coh_hold_reduced` passes, with 6.1 ps of setup slack on the input
-to output path that its split run missed, which at full size selects among
-four times as many table entries.
-`lc_sf_reduced` misses setup by 952.3 ps after CTS on the logic of stage 1
-(by 429.6 ps from the stage 3 register itself, by more from the ports that
-feed the same logic). That needs an RTL change, which has not been made,
-and the layout was not taken past global routing, where the repair
-reported -960.6 ps. `lc_home` and `lc_home_coh` have no
-layout. The smallest `lc_home` top we tried, with all four units inside,
-still had 274,832 cells after synthesis.
+`lc_label` failed in detailed placement before (`DPL-0036`): the flow's
+macro placer packed its 36 RAM macros edge to edge, every fakeram pin sits
+on the left edge of its macro, and the resizer's buffers at the pins of a
+macro on the bottom edge had no legal site within reach. Its macros are now
+placed by `syn/macro_columns.tcl` in columns of back-to-back pairs, so that
+every pin faces a channel of rows, and on the M4 tracks of their pins. An
+intermediate version that left the pins between tracks made the router
+search ever larger boxes until it stopped with `DRT-0255` at 18.6 GB.
+`lc_sched` and `lc_trk_reduced` still use the macro placer, with a 6 um
+halo in x, and have not been tried with the macro columns.
 
 `make netlist-xcheck` passes on the synthesized netlists of the `lc_rply`,
-`lc_lctl` and `lc_home_recall` layouts of the table (`XCHECK_UNITS=<unit>`),
-and the same testbench fails on an `lc_lctl` netlist whose flop resets are
-tied off.
+`lc_lctl`, `lc_home_recall`, `lc_sched` and `lc_link` layouts of the table
+(`XCHECK_UNITS=<unit>`), and the same testbench fails on an `lc_lctl`
+netlist whose flop resets are tied off. On the `lc_label` layout netlist it
+fails: `fault_valid_o` is known and low after reset, but the fault record
+`fault_o` (kind, domain, partition and line of the denied access) holds `X`,
+because it comes from the unreset data registers of the check result, and
+the testbench counts every port whose name contains `fault` as a control
+output (see the known issues).
 
 `doc/synthesis.rst` gives the macro mapping, the failing paths and the runs
 before this one, and how the bottom-up synthesis, the unit layouts and
@@ -548,70 +547,48 @@ Each task has an hour, and a task that runs out of time fails.
   describe, and die 0 sends a proposal for one slot that it withdraws at
   once. Both were seen in `ctl_session_relock`, which allows for them, and
   neither has been traced further.
-- Of the unit layouts only `lc_rply`, `lc_home_recall`, `lc_lctl` and the
-  reduced `lc_home_coh_hold` pass sign-off. `lc_sched` did not finish
-  detailed routing in two runs: the first was stopped in its first pass for lack of time, and the second was
-  killed by the kernel at 80% of its first pass (10,481 violations, 10.5 GB)
-  when test builds beside it ran the machine out of memory. `lc_lctl` took
-  12.3 GB in detailed routing, so such a layout needs most of the machine
-  to itself. `lc_sem`, `lc_link` and
-  `lc_label` have not been laid out. A unit whose port bits
-  do not fit the edge of a 40% core at the default pin spacing gets a
-  sparser core in `syn/config.mk` (`lc_lctl`, `lc_home_recall` and
-  `lc_link` so far), and `lc_sem` (3,174 port bits) has not been checked.
-  `lc_cfg` is laid out at reduced size (`lc_cfg_reduced`), which still has
-  37,091 cells after synthesis, because the flops of the unused region and
-  partition entries stay. Both of its detailed routings were killed by the
-  kernel in the first pass (at 11.0 and 12.8 GB) while other layouts were
-  routing beside them, so it has no sign-off and `make pnr` fails on it.
-  It needs about 13 GB to itself. Its worst paths after
-  global routing, from `time_i` into the fault log, kept +63.5 ps, and the
-  same paths are 58 ps longer in the full-size synthesis, so a full-size
-  layout would have little margin there. No reduced-size top exists for
-  the units too large for a full-size layout (`lc_port`, `lc_trk` and the coherent home), and
-- Of the unit layouts only `lc_rply`, `lc_home_recall`, `lc_lctl` and
-  `lc_link` pass sign-off. `lc_sched` now routes without a DRC violation,
-  but one path misses setup at WC by 13.4 ps, from the slot index in
-  `time_i` through the owner lookup of the slot decision to a read address
-  pin of a transmit queue macro. No fix of that path has been laid out yet
-  (`doc/synthesis.rst`, "Unit layouts"). Its detailed routing took
-  14.0 GB and `lc_lctl`'s 12.3 GB, so such a layout needs most of the
-  machine to itself. `lc_sem` has been laid out only to global routing,
-  and `lc_label` and `lc_cfg` not at all. A unit whose port bits
-  do not fit the edge of a 40% core at the default pin spacing gets a
-  sparser core in `syn/config.mk` (`lc_lctl`, `lc_home_recall` and
-  `lc_link` so far). `lc_cfg` and `lc_sem` (3,174 port bits) fit at 40%.
-  `lc_sem` has 64,493 cells after global routing, twice as many as
-  `lc_sched`, and `lc_cfg` has 47,167 after synthesis, so the detailed
-  routing of either will likely need the machine to itself. The worst
-  setup path of `lc_sem` after global routing, from `reg_raddr_i` to
-  `reg_rdata_o` through the register read, has only 3.3 ps to spare. No reduced-size top exists for the units too large
-  for a full-size layout (`lc_port`, `lc_trk` and the coherent home), and
-  `lc_link` so far). `lc_cfg` fits at 40%, and `lc_sem` (3,174 port bits)
-  has not been checked. `lc_cfg` has 47,167 cells after synthesis, more
-  than `lc_sched`, so its detailed routing will likely need the machine to
-  itself. No reduced-size top exists for the coherent home, and
-  the tracker number width that sizes the home's per-ID state comes from
-  `lc_pkg`, not from the configuration struct, so a smaller struct would
-  not shrink it. `lc_trk_reduced` has not passed sign-off. Its detailed
-  routing was ended by a kill signal at 20% of the first pass, at 15.3 GB
-  with three other layouts routing beside it, so it needs the machine
-  largely to itself. After global routing it met setup at WC by 10.9 ps
-  and hold at BC by 20.0 ps, with global route parasitics. `lc_port` has
-  a reduced top (`lc_port_reduced`, two domains) but no layout and is not
-  in `PNR_UNITS`, so `make pnr` does not cover it yet. Most of the unit is
-  per-domain state that only the domain count shrinks, and the top still
-  has 63,827 cells, so it will have to be laid out unit by unit.
-  itself. No reduced-size top exists for `lc_port` and `lc_trk`. Of the
-  coherent home, `lc_home_coh_hold` and `lc_sf` are laid out at reduced
-  sizes through copies of `lc_pkg` and `lc_sf_pkg` with smaller constants
-  (`REDUCED_PKG_<top>` in `syn/config.mk`). `lc_home_coh_hold_reduced`
-  passes sign-off. `lc_sf_reduced` misses setup by 952.3 ps after CTS on
-  the stage 1 path of `lc_sf`, and its layout has not been routed. `lc_home` and `lc_home_coh` have no layout.
-  At 16 tracker numbers the read buffer banks of `lc_home` fall under the
-  macro threshold and turn into flops, so a reduced `lc_home` with all four
-  units had 274,832 cells, and no configuration near 35,000 cells has been
-  found for either unit.
+- `make pnr` fails. Of the unit layouts `lc_rply`, `lc_home_recall`,
+  `lc_lctl`, `lc_link`, `lc_label` and `lc_home_coh_hold_reduced` pass
+  sign-off, and the others miss as follows (figures in "Measured results").
+  - `lc_sched` misses setup at WC by 13.4 ps on one path, from the slot
+    index in `time_i` through the owner lookup of the slot decision to a
+    read address pin of a transmit queue macro, whose bank the macro placer
+    split across the core. No RTL change keeps the port behaviour exact,
+    because the active tables can be written directly until they are
+    locked, and the macro columns have not been tried on it.
+  - `lc_cfg_reduced` and `lc_trk_reduced` have no detailed routing. Each
+    run was ended by the kernel's out-of-memory killer while other layouts
+    routed beside it (at 11.0 and 12.8 GB, and at 15.3 GB), and after global
+    routing both met timing. Detailed routing of 13,000 to 50,000 cells took
+    5 to 15 GB here, so such a layout needs most of the machine to itself.
+    The full-size `lc_cfg` paths from `time_i` into the fault log are 58 ps
+    longer than in the reduced unit, which leaves a full-size layout little
+    margin there.
+  - `lc_sf_reduced` misses setup by 960.6 ps after global routing and was
+    not routed further. The path runs from the stage 3 register and from
+    the sweep start through the filter match (about 0.8 ns), the hold query
+    against every hold slot (0.7 ns) and the table update (0.6 ns). It
+    needs a pipelining change of `lc_sf` that has not been made.
+  - `lc_sem` has 64,493 cells at full size and was taken to global routing
+    only, where its register read from `reg_raddr_i` to `reg_rdata_o`
+    keeps 3.3 ps. It has no reduced top.
+  - `lc_port`, `lc_home` and `lc_home_coh` have no layout, and `make pnr`
+    names them and fails (`PNR_MISSING`). Most of `lc_port` is per-domain
+    state, and its two-domain reduced top (`lc_port_reduced`, not in
+    `PNR_UNITS`) still has 63,827 cells. At 16 tracker numbers the read
+    buffer banks of `lc_home` fall under the macro threshold and turn into
+    flops, so a reduced `lc_home` with all four home units had 274,832
+    cells, and no configuration near 35,000 cells has been found for
+    either. These need layouts of their own submodules.
+  - `make netlist-xcheck XCHECK_UNITS=lc_label` fails on the `lc_label`
+    layout netlist, with `X` on the fault record `fault_o` in every cycle
+    after reset while `fault_valid_o` is known and low. Either the record's
+    registers must be reset or the check must tell a record qualified by
+    its valid from a control output. Neither has been done.
+  - `lc_home_coh_hold_reduced` meets the input to output path that its
+    split run missed with 6.1 ps, but at full size that select covers four
+    times as many table entries, so the layout does not show the full size
+    meeting it.
 - `make netlist-xcheck` passed on the joined netlist of commit bb5315d
   (`XCHECK_UNITS=lc_bridge`, 22 control outputs, no `X` in 33 checks, in
   5.7 minutes with a peak of 14.2 GB), on the `lc_rply`, `lc_home_recall`
