@@ -191,7 +191,10 @@ taken through floorplan, placement, CTS, routing and the final report. The
 runs go one at a time by default (``PNR_JOBS``), and ``NUM_CORES`` sets the
 threads of each OpenROAD step. The core is square and sized for 40%
 utilization (``CORE_UTILIZATION``), and the flow places the macros with their
-2 um halo.
+2 um halo. A unit that has no layout yet is named in ``PNR_MISSING``, and
+``make pnr`` reports it and fails, so the target always covers every unit of
+``lc_bridge``. Detailed routing of 13,000 to 50,000 cells took 5 to 15 GB
+here, so on a machine of 24 GB two large layouts must not route at once.
 
 Pins sit on M4 and M5 at the flow's default spacing of two tracks. On
 neighbouring tracks two pins are only 24 nm apart, less than the 40 nm corner
