@@ -2475,8 +2475,9 @@ the same value in every cycle, so the unit's ports behave as before.
 With both changes ``make lint``, ``make elab``, ``make test-coh-smoke``, the
 four ``lc_trk`` tasks of ``formal/lc_ni.sby`` (``safe_trk``, ``ni_trk``,
 ``safe_trk_wr`` and ``cal_trk``) and the Verilator run of the same
-properties (``tb_ni``, three seeds) passed. No top-level test has run on
-them, and the unit has not been timed at full size with them.
+properties (``tb_ni``, three seeds) passed, and so did ``.ci/run`` on
+commit ``db6fdac`` with every test of its lists. The unit has not been timed
+at full size with them.
 
 The earlier runs failed in ``lc_link`` and at the page tag store. These are
 the changes that closed them.

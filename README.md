@@ -211,16 +211,28 @@ too, and each was killed in its last run, as described above.
 
 Every entry of the full lists last ran on commit 1e82d06, whose tests are
 those of this tree and whose RTL differs from it only in the coherent
-response pick of `lc_trk_coh_rsp` and the ready flags of `lc_trk_answer`
-(see the known issues). `.ci/run` ran the 79 top-level, 15 snoop
+response pick of `lc_trk_coh_rsp`, the ready flags of `lc_trk_answer` and
+the follow-up term of `lc_cfg` (see the known issues). `.ci/run` ran the 79 top-level, 15 snoop
 filter and 20 link entries that were its CI subset then, and the other 81
 top-level and 13 snoop filter entries ran with `scripts/run_tests.sh` on the same builds
 on six cores (138.2 CPU minutes for the top-level entries, 35.8 for the snoop
 filter entries). Every entry passed.
 
-The last `.ci/run` passed on a clean clone of commit d873bfe, whose tests
-and CI lists are those of this tree and whose RTL differs only in those two
-`lc_trk` modules, with an empty `HOME` on the
+The last `.ci/run` passed on a clean clone of commit db6fdac, whose RTL,
+tests and CI lists are those of this tree, with an empty `HOME` on the
+8-core machine, beside a layout's detailed routing and a `make synth` run,
+in 33.0 minutes of wall time and 197.2 CPU minutes (193.8 user and 3.3
+system). All 77 top-level, 15 snoop filter and 20 link entries of CI
+passed, line and branch coverage were 98.4% (5,617 of 5,706) and 97.9%
+(3,737 of 3,819), and the mutant rows in CI gave 44 killed, 5 proved, 2
+waived and 6 gone. Before it, 18 top-level tests chosen for the changed
+tracker and configuration logic (`noncoh_random`, `coh_random`,
+`coh_random_errors`, `handover`, `switch_revoke_dirty` and others) passed
+on a bench of the same RTL.
+
+The `.ci/run` before it passed on a clean clone of commit d873bfe, whose
+tests and CI lists are those of this tree and whose RTL differs only in
+those two `lc_trk` modules and `lc_cfg`, with an empty `HOME` on the
 8-core machine with nothing else running, in 43.6 minutes of wall time and
 260.6 CPU minutes (255.6 user and 5.0 system). The top-level list took 129.8
 CPU minutes, the snoop filter list 15.2 and the link list 1.3, coverage was
@@ -528,9 +540,8 @@ Each task has an hour, and a task that runs out of time fails.
   among the groups, and the answer pools work out a new answer's ready
   flag beside the push decode, which shortens both failing groups without
   changing a cycle (`doc/synthesis.rst`, "Tracker dispatch"). The unit has
-  not been timed at full size since, and of the tests only
-  `test-coh-smoke`, `lint`, `elab` and the `lc_trk` proofs of `formal`
-  have run on this RTL, no top-level test. The synthesis hold
+  not been timed at full size since. The tests of `.ci/run` and 18 chosen
+  top-level tests pass on this RTL. The synthesis hold
   failures of -20.0 ps are input ports wired straight to RAM macro pins,
   which synthesis does not repair (see "Measured results").
 - When both dies have reset and one of them enters the first new session
