@@ -357,7 +357,7 @@ Synthesis with the stock OpenROAD flow on ASAP7 (`make synth`, timing of
 the synthesized netlist before placement, ideal clocks, no wire
 parasitics, commit 4a163aa, whose RTL differs from this tree only in those
 two `lc_trk` modules and the follow-up term of `lc_cfg`). A `make synth` of
-this tree was started beside `.ci/run` and a layout and stopped after 57
+this tree was started beside `.ci/run` and a layout and stopped after 43
 minutes, with one of its seven units finished, so the synthesis of this RTL
 has not been run to its end. The coherent
 design is synthesized bottom-up, and each unit is timed alone with the
