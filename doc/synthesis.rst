@@ -1242,7 +1242,7 @@ no longer count for sign-off.
      - Not finished
 
 Both ``lc_trk_reduced`` runs went through ``make pnr-unit-lc_trk_reduced
-BUILD=<build> NUM_CORES=2`` beside other engineers' layouts. The first
+BUILD=<build> NUM_CORES=2`` beside other layouts. The first
 stopped in CTS at the hold buffer limit, as described under "Layout". The
 second needed 2,934 hold buffers for 738 endpoints after CTS and 38 more
 after global routing. Detailed routing was at 20% of its first pass with no
