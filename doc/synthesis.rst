@@ -1218,6 +1218,50 @@ no longer count for sign-off.
      - 892 MB (CTS)
      - ``e435f6b``
      - Failed in CTS
+   * - ``lc_label``, macro columns on the pin tracks
+     - 13,715 and 36
+     - 62,415.5
+     - +156.5, 0
+     - +29.4, 0
+     - 0
+     - Yes, 16,197 nets
+     - 55 min
+     - 14,884 MB (detailed routing)
+     - ``f080062``
+     - Passed
+   * - ``lc_label``, macro columns on the placement grid only
+     - 13,715 and 36 after global routing
+     - 62,415.5
+     - Not reached
+     - Not reached
+     - Not reached
+     - No, ``DRT-0255`` at 20% of the first pass
+     - 8 min of detailed routing
+     - 18,637 MB (detailed routing)
+     - ``c651d69``
+     - Failed in detailed routing
+   * - ``lc_label``, macro placer with 10 um halo in x, core of 25%
+     - Not reached
+     - 99,861.0
+     - Not reached
+     - Not reached
+     - Not reached
+     - No, stopped at 30% of the first pass
+     - 14 min of detailed routing
+     - 17,213 MB (detailed routing, at the stop)
+     - None, flow settings on the command line
+     - Stopped
+   * - ``lc_label``, macro placer with 2 um halo, core of 40%
+     - Not reached
+     - 62,415.5
+     - Not reached
+     - Not reached
+     - Not reached
+     - No, detailed placement failed (``DPL-0036``)
+     - 5 min to the failure
+     - 0.5 GB
+     - ``07c08c0``
+     - Failed in placement
    * - ``lc_home_coh_hold_reduced``
      - 23,776
      - 7,488.3
@@ -1240,6 +1284,21 @@ no longer count for sign-off.
      - 1,497 MB (global routing)
      - ``abf7362``
      - Not finished
+
+The four ``lc_label`` runs above went through ``make pnr-unit-lc_label``
+with ``NUM_CORES`` of 2 to 4. The first failed as the unit had before: 20
+slew buffers at the pins of a bottom-edge tag macro had no legal site
+within the detailed placer's window. A halo of 10 um in x on a 25% core
+placed and went through CTS and global routing, but its detailed routing
+reached 17.2 GB at 30% of the first pass and was stopped to keep the
+machine's memory for the other layouts. The macro columns of ``c651d69``
+kept the 40% core, and the router then found no path to pins of the label
+table macros, which lay between two M4 tracks, and stopped with
+``DRT-0255`` after searching boxes of up to 926 by 1,099 tracks. With the
+pairs moved onto the pin tracks (``f080062``) the router went from 2,341
+violations after its first pass to 300, 118 and none after the fourth, and
+the unit passes sign-off. Its detailed routing still took 14.9 GB for
+13,715 cells.
 
 Both ``lc_trk_reduced`` runs went through ``make pnr-unit-lc_trk_reduced
 BUILD=<build> NUM_CORES=2`` beside other layouts. The first
