@@ -1230,7 +1230,7 @@ no longer count for sign-off.
      - ``f080062``
      - Passed
    * - ``lc_label``, macro columns on the placement grid only
-     - 13,715 and 36 after global routing
+     - Not taken
      - 62,415.5
      - Not reached
      - Not reached
