@@ -1163,6 +1163,17 @@ no longer count for sign-off.
      - 12,821 MB (detailed routing, at the kill)
      - ``3f3d26a``
      - Not finished
+   * - ``lc_cfg_reduced``, third routing
+     - Not reached
+     - 13,548.3
+     - Not reached
+     - Not reached
+     - Not reached
+     - No, stopped at 30% of the second pass, 14,604 violations after the first
+     - 50 min of detailed routing to the stop
+     - 13,524 MB (detailed routing, at the stop)
+     - ``3f3d26a``
+     - Not finished
    * - ``lc_sched``, core of 30% and macro halo of 6 um in x
      - 32,642 and 26
      - 20,116.0

@@ -439,6 +439,7 @@ the flow settings of other units, and `lc_trk_reduced` and
 | `lc_sched`, 30% core and 6 um macro halo in x | 32,642 and 26 | 20,116 um2 | -13.4 ps, -13.4 ps (1 endpoint) | +28.0 ps, 0 | 0 | Yes | 136 min | 14.0 GB | 75c40a2 | Failed on setup |
 | `lc_cfg_reduced` | 44,901 (global route) | 13,548 um2 | +63.5 ps, 0 (global route) | +21.4 ps, 0 (global route) | Not reached | No, killed at 50% of the first pass when the machine ran out of memory | 53 min to the kill | 11.0 GB | 3f3d26a | Not finished |
 | `lc_cfg_reduced`, second routing | | | | | Not reached | No, killed at 70% of the first pass when the machine ran out of memory | 37 min of detailed routing | 12.8 GB | 3f3d26a | Not finished |
+| `lc_cfg_reduced`, third routing | | | | | Not reached | No, stopped at 30% of the second pass (14,604 violations after the first) for lack of time | 50 min of detailed routing | 13.5 GB | 3f3d26a | Not finished |
 | `lc_trk_reduced`, clock buffer every 10 um | 49,902 and 37 (global route) | 39,866 um2 | +10.9 ps, 0 (global route) | +20.0 ps, 0 (global route) | Not reached | No, killed at 20% of the first pass when the machine ran out of memory | 56 min to the kill | 15.3 GB | 917735e | Not finished |
 | `lc_trk_reduced`, first run | | | | | Not reached | No, the CTS hold repair stopped at its buffer limit | 26 min to the failure | 0.9 GB | e435f6b | Failed in CTS |
 | `lc_sf_reduced` | 32,120 and 16 after synthesis | 21,916 um2 | -960.6 ps, -677.1 ns (global route) | +20.3 ps, 0 (global route) | Not reached | No, not taken past global routing | 91 min | 1.5 GB | abf7362 | Not finished |
@@ -573,7 +574,9 @@ Each task has an hour, and a task that runs out of time fails.
   - `lc_cfg_reduced` and `lc_trk_reduced` have no detailed routing. Each
     run was ended by the kernel's out-of-memory killer while other layouts
     routed beside it (at 11.0 and 12.8 GB, and at 15.3 GB), and after global
-    routing both met timing. Detailed routing of 13,000 to 50,000 cells took
+    routing both met timing. A third routing of `lc_cfg_reduced`, beside
+    `.ci/run`, ended its first pass with 14,604 violations after 39 minutes
+    and was stopped in the second for lack of time. Detailed routing of 13,000 to 50,000 cells took
     5 to 15 GB here, so such a layout needs most of the machine to itself.
     The full-size `lc_cfg` paths from `time_i` into the fault log are 58 ps
     longer than in the reduced unit, which leaves a full-size layout little
