@@ -10,26 +10,7 @@ module lc_home_coh_hold_reduced
   import lc_sf_pkg::htn_t;
   import lc_sf_pkg::SfEntries;
 #(
-    localparam lc_cfg_t ReducedCfg = '{
-        num_domains: 4,
-        slots_per_frame: 16,
-        beats_per_slot: 5,
-        num_trackers: 32,
-        tracker_group: 8,
-        replay_depth: 8,
-        tx_queue_depth: 16,
-        home_turns: 20,
-        turn_cycles: 4,
-        staging_lines: 64,
-        region_entries: 16,
-        partition_entries: 16,
-        label_entries: 256,
-        tag_entries: 65536,
-        sf_sets: 1024,
-        sf_ways: 16,
-        num_sems: 64,
-        snoop_bound: 32
-    },
+    localparam lc_cfg_t ReducedCfg = reduced_cfg(),
     localparam int unsigned NumDomains = ReducedCfg.num_domains,
     localparam int unsigned LineBufferEntries = 2 * ReducedCfg.num_trackers,
     localparam int unsigned IdWidth = TrackerWidth + 1,
@@ -108,6 +89,13 @@ module lc_home_coh_hold_reduced
     output domain_t  drop_domain_o,
     output htn_t     drop_htn_o
 );
+
+  function automatic lc_cfg_t reduced_cfg();
+    lc_cfg_t cfg;
+    cfg = LcDefaultCfg;
+    cfg.num_trackers = 32;
+    return cfg;
+  endfunction
 
   lc_home_coh_hold #(
       .Cfg(ReducedCfg)

@@ -4,26 +4,7 @@ module lc_home_reduced
   import lc_pkg::*;
   import lc_home_pkg::*;
 #(
-    localparam lc_cfg_t ReducedCfg = '{
-        num_domains: 4,
-        slots_per_frame: 16,
-        beats_per_slot: 5,
-        num_trackers: 16,
-        tracker_group: 8,
-        replay_depth: 8,
-        tx_queue_depth: 16,
-        home_turns: 20,
-        turn_cycles: 4,
-        staging_lines: 64,
-        region_entries: 16,
-        partition_entries: 16,
-        label_entries: 256,
-        tag_entries: 65536,
-        sf_sets: 1024,
-        sf_ways: 8,
-        num_sems: 64,
-        snoop_bound: 32
-    },
+    localparam lc_cfg_t ReducedCfg = reduced_cfg(),
     localparam type home_req_t = lc_home_req_t,
     localparam type home_rsp_t = lc_home_rsp_t,
     localparam type tx_pkt_t = lc_tx_pkt_t,
@@ -149,6 +130,14 @@ module lc_home_reduced
     output logic      fault_valid_o,
     output lc_fault_t fault_o
 );
+
+  function automatic lc_cfg_t reduced_cfg();
+    lc_cfg_t cfg;
+    cfg = LcDefaultCfg;
+    cfg.num_trackers = 16;
+    cfg.sf_ways = 8;
+    return cfg;
+  endfunction
 
   lc_home #(
       .Cfg(ReducedCfg)

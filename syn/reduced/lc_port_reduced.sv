@@ -112,26 +112,17 @@ module lc_port_reduced
   // partition entries, and the PeerSnoopLimit of 4 set in syn/config.mk for
   // the snoop queues. Most of the unit is per-domain state, which only
   // the domain count shrinks.
-  localparam lc_cfg_t ReducedCfg = '{
-      num_domains: 2,
-      slots_per_frame: 16,
-      beats_per_slot: 5,
-      num_trackers: 128,
-      tracker_group: 8,
-      replay_depth: 8,
-      tx_queue_depth: 16,
-      home_turns: 20,
-      turn_cycles: 4,
-      staging_lines: 8,
-      region_entries: 4,
-      partition_entries: 4,
-      label_entries: 256,
-      tag_entries: 65536,
-      sf_sets: 1024,
-      sf_ways: 16,
-      num_sems: 64,
-      snoop_bound: 32
-  };
+  function automatic lc_cfg_t reduced_cfg();
+    lc_cfg_t cfg;
+    cfg = LcDefaultCfg;
+    cfg.num_domains = 2;
+    cfg.staging_lines = 8;
+    cfg.region_entries = 4;
+    cfg.partition_entries = 4;
+    return cfg;
+  endfunction
+
+  localparam lc_cfg_t ReducedCfg = reduced_cfg();
 
   lc_port #(
       .Cfg(ReducedCfg)

@@ -4,26 +4,7 @@ module lc_sf_reduced
   import lc_pkg::*;
   import lc_sf_pkg::*;
 #(
-    localparam lc_cfg_t ReducedCfg = '{
-        num_domains: 4,
-        slots_per_frame: 16,
-        beats_per_slot: 5,
-        num_trackers: 128,
-        tracker_group: 8,
-        replay_depth: 8,
-        tx_queue_depth: 16,
-        home_turns: 20,
-        turn_cycles: 4,
-        staging_lines: 64,
-        region_entries: 16,
-        partition_entries: 16,
-        label_entries: 256,
-        tag_entries: 65536,
-        sf_sets: 1024,
-        sf_ways: 8,
-        num_sems: 64,
-        snoop_bound: 32
-    },
+    localparam lc_cfg_t ReducedCfg = reduced_cfg(),
     localparam int unsigned Queries = 2,
     localparam int unsigned EventPorts = 9,
     localparam int unsigned HoldPorts = 2
@@ -75,6 +56,13 @@ module lc_sf_reduced
     output lc_sf_entry_t  [MaxDomains-1:0][SfEntries-1:0] entry_o,
     output lc_sf_fields_t                                 fields_o
 );
+
+  function automatic lc_cfg_t reduced_cfg();
+    lc_cfg_t cfg;
+    cfg = LcDefaultCfg;
+    cfg.sf_ways = 8;
+    return cfg;
+  endfunction
 
   lc_sf #(
       .Cfg       (ReducedCfg),

@@ -87,26 +87,16 @@ module lc_trk_reduced
   // depth of 2 and the PeerSnoopLimit of 4 set in syn/config.mk shrink the
   // dirty line slots and snoop answer pools, which do not scale with the
   // trackers.
-  localparam lc_cfg_t ReducedCfg = '{
-      num_domains: 4,
-      slots_per_frame: 16,
-      beats_per_slot: 5,
-      num_trackers: 12,
-      tracker_group: 3,
-      replay_depth: 2,
-      tx_queue_depth: 16,
-      home_turns: 20,
-      turn_cycles: 4,
-      staging_lines: 64,
-      region_entries: 16,
-      partition_entries: 16,
-      label_entries: 256,
-      tag_entries: 65536,
-      sf_sets: 1024,
-      sf_ways: 16,
-      num_sems: 64,
-      snoop_bound: 32
-  };
+  function automatic lc_cfg_t reduced_cfg();
+    lc_cfg_t cfg;
+    cfg = LcDefaultCfg;
+    cfg.num_trackers = 12;
+    cfg.tracker_group = 3;
+    cfg.replay_depth = 2;
+    return cfg;
+  endfunction
+
+  localparam lc_cfg_t ReducedCfg = reduced_cfg();
 
   lc_trk #(
       .Cfg(ReducedCfg)
