@@ -40,13 +40,14 @@ set pairs {}
 for { set i 0 } { $i < [llength $macros] } { incr i 2 } {
   set left [lindex $macros $i 1]
   set right [expr { $i + 1 < [llength $macros] ? [lindex $macros [expr { $i + 1 }] 1] : "" }]
-  lassign [macro_size $left $dbu] width height
+  lassign [macro_size $left $dbu] left_width height
+  set width $left_width
   if { $right ne "" } {
     lassign [macro_size $right $dbu] right_width right_height
     set width [expr { $width + $stack_gap + $right_width }]
     set height [expr { max($height, $right_height) }]
   }
-  lappend pairs [list $left $right $width $height]
+  lappend pairs [list $left $right $left_width $width $height]
 }
 
 # Columns filled from the bottom
@@ -54,7 +55,7 @@ set columns {}
 set column {}
 set used 0.0
 foreach pair $pairs {
-  set height [lindex $pair 3]
+  set height [lindex $pair 4]
   if { [llength $column] && $used + $height > $core_h } {
     lappend columns $column
     set column {}
@@ -68,12 +69,15 @@ foreach pair $pairs {
 }
 lappend columns $column
 
+# Each column is as wide as its widest pair
+set column_widths {}
 set macro_width 0.0
 foreach column $columns {
   set widest 0.0
   foreach pair $column {
-    set widest [expr { max($widest, [lindex $pair 2]) }]
+    set widest [expr { max($widest, [lindex $pair 3]) }]
   }
+  lappend column_widths $widest
   set macro_width [expr { $macro_width + $widest }]
 }
 set channel [expr { ($core_w - $macro_width) / ([llength $columns] + 1) }]
@@ -118,14 +122,10 @@ proc pin_track_y { inst block dbu y } {
 }
 
 set x [expr { $core_lx + $channel }]
-foreach column $columns {
-  set widest 0.0
-  foreach pair $column {
-    set widest [expr { max($widest, [lindex $pair 2]) }]
-  }
+foreach column $columns widest $column_widths {
   set y $core_ly
   foreach pair $column {
-    lassign $pair left right width height
+    lassign $pair left right left_width width height
     set y [pin_track_y $left $block $dbu $y]
     if { $y + $height > $core_ly + $core_h } {
       error "macro_columns.tcl: a column of [llength $column] pairs does not fit the core"
@@ -138,7 +138,6 @@ foreach column $columns {
       if { [pin_track_y $right $block $dbu $y] != $y } {
         error "macro_columns.tcl: the pins of [$right getName] miss the tracks beside its pair"
       }
-      lassign [macro_size $left $dbu] left_width left_height
       set right_x [snap [expr { $x + $left_width + $stack_gap }] $site_width]
       $right setOrient MY
       $right setLocation [expr { round($right_x * $dbu) }] [expr { round($y * $dbu) }]
