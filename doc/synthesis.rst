@@ -334,17 +334,17 @@ The coherent home is far too large for one layout, and a smaller
 configuration struct would not help much. The 256 transaction IDs of
 ``lc_home_coh_hold`` and the 128 remote IDs of ``lc_home_coh`` are sized by
 ``TrackerWidth`` in ``lc_pkg``, not by ``Cfg``. Only the snoop filter
-(``sf_sets``, ``sf_ways``) and the tracker count scale with the struct. A
-reduced layout of these units needs either a small top with its own struct
-(for ``lc_sf``) or its own ``lc_home_coh_hold`` layout, and neither has been
-written.
+(``sf_sets``, ``sf_ways``) and the tracker count scale with the struct. So
+``lc_sf`` and ``lc_home_coh_hold`` are laid out through their own reduced
+tops, sized by the package constants below.
 
-``lc_trk`` and ``lc_port`` are laid out through small tops in
-``syn/reduced``, which instantiate the unit with a smaller configuration
-struct and wire every port of the unit to a port of their own, so both have
-the unit's full port list. Where a size comes from a constant of ``lc_pkg``,
-``REDUCED_PKG_<top>`` in ``syn/config.mk`` names it, and the run compiles a
-copy of ``lc_pkg`` with that value from the build folder. ``PeerSnoopLimit``
+``lc_trk`` is laid out through a small top in ``syn/reduced``, and
+``lc_port`` has one that is not laid out (see below). Each instantiates the
+unit with a smaller configuration struct and wires every port of the unit
+to a port of its own, so both have the unit's full port list. Where a size
+comes from a constant of ``lc_pkg``, ``REDUCED_PKG_<top>`` in
+``syn/config.mk`` names it, and the run compiles a copy of ``lc_pkg`` with
+that value from the build folder. ``PeerSnoopLimit``
 is such a constant. It sizes the snoop answer pools and the dirty line slots
 of ``lc_trk`` and the link snoop queues of ``lc_port``, none of which scale
 with the trackers. At 16 trackers and the full ``PeerSnoopLimit`` the pools
@@ -442,11 +442,6 @@ four banks become flops of 20,053 cells each, and the response queues
 88 hold slots of ``lc_sf`` (23,164) keep most of their size. We found no
 configuration of ``lc_home`` or ``lc_home_coh`` near the 35,000 cells that
 the machine routes, and neither is laid out.
-
-``lc_port`` and ``lc_trk`` each hold more than 20,000 flop bits in a
-generic yosys count, well past what the machine lays out at full size. Their
-reduced tops (fewer trackers through ``num_trackers``) have not been written
-either, so they are not in ``PNR_UNITS``.
 
 ``syn/report_layout.tcl`` then loads the final database with the parasitics
 that the final report extracted and writes ``6_layout_check.rpt`` with three
