@@ -929,13 +929,23 @@ write-back held at the home. The peer drops its copy as follows.
    * - Dirty answer to a snoop-shared, kept in an answer buffer
      - ``ANSWER_WRITTEN`` with the snoop's home transaction number
    * - Any other dirty answer
-     - The acknowledgement of the link slot that carried it. The home sends
-       ``ANSWER_TAKEN`` for such an answer, so that a slot of the domain
-       carries that acknowledgement and is itself acknowledged
+     - The acknowledgement of the link slot that carried it
 
 The home keeps the transaction that took the data open until the link has
-acknowledged the slot that carried its ``COH_DONE``, ``ANSWER_WRITTEN`` or
-``ANSWER_TAKEN``. While it is open, every coherent request of the line from
+acknowledged the slot that carried its ``COH_DONE`` or ``ANSWER_WRITTEN``.
+For any other dirty answer it waits instead for the acknowledgement of the
+first new header or data slot of the domain that it builds after taking the
+answer (a resent slot does not count). That slot carries the acknowledgement
+of the answer's own slot, and the peer has dropped its copy once it has
+received it. The slot is normally whatever the domain sends next, such as
+the grant of the transaction. When such an answer waits and the home has
+built no new header or data slot of the domain for 80 cycles, it queues one
+``ANSWER_TAKEN`` packet for the domain, so that the domain's next slot is a
+new header slot. A domain has
+at most one ``ANSWER_TAKEN`` queued at a time, and while its stream keeps
+its slots busy it sends none, so these confirmations take no link capacity.
+
+While the transaction is open, every coherent request of the line from
 either die, every peer write-back and evict of it, the home's own write-back
 of it and a recall of it wait at the home, as they do behind any open
 transaction of the line. A write-back of its own cluster that the home holds
@@ -1640,7 +1650,7 @@ data packet's lower 42 bits are zero.
    * - 27
      - ``ANSWER_TAKEN``
      - header
-     - zero. Tracker field holds the home transaction number of a snoop whose dirty answer the home has taken without an answer buffer. The receiver ignores it (see `Data taken from the peer`_)
+     - zero. Tracker field zero. The home sends it only so that a sequenced slot of the domain follows a dirty answer that it has taken without an answer buffer. The receiver ignores it (see `Data taken from the peer`_)
      - yes
    * - 24
      - ``SEM_OP``
