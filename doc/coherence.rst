@@ -190,9 +190,10 @@ starts with the 5-bit opcode.
      - home transaction number of a snoop-shared whose dirty answer memory
        has taken
    * - answer taken
-     - home transaction number of a snoop whose dirty answer the home has
-       taken without an answer buffer. The peer ignores it, and only the
-       link ack of its slot matters
+     - none (tracker field zero). A home sends one only when a dirty
+       answer taken without an answer buffer has waited a frame without a
+       new slot of its domain. The peer ignores it, and only the link ack of
+       its slot matters
    * - probe
      - home transaction number
 
@@ -262,8 +263,9 @@ write-back's data (or the evict) as its snoop answer instead.
 
 A transaction that took data from the peer keeps its line closed after it
 has finished, until the link has acknowledged the slot that carried the
-peer's confirmation (``COH_DONE``, answer written or answer taken). Its
-response is not delayed. See the hold rule under `Design rules`_.
+peer's confirmation (``COH_DONE`` or answer written), or for any other dirty
+answer the first new slot of the domain built after the take. Its response
+is not delayed. See the hold rule under `Design rules`_.
 
 .. list-table:: Snoop filter entry
    :header-rows: 1
@@ -625,7 +627,9 @@ The protocol rests on the rules below, each given with its reason.
 #. A home that has taken data of a line from the peer keeps the line closed
    until the peer holds the confirmation that lets it drop its copy. That is
    ``COH_DONE`` for a write-back, merged or not, answer written for a kept
-   snoop-shared answer, and answer taken for any other dirty answer. The
+   snoop-shared answer, and for any other dirty answer the domain's next new
+   slot toward the peer, whose acknowledgement field covers the answer's
+   slot (an answer taken when the domain has sent nothing for a frame). The
    hold ends when the link acknowledges the slot that carried the
    confirmation. Until then, requests of the line from either die, peer
    write-backs and evicts, the home's own write-back and a recall all wait,
@@ -800,10 +804,11 @@ Two parts of the hold never change what the model reaches, and we keep them
 only to match the RTL. Delivery stands for the link ack, so the peer drops a
 dirty snoop-invalidate answer the moment the home has it, and the hold
 behind answer taken has nothing to protect (607,083 states and no error
-without it). The snoop miss of the model frees the peer's write-back when it
-takes the data, so a local write-back never finds one held (648,669 states
-with or without that wait). The directed test ``coh_resend_dirty_answer``
-covers the first part.
+without it). In the model, answer taken stands for the domain's next new
+slot toward the peer. The snoop miss of the model frees the peer's
+write-back when it takes the data, so a local write-back never finds one
+held (648,669 states with or without that wait). The directed test
+``coh_resend_dirty_answer`` covers the first part.
 
 The pipeline model runs the home pipeline cycle by cycle with a two-turn
 calendar, both turns owned by the domain, and the same clusters and streams

@@ -647,14 +647,35 @@ module lc_home_coh
   // Coherent packets to the peer
   //
   // A dirty answer kept in an answer buffer is confirmed by its answer
-  // written. Any other dirty answer gets an answer taken, so that a slot of
-  // the domain carries the acknowledgement of the answer's own slot.
+  // written. Any other dirty answer is confirmed by the domain's next new
+  // slot, so lc_home_coh_confirm only needs to know that it was taken.
   logic [NumDomains-1:0] written_sent;
   htn_t [NumDomains-1:0] written_htn;
-  logic taken_push;
+  logic [NumDomains-1:0] taken_request;
+  logic [NumDomains-1:0] taken_sent;
 
-  assign taken_push = peer_direct && peer_answer_dirty &&
-      !sf_fields.answer_buffer[{peer_answer_domain, peer_answer_htn}];
+  // Answers taken without an answer buffer
+  //
+  // We register the answer and read its entry's buffer flag a cycle later,
+  // to keep the filter table select off the path from the link's delivery.
+  // The flag cannot change in between, because a dirty answer keeps its
+  // buffer until the memory write that follows it.
+  logic taken_answer_q;
+  domain_t taken_domain_q;
+  htn_t taken_htn_q;
+  logic taken;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) taken_answer_q <= 1'b0;
+    else taken_answer_q <= peer_direct && peer_answer_dirty && !session_reset_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    taken_domain_q <= peer_answer_domain;
+    taken_htn_q    <= peer_answer_htn;
+  end
+
+  assign taken = taken_answer_q && !sf_fields.answer_buffer[{taken_domain_q, taken_htn_q}];
 
   lc_home_coh_tx #(
       .Cfg     (Cfg),
@@ -668,9 +689,8 @@ module lc_home_coh
       .written_push_i        (answer_written),
       .written_domain_i      (write_done_domain_i),
       .written_htn_i         (htn_t'(write_done_i.tracker)),
-      .taken_push_i          (taken_push),
-      .taken_domain_i        (peer_answer_domain),
-      .taken_htn_i           (peer_answer_htn),
+      .taken_request_i       (taken_request),
+      .taken_sent_o          (taken_sent),
       .wb_return_i           (wb_return),
       .wb_return_domain_i    (write_done_domain_i),
       .wb_return_tracker_i   (write_done_i.tracker),
@@ -695,6 +715,11 @@ module lc_home_coh
       .wb_return_i        (wb_return),
       .wb_return_tracker_i(write_done_i.tracker),
       .wb_return_htn_i    (write_done_htn),
+      .taken_i            (taken),
+      .taken_domain_i     (taken_domain_q),
+      .taken_htn_i        (taken_htn_q),
+      .taken_request_o    (taken_request),
+      .taken_sent_i       (taken_sent),
       .store_valid_i      (rply_store_valid_i),
       .store_domain_i     (rply_store_domain_i),
       .store_seq_i        (rply_store_seq_i),
@@ -866,6 +891,19 @@ module lc_home_coh
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       coh_delivered_valid_i |-> entries[coh_delivered_domain_i][delivered_htn].rsp_pending)
   else $error("lc_home_coh: delivery of a local response with no open transaction");
+
+  // The buffer flag read a cycle after the answer is the one it met
+  logic answer_buffer_met;
+
+  assign answer_buffer_met = sf_fields.answer_buffer[{peer_answer_domain, peer_answer_htn}];
+
+  a_taken_flag_steady :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      taken_answer_q |->
+      sf_fields.answer_buffer[{taken_domain_q, taken_htn_q}] == $past(
+      answer_buffer_met
+  ))
+  else $error("lc_home_coh: answer buffer flag changed under an answer taken");
 
   a_one_offer :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(

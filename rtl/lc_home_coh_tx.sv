@@ -1,15 +1,14 @@
 // Coherent packets of the home to the peer, one set of queues per domain
 //
-// Each domain sends its answers written first, then its answers taken, then
-// its snoops, then done packets with up to two returned tracker numbers (one
-// from a write-back, one from an evict, which can come back in the same
-// cycle). Snoops leave in runs of a full header slot, and answers written for
-// a reset peer are dropped one per cycle.
+// Each domain sends its answers written first, then the answer taken that
+// lc_home_coh_confirm asks for, then its snoops, then done packets with up to
+// two returned tracker numbers (one from a write-back, one from an evict,
+// which can come back in the same cycle). Snoops leave in runs of a full
+// header slot, and answers written for a reset peer are dropped one per cycle.
 
 module lc_home_coh_tx
   import lc_pkg::*;
   import lc_sf_pkg::htn_t;
-  import lc_sf_pkg::SfEntries;
 #(
     parameter lc_cfg_t Cfg = LcDefaultCfg,
     parameter type tx_pkt_t = lc_tx_pkt_t,
@@ -31,10 +30,9 @@ module lc_home_coh_tx
     input domain_t written_domain_i,
     input htn_t    written_htn_i,
 
-    // Dirty answer taken without an answer buffer
-    input logic    taken_push_i,
-    input domain_t taken_domain_i,
-    input htn_t    taken_htn_i,
+    // Answer taken of each domain, requested and sent
+    input  logic [NumDomains-1:0] taken_request_i,
+    output logic [NumDomains-1:0] taken_sent_o,
 
     // Tracker numbers returned by write-backs and evicts
     input logic     wb_return_i,
@@ -182,42 +180,13 @@ module lc_home_coh_tx
     assign written_pop[d] = written_flush_q[d] ? written_drain[d] : (tx_pop_i[d] && !written_empty);
     assign written_sent_o[d] = written_pop[d];
 
-    // Answers taken, one bit per table entry, lowest entry first
-    logic [SfEntries-1:0] taken_q;
+    // Answer taken, held by lc_home_coh_confirm until it is sent
     logic taken_any;
-    htn_t taken_htn;
 
-    lc_trk_pick #(
-        .Width(SfEntries)
-    ) u_taken_pick (
-        .request_i(taken_q),
-        .valid_o  (taken_any),
-        .index_o  (taken_htn)
-    );
-
+    assign taken_any = taken_request_i[d];
     assign taken_pop = tx_pop_i[d] && !written_offered && taken_any;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        taken_q <= '0;
-      end else if (peer_reset_i) begin
-        taken_q <= '0;
-      end else begin
-        if (taken_pop) taken_q[taken_htn] <= 1'b0;
-        if (taken_push_i && (taken_domain_i == domain_t'(d))) taken_q[taken_htn_i] <= 1'b1;
-      end
-    end
-
+    assign taken_sent_o[d] = taken_pop;
     assign snoop_pop = tx_pop_i[d] && !written_offered && !taken_any && !snoop_empty;
-
-`ifndef SYNTHESIS
-    // verilator lint_off SYNCASYNCNET
-    a_taken_once :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        taken_push_i && (taken_domain_i == domain_t'(d)) |-> !taken_q[taken_htn_i])
-    else $error("lc_home_coh_tx: a second answer taken for one entry of domain %0d", d);
-    // verilator lint_on SYNCASYNCNET
-`endif
 
     // Snoops leave in runs of a full header slot. Once SlotHeaders of them
     // wait, they go ahead of the domain's responses until the run is queued,
@@ -262,8 +231,7 @@ module lc_home_coh_tx
         tx_pkt_o[d].pkt.opcode  = LC_OP_ANSWER_WRITTEN;
         tx_pkt_o[d].pkt.tracker = tracker_t'(written_htn_o[d]);
       end else if (taken_any) begin
-        tx_pkt_o[d].pkt.opcode  = LC_OP_ANSWER_TAKEN;
-        tx_pkt_o[d].pkt.tracker = tracker_t'(taken_htn);
+        tx_pkt_o[d].pkt.opcode = LC_OP_ANSWER_TAKEN;
       end else if (!snoop_empty) begin
         tx_pkt_o[d].pkt = lc_pkt_t'(snoop_head);
       end else begin
@@ -279,6 +247,13 @@ module lc_home_coh_tx
   a_written_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(written_sent_o))
   else $error("lc_home_coh_tx: two answers written sent in one cycle");
+
+  // One answer taken per request, so the request must drop after the send
+  for (genvar d = 0; d < NumDomains; d++) begin : g_taken_check
+    a_taken_once :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) taken_sent_o[d] |=> !taken_request_i[d])
+    else $error("lc_home_coh_tx: answer taken of domain %0d still requested after its send", d);
+  end
   // verilator lint_on SYNCASYNCNET
 `endif
 

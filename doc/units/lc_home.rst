@@ -338,8 +338,8 @@ The local snoop leaves on ``home_snp_o`` in stage 3 with the home transaction
 number (HTN). Peer snoops, probes and back-invalidations go into a queue of 32
 per domain and take the domain's rotation cycle on the transmit channel when
 ``lc_home_rsp`` offers nothing there. The same channel carries, in this
-order, ``ANSWER_WRITTEN`` packets, ``ANSWER_TAKEN`` packets, snoops and
-``COH_DONE`` packets.
+order, ``ANSWER_WRITTEN`` packets, the domain's ``ANSWER_TAKEN`` when
+``lc_home_coh_confirm`` asks for one, snoops and ``COH_DONE`` packets.
 
 A snoop also goes ahead of the response in the rotation cycle right after a
 data response of its domain has gone into the transmit queue, so that it
@@ -438,21 +438,44 @@ peer has dropped its copy, as the interface specification requires ("Data
 taken from the peer"). A peer answer with dirty data sets the entry's
 ``confirm`` flag, and so does the write done of a peer write-back whose
 tracker number goes back. The confirmation is the write-back's ``COH_DONE``,
-a kept answer's ``ANSWER_WRITTEN``, or, for any other dirty answer, an
-``ANSWER_TAKEN`` that ``lc_home_coh_tx`` sends with the entry's HTN. The peer
-ignores ``ANSWER_TAKEN``. It only makes sure that a sequenced slot of the
-domain carries the acknowledgement of the answer's slot.
+a kept answer's ``ANSWER_WRITTEN``, or, for any other dirty answer, the first
+new header or data slot of the domain that ``lc_sched`` builds after the
+take. That slot acknowledges the answer's own slot, because ``lc_sched``
+fills in the acknowledgement fields of beat 0 one cycle after it stores the
+beat, and ``lc_link`` stepped its expected sequence number before it
+delivered the answer. Normally the slot is whatever the domain sends next,
+such as its next grant, so the confirmation costs no link capacity.
+
+``lc_home_coh`` registers each dirty peer answer and reads the entry's
+``answer_buffer`` flag one cycle later to decide whether it was taken
+without a buffer. This keeps the filter table select off the path from the
+link's delivery. The flag cannot change in that cycle, because a dirty
+answer keeps its buffer until its memory write, and ``a_taken_flag_steady``
+checks it.
 
 ``lc_home_coh_confirm`` watches the beats that ``lc_sched`` stores in the
-replay buffer. In beat 0 of a header slot, beats 1 to 4 of a header slot and
-the riding packet of a data slot it looks for ``ANSWER_WRITTEN`` and
-``ANSWER_TAKEN``, whose tracker field is the HTN, and for ``COH_DONE``, whose
-returned write-back numbers it maps back to their entries. It keeps the
-sequence number of that slot per entry, and once the number has left the
-domain's replay window (the link has acknowledged it) it raises the entry's
-bit of ``confirmed_i`` for one cycle, which clears ``confirm``. A new session
-drops every confirmation on the way, and a peer die reset clears ``confirm``
-in every entry through the sweep start.
+replay buffer. Only new slots are stored, since a resent slot is loaded
+from the buffer instead. In beat 0 of a header slot, beats 1 to 4 of a
+header slot and the riding packet of a data slot it looks for
+``ANSWER_WRITTEN``, whose tracker field is the HTN, and for ``COH_DONE``,
+whose returned write-back numbers it maps back to their entries. An answer
+taken waits in a bit per entry, and beat 0 of the domain's next stored slot
+takes every entry that waited before that cycle. The unit keeps the sequence
+number of the slot per entry, and once the number has left the domain's
+replay window (the link has acknowledged it) it raises the entry's bit of
+``confirmed_i`` for one cycle, which clears ``confirm``.
+
+When the domain sends nothing, a frame without a new slot ends the wait.
+Each domain counts the cycles since its last new slot, and when an answer
+waits and the count reaches ``FrameCycles`` (80) the unit asks
+``lc_home_coh_tx`` for one ``ANSWER_TAKEN`` with tracker field zero. The
+request drops when the packet leaves and stays off until the domain's next
+new slot, so a domain has at most one queued. The packet's own header slot
+then takes the waiting answers. The peer ignores ``ANSWER_TAKEN``.
+
+A new session drops every waiting answer and every confirmation on the way,
+and a peer die reset clears ``confirm`` in every entry through the sweep
+start.
 
 For example, a domain 1 write-back of line L arrives from the peer, starts in
 a write cycle and gets its B from memory. Its tracker number goes into a
@@ -461,6 +484,15 @@ slot with sequence number 5. The entry stays open, and a local read-unique of
 L is refused as busy, until a domain 1 slot from the peer acknowledges
 sequence number 5. The read-unique then starts in the domain's next read
 cycle.
+
+A dirty answer without a buffer waits for a new slot instead. Domain 0
+owns slots 0, 4, 8 and 12 of the default schedule, and a dirty
+snoop-invalidate answer of domain 0 arrives in frame cycle 30 while a grant
+of the domain waits in its transmit queue. Slot 8 is decided in cycle 32 and
+its beat 0 is stored in cycle 33, after the take, so the grant's data slot
+confirms the answer and no ``ANSWER_TAKEN`` is sent. Had the domain nothing
+to send, the ``ANSWER_TAKEN`` would be asked for 80 cycles after its last
+new slot.
 
 Units of the coherent home
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -501,21 +533,25 @@ on, and every path named here is combinational unless a cycle is given.
        an overflow. Reads for a response and for a dirty write are answered
        in the next cycle, from the copy of the source that wrote last.
    * - ``lc_home_coh_tx``
-     - Offers each domain's answers written, then answers taken, then
-       snoops, then returned numbers, and pops one packet on ``tx_pop_i``.
-       Answers taken are one bit per entry, sent lowest entry first. A peer
-       reset empties the snoop and number queues and the answers taken in
-       its cycle and drops the answers written one per cycle, each reported
-       on ``written_sent_o`` as if sent.
+     - Offers each domain's answers written, then an answer taken while
+       ``taken_request_i`` is high, then snoops, then returned numbers, and
+       pops one packet on ``tx_pop_i``. A popped answer taken is reported on
+       ``taken_sent_o`` in the same cycle. A peer reset empties the snoop and
+       number queues and drops the answers written one per cycle, each
+       reported on ``written_sent_o`` as if sent.
    * - ``lc_home_coh_confirm``
-     - Registers each stored beat and finds the confirmations in it one
-       cycle later. Marks the entry with the slot's sequence number in the
-       next cycle and raises ``confirmed_o`` from a flop in the cycle after
-       the number has left the replay window. Clears everything in the cycle
-       of ``session_reset_i``. It relies on no slot being acknowledged
-       within two cycles of its last stored beat, which the link's round
-       trip (two PHY delays and a slot at the least) gives, and ``a_marked_in_window`` checks
-       it.
+     - Takes an answer taken (``taken_i``) one cycle after the link delivers
+       it, from the registered answer in ``lc_home_coh``. Registers each
+       stored beat and finds the confirmations in it one cycle later, and in
+       the same cycle a registered beat 0 of a domain takes the answers that
+       waited before it. Marks the entry with the slot's sequence number in
+       the next cycle and raises ``confirmed_o`` from a flop in the cycle
+       after the number has left the replay window. ``taken_request_o`` comes
+       from flops and falls in the cycle after ``taken_sent_i``. Clears
+       everything in the cycle of ``session_reset_i``. It relies on no slot
+       being acknowledged within two cycles of its last stored beat, which
+       the link's round trip (two PHY delays and a slot at the least) gives,
+       and ``a_marked_in_window`` checks it.
    * - ``lc_home_coh_hold``
      - Owns the line buffer state of coherent reads by ARID. Pushes a
        finished read in the cycle of its last beat when no snoop of its

@@ -382,6 +382,11 @@ module tb_home_coh;
   bit hold_delivery = 1'b0;
   logic [8:0] deliveries[$];
 
+  // Cycles of the last dirty answer from the peer and of each ANSWER_TAKEN
+  // handed over
+  longint unsigned dirty_answer_cycle;
+  longint unsigned taken_handover[$];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       delivered_valid <= 1'b0;
@@ -394,6 +399,8 @@ module tb_home_coh;
       end
       if (rsp_valid) local_rsps.push_back(rsp);
       if (tx_valid) tx_pkts.push_back(tx_pkt);
+      if (tx_valid && tx_pkt.pkt.opcode == LC_OP_ANSWER_TAKEN) taken_handover.push_back(cycle);
+      if (rx_valid && rx_pkt.pkt.opcode == LC_OP_SNP_RSP_DAT) dirty_answer_cycle <= cycle;
     end
   end
 
@@ -422,6 +429,17 @@ module tb_home_coh;
     longint unsigned acked_cycle;
   } confirmation_t;
   confirmation_t confirmations[$];
+
+  // Every new slot, with the cycle in which its beat 0 goes to the home
+  typedef struct {
+    domain_t domain;
+    seq_t seq;
+    longint unsigned stored;
+    bit acked;
+    bit dropped;
+    longint unsigned acked_cycle;
+  } slot_record_t;
+  slot_record_t slot_records[$];
 
   lc_tx_pkt_t unsent[MaxDomains][$];
   longint unsigned ack_due[MaxDomains][$];
@@ -486,6 +504,9 @@ module tb_home_coh;
       foreach (confirmations[i]) begin
         if (!confirmations[i].acked) confirmations[i].dropped = 1'b1;
       end
+      foreach (slot_records[i]) begin
+        if (!slot_records[i].acked) slot_records[i].dropped = 1'b1;
+      end
     end else begin
       if (tx_valid) unsent[tx_pkt.domain].push_back(tx_pkt);
 
@@ -502,6 +523,13 @@ module tb_home_coh;
               confirmations[i].acked_cycle = cycle;
             end
           end
+          foreach (slot_records[i]) begin
+            if (slot_records[i].domain == domain_t'(d) && slot_records[i].seq == oldest &&
+                !slot_records[i].acked && !slot_records[i].dropped) begin
+              slot_records[i].acked = 1'b1;
+              slot_records[i].acked_cycle = cycle;
+            end
+          end
           oldest = oldest + 1'b1;
         end
         rply_oldest_seq[d] <= oldest;
@@ -515,6 +543,7 @@ module tb_home_coh;
         if (!slot_hold[owner] && unsent[owner].size() != 0 &&
             seq_t'(rply_next_seq[owner] - rply_oldest_seq[owner]) < seq_t'(ReplayWindow)) begin
           build_slot(owner, rply_next_seq[owner]);
+          slot_records.push_back('{owner, rply_next_seq[owner], cycle + 1, 1'b0, 1'b0, 0});
           rply_store_domain <= owner;
           rply_store_seq <= rply_next_seq[owner];
           rply_next_seq[owner] <= rply_next_seq[owner] + 1'b1;
@@ -833,6 +862,50 @@ module tb_home_coh;
     end
   endtask
 
+  // The first new slot of a domain whose beat 0 reaches the home after the
+  // given cycle
+  task automatic wait_slot_after(input string step, input domain_t domain,
+                                 input longint unsigned after, output int found);
+    int unsigned limit = 2000;
+    found = -1;
+    while (found < 0 && limit != 0) begin
+      foreach (slot_records[i]) begin
+        if (found < 0 && slot_records[i].domain == domain && slot_records[i].stored > after) begin
+          found = i;
+        end
+      end
+      if (found < 0) begin
+        @(negedge clk);
+        limit--;
+      end
+    end
+    if (found < 0) fail($sformatf("%s: no new slot of domain %0d after cycle %0d", step, domain,
+                                  after));
+  endtask
+
+  task automatic expect_opened_after_slot(input string step, input int found,
+                                          input longint unsigned opened);
+    if (found < 0) return;
+    if (!slot_records[found].acked) begin
+      fail($sformatf("%s: line opened before the slot after the answer was acknowledged", step));
+    end else if (slot_records[found].acked_cycle >= opened) begin
+      fail($sformatf("%s: line opened in cycle %0d, slot acknowledged in %0d", step, opened,
+                     slot_records[found].acked_cycle));
+    end
+  endtask
+
+  // Beat 0 cycle of the domain's last new slot before the given cycle
+  function automatic longint unsigned last_slot_before(input domain_t domain,
+                                                       input longint unsigned limit);
+    longint unsigned last = 0;
+    foreach (slot_records[i]) begin
+      if (slot_records[i].domain == domain && slot_records[i].stored < limit) begin
+        last = slot_records[i].stored;
+      end
+    end
+    return last;
+  endfunction
+
   task automatic wait_local_rsp(output lc_home_rsp_t got);
     int unsigned limit = 2000;
     while (local_rsps.size() == 0 && limit != 0) begin
@@ -1056,6 +1129,7 @@ module tb_home_coh;
   localparam line_offset_t LineKept = 22'h10304;
   localparam line_offset_t LineCrossing = 22'h10305;
   localparam line_offset_t LineReset = 22'h10306;
+  localparam line_offset_t LineIdle = 22'h10307;
   localparam line_offset_t LinePlain = 22'h20678;
   localparam line_data_t DataT = {16{32'h5a5a_0006}};
   localparam line_data_t DataU = {16{32'h5a5a_0007}};
@@ -1244,7 +1318,8 @@ module tb_home_coh;
     expect_peer_snoop("local read-unique of dirty U", 2'd0, LC_OP_SNP_INV, LineG, htn);
     peer_answer(2'd0, htn, LC_OP_SNP_RSP_DAT, LC_ANSWER_DIRTY, DataY);
     expect_local("local read-unique of dirty U", 7'd9, LC_RESP_OKAY, LC_MESI_M, DataY);
-    expect_answer_taken("local read-unique of dirty U", 2'd0, htn);
+    expect_answer_taken("local read-unique of dirty U", 2'd0, 7'd0);
+    taken_handover.delete();
     expect_quiet("local read-unique of dirty U");
 
     // Dirty snoop-shared answer: S with the data, memory write, answer written
@@ -1329,50 +1404,124 @@ module tb_home_coh;
       expect_quiet("read after the done acknowledgement");
     end
 
-    // A dirty answer to a snoop-invalidate is confirmed by ANSWER_TAKEN. We
-    // hold the domain's slots until a grant is queued ahead of it, so the
-    // confirmation rides in the grant's data slot. The local read gets M
-    // without waiting, and its write-back waits for the acknowledgement.
+    // A dirty answer to a snoop-invalidate is confirmed by the domain's next
+    // new slot. A peer read-shared goes ahead of the local read-unique, so
+    // its grant follows the snoop's slot within a frame, and the peer answers
+    // in between, once the read's memory data is back. The grant's data slot is then the first new slot after the
+    // take, and no ANSWER_TAKEN may be sent. The local read gets M without
+    // waiting, and its write-back waits for that slot's acknowledgement.
     begin
       int found;
+      int snoop_slot;
+      longint unsigned asked;
+      longint unsigned read_back;
       longint unsigned answered;
       longint unsigned started;
       peer_takes_unique("owner before an answer taken", 7'd91, LineTaken);
-      send_local(2'd0, 7'd41, LC_COH_RD_UNIQUE, LineTaken);
-      expect_peer_snoop("answer taken", 2'd0, LC_OP_SNP_INV, LineTaken, htn);
-      repeat (100) @(negedge clk);
-      ack_hold[0] = 1'b1;
-      slot_hold[0] = 1'b1;
+      asked = cycle;
       peer_request(2'd0, LC_OP_RD_SHARED, 7'd92, LineRider);
-      expect_grant("grant ahead of an answer taken", 2'd0, 7'd92, LC_RESP_OKAY, LC_GRANT_S, 1'b1,
-                   memory_line(LineRider));
-      expect_local_snoop("grant ahead of an answer taken", LC_HOME_SNP_SHARED, LineRider);
+      send_local(2'd0, 7'd41, LC_COH_RD_UNIQUE, LineTaken);
+      while (!(arvalid && araddr[27:6] == LineTaken)) @(negedge clk);
+      read_back = cycle + 64'(MemLatency) + 8;
+      expect_peer_snoop("answer taken", 2'd0, LC_OP_SNP_INV, LineTaken, htn);
+      wait_slot_after("snoop before an answer taken", 2'd0, asked, snoop_slot);
+      ack_hold[0] = 1'b1;
+      while (snoop_slot >= 0 && (cycle <= slot_records[snoop_slot].stored || cycle < read_back)) begin
+        @(negedge clk);
+      end
       peer_answer(2'd0, htn, LC_OP_SNP_RSP_DAT, LC_ANSWER_DIRTY, DataY);
-      answered = cycle;
+      answered = dirty_answer_cycle;
       expect_local("answer taken", 7'd41, LC_RESP_OKAY, LC_MESI_M, DataY);
       // The read's data is back, so the response leaves within three
       // rotation cycles of the domain, acknowledgement or not
       if (cycle - answered > 12) begin
         fail($sformatf("answer taken: response %0d cycles after the answer", cycle - answered));
       end
-      expect_answer_taken("answer taken", 2'd0, htn);
-      slot_hold[0] = 1'b0;
-      wait_confirmation("answer taken", 2'd0, LC_OP_ANSWER_TAKEN, htn, found);
-      if (found >= 0 && !confirmations[found].rider) begin
-        fail("answer taken: not riding in the grant's data slot");
+      // A stray ANSWER_TAKEN is reported and then taken out, so the later
+      // steps still run
+      if (taken_handover.size() != 0) begin
+        fail("answer taken: ANSWER_TAKEN sent although the domain's slots are busy");
+        taken_handover.delete();
+        tx_pkts = tx_pkts.find(p) with (p.pkt.opcode != LC_OP_ANSWER_TAKEN);
+      end
+      expect_grant("grant behind an answer taken", 2'd0, 7'd92, LC_RESP_OKAY, LC_GRANT_S, 1'b1,
+                   memory_line(LineRider));
+      expect_local_snoop("grant behind an answer taken", LC_HOME_SNP_SHARED, LineRider);
+      wait_slot_after("answer taken", 2'd0, answered, found);
+      if (found >= 0 && snoop_slot >= 0) begin
+        $display("home_coh: answer taken %0d cycles after the snoop's slot, next slot after %0d",
+                 answered - slot_records[snoop_slot].stored,
+                 slot_records[found].stored - slot_records[snoop_slot].stored);
+        if (slot_records[found].stored - slot_records[snoop_slot].stored >= 64'(FrameCycles)) begin
+          fail("answer taken: the domain had a frame without a new slot, the step missed its case");
+        end
       end
       local_write_back(2'd0, 2'd0, LineTaken, DataW);
       expect_closed("write-back behind an answer taken", LineTaken, 800);
-      ack_hold[0] = 1'b0;
-      wait_write_start("write-back after the answer acknowledgement", LineTaken, started);
-      expect_opened_after("write-back after the answer acknowledgement", found, started);
-      expect_written("write-back after the answer acknowledgement", LineTaken, DataW);
-      repeat (40) @(negedge clk);
-      if (freed.size() != 1) fail("write-back after the answer acknowledgement: slot not freed once");
-      else if (freed.pop_front() != {2'd0, 2'd0}) begin
-        fail("write-back after the answer acknowledgement: wrong slot freed");
+      if (taken_handover.size() != 0) begin
+        fail("answer taken: ANSWER_TAKEN sent although a new slot followed the answer");
       end
-      expect_quiet("write-back after the answer acknowledgement");
+      ack_hold[0] = 1'b0;
+      wait_write_start("write-back after the slot acknowledgement", LineTaken, started);
+      expect_opened_after_slot("write-back after the slot acknowledgement", found, started);
+      expect_written("write-back after the slot acknowledgement", LineTaken, DataW);
+      repeat (40) @(negedge clk);
+      if (freed.size() != 1) fail("write-back after the slot acknowledgement: slot not freed once");
+      else if (freed.pop_front() != {2'd0, 2'd0}) begin
+        fail("write-back after the slot acknowledgement: wrong slot freed");
+      end
+      expect_quiet("write-back after the slot acknowledgement");
+    end
+
+    // With nothing else to send in the domain, the answer gets an
+    // ANSWER_TAKEN of its own, with tracker field zero, once a frame has
+    // passed without a new slot of the domain. The answer comes ten cycles
+    // after the snoop's slot, so the packet waits for the rest of the frame.
+    // The line opens once the slot of the ANSWER_TAKEN is acknowledged.
+    begin
+      int found;
+      int snoop_slot;
+      longint unsigned asked;
+      longint unsigned last;
+      longint unsigned started;
+      peer_takes_unique("owner before an idle answer", 7'd97, LineIdle);
+      asked = cycle;
+      send_local(2'd0, 7'd46, LC_COH_RD_UNIQUE, LineIdle);
+      expect_peer_snoop("idle answer", 2'd0, LC_OP_SNP_INV, LineIdle, htn);
+      wait_slot_after("snoop before an idle answer", 2'd0, asked, snoop_slot);
+      ack_hold[0] = 1'b1;
+      while (snoop_slot >= 0 && cycle < slot_records[snoop_slot].stored + 10) @(negedge clk);
+      peer_answer(2'd0, htn, LC_OP_SNP_RSP_DAT, LC_ANSWER_DIRTY, DataV);
+      expect_local("idle answer", 7'd46, LC_RESP_OKAY, LC_MESI_M, DataV);
+      expect_answer_taken("idle answer", 2'd0, 7'd0);
+      // The home hands a packet over only in its domain's rotation cycle,
+      // one in four, and we allow two of them after the frame
+      if (taken_handover.size() != 1) begin
+        fail($sformatf("idle answer: %0d ANSWER_TAKEN packets", taken_handover.size()));
+      end else begin
+        last = last_slot_before(2'd0, taken_handover[0]);
+        $display("home_coh: idle ANSWER_TAKEN handed over %0d cycles after the last slot",
+                 taken_handover[0] - last);
+        if (taken_handover[0] < last + 64'(FrameCycles)) begin
+          fail($sformatf("idle answer: ANSWER_TAKEN %0d cycles after the last slot",
+                         taken_handover[0] - last));
+        end else if (taken_handover[0] > last + 64'(FrameCycles) + 8) begin
+          fail($sformatf("idle answer: ANSWER_TAKEN as late as %0d cycles after the last slot",
+                         taken_handover[0] - last));
+        end
+      end
+      wait_confirmation("idle answer", 2'd0, LC_OP_ANSWER_TAKEN, 7'd0, found);
+      local_write_back(2'd0, 2'd0, LineIdle, DataW);
+      expect_closed("write-back behind an idle answer", LineIdle, 800);
+      ack_hold[0] = 1'b0;
+      wait_write_start("write-back after the answer taken acknowledgement", LineIdle, started);
+      expect_opened_after("write-back after the answer taken acknowledgement", found, started);
+      expect_written("write-back after the answer taken acknowledgement", LineIdle, DataW);
+      repeat (40) @(negedge clk);
+      if (freed.size() != 1) fail("write-back after an idle answer: slot not freed once");
+      else if (freed.pop_front() != {2'd0, 2'd0}) fail("write-back after an idle answer: wrong slot");
+      taken_handover.delete();
+      expect_quiet("write-back after the answer taken acknowledgement");
     end
 
     // A dirty answer kept for a snoop-shared is confirmed by ANSWER_WRITTEN,
