@@ -250,5 +250,25 @@ than a write the home had made in between.
      - Covered by
    * - Die 1 writes back line L (version 1), homed on die 0, and die 0 writes it to memory. The link goes down before die 1 receives the ``COH_DONE``. Die 0's cluster takes L, writes version 2 and writes it back. Die 0 then resets, die 1 sends its write-back again in the new session, and memory ends with version 1. The same holds for a dirty snoop answer that die 1 keeps until its slot is acknowledged or until ``ANSWER_WRITTEN``, and for a snoop miss that hands a held write-back's data to die 0's cluster
      - High
-     - A home keeps the transaction that took the peer's data open until the link has acknowledged the slot carrying its confirmation (``COH_DONE``, ``ANSWER_WRITTEN``, or the new ``ANSWER_TAKEN`` for other dirty answers), so nothing else happens on the line until the peer has dropped its copy. A local write-back also waits while a peer write-back of its line is held
+     - A home keeps the transaction that took the peer's data open until the link has acknowledged the slot carrying its confirmation (``COH_DONE``, ``ANSWER_WRITTEN``, or for any other dirty answer the next new slot of the domain), so nothing else happens on the line until the peer has dropped its copy. A local write-back also waits while a peer write-back of its line is held
      - ``coh_resend_wb_d0``, ``coh_resend_wb_d1``, ``coh_resend_dirty_answer`` and ``coh_resend_merged_wb`` at the top level, the confirmation steps of ``home_coh``, ``sf_confirm``, and the resend run of the Murphi protocol model
+
+Confirmations and link capacity
+-------------------------------
+
+A throughput measurement of the confirmations above found that they took
+link capacity that the riding header packets need.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A stream of read-uniques from the peer whose grants each back-invalidate a line that the peer holds modified. Every dirty answer got its own ``ANSWER_TAKEN`` header packet, which rode in the grant's data slot in place of the victim's ``SNP_INV``, so the snoops needed header slots of their own and the domains reached 68% to 85% of k/80
+     - High
+     - Any new slot of the domain built after the home takes the answer carries the acknowledgement of the answer's slot, so the home waits for the acknowledgement of that slot. It sends ``ANSWER_TAKEN`` only when the domain has built no new slot for 80 cycles while such an answer waits
+     - ``coh_perf_dirty_d0d3`` (domains 0 and 3 at 100% of k/80) and the confirmation steps of ``home_coh``. Domains 1 and 2 still fall short in ``coh_perf_dirty``, because some of their grants and answers leave without a riding packet, which this fix does not change (see the known issues)
+

@@ -433,7 +433,7 @@ each line from both dies.
    * - ``coh_resend_wb_d0``, ``coh_resend_wb_d1``
      - Domain 3, the home on die 0 (or die 1). The other die takes a line unique, stores v1 and writes it back, and the link goes down as soon as the home's ``COH_DONE`` for it leaves, after memory holds v1. A read-unique of the home's own cluster sent during the 1,000-cycle outage must not be granted. In a first trial the link then comes back, the write-back completes and the read-unique gets v1. In a second the home die resets during the outage, the write-back must be sent again in the new session, and after recovery both dies must read v1
    * - ``coh_resend_dirty_answer``
-     - Domain 3, the home on die 0. Die 1 holds a line in ``M`` with v1, die 0's read-unique snoops it, and the link goes down 24 cycles after the dirty answer's slot left die 1, so the home has the answer and its acknowledgement cannot have reached die 1. The read-unique must be granted ``M`` with v1 during the outage, and die 0's cluster stores v2 and writes the line back, which must not reach memory while the link is down. With the link back, v2 must be written and an ``ANSWER_TAKEN`` with the snoop's home transaction number sent. With a reset of die 0 in the outage instead, v2 is lost with the die, die 1 must send an orphaned write-back, and both dies must read v1
+     - Domain 3, the home on die 0. Die 1 holds a line in ``M`` with v1, die 0's read-unique snoops it, and the link goes down 24 cycles after the dirty answer's slot left die 1, so the home has the answer and its acknowledgement cannot have reached die 1. The read-unique must be granted ``M`` with v1 during the outage, and die 0's cluster stores v2 and writes the line back, which must not reach memory while the link is down. With the link back, v2 must be written. Domain 3 has nothing else for die 1 in this trial, so die 0's first new slot of the domain after the answer must hold ``ANSWER_TAKEN`` alone, with tracker field zero, and the write of v2 must come at least two PHY delays after that slot left. With a reset of die 0 in the outage instead, v2 is lost with the die, die 1 must send an orphaned write-back, and both dies must read v1
    * - ``coh_resend_merged_wb``
      - Domain 3, the home on die 0. Die 1 holds a line in ``M`` with v1 and writes it back as soon as die 0's snoop-invalidate for a local read-unique is on the wire, so the snoop misses and the home passes the held write-back's data to its cluster. The link goes down 24 cycles after the miss left die 1, before the return of the write-back's tracker number can reach it. The read-unique must be granted with v1 during the outage, and die 0's cluster stores v2 and writes the line back, which must not reach memory while the link is down. With the link back, v2 must be written. With a reset of die 0 in the outage instead, die 1 must send its write-back again and both dies must read v1
    * - ``coh_peer_reset_answer_written``, ``coh_peer_reset_stale_filter_write``
@@ -456,6 +456,8 @@ each line from both dies.
      - Paired systems that differ only in the label of the requester's partition (partition 4 of domain 0). Read-shared, read-unique and clean-unique from each die, both homes, with and without a copy on the other die. The denied request answers SLVERR in the allowed request's cycle and leaves the other copy unsnooped
    * - ``coh_perf_throughput``, ``coh_perf_latency``
      - Read-shared of lines homed on the peer, per domain at its slots, first on lines of distinct filter sets (figure only), then through full filter sets against the target, with a filter eviction behind every grant once the domain's ways are full. Domain 0's read latency over 80 arrival phases (remote home, local home, local home with a dirty peer copy)
+   * - ``coh_perf_dirty``, ``coh_perf_dirty_d0d3``
+     - Read-uniques of lines homed on the other die, the domains of the mask ``+domains`` (all four by default, 0 and 3 in ``coh_perf_dirty_d0d3``) at once, with domains 0 and 2 homed on die 0 and domains 1 and 3 on die 1. The requesting cluster keeps six requests waiting at its port, takes the filter sets in turn and stores to each line when its grant arrives. Once the domain's ways are full, every grant back-invalidates a modified line and the answer carries data. The number of sets is coprime with the domain's ways and holds eight frames of reads at the target rate, so every victim was read long before. Over 3,200 cycles starting 400 cycles after the last fill grant, each domain must reach 95% of k/80 lines per cycle, counted both as grants at the requesting cluster and as dirty answers leaving the requesting die, because a home can run ahead of its back-invalidations for a while. After the drain, the back-invalidations of the requesting die must equal the reads after the fill and all of them must be answered with data. Every ``ANSWER_TAKEN`` of the run must leave at least a frame after the previous slot of its domain from the same die. The slot counts and the packets by opcode of both directions in the window are printed. Domains 1 and 2 miss the target, so ``coh_perf_dirty`` is a known issue
 
 Link outages and revoking switches
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -607,15 +609,18 @@ slot is acknowledged ``+ack_delay=N`` cycles after its last beat (64 by
 default, at least 8) by moving ``rply_oldest_seq_i``. A domain never has more
 than eight slots unacknowledged, and a new session empties the queues and
 windows. The script can hold a domain's slots or its acknowledgements and
-release them later.
+release them later. The model also records the cycle in which beat 0 of
+each new slot reaches the home, so a step can name the first new slot of a
+domain after a given cycle.
 
 The steps below take data from the peer in domain 0. While the line must stay
 closed, each holds the domain's acknowledgements for 800 cycles (400 in the
 last step) and requires that no AR or AW of the line, no snoop, no response
 and no packet appears. Where the line then opens, the opening AR or AW must
 come after the model acknowledged the confirmation's slot. The earlier step
-in which the peer answers a local read-unique dirty now also expects
-``ANSWER_TAKEN`` with the entry's HTN.
+in which the peer answers a local read-unique dirty also expects
+``ANSWER_TAKEN`` with tracker field zero, because the domain sends nothing
+else after the answer.
 
 .. list-table::
    :header-rows: 1
@@ -627,13 +632,22 @@ in which the peer answers a local read-unique dirty now also expects
        ``COH_DONE`` returning tracker 90, a local read-unique of the line
        waits. Once the acknowledgements are released it starts within three
        read cycles of the domain and gets ``E`` with the written data
-   * - Answer taken
-     - A local read-unique snoop-invalidates the peer, which answers dirty.
-       The domain's slots are held until a peer grant is queued ahead of the
-       confirmation, so ``ANSWER_TAKEN`` (opcode 27, the entry's HTN) rides in
-       the grant's data slot. The read gets ``M`` with the answer's data
-       within 12 cycles of the answer, and the cluster's write-back of the
-       line reaches memory only after the acknowledgement
+   * - Answer taken, busy slots
+     - A peer read-shared and then a local read-unique that snoop-invalidates
+       the peer. The peer answers dirty after the snoop's slot and once the
+       read's memory data is back, and the grant of the peer read is built
+       in the next domain 0 slot, less than a frame after the snoop's slot
+       (the step fails if it is not). The read gets ``M`` with the answer's
+       data within 12 cycles of the answer. No ``ANSWER_TAKEN`` may be sent,
+       and the cluster's write-back of the line reaches memory only after
+       the model acknowledged the first new slot after the answer
+   * - Answer taken, idle domain
+     - As above without the peer read, and the answer comes 10 cycles after
+       the snoop's slot. Exactly one ``ANSWER_TAKEN`` with tracker field zero
+       must be handed over, 80 to 88 cycles after the domain's last new slot
+       (a frame, then at most two rotation cycles of the domain). The
+       cluster's write-back of the line reaches memory only after that
+       packet's slot is acknowledged
    * - Answer written
      - A local read-shared takes a dirty snoop-shared answer. The read gets
        ``S``, memory is written and ``ANSWER_WRITTEN`` carries the HTN. A
@@ -928,7 +942,7 @@ scoreboard check in every test are not repeated here.
      - ``perf_latency``
      - All
    * - 95% of k/80 lines per cycle
-     - ``perf_throughput``, ``coh_perf_throughput``
+     - ``perf_throughput``, ``coh_perf_throughput``, ``coh_perf_dirty_d0d3``, ``coh_perf_dirty`` (a known issue)
      - All
    * - One CRC error adds 160 cycles at most to its domain and nothing to the others
      - ``perf_crc_d0`` to ``perf_crc_d3``, ``perf_crc_slot6``

@@ -536,6 +536,9 @@ package lc_tb_coh_pkg;
     int delay_min;
     int delay_max;
 
+    // Store to every line a read-unique is granted, in the response cycle
+    bit store_on_grant;
+
     function new(lc_tb_coh_model m, int die_index, int domain_index, bit [63:0] seed);
       model = m;
       die = die_index;
@@ -692,6 +695,9 @@ package lc_tb_coh_pkg;
       if (cycle - s.accept_cycle < 1)
         model.fail($sformatf("%s answered in its acceptance cycle", what));
       model.grant(die, s.entry, s.op, rsp.resp, rsp.state, rsp.has_data, rsp.data, what);
+      if (store_on_grant && s.op == OpReadUnique && rsp.resp == RespOkay &&
+          s.entry.state[die] inside {LC_MESI_E, LC_MESI_M})
+        model.store(die, s.entry);
       if (verbose)
         tb_info($sformatf("%s %s: %s %s data %0d after %0d cycles", model.env.tag(), what,
                           resp_name(rsp.resp), state_name(rsp.state), rsp.has_data,

@@ -12,6 +12,14 @@ package lc_tb_coh_tests_pkg;
   localparam int QuietCycles = 600;
   localparam longint StepTimeout = 20000;
 
+  // coh_perf_dirty
+  localparam int DirtyWaiting = 6;
+  localparam int DirtyVictimFrames = 8;
+  localparam longint DirtySettle = 400;
+  localparam longint DirtyWindow = 3200;
+  localparam longint DirtyFillTimeout = 40000;
+  localparam longint DirtyDrainTimeout = 20000;
+
   class lc_tb_coh_tests extends lc_tb_port_tests;
     int next_index[4][2];
     int crossings;
@@ -633,8 +641,12 @@ package lc_tb_coh_tests_pkg;
 
     // Lines of one filter set: line offsets that agree in bits 9:0. Sets 600
     // to 1023 keep clear of the fresh lines, which count up from 0.
+    function int set_index(int set, int k);
+      return 600 + set % 424 + 1024 * k;
+    endfunction
+
     function lc_tb_coh_entry set_line(int sys, int d, int home, int set, int k);
-      return line_of(sys, d, home, 600 + set % 424 + 1024 * k);
+      return line_of(sys, d, home, set_index(set, k));
     endfunction
 
     // The peer holds S of a set's first line, starts a clean-unique on it, and
@@ -1277,11 +1289,11 @@ package lc_tb_coh_tests_pkg;
       coh_figures(1);
     endtask
 
-    // Ways of the filter on die 1 that a domain owns
-    function int home_ways_of(int d);
+    // Ways of a home's filter that a domain owns
+    function int home_ways_of(int d, int home = 1);
       bit [31:0] ways;
       int count;
-      ways = envs[0].model.cfg[1].rw_value[RegSfWays];
+      ways = envs[0].model.cfg[home].rw_value[RegSfWays];
       count = 0;
       for (int w = 0; w < 16; w++) if (ways[2*w+:2] == 2'(d)) count++;
       return count;
@@ -1368,6 +1380,353 @@ package lc_tb_coh_tests_pkg;
                                coh_env(0).model.snoops_seen[0] - snoops_before, issued));
         end
       end
+      coh_figures(0);
+    endtask
+
+    // Dirty back-invalidation throughput, per domain
+    int dirty_sets[4];
+    int dirty_issued[4];
+    longint dirty_from[4];
+    int dirty_tally[4][2][TallyKinds];
+
+    function int gcd(int a, int b);
+      while (b != 0) begin
+        int r;
+        r = a % b;
+        a = b;
+        b = r;
+      end
+      return a;
+    endfunction
+
+    function string packet_name(bit [4:0] opcode);
+      case (opcode)
+        OpRdUnique: return "RD_UNIQUE";
+        OpSnpInv: return "SNP_INV";
+        OpSnpRsp: return "SNP_RSP";
+        OpSnpRspDat: return "SNP_RSP_DAT";
+        OpCohRsp: return "COH_RSP";
+        OpCohRspDat: return "COH_RSP_DAT";
+        OpCohDone: return "COH_DONE";
+        OpAnswerTaken: return "ANSWER_TAKEN";
+        default: return $sformatf("opcode %0d", opcode);
+      endcase
+    endfunction
+
+    function bit step_queued(lc_tb_coh_agent a, lc_tb_coh_entry e);
+      foreach (a.steps[i]) if (a.steps[i].entry == e) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // The die that does not home domain d keeps DirtyWaiting read-uniques
+    // waiting at its port, taking the sets in turn and in each set the next
+    // line it does not hold. We keep the number of sets coprime with the
+    // domain's ways, because the victim pointer is per domain and not per
+    // set. Each set then loses its lines oldest first, and every victim was
+    // read about DirtyVictimFrames frames earlier.
+    task dirty_stream(int d);
+      lc_tb_coh_agent a;
+      lc_tb_coh_step fill[$];
+      int home;
+      int die;
+      int ways;
+      int slots;
+      int sets;
+      int set;
+      int cursor[];
+      bit measuring;
+      longint start;
+      int tally_start[2][4][TallyKinds];
+
+      home = d % 2;
+      die = 1 - home;
+      a = coh_env(0).agents[die][d];
+      a.store_on_grant = 1'b1;
+      ways = home_ways_of(d, home);
+      slots = envs[0].model.cfg[home].slots_of(d);
+      sets = (DirtyVictimFrames * slots + ways - 1) / ways;
+      while (gcd(sets, ways) != 1) sets++;
+      dirty_sets[d] = sets;
+      cursor = new[sets];
+      foreach (cursor[i]) cursor[i] = 0;
+      set = 0;
+      measuring = 1'b0;
+      dirty_from[d] = -1;
+      start = cycle_now;
+
+      while (dirty_from[d] < 0 || cycle_now < dirty_from[d] + DirtyWindow) begin
+        if (dirty_from[d] < 0 && cycle_now > start + DirtyFillTimeout) begin
+          tb_error($sformatf("domain %0d: the %0d fill reads did not complete within %0d cycles", d,
+                             sets * ways, DirtyFillTimeout));
+          return;
+        end
+
+        for (int tries = 0; tries < sets && a.steps.size() < DirtyWaiting; tries++) begin
+          lc_tb_coh_entry e;
+          lc_tb_coh_step s;
+          e = null;
+          for (int k = 0; k < 16 && e == null; k++) begin
+            lc_tb_coh_entry c;
+            c = set_line(0, d, home, set, cursor[set]);
+            cursor[set] = (cursor[set] + 1) % 16;
+            if (c.state[die] == LC_MESI_I && !c.busy[die] && !step_queued(a, c)) e = c;
+          end
+          if (e != null) begin
+            s = issue(0, die, OpReadUnique, e, cycle_now);
+            if (dirty_issued[d] < sets * ways) fill.push_back(s);
+            dirty_issued[d]++;
+          end
+          set = (set + 1) % sets;
+        end
+
+        // The ways are full once every fill read has its grant
+        if (dirty_from[d] < 0 && fill.size() == sets * ways) begin
+          longint full;
+          full = 0;
+          foreach (fill[i]) begin
+            if (!fill[i].done) begin
+              full = -1;
+              break;
+            end
+            if (fill[i].done_cycle > full) full = fill[i].done_cycle;
+          end
+          if (full >= 0) dirty_from[d] = full + DirtySettle;
+        end
+        if (!measuring && dirty_from[d] >= 0 && cycle_now >= dirty_from[d]) begin
+          tally_start = envs[0].slot_tally;
+          measuring = 1'b1;
+        end
+        @(tick);
+      end
+
+      for (int dir = 0; dir < 2; dir++)
+        foreach (dirty_tally[d][dir][k])
+          dirty_tally[d][dir][k] = envs[0].slot_tally[dir][d][k] - tally_start[dir][d][k];
+    endtask
+
+    // Packets of a domain in the window per direction, by opcode, and how
+    // many of them rode in a data slot
+    function void dirty_packets(int d);
+      bit data_slot[longint];
+      longint from;
+      from = dirty_from[d];
+      foreach (envs[0].wire_log[i]) begin
+        lc_tb_wire_t w;
+        w = envs[0].wire_log[i];
+        if (data_opcode(w.opcode)) data_slot[w.cycle * 2 + longint'(w.dir)] = 1'b1;
+      end
+      for (int dir = 0; dir < 2; dir++) begin
+        int count[32];
+        int riding[32];
+        string text;
+        count = '{default: 0};
+        riding = '{default: 0};
+        foreach (envs[0].wire_log[i]) begin
+          lc_tb_wire_t w;
+          w = envs[0].wire_log[i];
+          if (w.dir != dir || w.cycle < from || w.cycle >= from + DirtyWindow) continue;
+          if (int'(envs[0].model.cfg[dir].slot_owner[w.slot]) != d) continue;
+          count[w.opcode]++;
+          if (header_opcode(w.opcode) && data_slot.exists(w.cycle * 2 + longint'(dir))) riding[w.opcode]++;
+        end
+        text = "";
+        for (int op = 1; op < 32; op++)
+          if (count[op] > 0)
+            text = {text, text == "" ? "" : ", ",
+                    $sformatf("%s %0d (%0d riding)", packet_name(5'(op)), count[op], riding[op])};
+        tb_info($sformatf("domain %0d dirty back-invalidations, die%0d sends packets: %s", d, dir,
+                          text == "" ? "none" : text));
+      end
+    endfunction
+
+    // A home queues ANSWER_TAKEN only after a frame in which it built no new
+    // slot of the domain, so the slot that carries it leaves at least a frame
+    // after the domain's previous slot from that die. No slot is sent again
+    // in this test, so every logged slot is a new one.
+    function void dirty_answer_taken(int d);
+      for (int dir = 0; dir < 2; dir++) begin
+        longint previous;
+        longint current;
+        longint first_early;
+        int count;
+        int early;
+        previous = -1;
+        current = -1;
+        first_early = -1;
+        count = 0;
+        early = 0;
+        foreach (envs[0].wire_log[i]) begin
+          lc_tb_wire_t w;
+          w = envs[0].wire_log[i];
+          if (w.dir != dir || int'(envs[0].model.cfg[dir].slot_owner[w.slot]) != d) continue;
+          if (w.cycle != current) begin
+            previous = current;
+            current = w.cycle;
+          end
+          if (w.opcode != OpAnswerTaken) continue;
+          count++;
+          if (previous >= 0 && w.cycle - previous < FrameCycles) begin
+            early++;
+            if (first_early < 0) first_early = w.cycle;
+          end
+        end
+        if (count > 0)
+          figures.push_back($sformatf("domain %0d: die%0d sent %0d ANSWER_TAKEN in the whole run", d, dir, count));
+        if (early > 0)
+          tb_error($sformatf("domain %0d: die%0d sent %0d ANSWER_TAKEN less than a frame after the domain's previous slot, the first in cycle %0d",
+                             d, dir, early, first_early));
+      end
+    endfunction
+
+    // Lines of the domain's sets that the model has seen
+    function void dirty_lines(int d, output lc_tb_coh_entry lines[$]);
+      lines.delete();
+      for (int set = 0; set < dirty_sets[d]; set++)
+        for (int tag = 0; tag < 16; tag++) begin
+          lc_tb_coh_entry e;
+          e = coh_env(0).model.find(coh_line(d, d % 2, set_index(set, tag)));
+          if (e != null) lines.push_back(e);
+        end
+    endfunction
+
+    // Back-invalidations of the requesting die and those it answered with data
+    function void dirty_counts(int d, output int snoops, output int dirty);
+      lc_tb_coh_entry lines[$];
+      dirty_lines(d, lines);
+      snoops = 0;
+      dirty = 0;
+      foreach (lines[i]) begin
+        snoops += lines[i].snoops[1 - d % 2];
+        dirty += lines[i].snoops_dirty[1 - d % 2];
+      end
+    endfunction
+
+    // Domain 3 sends one dirty answer a frame, so its last answers can reach
+    // memory long after the quiet period of coh_quiet. We first wait until
+    // every read after the fill has had its back-invalidation and memory
+    // holds every line that no die holds modified. A timeout is left to the
+    // checks that follow.
+    task dirty_drain();
+      longint deadline;
+      bit done;
+      deadline = cycle_now + DirtyDrainTimeout;
+      do begin
+        wait_cycles(16);
+        done = coh_env(0).idle();
+        for (int d = 0; d < 4 && done; d++) begin
+          lc_tb_coh_entry lines[$];
+          int snoops;
+          int dirty;
+          dirty_counts(d, snoops, dirty);
+          if (snoops != dirty_issued[d] - dirty_sets[d] * home_ways_of(d, d % 2)) done = 1'b0;
+          dirty_lines(d, lines);
+          foreach (lines[i])
+            if (lines[i].state[0] != LC_MESI_M && lines[i].state[1] != LC_MESI_M &&
+                coh_env(0).model.memory_line(d % 2, lines[i].line) != lines[i].data_of(lines[i].latest))
+              done = 1'b0;
+        end
+      end while (!done && cycle_now < deadline);
+    endtask
+
+    // Read-uniques of lines homed on the peer through full filter sets,
+    // every domain at once, with the victims held modified by the requester.
+    // Domains 0 and 2 are homed on die 0, domains 1 and 3 on die 1.
+    // The plusarg domains (a hex mask, all four by default) selects the
+    // domains that run.
+    task test_perf_dirty();
+      bit [3:0] run;
+      if (!$value$plusargs("domains=%h", run)) run = 4'hf;
+      keep_going = 1'b1;
+      coh_start(2'b01);
+      envs[0].log_wire_all = 1'b1;
+      fork
+        if (run[0]) dirty_stream(0);
+        if (run[1]) dirty_stream(1);
+        if (run[2]) dirty_stream(2);
+        if (run[3]) dirty_stream(3);
+      join
+      dirty_drain();
+      coh_quiet(2'b01, "dirty throughput drain");
+
+      for (int d = 0; d < 4; d++) begin
+        lc_tb_coh_agent a;
+        int home;
+        int die;
+        int slots;
+        int ways;
+        int fill;
+        int lines;
+        int answers;
+        int snoops;
+        int dirty;
+        int failed;
+        real rate;
+        real answer_rate;
+        real target;
+        if (!run[d]) continue;
+        home = d % 2;
+        die = 1 - home;
+        a = coh_env(0).agents[die][d];
+        slots = envs[0].model.cfg[home].slots_of(d);
+        ways = home_ways_of(d, home);
+        fill = dirty_sets[d] * ways;
+
+        lines = 0;
+        failed = 0;
+        foreach (a.log[i]) begin
+          if (a.log[i].op != OpReadUnique) continue;
+          if (a.log[i].resp != RespOkay) failed++;
+          if (a.log[i].done_cycle >= dirty_from[d] && a.log[i].done_cycle < dirty_from[d] + DirtyWindow)
+            lines++;
+        end
+
+        // A home can run ahead of its back-invalidations for a while, so the
+        // dirty answers that leave the requester in the window must keep pace
+        answers = 0;
+        foreach (envs[0].wire_log[i]) begin
+          lc_tb_wire_t w;
+          w = envs[0].wire_log[i];
+          if (w.dir == die && w.opcode == OpSnpRspDat && w.cycle >= dirty_from[d] &&
+              w.cycle < dirty_from[d] + DirtyWindow &&
+              int'(envs[0].model.cfg[die].slot_owner[w.slot]) == d)
+            answers++;
+        end
+
+        dirty_counts(d, snoops, dirty);
+
+        for (int dir = 0; dir < 2; dir++)
+          tb_info($sformatf("domain %0d dirty back-invalidations, die%0d sends: %0d null, %0d data with a rider (%0d snoops), %0d data alone, %0d header (%0d packets, %0d with one, %0d with a snoop, %0d snoops, %0d led by a snoop after data alone)",
+                            d, dir, dirty_tally[d][dir][TallyNull], dirty_tally[d][dir][TallyDataRider],
+                            dirty_tally[d][dir][TallySnoopRider], dirty_tally[d][dir][TallyDataAlone],
+                            dirty_tally[d][dir][TallyHeader], dirty_tally[d][dir][TallyHeaderPackets],
+                            dirty_tally[d][dir][TallyHeaderSingle], dirty_tally[d][dir][TallyHeaderSnoop],
+                            dirty_tally[d][dir][TallySnoopHeader], dirty_tally[d][dir][TallyAloneThenSnoop]));
+        dirty_packets(d);
+
+        rate = real'(lines) / real'(DirtyWindow);
+        answer_rate = real'(answers) / real'(DirtyWindow);
+        target = 0.95 * real'(slots) / 80.0;
+        figures.push_back($sformatf("domain %0d coherent read-unique from die%0d with dirty back-invalidations: %0.4f lines per cycle, %0.1f%% of k/80 (%0d slots), dirty answers %0.1f%% of k/80, %0d sets of %0d ways, %0d reads, %0d back-invalidations, %0d answered with data",
+                                    d, die, rate, 100.0 * rate * 80.0 / real'(slots), slots,
+                                    100.0 * answer_rate * 80.0 / real'(slots), dirty_sets[d], ways,
+                                    dirty_issued[d], snoops, dirty));
+        tb_info(figures[$]);
+        if (rate < target)
+          tb_error($sformatf("domain %0d coherent read-unique with dirty back-invalidations: %0.4f lines per cycle, below %0.4f",
+                             d, rate, target));
+        if (answer_rate < target)
+          tb_error($sformatf("domain %0d: %0d dirty answers from die%0d in the window, %0.4f per cycle, below %0.4f",
+                             d, answers, die, answer_rate, target));
+        // The fill reads take free ways and every later read takes one victim
+        if (dirty != dirty_issued[d] - fill || snoops != dirty)
+          tb_error($sformatf("domain %0d: %0d reads after a fill of %0d, %0d back-invalidations of die%0d, %0d answered with data",
+                             d, dirty_issued[d] - fill, fill, snoops, die, dirty));
+        if (failed > 0)
+          tb_error($sformatf("domain %0d: %0d read-uniques not answered OKAY", d, failed));
+        dirty_answer_taken(d);
+      end
+      if (coh_env(0).model.errors != 0)
+        tb_error($sformatf("%0d data or ownership errors in the coherence model", coh_env(0).model.errors));
       coh_figures(0);
     endtask
 
@@ -1499,6 +1858,7 @@ package lc_tb_coh_tests_pkg;
         "coh_isolation_d3": test_isolation(3);
         "coh_deny_timing": test_deny_timing();
         "coh_perf_throughput": test_perf_throughput();
+        "coh_perf_dirty": test_perf_dirty();
         "coh_perf_latency": test_perf_latency();
         default: tb_error($sformatf("unknown test %s", test_name));
       endcase

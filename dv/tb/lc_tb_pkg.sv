@@ -76,9 +76,10 @@ package lc_tb_pkg;
     return opcode inside {OpWr, OpRdRsp, OpWriteBackPacket, OpSnpRspDat, OpCohRspDat, OpOrphanWb};
   endfunction
 
-  // Snoops, probes, their answers and answers written or taken carry a home transaction
-  // number in the tracker field, an orphaned write-back its answer buffer, and
-  // done packets carry their tracker numbers in the body
+  // Snoops, probes, their answers and answers written carry a home transaction
+  // number in the tracker field, an answer taken carries zero, an orphaned
+  // write-back its answer buffer, and done packets carry their tracker numbers
+  // in the body
   function automatic bit untracked_opcode(bit [4:0] opcode);
     return opcode inside {OpSnpShared, OpSnpInv, OpSnpRsp, OpSnpRspDat, OpProbe, OpProbeRsp,
                           OpCohDone, OpOrphanWb, OpAnswerWritten, OpAnswerTaken, OpRecovered};

@@ -280,6 +280,62 @@ package lc_tb_resend_tests_pkg;
       coh_figures(0);
     endtask
 
+    // Confirmation of the dirty answer after the outage. The grant, the store
+    // and the write-back all stay on die 0, so domain 3 has nothing else for
+    // die 1 in this trial. The first new slot of the domain that die 0
+    // builds after the take must then be a header slot holding one
+    // ANSWER_TAKEN with tracker field zero, queued after 80 cycles without
+    // a new slot, and the line opens only once that slot's acknowledgement
+    // is back, at least two PHY delays after it left.
+    function void check_answer_taken(lc_tb_coh_entry e, lc_tb_wire_t answer, string what);
+      bit [3:0] sent[$];
+      int first;
+      int packets;
+      lc_tb_wire_t w;
+      longint write_aw;
+      first = -1;
+      foreach (envs[0].wire_log[i]) begin
+        bit resent;
+        w = envs[0].wire_log[i];
+        if (w.dir != 0 || int'(envs[0].model.cfg[0].slot_owner[w.slot]) != ResendDomain) continue;
+        if (w.opcode == OpAnswerTaken && (w.tracker != '0 || w.body != '0))
+          tb_error($sformatf("%s: die0 sent ANSWER_TAKEN in cycle %0d with tracker field %0d and body %018h, both must be zero",
+                             what, w.cycle, w.tracker, w.body));
+        // A slot sent again after the outage repeats a sequence number of the trial
+        resent = 1'b0;
+        foreach (sent[k]) if (sent[k] == w.seq) resent = 1'b1;
+        if (w.cycle <= answer.cycle) sent.push_back(w.seq);
+        else if (first < 0 && !resent) first = i;
+      end
+      if (first < 0) begin
+        tb_error($sformatf("%s: die0 built no new slot of domain %0d after the dirty answer of home transaction %0d",
+                           what, ResendDomain, answer.tracker));
+        return;
+      end
+
+      w = envs[0].wire_log[first];
+      packets = 0;
+      foreach (envs[0].wire_log[i])
+        if (envs[0].wire_log[i].dir == 0 && envs[0].wire_log[i].cycle == w.cycle) packets++;
+      if (w.opcode != OpAnswerTaken || packets != 1)
+        tb_error($sformatf("%s: die0's first new slot of domain %0d after the dirty answer (cycle %0d) holds %0d packets led by opcode %0d, expected ANSWER_TAKEN alone",
+                           what, ResendDomain, w.cycle, packets, w.opcode));
+
+      // The last write of the line is the held write-back, once memory holds v2
+      write_aw = -1;
+      if (coh_env(0).model.memory_line(0, e.line) == e.data_of(e.latest))
+        foreach (envs[0].mem_aw_log[i])
+          if (envs[0].mem_aw_log[i].die == 0 &&
+              envs[0].mem_aw_log[i].addr == coh_env(0).model.mem_addr(0, e.line) &&
+              envs[0].mem_aw_log[i].cycle > drop_cycle)
+            write_aw = envs[0].mem_aw_log[i].cycle;
+      if (write_aw >= 0 && write_aw < w.cycle + 2 * PhyDelay)
+        tb_error($sformatf("%s: die0 wrote line %06h to memory in cycle %0d, before the acknowledgement of its ANSWER_TAKEN slot (cycle %0d) could return",
+                           what, e.line, write_aw, w.cycle));
+      figures.push_back($sformatf("%s: dirty answer of home transaction %0d confirmed by ANSWER_TAKEN in cycle %0d, %0d cycles after the link came back, line written in cycle %0d",
+                                  what, answer.tracker, w.cycle, w.cycle - back_cycle, write_aw));
+    endfunction
+
     // Dirty snoop answer, link down before its acknowledgement reaches the peer
 
     // The peer holds L in M with v1. The home's read-unique snoops it, the
@@ -326,9 +382,7 @@ package lc_tb_resend_tests_pkg;
       if (!reset) begin
         link_back();
         wait_memory(e, v2, WireTimeout, {what, ", held write-back after the outage"});
-        if (find_packet(0, OpAnswerTaken, start, -1, answer.tracker) < 0)
-          tb_error($sformatf("%s: die0 sent no ANSWER_TAKEN for home transaction %0d", what,
-                             answer.tracker));
+        check_answer_taken(e, answer, what);
         expect_reads(e, v2, what);
         coh_quiet(2'b01, what);
         return;
@@ -349,6 +403,7 @@ package lc_tb_resend_tests_pkg;
     task test_resend_dirty_answer();
       coh_start(2'b01);
       envs[0].log_wire_all = 1'b1;
+      envs[0].log_mem_aw = 1'b1;
       resend_answer_trial(1'b0);
       resend_answer_trial(1'b1);
       need(resends_seen > 0, "dirty answer sent again as an orphaned write-back after the home die reset");
