@@ -733,17 +733,20 @@ Results
 Bottom-up run
 ~~~~~~~~~~~~~
 
-The latest ``make synth SYN_JOBS=3`` ran on commit 4a163aa, whose RTL is
-that of this tree apart from the two ``lc_trk`` changes under "Tracker
-dispatch", with the 30 ps minimum input delay. It took 66 minutes of
-wall time on the 8-core machine, beside test builds and runs that held the
-load average near 12, with a peak of 3.7 GB in one step. The table gives
-each unit timed alone and inside the joined design. The run before it, on
-commit bb5315d, had 1,267,028 cells and setup slack -2,314.1 ps joined. The
-earlier runs on commits 2e1d5f6 and 6658d31 were of older RTL with the 94 ps
-minimum input delay.
+The latest ``make synth SYN_JOBS=3`` ran on the RTL of this tree, commit
+05d452d with the delivery registers of ``lc_link`` (see "Failing paths"),
+with the 30 ps minimum input delay. It took 20 minutes of wall time on the
+8-core machine, beside test runs that held the load average near 5, with a
+peak of 3.7 GB in one step. The table gives each unit timed alone and inside
+the joined design. The same run on commit 6dade43, before the registered
+answer taken of ``lc_home_coh`` and the ``lc_link`` change, had 1,292,644
+cells and setup slack -2,820.5 ps joined on 64,865 failing endpoints, and the
+run on commit 4a163aa had -2,822.3 ps. The run on commit bb5315d, before the
+confirmation hold, had 1,267,028 cells and -2,314.1 ps joined. The earlier
+runs on commits 2e1d5f6 and 6658d31 were of older RTL with the 94 ps minimum
+input delay.
 
-.. list-table:: Joined design at 533 MHz (``make synth``, commit 4a163aa)
+.. list-table:: Joined design at 533 MHz (``make synth``, commit 05d452d with the delivery registers of ``lc_link``)
    :header-rows: 1
 
    * - unit
@@ -761,7 +764,7 @@ minimum input delay.
      - 9,914.2
      - 0.0
      - -83.5
-     - -2,594.3
+     - -1,821.0
    * - ``lc_sf``
      - 264,546
      - 22,090
@@ -769,23 +772,23 @@ minimum input delay.
      - 34,819.2
      - 8,988.7
      - -2,090.0
-     - -2,668.6
+     - -2,090.1
    * - ``lc_bridge`` (top and small units)
-     - 189,316
-     - 13,551
+     - 189,771
+     - 13,594
      - 63
-     - 22,834.1
+     - 22,877.2
      - 27,936.4
      - +244.9
-     - -924.8
+     - -951.4
    * - ``lc_home_coh``
-     - 280,451
-     - 39,106
+     - 278,932
+     - 39,147
      - 128
-     - 35,864.3
+     - 35,698.1
      - 31,664.6
-     - -308.8
-     - -2,545.3
+     - -367.8
+     - -2,261.2
    * - ``lc_home``
      - 125,668
      - 19,879
@@ -793,15 +796,15 @@ minimum input delay.
      - 16,788.7
      - 8,350.3
      - +55.2
-     - -2,822.3
+     - -1,924.5
    * - ``lc_trk``
-     - 225,143
+     - 224,447
      - 26,046
      - 33
-     - 28,007.9
+     - 27,829.0
      - 9,269.6
-     - -186.7
-     - -1,185.1
+     - -11.0
+     - -1,143.7
    * - ``lc_port``
      - 125,996
      - 20,400
@@ -811,32 +814,33 @@ minimum input delay.
      - +70.1
      - +149.4
 
-The whole design has 1,293,355 cells, 150,286 flops and 350 macros, with
-setup slack -2,822.3 ps at WC on 64,949 failing endpoints. Its hold slack at
+The whole design has 1,291,595 cells, 150,370 flops and 350 macros, with
+setup slack -2,261.2 ps at WC on 62,051 failing endpoints. Its hold slack at
 BC is -20.0 ps on 1,120 endpoints, each an input port of ``lc_port`` wired
 straight to a write pin of a RAM macro, where the 30 ps minimum input delay
 meets the macro's 50 ps hold time. The same kind of path fails hold in
 ``lc_trk``, ``lc_home`` and ``lc_home_coh`` timed alone. Synthesis does not
 repair hold, and a layout buffers these pins as it did in ``lc_rply``.
 
-The worst joined path is of the same kind as in the run before: from the
-receive delivery index of ``lc_link`` through the peer answer decode, the
-hold query of ``lc_sf`` and the merge of a held write-back into the home's
-response queue, 63 levels. Two gates on it, with fanouts of 49 and 30, take
-1.47 ns of the 4.69 ns. Against the run on bb5315d the design has 26,327
-cells more, 21,038 of them in ``lc_home_coh`` (the confirmation unit and the
-answers taken) and 5,851 in ``lc_sf`` (the ``confirm`` flag of every table
-entry), and this path is 508 ps longer. The old report was not kept, so
-which gates grew was not compared.
+The worst joined path runs from the turn cycle of ``lc_lctl`` through the
+response fetch of ``lc_home_rsp`` and the answer store address of
+``lc_home_coh_hold`` (``fetch_addr_o``) to the read of the answer source
+flags in ``lc_home_coh_answer`` (``fetch_peer_q``), 35 levels. Two gates on
+it take 1.57 ns of the 4.12 ns: the fetch tracker's output in
+``lc_home_rsp`` (fanout 17, 523 ps) and a bit of ``fetch_addr_o`` (fanout
+38, 1,048 ps), which also drives the read addresses of the answer RAMs. This
+path had -2,223.1 ps on commit 6dade43 and is not new. The paths from the
+link's delivery, worst before, now have -1,924.5 ps.
 
 A unit's joined figure is the worst path ending in it. Most of the joined
-misses start in another unit: the receive delivery index of ``lc_link``
-reaches the home's orphan table, read queues, filter table and hold-back
-state in 44 to 63 levels, and the calendar of ``lc_lctl`` (the turn cycle,
-``run_q`` and the session reset) reaches ``lc_trk``, the home and
-``lc_label`` in 25 to 60 levels. These signals fan out through the unit's
-input decode before any register. A register stage at those boundaries
-would move the latencies of the specification, so it has not been added.
+misses start in another unit: the delivered packet of ``lc_link`` reaches
+the home's read queues, filter table, hold-back state and write-back store
+in 19 to 57 levels, and the calendar of ``lc_lctl`` (the turn cycle and
+``run_q``) reaches ``lc_trk``, the home, ``lc_label`` and ``lc_home_recall``
+in 14 to 53 levels. These signals fan out through the unit's input decode
+before any register. A register stage at those boundaries would move the
+latencies of the specification, so it has not been added. Inside ``lc_sf``,
+-2,090.1 ps remain from its stage 3 register to the table entries.
 
 An earlier ``make synth`` ran on the RTL with the reworked hold-back state of
 ``lc_home_coh_hold`` and the reworked filter table, with ``SYN_JOBS=3`` on
@@ -1191,6 +1195,17 @@ no longer count for sign-off.
      - 4,864 MB (detailed routing)
      - ``75c40a2``
      - Passed
+   * - ``lc_link``, delivery from flops
+     - 12,159
+     - 5,061.6
+     - +173.7, 0
+     - +22.2, 0
+     - 0
+     - Yes, 12,505 nets
+     - 13 min
+     - 6,173 MB (detailed routing)
+     - This tree
+     - Passed
    * - ``lc_sem``
      - 64,493 after global routing
      - 17,898.4
@@ -1378,7 +1393,12 @@ slots for 2,623 pins, and detailed routing went from 1,896 violations after
 the first pass to none after the fourth, in 15 minutes of ``detailed_route``
 at 4.9 GB. Its worst setup path has 139.3 ps to spare. ``make
 netlist-xcheck`` passes on the netlists of both new layouts
-(``XCHECK_UNITS=lc_sched`` and ``lc_link``).
+(``XCHECK_UNITS=lc_sched`` and ``lc_link``). With the delivered packet
+registered (see "Failing paths") ``lc_link`` was laid out again on its own
+with ``make pnr-unit-lc_link``. Detailed routing went from 1,817 violations
+to none in four passes and 6 minutes, and the worst setup path has 173.7 ps
+to spare. ``make netlist-xcheck XCHECK_UNITS=lc_link`` passes on that
+netlist as well, with no ``X`` in 33 checks.
 
 Both runs went through the flow's targets of ``make pnr-unit-<unit>`` with
 ``NUM_CORES=3`` beside other layouts, and their wall times are the sums of
@@ -2360,6 +2380,79 @@ the directed checks and the mutant rows were not run on these changes.
 
 Failing paths
 -------------
+
+On commit 6dade43 the worst joined path (-2,820.5 ps, 63 levels, 4.69 ns)
+ran from the delivery index of ``lc_link`` (``deliver_index_q``) through the
+choice of the delivered packet, the peer answer decode of ``lc_home_coh``,
+the line of the answer's filter entry, the hold query of ``lc_sf``, the merge
+decision of ``lc_home_coh_wb`` and the hold-back of ``lc_home_coh_hold`` into
+the read queues of ``lc_home_rsp``. Two gates took 1.47 ns of it. The first
+was the last gate of the packet choice in ``lc_link``, an ``AOI21x1`` at
+669 ps, whose output (bit 0 of the packet's tracker number) drives 49 pins in
+the home, ``lc_trk`` and ``lc_sem``, 16 of them RAM write addresses. The
+second was the last gate of the hold query's pick in ``lc_sf_hold``, an
+``OAI22x1`` at 797 ps, whose output (bit 0 of the hold slot) drives 30 pins
+in ``lc_home_coh_wb``, 24 of them RAM read addresses. Each unit is
+synthesized alone, so yosys sizes neither gate for a load in another unit.
+
+``lc_link`` now registers ``rx_valid_o``, ``rx_pkt_o.pkt`` and
+``rx_pkt_o.domain``, picked a cycle early from the next delivery state
+(``lc_link`` unit page, "Timing"). The packet and domain registers are reset
+synchronously, so they map to ``DFFHQx4``, and the tracker bit reaches its
+53 pins 271 ps after the clock instead of 747 ps through a ``DFFASRHQNx1``
+and its inverter. ``a_deliver_pkt`` checks in every cycle that the
+registered packet is the one the delivery state names, so the link's ports
+behave cycle for cycle as before. ``lc_home_coh`` now also registers the
+answer taken before it reads the entry's answer buffer flag (``lc_home``
+unit page), which takes the taken queues of ``lc_home_coh_tx`` and that
+flag off the decoded answer. The hold query is unchanged, and its pick gate
+is still the largest single delay on these paths.
+
+.. list-table:: Worst joined setup groups at WC before and after (``make synth``)
+   :header-rows: 1
+
+   * - From and to
+     - Commit 6dade43 (ps)
+     - This tree (ps)
+   * - Delivered packet of ``lc_link`` to the read queue entries of ``lc_home_rsp``
+     - -2,820.5
+     - -1,924.5
+   * - The same to the read queue counts
+     - -2,733.0
+     - -1,840.1
+   * - The same to the filter table entries
+     - -2,668.6
+     - -1,761.4
+   * - The same to ``parked_q`` of ``lc_home_coh_hold``
+     - -2,594.3
+     - -1,701.4
+   * - The same to the answers taken
+     - -2,545.3 (``taken_q`` of ``lc_home_coh_tx``)
+     - -1,316.3 (``taken_answer_q`` of ``lc_home_coh``)
+   * - The same to ``peer_merge_q`` of ``lc_home_coh_answer``
+     - -2,441.9
+     - -1,548.1
+   * - Turn cycle of ``lc_lctl`` to ``fetch_peer_q`` of ``lc_home_coh_answer``
+     - -2,223.1
+     - -2,261.2
+   * - Stage 3 register of ``lc_sf`` to the filter table entries
+     - -2,090.1
+     - -2,090.1
+
+With these changes ``make lint``, ``make elab``, ``make test-link``, ``make
+test-sf`` and ``make test-home-coh`` passed, and so did the top-level tests
+``basic_rw``, ``noncoh_random``, ``perf_latency`` (214 to 233 cycles, spread
+19), ``perf_throughput``, ``coh_random``, ``coh_isolation_d0``,
+``coh_perf_throughput`` (629, 234 and 79 back-invalidations),
+``coh_resend_dirty_answer`` and ``coh_snoop_meets_peer_wb``.
+
+The worst path left runs from the turn cycle into the answer source flags
+(see "Bottom-up run"). ``lc_home_coh_answer`` could read the flag a cycle
+later from a registered fetch address, with a bypass for a flag written in
+the fetch cycle, since the line it selects is only used then. On the answer
+path the next step would be to give ``lc_home_coh_wb`` the hold query's hits
+of the tracker slots as a mask instead of the encoded slot, so that the
+merge decision no longer waits for the heavily loaded slot bits.
 
 ``lc_home`` missed by 270.3 ps on 537 endpoints, all head registers of
 ``lc_home_remote``. The start decision of the turn, which depends on the

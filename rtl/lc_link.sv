@@ -556,25 +556,54 @@ module lc_link
   // Delay line behind rx_data_q. In the cycle after a slot end, stage 5 holds
   // its beat 0 and stages 4 to 1 its beats 1 to 4, and stage 5 then walks
   // through the header packets one per cycle. The riding packet of a data
-  // slot is kept one cycle longer and goes out in the place of packet 1.
-  logic       [      NumBeats-2:0][DataWidth-1:0] line_pipe_q;
-  logic       [      PktWidth-1:0]                pkt_pipe_q;
-  short_pkt_t                                     rider_q;
-  logic                                           deliver_active_q;
-  logic                                           deliver_header_q;
-  logic       [BeatIndexWidth-1:0]                deliver_index_q;
-  domain_t                                        deliver_domain_q;
-  lc_pkt_t                                        deliver_pkt;
+  // slot goes out a cycle after its data packet, in the place of packet 1.
+  logic    [      NumBeats-2:0][DataWidth-1:0] line_pipe_q;
+  logic    [      PktWidth-1:0]                pkt_pipe_q;
+  logic                                        deliver_active_q;
+  logic                                        deliver_header_q;
+  logic    [BeatIndexWidth-1:0]                deliver_index_q;
+  domain_t                                     deliver_domain_q;
+  logic                                        deliver_active_d;
+  logic                                        deliver_header_d;
+  logic    [BeatIndexWidth-1:0]                deliver_index_d;
+  domain_t                                     deliver_domain_d;
+  lc_pkt_t                                     deliver_pkt_d;
+  lc_pkt_t                                     deliver_pkt_q;
+  logic                                        deliver_valid_q;
+
+  function automatic lc_pkt_t delivered_pkt(
+      input logic header, input logic [BeatIndexWidth-1:0] index,
+      input logic [PktWidth-1:0] pkt_pipe, input short_pkt_t rider);
+    if (header) return lc_pkt_t'(pkt_pipe);
+    if (index == '0) return lc_pkt_from_short(pkt_pipe[PktWidth-1-:ShortPktWidth]);
+    return lc_pkt_from_short(rider);
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       line_pipe_q <= '0;
       pkt_pipe_q  <= '0;
-      rider_q     <= '0;
     end else begin
       line_pipe_q <= {line_pipe_q[NumBeats-3:0], rx_data_q};
       pkt_pipe_q  <= line_pipe_q[NumBeats-2][PktWidth-1:0];
-      rider_q     <= pkt_pipe_q[ShortPktWidth-1:0];
+    end
+  end
+
+  always_comb begin
+    deliver_active_d = deliver_active_q;
+    deliver_header_d = deliver_header_q;
+    deliver_index_d  = deliver_index_q;
+    deliver_domain_d = deliver_domain_q;
+    if (deliver) begin
+      deliver_active_d = 1'b1;
+      deliver_header_d = cap_ctrl_q.kind == LC_SLOT_HEADER;
+      deliver_index_d  = '0;
+      deliver_domain_d = cap_owner_q;
+    end else if (deliver_active_q) begin
+      if (deliver_index_q == (deliver_header_q ? LastBeat : BeatIndexWidth'(1))) begin
+        deliver_active_d = 1'b0;
+      end
+      deliver_index_d = deliver_index_q + 1'b1;
     end
   end
 
@@ -583,34 +612,48 @@ module lc_link
       deliver_active_q <= 1'b0;
       deliver_header_q <= 1'b0;
       deliver_index_q  <= '0;
-      deliver_domain_q <= '0;
-    end else if (deliver) begin
-      deliver_active_q <= 1'b1;
-      deliver_header_q <= cap_ctrl_q.kind == LC_SLOT_HEADER;
-      deliver_index_q  <= '0;
-      deliver_domain_q <= cap_owner_q;
-    end else if (deliver_active_q) begin
-      if (deliver_index_q == (deliver_header_q ? LastBeat : BeatIndexWidth'(1))) begin
-        deliver_active_q <= 1'b0;
-      end
-      deliver_index_q <= deliver_index_q + 1'b1;
+    end else begin
+      deliver_active_q <= deliver_active_d;
+      deliver_header_q <= deliver_header_d;
+      deliver_index_q  <= deliver_index_d;
     end
   end
 
-  always_comb begin
-    if (deliver_header_q) deliver_pkt = lc_pkt_t'(pkt_pipe_q);
-    else if (deliver_index_q == '0)
-      deliver_pkt = lc_pkt_from_short(pkt_pipe_q[PktWidth-1-:ShortPktWidth]);
-    else deliver_pkt = lc_pkt_from_short(rider_q);
+  // The delivered packet and its valid leave from flops. We pick them a cycle
+  // early from the next delivery state and the next stages of the delay line,
+  // because the home decodes rx_pkt_o deep into its answer path.
+  assign deliver_pkt_d = delivered_pkt(
+      deliver_header_d,
+      deliver_index_d,
+      line_pipe_q[NumBeats-2][PktWidth-1:0],
+      pkt_pipe_q[ShortPktWidth-1:0]
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) deliver_valid_q <= 1'b0;
+    else deliver_valid_q <= deliver_active_d && (deliver_pkt_d.opcode != LC_OP_NONE);
   end
 
-  assign rx_valid_o = deliver_active_q && (deliver_pkt.opcode != LC_OP_NONE);
+  // The packet and its domain are reset synchronously. The library's flops
+  // with an asynchronous reset have a weak output, and each of these bits
+  // drives up to fifty loads in the home, the trackers and the semaphores.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      deliver_pkt_q    <= '0;
+      deliver_domain_q <= '0;
+    end else begin
+      deliver_pkt_q    <= deliver_pkt_d;
+      deliver_domain_q <= deliver_domain_d;
+    end
+  end
+
+  assign rx_valid_o = deliver_valid_q;
 
   // Line bytes 0 to 15 travel in beat 1, the oldest stage still in the line pipe
   always_comb begin
     rx_pkt_o = '0;
     rx_pkt_o.domain = deliver_domain_q;
-    rx_pkt_o.pkt = deliver_pkt;
+    rx_pkt_o.pkt = deliver_pkt_q;
     for (int b = 0; b < NumBeats - 1; b++) begin
       rx_pkt_o.data[b*DataWidth+:DataWidth] = line_pipe_q[NumBeats-2-b];
     end
@@ -638,6 +681,21 @@ module lc_link
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rx_valid_o |-> head_beat_q == ((deliver_index_q == LastBeat) ? '0 : deliver_index_q + 1'b1))
   else $error("lc_link: delivery off the receive position");
+
+  // The packet that the delivery state and the delay line name in this cycle
+  short_pkt_t rider_q;
+  lc_pkt_t pipe_pkt;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rider_q <= '0;
+    else rider_q <= pkt_pipe_q[ShortPktWidth-1:0];
+  end
+
+  assign pipe_pkt = delivered_pkt(deliver_header_q, deliver_index_q, pkt_pipe_q, rider_q);
+
+  a_deliver_pkt :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_pkt_o.pkt == pipe_pkt)
+  else $error("lc_link: delivered packet differs from the delay line");
 
   a_data_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

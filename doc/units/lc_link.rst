@@ -174,14 +174,13 @@ the next slot is decided in the cycle its predecessor's packet 4 leaves.
 ``rx_pkt_o.data`` is meaningful only for a data slot's packet.
 
 A data slot's beat 0 holds two short packets. The data packet leaves in cycle
-5s + 6 as its short form followed by zeros. The lower 42 bits of the same beat
-are kept one cycle longer (``rider_q``) and leave in cycle 5s + 7, in the
-place of a header slot's packet 1, when their opcode is not ``NONE``. The
-riding packet goes through the same ``rx_valid_o`` and ``rx_pkt_o`` as any
-header packet, so its consumer sees the same timing as the second packet of a
-header slot and needs no extra room. Nothing else about the slot changes: the
-sequence number, CRC and nak apply to the slot as a whole, and a slot that
-fails loses both packets.
+5s + 6 as its short form followed by zeros. The lower 42 bits of the same
+beat leave in cycle 5s + 7, in the place of a header slot's packet 1, when
+their opcode is not ``NONE``. The riding packet goes through the same
+``rx_valid_o`` and ``rx_pkt_o`` as any header packet, so its consumer sees
+the same timing as the second packet of a header slot and needs no extra
+room. Nothing else about the slot changes: the sequence number, CRC and nak
+apply to the slot as a whole, and a slot that fails loses both packets.
 
 Decisions the specification leaves open
 ----------------------------------------
@@ -234,13 +233,32 @@ The sequence comparison runs in parallel with the CRC.
 On the transmit side the beat tree, one XOR with ``tx_carry_q`` or the seed
 term and the beat mux lie between ``build_beat_i`` and the PHY flop.
 
+``rx_valid_o``, ``rx_pkt_o.pkt`` and ``rx_pkt_o.domain`` come straight from
+flops. The delivery state of the next cycle (``deliver_active_d``,
+``deliver_header_d`` and ``deliver_index_d``) picks the packet from the
+stages that the delay line will hold then. The choice between a header
+packet, a data slot's first short packet and its rider is thus made a cycle
+early, and the outputs hold in every cycle the packet that the current
+delivery state names. The home decodes a received snoop answer and looks up
+its filter entry and the holds of its line in the cycle of delivery, and in
+the joined design some bits of ``rx_pkt_o.pkt`` drive about 50 pins, 16 of
+them RAM write addresses.
+
+Synthesis maps every flop with an asynchronous reset to a ``DFFASRHQNx1``
+with an inverter behind it. The packet and domain registers are therefore
+reset synchronously and map to ``DFFHQx4``, which drives such a net in about
+a third of the time. ``rx_valid_o`` keeps its asynchronous reset and is low
+from the moment ``rst_ni`` falls, so no reader sees the packet before the
+first clock edge of the reset clears it.
+
 Assertions
 ----------
 
 The module ends with assertions that a delivered packet i leaves exactly
-i + 1 cycles after its slot was decided and at head beat i + 1, that a data
-slot delivers only at index 0 and 1, that delivery windows never overlap, that each
-expected number steps by one per delivered slot and moves at no other time,
-that delivery and CRC errors happen only in ``UP``, that nothing is sent in
-``RESET`` and ``DESKEW``, and that ``build_beat_index_i`` matches
-``time.beat``.
+i + 1 cycles after its slot was decided and at head beat i + 1, that the
+registered packet equals the one that the delivery state and the delay line
+name in the same cycle, that a data slot delivers only at index 0 and 1,
+that delivery windows never overlap, that each expected number steps by one
+per delivered slot and moves at no other time, that delivery and CRC errors
+happen only in ``UP``, that nothing is sent in ``RESET`` and ``DESKEW``, and
+that ``build_beat_index_i`` matches ``time.beat``.
