@@ -438,6 +438,26 @@ now waits while a data response is on offer, and its snoops ride behind the
 grants one by one. With that, domain 1's slots from die 1 in the window are
 all data slots with a riding snoop.
 
+When the peer's cluster has modified every line it reads, each
+back-invalidation is answered with data, so the requester sends a dirty
+answer and a read per line, a data packet and a header packet. One slot per
+line in that direction needs the read to ride in the answer's data slot, so
+``lc_trk`` queues a read right behind a dirty answer and, while the port owes
+an answer after a dirty one, holds its reads until then. Without the hold, a
+domain with trackers to spare filled its transmit queue with reads whenever
+no answer was ready, the answers that arrived meanwhile went in back to back
+without riders, and the reads took header slots. The gaps in that stream
+also left the home with snoops and no grant to ride in. Domain 1 reached
+83% of k/80 and domain 2 92%, while domains 0 and 3, whose trackers pace
+the reads behind the answers, reached 100%.
+
+The test ``coh_perf_dirty`` streams read-uniques from one die to lines homed
+on the other and stores to each line, so every grant in its window of 3,200
+cycles back-invalidates a modified line. Every domain now reaches 100% of
+k/80 (0.0500, 0.1000, 0.0375 and 0.0125 lines per cycle), counted both as
+grants and as dirty answers, and every slot of the window in both
+directions is a data slot with a riding packet.
+
 Crossings
 ---------
 

@@ -270,5 +270,9 @@ link capacity that the riding header packets need.
    * - A stream of read-uniques from the peer whose grants each back-invalidate a line that the peer holds modified. Every dirty answer got its own ``ANSWER_TAKEN`` header packet, which rode in the grant's data slot in place of the victim's ``SNP_INV``, so the snoops needed header slots of their own and the domains reached 68% to 85% of k/80
      - High
      - Any new slot of the domain built after the home takes the answer carries the acknowledgement of the answer's slot, so the home waits for the acknowledgement of that slot. It sends ``ANSWER_TAKEN`` only when the domain has built no new slot for 80 cycles while such an answer waits
-     - ``coh_perf_dirty_d0d3`` (domains 0 and 3 at 100% of k/80) and the confirmation steps of ``home_coh``. Domains 1 and 2 still fall short in ``coh_perf_dirty``, because some of their grants and answers leave without a riding packet, which this fix does not change (see the known issues)
+     - ``coh_perf_dirty`` and ``coh_perf_dirty_d0d3`` and the confirmation steps of ``home_coh``
+   * - The same stream in domains 1 and 2, which have more trackers than the loop needs. Reads filled the requester's transmit queue whenever no answer was ready, so answers went in back to back, their data slots left without a rider and the reads took header slots of their own (83% and 92% of k/80)
+     - Medium
+     - While the port owes a domain an answer after a dirty one, ``lc_trk`` holds the domain's reads for the rotation cycle right after a data packet, where a read at the remote list's head goes ahead of the answers and rides in that packet's slot
+     - ``coh_perf_dirty`` (every domain at 100% of k/80), and ``coh_perf_throughput`` for the clean answers that the hold leaves alone
 

@@ -457,7 +457,7 @@ each line from both dies.
    * - ``coh_perf_throughput``, ``coh_perf_latency``
      - Read-shared of lines homed on the peer, per domain at its slots, first on lines of distinct filter sets (figure only), then through full filter sets against the target, with a filter eviction behind every grant once the domain's ways are full. Domain 0's read latency over 80 arrival phases (remote home, local home, local home with a dirty peer copy)
    * - ``coh_perf_dirty``, ``coh_perf_dirty_d0d3``
-     - Read-uniques of lines homed on the other die, the domains of the mask ``+domains`` (all four by default, 0 and 3 in ``coh_perf_dirty_d0d3``) at once, with domains 0 and 2 homed on die 0 and domains 1 and 3 on die 1. The requesting cluster keeps six requests waiting at its port, takes the filter sets in turn and stores to each line when its grant arrives. Once the domain's ways are full, every grant back-invalidates a modified line and the answer carries data. The number of sets is coprime with the domain's ways and holds eight frames of reads at the target rate, so every victim was read long before. Over 3,200 cycles starting 400 cycles after the last fill grant, each domain must reach 95% of k/80 lines per cycle, counted both as grants at the requesting cluster and as dirty answers leaving the requesting die, because a home can run ahead of its back-invalidations for a while. After the drain, the back-invalidations of the requesting die must equal the reads after the fill and all of them must be answered with data. Every ``ANSWER_TAKEN`` of the run must leave at least a frame after the previous slot of its domain from the same die. The slot counts and the packets by opcode of both directions in the window are printed. Domains 1 and 2 miss the target, so ``coh_perf_dirty`` is a known issue
+     - Read-uniques of lines homed on the other die, the domains of the mask ``+domains`` (all four by default, 0 and 3 in ``coh_perf_dirty_d0d3``) at once, with domains 0 and 2 homed on die 0 and domains 1 and 3 on die 1. The requesting cluster keeps six requests waiting at its port, takes the filter sets in turn and stores to each line when its grant arrives. Once the domain's ways are full, every grant back-invalidates a modified line and the answer carries data. The number of sets is coprime with the domain's ways and holds eight frames of reads at the target rate, so every victim was read long before. Over 3,200 cycles starting 400 cycles after the last fill grant, each domain must reach 95% of k/80 lines per cycle, counted both as grants at the requesting cluster and as dirty answers leaving the requesting die, because a home can run ahead of its back-invalidations for a while. After the drain, the back-invalidations of the requesting die must equal the reads after the fill and all of them must be answered with data. Every ``ANSWER_TAKEN`` of the run must leave at least a frame after the previous slot of its domain from the same die. The slot counts and the packets by opcode of both directions in the window are printed
 
 Link outages and revoking switches
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -942,7 +942,7 @@ scoreboard check in every test are not repeated here.
      - ``perf_latency``
      - All
    * - 95% of k/80 lines per cycle
-     - ``perf_throughput``, ``coh_perf_throughput``, ``coh_perf_dirty_d0d3``, ``coh_perf_dirty`` (a known issue)
+     - ``perf_throughput``, ``coh_perf_throughput``, ``coh_perf_dirty``, ``coh_perf_dirty_d0d3``
      - All
    * - One CRC error adds 160 cycles at most to its domain and nothing to the others
      - ``perf_crc_d0`` to ``perf_crc_d3``, ``perf_crc_slot6``

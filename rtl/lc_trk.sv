@@ -311,6 +311,7 @@ module lc_trk
 
   logic answer_stale;
   keep_slot_t answer_slot;
+  logic [MaxDomains-1:0] answer_owed;
   logic [MaxDomains-1:0] orphan_valid;
   keep_slot_t [MaxDomains-1:0] orphan_slot;
   line_offset_t [MaxDomains-1:0] orphan_line;
@@ -378,6 +379,7 @@ module lc_trk
       .answer_data_i    (coh_req_i.data),
       .answer_stale_o   (answer_stale),
       .answer_slot_o    (answer_slot),
+      .owed_o           (answer_owed),
       .written_valid_i  (written_valid),
       .written_domain_i (rx_pkt_i.domain),
       .written_htn_i    (rx_pkt_i.pkt.tracker),
@@ -461,6 +463,7 @@ module lc_trk
       .answer_probe_i(coh_req_i.probe),
       .answer_releases_i(coh_req_i.releases),
       .answer_slot_i(answer_slot),
+      .answer_owed_i(answer_owed),
       .orphan_valid_i(orphan_valid),
       .orphan_slot_i(orphan_slot),
       .orphan_line_i(orphan_line),

@@ -35,7 +35,10 @@ module lc_trk_answer
     // Lowest ready entry of each domain
     output logic    [NumDomains-1:0]                     ready_o,
     output answer_t [NumDomains-1:0]                     head_o,
-    output logic    [NumDomains-1:0][AnswerPtrWidth-1:0] index_o
+    output logic    [NumDomains-1:0][AnswerPtrWidth-1:0] index_o,
+
+    // Pools with an answer still waiting for a release
+    output logic [NumDomains-1:0] blocked_o
 );
 
   typedef logic [AnswerPtrWidth-1:0] answer_ptr_t;
@@ -113,6 +116,7 @@ module lc_trk_answer
     );
 
     assign head_o[d] = pool_q[index_o[d]];
+    assign blocked_o[d] = |(valid_q & ~ready_q);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

@@ -8,7 +8,10 @@
 // A semaphore operation goes to lc_sem, which always takes it, or to the peer
 // as one SEM_OP header packet. Answers to the peer's snoops wait in a pool
 // per domain without a tracker and go ahead of the remote list once the
-// write-backs and evicts they wait for have been sent.
+// write-backs and evicts they wait for have been sent. In the rotation after
+// a data packet a read at the remote list's head goes first instead, so that
+// it rides in that packet's slot, and while the port owes an answer after a
+// dirty one the domain's reads wait for that position.
 // Orphaned write-backs and RECOVERED from lc_trk_keep come next, before the
 // write-backs and evicts sent again after a peer reset.
 
@@ -57,6 +60,8 @@ module lc_trk_dispatch
     input logic                           answer_probe_i,
     input logic       [              7:0] answer_releases_i,
     input logic       [KeepSlotWidth-1:0] answer_slot_i,
+    // Domains whose port still owes an answer, lc_trk_keep
+    input logic       [   MaxDomains-1:0] answer_owed_i,
 
     // Dirty lines, orphaned write-backs and RECOVERED, lc_trk_keep
     input  logic         [   MaxDomains-1:0]                    orphan_valid_i,
@@ -206,6 +211,8 @@ module lc_trk_dispatch
   } answer_t;
 
   logic [NumDomains-1:0] answer_ready;
+  logic [NumDomains-1:0] answer_blocked;
+  logic [NumDomains-1:0] dirty_last_q;
   answer_t [NumDomains-1:0] answer_head;
   answer_ptr_t [NumDomains-1:0] answer_index;
   answer_ptr_t tx_answer_index_q;
@@ -223,6 +230,8 @@ module lc_trk_dispatch
   logic [NumDomains-1:0] pair_valid_q;
   index_t [NumDomains-1:0] pair_tracker_q;
   logic [NumDomains-1:0] tx_first_q;
+  logic [NumDomains-1:0] after_data_q;
+  logic [NumDomains-1:0] head_read;
 
   typedef struct packed {
     index_t     home_head;
@@ -248,7 +257,12 @@ module lc_trk_dispatch
     logic home_wants_ram;
     index_t remote_head;
     logic pair_have;
+    logic remote_have;
+    logic remote_read;
+    logic after_go;
+    logic read_held;
     logic answer_go;
+    logic keep_want;
     logic keep_go;
     logic resend_go;
     logic tx_have;
@@ -263,12 +277,28 @@ module lc_trk_dispatch
       home_have = list_nonempty_i[pair_list(domain_t'(d), 1'b0)];
       remote_head = list_head_i[pair_list(domain_t'(d), 1'b1)];
       pair_have = pair_valid_q[d] && peer_wait_i[pair_tracker_q[d]];
-      answer_go = answer_ready[d] && link_up_i && !pair_have;
-      keep_go = (orphan_valid_i[d] || recovered_valid_i[d]) && link_up_i && !pair_have &&
-          !answer_go;
+      remote_have = list_nonempty_i[pair_list(domain_t'(d), 1'b1)] && link_up_i;
+      remote_read = !write_i[remote_head] && !sem_q[remote_head] &&
+          !(coh_i[remote_head] && coh_op_i[remote_head] == LC_COH_EVICT);
+      keep_want = orphan_valid_i[d] || recovered_valid_i[d];
+
+      // Right behind a data packet. Evicts keep their place behind the
+      // answers, because the home takes an evict that crosses a snoop as a
+      // miss.
+      after_go = after_data_q[d] && remote_have && remote_read && !pair_have && !keep_want &&
+          !resend_valid_i[d];
+
+      // A read held back while the port owes an answer, after a dirty one,
+      // leaves room for that answer and then rides in its data slot. An
+      // answer that waits for a release lifts the hold, because the release
+      // can be behind the read.
+      read_held = remote_read && !after_data_q[d] && answer_owed_i[d] && dirty_last_q[d] &&
+          !answer_blocked[d];
+
+      answer_go = answer_ready[d] && link_up_i && !pair_have && !after_go;
+      keep_go = keep_want && link_up_i && !pair_have && !answer_go;
       resend_go = resend_valid_i[d] && link_up_i && !pair_have && !answer_go && !keep_go;
-      tx_have = pair_have || answer_go || keep_go || resend_go ||
-          (list_nonempty_i[pair_list(domain_t'(d), 1'b1)] && link_up_i);
+      tx_have = pair_have || answer_go || keep_go || resend_go || (remote_have && !read_held);
 
       if (pair_have) begin
         tx_tracker = pair_tracker_q[d];
@@ -311,6 +341,8 @@ module lc_trk_dispatch
           keep_slot: answer_go ? answer_head[d].slot : orphan_slot_i[d]
       };
     end
+
+    assign head_read[d] = remote_have && remote_read;
   end
 
   // One-hot select by the turn cycle. A domain beyond NumDomains selects
@@ -518,7 +550,8 @@ module lc_trk_dispatch
       .release_sent_i(release_sent),
       .ready_o       (answer_ready),
       .head_o        (answer_head),
-      .index_o       (answer_index)
+      .index_o       (answer_index),
+      .blocked_o     (answer_blocked)
   );
 
   // Dirty lines of answers and orphaned write-backs are read from
@@ -675,6 +708,26 @@ module lc_trk_dispatch
     endcase
   end
 
+  // Data packets taken, and the kind of the last answer from the port
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      after_data_q <= '0;
+    end else if (session_event_i) begin
+      after_data_q <= '0;
+    end else if (tx_xfer) begin
+      after_data_q[domain_list_t'(tx_domain_q)] <= tx_pkt_o.has_data;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dirty_last_q <= '0;
+    end else if (answer_valid_i) begin
+      dirty_last_q[domain_list_t'(answer_domain_i)] <= answer_kind_i == LC_ANSWER_DIRTY &&
+          !answer_probe_i;
+    end
+  end
+
   // Started partial writes
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -728,6 +781,22 @@ module lc_trk_dispatch
   a_peer_link_up :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tx_offer && !pair_have |-> link_up_i)
   else $error("lc_trk_dispatch: new request to the peer while the link is not up");
+
+  // Reads behind data packets
+  a_read_after_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tx_offer && !pair_have && !resend_go && tx_kind == TX_RD &&
+      head_read[domain_list_t'(domain)] && answer_owed_i[domain] &&
+      dirty_last_q[domain_list_t'(domain)] && !answer_blocked[domain_list_t'(domain)] |->
+          after_data_q[domain_list_t'(domain)])
+  else $error("lc_trk_dispatch: read offered while a dirty answer is expected and no data leads");
+
+  a_answer_after_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      decide && after_data_q[domain_list_t'(domain)] && choice.tx_kind == TX_ANSWER &&
+      !orphan_valid_i[domain] && !recovered_valid_i[domain] &&
+      !resend_valid_i[domain_list_t'(domain)] |-> !head_read[domain_list_t'(domain)])
+  else $error("lc_trk_dispatch: answer offered ahead of a read after a data packet");
 
   a_ram_single_user :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(home_gets_ram && tx_gets_ram))

@@ -37,6 +37,7 @@ module lc_trk_keep
     input  line_data_t                       answer_data_i,
     output logic                             answer_stale_o,
     output logic         [KeepSlotWidth-1:0] answer_slot_o,
+    output logic         [   MaxDomains-1:0] owed_o,
 
     // ANSWER_WRITTEN from the peer home
     input logic       written_valid_i,
@@ -329,6 +330,7 @@ module lc_trk_keep
       assign orphan_slot_o[d] = offer_slot_q;
       assign orphan_line_o[d] = offer_line_q;
       assign recovered_valid_o[d] = recovered_q;
+      assign owed_o[d] = outstanding_q != '0;
 
 `ifndef SYNTHESIS
       logic  popped_q;
@@ -388,6 +390,7 @@ module lc_trk_keep
       assign orphan_slot_o[d] = '0;
       assign orphan_line_o[d] = '0;
       assign recovered_valid_o[d] = 1'b0;
+      assign owed_o[d] = 1'b0;
     end
   end
 

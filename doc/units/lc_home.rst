@@ -351,6 +351,11 @@ a run costs the domain one slot, which is cheaper than five header slots but
 dearer than five grants that each carry one snoop. With a data response on
 offer the run waits, and its snoops ride behind the grants one by one. A
 response held back by a snoop is offered again in a later rotation cycle.
+A snoop that finds no grant waiting leaves alone when ``lc_home_rsp`` offers
+nothing, so the snoops ride only while the peer's reads, and with them the
+grants, come at an even pace. A peer that answers back-invalidations with
+data sends each read right behind a dirty answer (see the ``lc_trk`` page),
+which keeps that pace.
 Every one of these decisions looks only at the domain's own queues, so it
 keeps isolation.
 

@@ -66,7 +66,7 @@ register that the contract does not name.
    * - ``lc_trk_respond``
      - ``retire_o`` is combinational in turn cycle d for domain d. ``read_pick_o`` and ``burst_pick_o`` are combinational in the selection cycle, and the responses are registered and presented in the next cycle. The inbound buffer is read at ``coh_choice_index_i`` whenever ``coh_read_i`` is high, and its data comes out in the next cycle.
    * - ``lc_trk_answer``
-     - An answer is stored in the cycle it arrives. ``ready_o``, ``head_o`` and ``index_o`` are combinational from the stored pools, and an entry is freed in the cycle its packet is transferred.
+     - An answer is stored in the cycle it arrives. ``ready_o``, ``head_o``, ``index_o`` and ``blocked_o`` are combinational from the stored pools, and an entry is freed in the cycle its packet is transferred.
 
 Tracker life
 ------------
@@ -364,6 +364,40 @@ Each entry's ready flag is a flop, computed from the pool and the release
 count of the next cycle, so the pick of the lowest ready entry starts at a
 register.
 
+Answers and reads to the peer are ordered so that a read can ride in the
+data slot of a dirty answer. The dirty answer is a data packet and the read a
+header packet with a short form, so a stream of snoops answered with data and
+of new reads costs one slot per line only if the transmit queue holds them as
+answer, read, answer, read. Dispatch therefore keeps a flag per domain that
+is set when a data packet of the domain enters the transmit queue and cleared
+by the domain's next packet. While it is set, a read, read-shared,
+read-unique or clean-unique at the head of the remote list goes ahead of the
+answers, unless the domain has an orphaned write-back, ``RECOVERED`` or a
+resend to send. A read can then reach the home ahead of an answer for its
+own line, which is safe because the home refuses a request whose line has an
+open transaction until the answer has closed it. Evicts keep their place
+behind the answers, because the home takes an evict that crosses its snoop
+as a miss.
+
+While the port owes the domain an answer (``owed_o`` of ``lc_trk_keep``) and
+the domain's last answer from the port was dirty, such a read is offered
+only with that flag set. Without the hold, a domain with trackers to spare
+fills its transmit queue with reads whenever no answer is ready, and the
+answers that arrive meanwhile go in later back to back, each in a data slot
+of its own, while the reads take header slots. After a clean answer there is
+no hold, because a clean answer is a header packet that carries no rider,
+and holding reads behind a stream of clean answers would starve them. An
+answer can wait for the domain's write-backs and evicts, which may be queued
+behind a held read, so the hold is lifted while any pooled answer waits for
+a release (``blocked_o`` of ``lc_trk_answer``). Writes, write masks, evicts
+and the packets sent after a peer reset are never held.
+
+For example, domain 1 streams read-uniques whose back-invalidations are all
+answered with data. The dirty answer of one line enters the transmit queue,
+the next read-unique follows it in the domain's next rotation, and
+``lc_sched`` sends both in one data slot. The reads behind it wait until the
+port has handed over the next answer and that answer has gone in.
+
 Dirty lines live in ``lc_trk_keep``, which gives each domain 42 line slots
 (``AnswerBuffers`` + ``PeerSnoopLimit`` + ``Cfg.replay_depth``). A dirty answer to
 a snoop-shared takes one of slots 0 and 1, the answer buffers, and keeps it
@@ -505,6 +539,9 @@ decided here.
   cluster a copy of a line homed at the peer.
 * A snoop answer waits only for the releases already allocated and for a
   release of its own line, not for earlier reads or other answers.
+* A read to the peer waits while the port owes its domain an answer after a
+  dirty one, and goes right behind the domain's next data packet, so that it
+  rides in that packet's slot. No write or release is held back.
 * A coherent read or upgrade needs a second free tracker of its domain
   (``req_spare_o``, from a second pick of the highest free tracker), so the
   last one is always left for a write-back or evict.
@@ -529,8 +566,9 @@ overtaken, and a ``DONE`` read keeps its tracker until it is selected.
 The coherent checks add grants and returned numbers only for coherent
 trackers waiting on the peer, no line and coherent request in one cycle, a
 delivery report only for a response the port holds, coherent responses only
-before their domain's response turn, and a snoop answer queue that never
-overflows.
+before their domain's response turn, a snoop answer queue that never
+overflows, reads offered while a dirty answer is expected only right behind
+a data packet, and no answer offered ahead of a read there.
 
 The split of the unit into the modules above was checked against the
 single-module version it replaced. Every port of the four ``lc_trk``
