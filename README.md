@@ -218,7 +218,15 @@ top-level and 13 snoop filter entries ran with `scripts/run_tests.sh` on the sam
 on six cores (138.2 CPU minutes for the top-level entries, 35.8 for the snoop
 filter entries). Every entry passed.
 
-The last `.ci/run` passed on a clean clone of commit db6fdac, whose RTL,
+`.ci/run` passed on a clean clone of commit b19cdb5 (the RTL, tests and CI
+lists of this tree) with an empty `HOME` on the 8-core machine, beside a
+`make synth` run, in about 16 minutes of wall time. All 79 top-level, 15
+snoop filter and 20 link entries of CI passed (49.8, 7.4 and 0.4 CPU
+minutes), line and branch coverage were 98.5% (5,675 of 5,764) and 97.8%
+(3,774 of 3,858), and the mutant rows in CI gave 44 killed, 5 proved, 2
+waived and 6 gone. The entries outside CI were not run on this RTL.
+
+The `.ci/run` before it passed on a clean clone of commit db6fdac, whose RTL,
 tests and CI lists are those of this tree, with an empty `HOME` on the
 8-core machine, beside a layout's detailed routing and a `make synth` run,
 in 33.0 minutes of wall time and 197.2 CPU minutes (193.8 user and 3.3
@@ -349,44 +357,44 @@ With the PHY model at 16 cycles each way and memory at 100 cycles.
 | Other domains' timing under one CRC error | unchanged | unchanged, cycle for cycle | `test-top` (`perf_crc_*`), `test-link` (`link_crc_penalty`, `link_rider_nak`) |
 | Domain 0 coherent read-shared from die 0, request accepted to response | | 211 to 230 cycles with the home on die 1, 131 to 150 with the home on die 0, 191 to 210 when die 1 holds the line dirty, over 80 arrival phases | `test-top` (`coh_perf_latency`) |
 | Coherent read-shared throughput from die 0, home on die 1, every grant back-invalidating a line of the domain | 95% of k/80 lines per cycle | 100% of k/80 in every domain, with 305, 629, 234 and 79 back-invalidations in the window, and 100% without evictions | `test-top` (`coh_perf_throughput`) |
+| Coherent read-unique throughput across the link, every domain at once, every grant back-invalidating a line that the requester holds modified | 95% of k/80 lines per cycle | 100% of k/80 in every domain, counted as grants and as dirty answers, with every slot of the window in both directions a data slot with a riding packet | `test-top` (`coh_perf_dirty`) |
 | Coherent port stalls on both dies, random coherent traffic | nothing lost, one `PORT` entry per stall run | one writer or several readers and the last write throughout, and `FAULT_COUNT` equal to the stall runs the testbench counted | `test-top` (`coh_random_stall`, `coh_random_stall_s167`, `coh_basic_*_stall`) |
 | Line and branch coverage of the RTL over the three test lists (Verilator `--coverage-line`) | 90% each | 98.4% of lines (5,532 of 5,621), 97.8% of branches (3,689 of 3,771) | `coverage` after `test` |
 | Isolation: each domain's port trace against paired runs with other traffic | identical | identical for every domain, with and without link errors | `test-top` (`isolation_*`, `coh_isolation_*`, `max_burst`), `test-link` (`link_isolation`) |
 
 Synthesis with the stock OpenROAD flow on ASAP7 (`make synth`, timing of
 the synthesized netlist before placement, ideal clocks, no wire
-parasitics, commit 4a163aa, whose RTL differs from this tree only in those
-two `lc_trk` modules and the follow-up term of `lc_cfg`). A `make synth` of
-this tree was started beside `.ci/run` and a layout and stopped after 43
-minutes, with one of its seven units finished, so the synthesis of this RTL
-has not been run to its end. The coherent
+parasitics, commit 7fc2ca1, whose RTL differs from this tree only in the
+read hold of `lc_trk_dispatch`, so `lc_trk` has not been synthesized since
+that change). The coherent
 design is synthesized bottom-up, and each unit is timed alone with the
 SDC's port budgets on its own ports. The joined design follows the table.
 
-| Unit | Cells | Flops | Macros | Setup at WC | Hold at BC |
-|---|---|---|---|---|---|
-| `lc_bridge` without `lc_home`, `lc_trk` and `lc_port` | 189,316 | 13,551 | 63 | +244.9 ps | +7.2 ps |
-| `lc_port` | 125,996 | 20,400 | 56 | +70.1 ps | -20.0 ps, 1,120 endpoints |
-| `lc_trk` | 225,143 | 26,046 | 33 | -186.7 ps, 310 endpoints, all from input ports (missed) | -20.0 ps, 1,056 endpoints |
-| `lc_home` without `lc_home_coh` | 125,668 | 19,879 | 38 | +55.2 ps | -20.0 ps, 1,177 endpoints |
-| `lc_home_coh` without `lc_sf` and `lc_home_coh_hold` | 280,451 | 39,106 | 128 | -308.8 ps, 481 endpoints, all from input ports (missed) | -20.0 ps, 4,060 endpoints |
-| `lc_home_coh_hold` | 82,235 | 9,214 | 0 | -83.5 ps, 6 endpoints, all from an input to an output port | +29.3 ps |
-| `lc_sf` | 264,546 | 22,090 | 32 | -2,090.0 ps, 12,783 endpoints (missed) | +30.2 ps |
-| Sum of the units | 1,293,355 | 150,286 | 350 | | |
+| Unit | Cells | Flops | Macros | Setup at WC |
+|---|---|---|---|---|
+| `lc_bridge` without `lc_home`, `lc_trk` and `lc_port` | 189,771 | 13,594 | 63 | +244.9 ps |
+| `lc_port` | 125,996 | 20,400 | 56 | +70.1 ps |
+| `lc_trk` | 224,447 | 26,046 | 33 | -11.0 ps, from input ports (missed) |
+| `lc_home` without `lc_home_coh` | 125,668 | 19,879 | 38 | +55.2 ps |
+| `lc_home_coh` without `lc_sf` and `lc_home_coh_hold` | 278,932 | 39,147 | 128 | -367.8 ps, from input ports (missed) |
+| `lc_home_coh_hold` | 82,235 | 9,214 | 0 | -83.5 ps, from an input to an output port |
+| `lc_sf` | 264,546 | 22,090 | 32 | -2,090.0 ps (missed) |
+| Sum of the units | 1,291,595 | | 350 | |
 
-The units hold 165,304 um2 of standard cells and 101,191 um2 of macros in
-all. Every hold failure in the table is an input port wired straight to a
-write address or data pin of a RAM macro, where the 30 ps minimum input
+The per-unit hold figures of this run were not tabulated. Every hold
+failure of the joined design is an input port of `lc_port` wired straight
+to a write address or data pin of a RAM macro, where the 30 ps minimum input
 delay meets the macro's 50 ps hold time with no logic between. Synthesis
 does not repair hold, and the layouts buffer such pins, as in `lc_rply`
 below, so these figures are no sign-off result.
 
-Timed as one design at both corners (`make synth`, commit 4a163aa, 66
+Timed as one design at both corners (`make synth`, commit 7fc2ca1, 20
 minutes of wall time with `SYN_JOBS=3` on the 8-core machine beside test
-builds and runs at a load average near 12, peak 3.7 GB), the joined netlist
-has 1,293,355 cells, 150,286 flops and 350 macros. Its setup slack at WC is
--2,822.3 ps on 64,949 failing endpoints, and its hold slack at BC is -20.0 ps on 1,120
-endpoints, the input-to-macro paths of `lc_port`.
+runs), the joined netlist has 1,291,595 cells and 350 macros. Its setup
+slack at WC is -2,261.2 ps on 62,051 failing endpoints, against -2,820.5 ps
+on commit 6dade43 before the received packet of `lc_link` left from flops,
+and its hold slack at BC is -20.0 ps on 1,120 endpoints, the input-to-macro
+paths of `lc_port`.
 
 Unit layouts with the same flow (`make pnr`, or one unit with
 `make pnr-unit-<unit>`) are signed off by `syn/check_layout.py` on the
@@ -433,7 +441,7 @@ the flow settings of other units, and `lc_trk_reduced` and
 | `lc_rply` | 2,417 and 1 | 5,411 um2 | +65.4 ps, 0 | +12.2 ps, 0 | 0 | Yes | 9 min | 2.6 GB | 089515e | Passed |
 | `lc_home_recall` | 5,426 | 2,043 um2 | +577.7 ps, 0 | +21.2 ps, 0 | 0 | Yes | 12 min | 2.5 GB | f529099 | Passed |
 | `lc_lctl` | 23,360 | 16,462 um2 | +326.8 ps, 0 | +30.0 ps, 0 | 0 | Yes | 32 min | 14.3 GB | 1fb6a26 | Passed |
-| `lc_link` | 12,383 | 5,050 um2 | +139.3 ps, 0 | +20.9 ps, 0 | 0 | Yes | 30 min | 4.9 GB | 75c40a2 | Passed |
+| `lc_link` | 12,159 | 5,062 um2 | +173.7 ps, 0 | +22.2 ps, 0 | 0 | Yes | 13 min | 6.2 GB | 7fc2ca1 | Passed |
 | `lc_label`, macro columns | 13,715 and 36 | 62,416 um2 | +156.5 ps, 0 | +29.4 ps, 0 | 0 | Yes | 55 min | 14.9 GB | f080062 | Passed |
 | `lc_home_coh_hold_reduced` | 23,776 | 7,488 um2 | +6.1 ps, 0 | +32.6 ps, 0 | 0 | Yes | 90 min | 7.7 GB | dfcaead | Passed |
 | `lc_sched`, 30% core and 6 um macro halo in x | 32,642 and 26 | 20,116 um2 | -13.4 ps, -13.4 ps (1 endpoint) | +28.0 ps, 0 | 0 | Yes | 136 min | 14.0 GB | 75c40a2 | Failed on setup |
@@ -528,24 +536,22 @@ Each task has an hour, and a task that runs out of time fails.
   710 and `lc_trk` about 650 after its split into `lc_trk_state` and
   `lc_trk_respond`, over the style's guide of about 600.
 - The coherent design misses 533 MHz. In the `make synth` run of commit
-  4a163aa the joined design has setup slack -2,822.3 ps at WC on 64,949
-  failing endpoints, 508 ps worse than the run before the home's hold after
-  peer data was added, on the same path. The worst paths cross unit boundaries: the link's
-  delivery index into the home's orphan table, read queues, filter table
-  and hold-back state (44 to 63 levels), and the calendar of `lc_lctl`
-  (turn cycle, `run_q` and the session reset) into `lc_trk` and the home
-  (25 to 60 levels). Inside units, `lc_sf` keeps -2,090.0 ps from its stage
-  3 register to the table entries. Timed alone, `lc_home_coh_hold` misses
-  by 83.5 ps, `lc_home_coh` by 308.8 ps and `lc_trk` by 186.7 ps, all from
-  input ports, and `lc_home`, `lc_port` and the top pass. These need
-  registers at the unit boundaries, which move the latencies that the
-  specification states, so they have not been made. In `lc_trk` the
-  coherent response pick now takes the ownership table only at its pick
-  among the groups, and the answer pools work out a new answer's ready
-  flag beside the push decode, which shortens both failing groups without
-  changing a cycle (`doc/synthesis.rst`, "Tracker dispatch"). The unit has
-  not been timed at full size since. The tests of `.ci/run` and 18 chosen
-  top-level tests pass on this RTL. The synthesis hold
+  7fc2ca1 the joined design has setup slack -2,261.2 ps at WC on 62,051
+  failing endpoints. The worst path runs from the turn cycle of `lc_lctl`
+  into the fetch of `lc_home_rsp` and `lc_home_coh_hold` (35 levels), and
+  the paths from the received packet of `lc_link` into the home's read
+  queues, filter table and hold-back state now miss by 1.3 to 1.9 ns.
+  Inside units, `lc_sf` keeps -2,090.0 ps from its stage 3 register to the
+  table entries. Timed alone, `lc_home_coh_hold` misses by 83.5 ps,
+  `lc_home_coh` by 367.8 ps and `lc_trk` by 11.0 ps, all from input ports.
+  Registers at the unit boundaries would move the latencies that the
+  specification states, so they have not been made. `lc_trk` has not been
+  synthesized since its read hold after dirty answers, and neither
+  `lc_trk_reduced` nor any other layout was run on that change. The packet
+  and domain registers of `lc_link`'s delivery are reset synchronously, the
+  one exception to the asynchronous reset, because the library's
+  asynchronous-reset flops drive their 50-pin nets too slowly
+  (`doc/units/lc_link.rst`). The synthesis hold
   failures of -20.0 ps are input ports wired straight to RAM macro pins,
   which synthesis does not repair (see "Measured results").
 - When both dies have reset and one of them enters the first new session
@@ -667,8 +673,9 @@ Each task has an hour, and a task that runs out of time fails.
   answer, whose line stays closed until `ANSWER_WRITTEN` is acknowledged,
   is checked only by a `home_coh` step, and no top-level test drops the link
   before `ANSWER_WRITTEN` reaches the peer. In the Murphi protocol model the
-  link acknowledgement is the delivery itself, so the hold behind
-  `ANSWER_TAKEN` and the wait of a local write-back behind a held peer
+  link acknowledgement is the delivery itself, so the hold until a dirty
+  answer's confirmation is acknowledged and the wait of a local write-back
+  behind a held peer
   write-back never change what the model reaches (`doc/coherence.rst`,
   "Models").
 - On the current machine `.ci/run` misses both its time limits: the 30
