@@ -733,7 +733,7 @@ Results
 Bottom-up run
 ~~~~~~~~~~~~~
 
-The latest ``make synth SYN_JOBS=3`` ran on the RTL of this tree, commit
+The latest ``make synth SYN_JOBS=3`` ran on commit 7fc2ca1, whose RTL is that of this tree but for the read hold of ``lc_trk_dispatch``, that is
 05d452d with the delivery registers of ``lc_link`` (see "Failing paths"),
 with the 30 ps minimum input delay. It took 20 minutes of wall time on the
 8-core machine, beside test runs that held the load average near 5, with a
