@@ -1289,6 +1289,15 @@ package lc_tb_coh_tests_pkg;
       coh_figures(1);
     endtask
 
+    // Slot counts of one direction of a domain, as printed by the throughput tests
+    function string tally_text(int count[TallyKinds]);
+      return $sformatf("%0d null, %0d data with a rider (%0d snoops), %0d data alone, %0d header (%0d packets, %0d with one, %0d with a snoop, %0d snoops, %0d led by a snoop after data alone)",
+                       count[TallyNull], count[TallyDataRider], count[TallySnoopRider],
+                       count[TallyDataAlone], count[TallyHeader], count[TallyHeaderPackets],
+                       count[TallyHeaderSingle], count[TallyHeaderSnoop], count[TallySnoopHeader],
+                       count[TallyAloneThenSnoop]);
+    endfunction
+
     // Ways of a home's filter that a domain owns
     function int home_ways_of(int d, int home = 1);
       bit [31:0] ways;
@@ -1353,12 +1362,8 @@ package lc_tb_coh_tests_pkg;
           for (int dir = 0; dir < 2; dir++) begin
             int count[TallyKinds];
             foreach (count[k]) count[k] = envs[0].slot_tally[dir][d][k] - tally_start[dir][d][k];
-            tb_info($sformatf("domain %0d %s, die%0d sends: %0d null, %0d data with a rider (%0d snoops), %0d data alone, %0d header (%0d packets, %0d with one, %0d with a snoop, %0d snoops, %0d led by a snoop after data alone)",
-                              d, evict_name[evict], dir, count[TallyNull], count[TallyDataRider],
-                              count[TallySnoopRider], count[TallyDataAlone], count[TallyHeader],
-                              count[TallyHeaderPackets], count[TallyHeaderSingle],
-                              count[TallyHeaderSnoop], count[TallySnoopHeader],
-                              count[TallyAloneThenSnoop]));
+            tb_info($sformatf("domain %0d %s, die%0d sends: %s", d, evict_name[evict], dir,
+                              tally_text(count)));
           end
           rate = real'(lines) / real'(Window);
           target = 0.95 * real'(slots) / 80.0;
@@ -1695,12 +1700,8 @@ package lc_tb_coh_tests_pkg;
         dirty_counts(d, snoops, dirty);
 
         for (int dir = 0; dir < 2; dir++)
-          tb_info($sformatf("domain %0d dirty back-invalidations, die%0d sends: %0d null, %0d data with a rider (%0d snoops), %0d data alone, %0d header (%0d packets, %0d with one, %0d with a snoop, %0d snoops, %0d led by a snoop after data alone)",
-                            d, dir, dirty_tally[d][dir][TallyNull], dirty_tally[d][dir][TallyDataRider],
-                            dirty_tally[d][dir][TallySnoopRider], dirty_tally[d][dir][TallyDataAlone],
-                            dirty_tally[d][dir][TallyHeader], dirty_tally[d][dir][TallyHeaderPackets],
-                            dirty_tally[d][dir][TallyHeaderSingle], dirty_tally[d][dir][TallyHeaderSnoop],
-                            dirty_tally[d][dir][TallySnoopHeader], dirty_tally[d][dir][TallyAloneThenSnoop]));
+          tb_info($sformatf("domain %0d dirty back-invalidations, die%0d sends: %s", d, dir,
+                            tally_text(dirty_tally[d][dir])));
         dirty_packets(d);
 
         rate = real'(lines) / real'(DirtyWindow);
